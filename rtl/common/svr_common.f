@@ -1,0 +1,5 @@
+svr_sync_rst.sv
+svr_fifo.sv
+svr_rr_arb.sv
+svr_ram_1p.sv
+svr_ram_2p.sv

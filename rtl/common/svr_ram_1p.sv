@@ -1,0 +1,315 @@
+// One-port RAM with one cycle of read latency, mapped to SG13G2 SRAM macros under SVR_SRAM_MACROS.
+
+`define SVR_RAM_1P_BM_BIST(name) \
+  name u_macro ( \
+      .A_CLK      (clk), \
+      .A_MEN      (enable), \
+      .A_WEN      (write), \
+      .A_REN      (read), \
+      .A_ADDR     (macro_addr), \
+      .A_DIN      (din), \
+      .A_DLY      (1'b1), \
+      .A_DOUT     (dout), \
+      .A_BM       (bit_mask), \
+      .A_BIST_CLK (1'b0), \
+      .A_BIST_EN  (1'b0), \
+      .A_BIST_MEN (1'b0), \
+      .A_BIST_WEN (1'b0), \
+      .A_BIST_REN (1'b0), \
+      .A_BIST_ADDR('0), \
+      .A_BIST_DIN ('0), \
+      .A_BIST_BM  ('0) \
+  );
+
+module svr_ram_1p #(
+    parameter int unsigned Depth = 1024,
+    parameter int unsigned Width = 32,
+    parameter int unsigned MaskGran = 1,  // bits per write-mask group
+    parameter int unsigned Latency = 1,
+    localparam int unsigned AddrBits = (Depth > 1) ? $clog2(Depth) : 1
+) (
+    input  logic                clk,
+    input  logic                rst_n,
+    input  logic                req_i,
+    input  logic                we_i,
+    input  logic [AddrBits-1:0] addr_i,
+    input  logic [   Width-1:0] wmask_i,
+    input  logic [   Width-1:0] wdata_i,
+    output logic [   Width-1:0] rdata_o
+);
+
+  localparam int unsigned Groups = Width / MaskGran;
+  localparam int unsigned FlopBits = 4096;
+  localparam bit WholeWord = MaskGran >= Width;
+
+  // MACRO SELECTION
+  // Shapes are the kit's one-port macros of width 8, 16, 32 or 64. A shape is
+  // eligible when it is no wider than the narrowest of those widths that holds
+  // a word (64 for wider words) and, for the unmasked 8192x32, when every
+  // write covers the whole word. Among eligible shapes we take the largest
+  // depth that does not exceed Depth (the smallest depth when none does), then
+  // the widest shape of that depth. Words are tiled across columns and the
+  // address is tiled over rows.
+  typedef struct packed {
+    int unsigned depth;
+    int unsigned width;
+    bit masked;
+  } shape_t;
+
+  localparam int unsigned NumShapes = 17;
+  localparam shape_t Shapes[NumShapes] = '{
+      '{depth: 64, width: 64, masked: 1'b1},
+      '{depth: 256, width: 8, masked: 1'b1},
+      '{depth: 256, width: 16, masked: 1'b1},
+      '{depth: 256, width: 32, masked: 1'b1},
+      '{depth: 256, width: 64, masked: 1'b1},
+      '{depth: 512, width: 8, masked: 1'b1},
+      '{depth: 512, width: 16, masked: 1'b1},
+      '{depth: 512, width: 32, masked: 1'b1},
+      '{depth: 512, width: 64, masked: 1'b1},
+      '{depth: 1024, width: 8, masked: 1'b1},
+      '{depth: 1024, width: 16, masked: 1'b1},
+      '{depth: 1024, width: 32, masked: 1'b1},
+      '{depth: 1024, width: 64, masked: 1'b1},
+      '{depth: 2048, width: 64, masked: 1'b1},
+      '{depth: 4096, width: 8, masked: 1'b1},
+      '{depth: 4096, width: 16, masked: 1'b1},
+      '{depth: 8192, width: 32, masked: 1'b0}
+  };
+  localparam int unsigned WidthLimit =
+      (Width <= 8) ? 8 : (Width <= 16) ? 16 : (Width <= 32) ? 32 : 64;
+
+  function automatic bit shape_eligible(int unsigned width, bit masked);
+    return width <= WidthLimit && (masked || WholeWord);
+  endfunction
+
+  function automatic int unsigned pick_depth();
+    int unsigned fitting = 0;
+    int unsigned smallest = '1;
+    for (int unsigned shape = 0; shape < NumShapes; shape++) begin
+      if (shape_eligible(Shapes[shape].width, Shapes[shape].masked)) begin
+        if (Shapes[shape].depth <= Depth && Shapes[shape].depth > fitting) begin
+          fitting = Shapes[shape].depth;
+        end
+        if (Shapes[shape].depth < smallest) begin
+          smallest = Shapes[shape].depth;
+        end
+      end
+    end
+    return (fitting != 0) ? fitting : smallest;
+  endfunction
+
+  function automatic int unsigned pick_width(int unsigned depth);
+    int unsigned widest = 0;
+    for (int unsigned shape = 0; shape < NumShapes; shape++) begin
+      bit eligible = shape_eligible(Shapes[shape].width, Shapes[shape].masked);
+      if (eligible && Shapes[shape].depth == depth && Shapes[shape].width > widest) begin
+        widest = Shapes[shape].width;
+      end
+    end
+    return widest;
+  endfunction
+
+  localparam int unsigned MacroDepth = pick_depth();
+  localparam int unsigned MacroWidth = pick_width(MacroDepth);
+  localparam int unsigned Rows = (Depth + MacroDepth - 1) / MacroDepth;
+  localparam int unsigned Columns = (Width + MacroWidth - 1) / MacroWidth;
+`ifdef SVR_SRAM_MACROS
+  localparam bit MacroBuild = 1'b1;
+`else
+  localparam bit MacroBuild = 1'b0;
+`endif
+  localparam bit UseMacros = MacroBuild && Depth * Width > FlopBits;
+
+  if (UseMacros) begin : g_macro
+    localparam int unsigned MacroAddrBits = $clog2(MacroDepth);
+    localparam int unsigned RowBits = (Rows > 1) ? $clog2(Rows) : 1;
+    localparam int unsigned PaddedWidth = Columns * MacroWidth;
+    localparam bit MacroMasked = MacroDepth != 8192;
+
+    logic [MacroAddrBits-1:0] macro_addr;
+    logic [      RowBits-1:0] row;
+    logic [  PaddedWidth-1:0] padded_wdata;
+    logic [  PaddedWidth-1:0] row_rdata    [Rows];
+
+    assign macro_addr   = MacroAddrBits'(addr_i);
+    assign row          = RowBits'(32'(addr_i) >> MacroAddrBits);
+    assign padded_wdata = PaddedWidth'(wdata_i);
+
+    // OUTPUT ROW SELECT
+    // The row mux sits after the macro outputs, so only its select is
+    // registered and the data keeps its single cycle of latency.
+    if (Rows > 1) begin : g_row_mux
+      logic [RowBits-1:0] row_q;
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          row_q <= '0;
+        end else if (req_i && !we_i) begin
+          row_q <= row;
+        end
+      end
+
+      assign rdata_o = row_rdata[row_q][Width-1:0];
+    end else begin : g_single_row
+      assign rdata_o = row_rdata[0][Width-1:0];
+    end
+
+`ifdef SVR_SRAM_MACROS
+    // MACRO TILES
+    for (genvar row_index = 0; row_index < Rows; row_index++) begin : g_row
+      for (genvar column = 0; column < Columns; column++) begin : g_column
+        logic                  enable;
+        logic                  write;
+        logic                  read;
+        logic [MacroWidth-1:0] din;
+        logic [MacroWidth-1:0] dout;
+
+        assign enable = req_i && row == RowBits'(row_index);
+        assign write = we_i && (MacroMasked || wmask_i[0]);
+        assign read = !we_i;
+        assign din = padded_wdata[column*MacroWidth+:MacroWidth];
+        assign row_rdata[row_index][column*MacroWidth+:MacroWidth] = dout;
+
+        if (MacroMasked) begin : g_masked
+          logic [MacroWidth-1:0] bit_mask;
+
+          assign bit_mask = MacroWidth'(PaddedWidth'(wmask_i) >> (column * MacroWidth));
+
+          if (MacroDepth == 64 && MacroWidth == 64) begin : g_64x64
+            `SVR_RAM_1P_BM_BIST(RM_IHPSG13_1P_64x64_c2_bm_bist)
+          end else if (MacroDepth == 256 && MacroWidth == 8) begin : g_256x8
+            `SVR_RAM_1P_BM_BIST(RM_IHPSG13_1P_256x8_c3_bm_bist)
+          end else if (MacroDepth == 256 && MacroWidth == 16) begin : g_256x16
+            `SVR_RAM_1P_BM_BIST(RM_IHPSG13_1P_256x16_c2_bm_bist)
+          end else if (MacroDepth == 256 && MacroWidth == 32) begin : g_256x32
+            `SVR_RAM_1P_BM_BIST(RM_IHPSG13_1P_256x32_c2_bm_bist)
+          end else if (MacroDepth == 256 && MacroWidth == 64) begin : g_256x64
+            `SVR_RAM_1P_BM_BIST(RM_IHPSG13_1P_256x64_c2_bm_bist)
+          end else if (MacroDepth == 512 && MacroWidth == 8) begin : g_512x8
+            `SVR_RAM_1P_BM_BIST(RM_IHPSG13_1P_512x8_c3_bm_bist)
+          end else if (MacroDepth == 512 && MacroWidth == 16) begin : g_512x16
+            `SVR_RAM_1P_BM_BIST(RM_IHPSG13_1P_512x16_c2_bm_bist)
+          end else if (MacroDepth == 512 && MacroWidth == 32) begin : g_512x32
+            `SVR_RAM_1P_BM_BIST(RM_IHPSG13_1P_512x32_c2_bm_bist)
+          end else if (MacroDepth == 512 && MacroWidth == 64) begin : g_512x64
+            `SVR_RAM_1P_BM_BIST(RM_IHPSG13_1P_512x64_c2_bm_bist)
+          end else if (MacroDepth == 1024 && MacroWidth == 8) begin : g_1024x8
+            `SVR_RAM_1P_BM_BIST(RM_IHPSG13_1P_1024x8_c2_bm_bist)
+          end else if (MacroDepth == 1024 && MacroWidth == 16) begin : g_1024x16
+            `SVR_RAM_1P_BM_BIST(RM_IHPSG13_1P_1024x16_c2_bm_bist)
+          end else if (MacroDepth == 1024 && MacroWidth == 32) begin : g_1024x32
+            `SVR_RAM_1P_BM_BIST(RM_IHPSG13_1P_1024x32_c2_bm_bist)
+          end else if (MacroDepth == 1024 && MacroWidth == 64) begin : g_1024x64
+            `SVR_RAM_1P_BM_BIST(RM_IHPSG13_1P_1024x64_c2_bm_bist)
+          end else if (MacroDepth == 2048 && MacroWidth == 64) begin : g_2048x64
+            `SVR_RAM_1P_BM_BIST(RM_IHPSG13_1P_2048x64_c2_bm_bist)
+          end else if (MacroDepth == 4096 && MacroWidth == 8) begin : g_4096x8
+            `SVR_RAM_1P_BM_BIST(RM_IHPSG13_1P_4096x8_c3_bm_bist)
+          end else if (MacroDepth == 4096 && MacroWidth == 16) begin : g_4096x16
+            `SVR_RAM_1P_BM_BIST(RM_IHPSG13_1P_4096x16_c3_bm_bist)
+          end else begin : g_no_shape
+            $error("svr_ram_1p has no macro of %0dx%0d", MacroDepth, MacroWidth);
+          end
+        end else begin : g_8192x32
+          RM_IHPSG13_1P_8192x32_c4 u_macro (
+              .A_CLK (clk),
+              .A_MEN (enable),
+              .A_WEN (write),
+              .A_REN (read),
+              .A_ADDR(macro_addr),
+              .A_DIN (din),
+              .A_DLY (1'b1),
+              .A_DOUT(dout)
+          );
+        end
+
+      end
+    end
+`endif
+  end else begin : g_flop
+    logic [Width-1:0] memory  [Depth];
+    logic [Width-1:0] rdata_q;
+
+    always_ff @(posedge clk) begin
+      if (req_i && we_i) begin
+        for (int unsigned group = 0; group < Groups; group++) begin
+          if (wmask_i[group*MaskGran]) begin
+            memory[addr_i][group*MaskGran+:MaskGran] <= wdata_i[group*MaskGran+:MaskGran];
+          end
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (req_i && !we_i) begin
+        rdata_q <= memory[addr_i];
+      end
+    end
+
+`ifndef SYNTHESIS
+    // UNWRITTEN WORDS
+    // A word never written reads as zero under +svr_ram_zero and otherwise
+    // as a fixed pattern of its address. Designs must not depend on either.
+    bit                      written     [Depth];
+    bit                      fill_zero;
+    int unsigned             fill_seed;
+    logic                    unwritten_q;
+    logic        [Width-1:0] fill_q;
+
+    function automatic logic [Width-1:0] fill_pattern(int unsigned address);
+      logic [Width-1:0] word = '0;
+      int unsigned state = fill_seed ^ (address * 32'h9e37_79b9);
+      for (int unsigned chunk = 0; chunk < Width; chunk += 32) begin
+        state = state * 32'd1664525 + 32'd1013904223;
+        word  = Width'({word, state});
+      end
+      return word;
+    endfunction
+
+    initial begin
+      fill_zero = $test$plusargs("svr_ram_zero");
+      fill_seed = $urandom;
+    end
+
+    always @(posedge clk) begin
+      if (req_i && we_i) begin
+        written[addr_i] <= 1'b1;
+      end
+      if (req_i && !we_i) begin
+        unwritten_q <= !written[addr_i];
+        fill_q      <= fill_zero ? '0 : fill_pattern(32'(addr_i));
+      end
+    end
+
+    assign rdata_o = unwritten_q ? fill_q : rdata_q;
+`else
+    assign rdata_o = rdata_q;
+`endif
+  end
+
+  // PARAMETER CHECKS
+  if (Latency != 1) begin : g_bad_latency
+    $error("svr_ram_1p supports a read latency of one cycle only");
+  end
+  if (MaskGran == 0 || Width % MaskGran != 0) begin : g_bad_mask
+    $error("svr_ram_1p needs MaskGran to divide Width");
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  /* verilator lint_off SYNCASYNCNET */  // checks sample rst_n only to disable themselves
+  assert property (@(posedge clk) disable iff (!rst_n) req_i |-> 32'(addr_i) < Depth)
+  else $error("address beyond the RAM depth");
+
+  for (genvar group = 0; group < Groups; group++) begin : g_mask_groups
+    assert property (@(posedge clk) disable iff (!rst_n)
+        req_i && we_i |-> wmask_i[group*MaskGran+:MaskGran] inside {'0, '1})
+    else $error("write mask splits a group of %0d bits", MaskGran);
+  end
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule
+
+`undef SVR_RAM_1P_BM_BIST
