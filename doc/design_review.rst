@@ -1,0 +1,92 @@
+Design review
+=============
+
+The plan was reviewed before design work by working concrete cases through
+it. Each row gives the failing case, its severity, the fix taken, and the
+test or run that covers it. A row whose test is not written yet says so.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A start or handoff onto a channel that is tracking, during a
+       48-channel dump burst with a slew pending, lets the old update
+       overwrite the new NCO words, the old partial accumulation become the
+       first dump, and the slew move the new code.
+     - high
+     - A start is fenced like a commit: it increments the generation,
+       clears accumulators, slew remainder, pending slew and pending commit,
+       and reseeds loop and lock state. Old-generation updates are not
+       written. The first epoch after a start gives no dump.
+     - not yet written (top-level start onto a live channel)
+   * - A bump-jump slew or an immediate write aimed at the old configuration
+       lands on the sample where a commit restarts the code.
+     - high
+     - Slews and immediate writes carry a generation. A commit clears the
+       remainder and drops older ones. A stale immediate write answers
+       SLVERR and is flagged. Order at the epoch is dump, commit, new slews.
+     - not yet written (commit, slew and dump in one sample)
+   * - A search with coh_ms = 8, a non-power-of-two coh_ms, or a capture
+       larger than the buffer.
+     - medium
+     - The legal set is whole code periods of 1, 2 or 4 ms with
+       coh_ms x fs_out <= N_max and coh_ms x ncoh x fs_out <= 2 x N_max.
+       Everything else answers SLVERR and is counted.
+     - not yet written (refused submits)
+   * - An AXI error response for one record while later records of the ring
+       complete loses them without a count.
+     - medium
+     - The write index stops at the failed slot. The failed record, those
+       in flight behind it and those dropped while the ring is disabled are
+       added to the lost counter.
+     - host unit test, error responses during a burst
+   * - A reset in the middle of a burst to a memory that is not reset lets
+       the next burst complete the stale one.
+     - high
+     - The memory port is reset with the block, or the writer is quiesced
+       before a reset of the block alone. No port accepts a transfer during
+       reset.
+     - host unit test, reset in mid-burst in both cases
+   * - The handoff Doppler error of half a 250 Hz bin exceeds the first
+       loop's pull-in range.
+     - high
+     - The revisit recomputes the peak row and its neighbours and
+       interpolates the Doppler.
+     - not yet written (handoff across a bin)
+   * - Secondary-code reads behind window refills on one SRAM port break the
+       loop bound, and straddled words double the refill demand.
+     - high
+     - Secondary codes have their own RAM. Window words are tagged by word
+       index and read once per pass.
+     - code unit test at BPSK(10) with maximum slew
+   * - One 2 s code-noise run cannot decide a 30 % tolerance.
+     - medium
+     - B_L = 2 Hz, at least 5 s after settling, three satellites per run,
+       and non-commensurate code Doppler.
+     - not yet written (code-noise target run)
+   * - Bit-reversed inverse FFT output meets a noncoherent buffer banked by
+       parity.
+     - medium
+     - The buffer is addressed by the output index and banked by its lowest
+       bit, with an odd read-modify-write latency.
+     - not yet written (ncoh = 2 search)
+   * - The four-quadrant FLL discriminator breaks on data and secondary-code
+       sign flips.
+     - high
+     - atan2(cross x sgn(dot), abs(dot)) until bit or secondary sync.
+     - not yet written (pull-in with sign flips)
+   * - The group-delay correction of the handoff had the wrong sign.
+     - high
+     - T_cap is the input time that stored sample 0 shows, and the code
+       phase at T_s is -tau x L / N_code + (T_s - T_cap) x r.
+     - not yet written (handoff against the RF model's truth)
+   * - A TIC record could pair a code phase with epoch counters of another
+       sample.
+     - medium
+     - Epoch counters advance on the engine's epoch event in the same
+       sample and are latched at the TIC sample.
+     - not yet written (TIC around an epoch)
