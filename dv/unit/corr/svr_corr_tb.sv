@@ -1,0 +1,1088 @@
+// Unit testbench of the correlator engines against the channel reference model.
+module svr_corr_tb #(
+    parameter int unsigned Engines = 1
+);
+  import svr_pkg::*;
+  import svr_corr_ref_pkg::*;
+
+  // engines, bands, FFT size and bus widths, in the order of svr_cfg_t
+  localparam svr_cfg_t Cfg = '{Engines, Engines > 1 ? 2 : 1, 13, 20, 32, 64, 4};
+  localparam int unsigned Channels = SlotsPerSample * Engines;
+  localparam int unsigned NumBands = Cfg.Bands;
+  localparam int unsigned HistoryDepth = 16;
+  localparam int unsigned ResetCycles = 6;
+  localparam int unsigned Watchdog = 2_000_000;
+
+  typedef enum int {
+    GenCurrent,
+    GenStale,
+    GenNext
+  } gen_choice_e;
+
+  class tb_command;
+    svr_chcmd_t  cmd;
+    gen_choice_e gen_choice;
+    ref_code     code;
+    longint      not_before;
+    int unsigned start_lead;  // start sample after the accepting sample, 0 keeps cmd.start_sample
+  endclass
+
+  class tb_update;
+    svr_upd_req_t upd;
+    gen_choice_e  gen_choice;
+    longint       not_before;
+  endclass
+
+  typedef struct {
+    bit           valid;
+    svr_upd_rsp_t rsp;
+  } expected_rsp_t;
+
+  // CLOCK AND DUT
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #5 clk = ~clk;
+
+  svr_time_t                     time_i;
+  svr_smp_t                      smp_i             [NumBands];
+  logic                          cmd_valid_i;
+  logic                          cmd_ready_o;
+  svr_chcmd_t                    cmd_i;
+  logic                          upd_valid_i;
+  logic                          upd_ready_o;
+  svr_upd_req_t                  upd_i;
+  logic                          upd_rsp_valid_o;
+  svr_upd_rsp_t                  upd_rsp_o;
+  svr_eng_event_t                event_o           [ Engines];
+  svr_window_t                   window_i          [ Engines];
+  logic                          dump_rd_valid_i;
+  logic           [ChannelW-1:0] dump_rd_channel_i;
+  svr_dump_t                     dump_rd_data_o;
+  logic                          snap_rd_valid_i;
+  logic           [ChannelW-1:0] snap_rd_channel_i;
+  svr_snapshot_t                 snap_rd_data_o;
+  logic                          overrun_o;
+  logic                          saturation_o;
+  logic                          window_miss_o;
+  logic           [        15:0] window_misses_o;
+
+  svr_corr #(
+      .Cfg(Cfg)
+  ) dut (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .time_i           (time_i),
+      .smp_i            (smp_i),
+      .cmd_valid_i      (cmd_valid_i),
+      .cmd_ready_o      (cmd_ready_o),
+      .cmd_i            (cmd_i),
+      .upd_valid_i      (upd_valid_i),
+      .upd_ready_o      (upd_ready_o),
+      .upd_i            (upd_i),
+      .upd_rsp_valid_o  (upd_rsp_valid_o),
+      .upd_rsp_o        (upd_rsp_o),
+      .event_o          (event_o),
+      .window_i         (window_i),
+      .dump_rd_valid_i  (dump_rd_valid_i),
+      .dump_rd_channel_i(dump_rd_channel_i),
+      .dump_rd_data_o   (dump_rd_data_o),
+      .snap_rd_valid_i  (snap_rd_valid_i),
+      .snap_rd_channel_i(snap_rd_channel_i),
+      .snap_rd_data_o   (snap_rd_data_o),
+      .overrun_o        (overrun_o),
+      .saturation_o     (saturation_o),
+      .window_miss_o    (window_miss_o),
+      .window_misses_o  (window_misses_o)
+  );
+
+  // TESTBENCH STATE
+  string test_name;
+  int unsigned errors = 0;
+  longint cycle = 0;
+  longint now_sample = 0;  // sample of the cycle being driven
+  ref_channel model[Channels];
+  longint stepped[Channels];
+  ref_sample_t history[HistoryDepth][MaxBands];
+  bit tic_samples[longint];
+  tb_command cmd_queue[Channels][$];
+  tb_update upd_queue[Channels][$];
+  tb_command cmd_taken[4];
+  tb_update upd_taken[4];
+  expected_rsp_t rsp_expected[4];
+  bit withhold[Channels];
+  longint absent_from[Channels];
+  longint absent_to[Channels];
+  int unsigned dump_reads[$];
+  int unsigned snap_reads[$];
+  svr_dump_t dump_expected[4];
+  bit dump_pending[4];
+  int unsigned dump_channel[4];
+  svr_snapshot_t snap_expected[4];
+  bit snap_pending[4];
+  svr_snapshot_t snap_model[Channels];
+  bit pulse_overrun[4];
+  bit pulse_saturation[4];
+  bit pulse_miss[4];
+  int follow_channel = -1;  // band 0 follows this channel's prompt replica
+  int unsigned follow_turn = 1000;  // per mille of the code after which band 0 opposes the replica
+  bit blank_all = 1'b0;
+  longint timed_read[Channels];
+  int unsigned blank_percent = 1;
+  int unsigned blank_burst[MaxBands];
+  int unsigned pick_offset = 0;
+  int unsigned dumps_checked = 0;
+  int unsigned snaps_checked = 0;
+  int unsigned events_checked = 0;
+  int unsigned responses_checked = 0;
+  int unsigned stale_updates = 0;
+  int unsigned misses_expected = 0;
+  int unsigned drops_expected = 0;
+  int unsigned saturations_seen = 0;
+  int unsigned commits_seen = 0;
+  int unsigned full_blank_dumps = 0;  // blanked count at its limit
+  int unsigned sticky_dumps = 0;  // saturated, with the prompt back off the rail
+
+  function automatic void fail(string text);
+    errors++;
+    if (errors <= 20) $display("MISMATCH cycle %0d: %s", cycle, text);
+  endfunction
+
+  // STIMULUS HELPERS
+  function automatic ref_code random_code(int unsigned low, int unsigned high);
+    ref_code code = new(low + $urandom % (high - low + 1), 1'($urandom));
+    return code;
+  endfunction
+
+  function automatic logic [31:0] chip_rate(int unsigned milli_low, int unsigned milli_high);
+    longint milli = longint'(milli_low + $urandom % (milli_high - milli_low + 1));
+    return 32'((milli << 32) / 1000);
+  endfunction
+
+  function automatic svr_chan_words_t random_words(svr_mod_e modulation);
+    svr_chan_words_t words;
+    words.code_slot = CodeSlotW'($urandom);
+    words.modulation = modulation;
+    words.band = NumBands > 1 ? 1'($urandom) : 1'b0;
+    words.sinboc_replica = 1'($urandom);
+    words.carr_inc = $urandom;
+    words.code_inc = chip_rate(100, 900);
+    words.offsets.early_late = ArmOffW'($urandom % 4097);
+    words.offsets.very = ArmOffW'($urandom % 4097);
+    return words;
+  endfunction
+
+  function automatic svr_mod_e random_modulation();
+    return svr_mod_e'($urandom % 4);
+  endfunction
+
+  function automatic tb_command new_command(int unsigned channel, svr_cmd_op_e op,
+                                            longint not_before);
+    tb_command item = new();
+    item.cmd = '0;
+    item.cmd.op = op;
+    item.cmd.channel = ChannelW'(channel);
+    item.gen_choice = GenCurrent;
+    item.code = null;
+    item.not_before = not_before;
+    item.start_lead = 0;
+    return item;
+  endfunction
+
+  function automatic void queue_start(int unsigned channel, svr_chan_words_t words, ref_code code,
+                                      int unsigned lead, longint at_sample, int unsigned chip,
+                                      logic [31:0] frac, longint not_before);
+    tb_command item = new_command(channel, CmdStart, not_before);
+    item.cmd.words = words;
+    item.code = code;
+    item.start_lead = lead;
+    item.cmd.start_sample = SampleW'(at_sample);
+    item.cmd.start_chip = ChipW'(chip);
+    item.cmd.start_frac = frac;
+    item.gen_choice = GenNext;
+    cmd_queue[channel].push_back(item);
+  endfunction
+
+  function automatic void queue_random_start(int unsigned channel, svr_mod_e modulation,
+                                             longint not_before);
+    ref_code code = random_code(40, 240);
+    queue_start(channel, random_words(modulation), code, 64 + $urandom % 40, 0,
+                $urandom % code.length, $urandom, not_before);
+  endfunction
+
+  function automatic void queue_stop(int unsigned channel, longint not_before);
+    tb_command item = new_command(channel, CmdStop, not_before);
+    item.gen_choice = GenNext;
+    cmd_queue[channel].push_back(item);
+  endfunction
+
+  function automatic void queue_arm(int unsigned channel, svr_chan_words_t words, ref_code code,
+                                    longint not_before);
+    tb_command item = new_command(channel, CmdArm, not_before);
+    item.cmd.words = words;
+    item.code = code;
+    cmd_queue[channel].push_back(item);
+  endfunction
+
+  function automatic void queue_slew(int unsigned channel, longint amount, gen_choice_e choice,
+                                     longint not_before);
+    tb_command item = new_command(channel, CmdSlew, not_before);
+    item.cmd.slew   = SlewW'(amount);
+    item.gen_choice = choice;
+    cmd_queue[channel].push_back(item);
+  endfunction
+
+  function automatic void queue_immediate(int unsigned channel, bit carrier_word,
+                                          logic [31:0] value, gen_choice_e choice,
+                                          longint not_before);
+    tb_command item = new_command(channel, carrier_word ? CmdImmCarr : CmdImmCode, not_before);
+    if (carrier_word) item.cmd.words.carr_inc = value;
+    else item.cmd.words.code_inc = value;
+    item.gen_choice = choice;
+    cmd_queue[channel].push_back(item);
+  endfunction
+
+  function automatic void queue_update(int unsigned channel, logic [31:0] carrier,
+                                       logic [31:0] rate, gen_choice_e choice, longint not_before);
+    tb_update item = new();
+    item.upd = '0;
+    item.upd.channel = ChannelW'(channel);
+    item.upd.carr_inc = carrier;
+    item.upd.code_inc = rate;
+    item.gen_choice = choice;
+    item.not_before = not_before;
+    upd_queue[channel].push_back(item);
+  endfunction
+
+  function automatic logic [GenW-1:0] choose_gen(int unsigned channel, gen_choice_e choice);
+    unique case (choice)
+      GenStale: return model[channel].gen - 1'b1;
+      GenNext:  return model[channel].gen + 1'b1;
+      default:  return model[channel].gen;
+    endcase
+  endfunction
+
+  // SAMPLES
+  function automatic void make_samples(longint sample);
+    for (int band = 0; band < MaxBands; band++) begin
+      ref_sample_t value;
+      if (blank_burst[band] > 0) begin
+        blank_burst[band]--;
+        value.blank = 1'b1;
+      end else if ($urandom % 1000 < blank_percent * 10) begin
+        blank_burst[band] = $urandom % (blank_percent > 5 ? 400 : 4);
+        value.blank = 1'b1;
+      end else begin
+        value.blank = 1'b0;
+      end
+      value.i = int'($urandom % 8) - 4;
+      value.q = int'($urandom % 8) - 4;
+      if (band == 0 && follow_channel >= 0 && model[follow_channel].mode == RefTrack) begin
+        int prompt = model[follow_channel].replica(ArmP);
+        if (model[follow_channel].chip() * 1000 > follow_turn * model[follow_channel].length()) begin
+          prompt = -prompt;
+        end
+        value.blank = 1'b0;
+        value.i = prompt >= 0 ? 3 : -4;
+        value.q = value.i;
+      end
+      if (blank_all) value.blank = 1'b1;
+      history[sample%HistoryDepth][band] = value;
+    end
+    for (int band = 0; band < NumBands; band++) begin
+      smp_i[band].blank = history[sample%HistoryDepth][band].blank;
+      smp_i[band].i = QuantW'(history[sample%HistoryDepth][band].i);
+      smp_i[band].q = QuantW'(history[sample%HistoryDepth][band].q);
+    end
+  endfunction
+
+  // CODE WINDOWS
+  function automatic bit chips_present(int unsigned channel, longint sample);
+    return !(sample >= absent_from[channel] && sample <= absent_to[channel]);
+  endfunction
+
+  function automatic svr_window_t make_window(int unsigned channel, longint sample);
+    svr_window_t window = '0;
+    ref_channel chan = model[channel];
+    bit pending = chan.mode == RefWait || chan.mode == RefDry || chan.armed;
+    window.length = chan.code == null ? '0 : ChipW'(chan.code.length);
+    window.length_next = pending ? ChipW'(chan.staged_code.length) : ChipW'($urandom);
+    if (chan.mode != RefTrack || !chips_present(channel, sample)) return window;
+    for (int offset = -1; offset <= 2; offset++) begin
+      int index = int'(chan.chip() / CodeWordW) + offset;
+      int words = int'(chan.code.words());
+      int unsigned place = unsigned'(index + WinWords) % WinWords;
+      if (index < 0) begin
+        if (chan.new_code) continue;
+        index += words;
+      end
+      if (index >= words) index -= words;
+      window.pilot[place].valid = 1'b1;
+      window.pilot[place].index = CodeWordIdxW'(index);
+      window.pilot[place].chips = chan.code.word(index);
+      window.data[place].valid  = 1'b1;
+      window.data[place].index  = CodeWordIdxW'(index);
+      window.data[place].chips  = chan.code.data_word(index);
+    end
+    return window;
+  endfunction
+
+  // MODEL UPDATE AND EVENT CHECK FOR THE SLOT CLOCK TWO CYCLES BACK
+  function automatic void check_events(longint slot_cycle);
+    longint sample = slot_cycle / SlotsPerSample;
+    int unsigned slot = int'(slot_cycle % SlotsPerSample);
+    bit any_drop = 1'b0;
+    bit any_saturation = 1'b0;
+    bit any_miss = 1'b0;
+
+    for (int unsigned engine = 0; engine < Engines; engine++) begin
+      int unsigned channel = SlotsPerSample * engine + slot;
+      ref_channel chan = model[channel];
+      ref_event_t expected;
+      int unsigned drops_before = chan.drops;
+      int unsigned saturations_before = chan.saturations;
+      int unsigned commits_before = chan.commits;
+      bit track_before = chan.mode == RefTrack;
+      svr_eng_event_t seen = event_o[engine];
+
+      chan.step(sample, history[sample%HistoryDepth], chips_present(channel, sample), expected);
+      stepped[channel] = sample;
+      if (chan.drops != drops_before) any_drop = 1'b1;
+      if (chan.saturations != saturations_before) any_saturation = 1'b1;
+      if (chan.commits != commits_before) commits_seen++;
+      if (track_before && !chips_present(channel, sample)) begin
+        any_miss = 1'b1;
+        misses_expected++;
+      end
+      drops_expected += chan.drops - drops_before;
+
+      events_checked++;
+      if (seen.valid !== expected.valid) begin
+        fail($sformatf(
+             "channel %0d sample %0d event valid %0b, model %0b",
+             channel,
+             sample,
+             seen.valid,
+             expected.valid
+             ));
+      end else if (expected.valid) begin
+        if (seen.slot !== SlotW'(slot) || seen.sample !== SampleW'(sample) ||
+            seen.epoch !== expected.epoch || seen.dump !== expected.dump ||
+            seen.committed !== expected.committed || seen.chip !== ChipW'(expected.chip)) begin
+          fail($sformatf(
+               "channel %0d sample %0d event slot %0d sample %0d epoch %0b dump %0b committed %0b chip %0d, model epoch %0b dump %0b committed %0b chip %0d",
+               channel,
+               sample,
+               seen.slot,
+               seen.sample,
+               seen.epoch,
+               seen.dump,
+               seen.committed,
+               seen.chip,
+               expected.epoch,
+               expected.dump,
+               expected.committed,
+               expected.chip
+               ));
+        end
+      end
+      if (expected.dump && !withhold[channel]) dump_reads.push_back(channel);
+      if (tic_samples.exists(sample)) begin
+        snap_model[channel] = chan.snapshot();
+        snap_reads.push_back(channel);
+      end
+    end
+
+    // commands and updates taken in that clock act after its sample
+    if (cmd_taken[slot_cycle%4] != null) begin
+      tb_command   item = cmd_taken[slot_cycle%4];
+      int unsigned channel = item.cmd.channel;
+      cmd_taken[slot_cycle%4] = null;
+      unique case (item.cmd.op)
+        CmdStart:
+        model[channel].start(item.cmd.gen, item.cmd.words, item.code,
+                             longint'(item.cmd.start_sample), item.cmd.start_chip,
+                             item.cmd.start_frac);
+        CmdStop: model[channel].stop(item.cmd.gen);
+        CmdArm: model[channel].arm(item.cmd.words, item.code);
+        CmdSlew: model[channel].slew(item.cmd.gen, longint'($signed(item.cmd.slew)));
+        CmdImmCarr: model[channel].immediate(item.cmd.gen, 1'b1, item.cmd.words.carr_inc);
+        default: model[channel].immediate(item.cmd.gen, 1'b0, item.cmd.words.code_inc);
+      endcase
+    end
+    rsp_expected[(slot_cycle+3)%4].valid = 1'b0;
+    if (upd_taken[slot_cycle%4] != null) begin
+      tb_update item = upd_taken[slot_cycle%4];
+      int unsigned channel = item.upd.channel;
+      upd_taken[slot_cycle%4] = null;
+      rsp_expected[(slot_cycle+3)%4].valid = 1'b1;
+      rsp_expected[(slot_cycle+3)%4].rsp.channel = item.upd.channel;
+      rsp_expected[(slot_cycle+3)%4].rsp.written =
+          model[channel].update(item.upd.gen, item.upd.carr_inc, item.upd.code_inc);
+      rsp_expected[(slot_cycle+3)%4].rsp.sample = SampleW'(sample + 1);
+      if (!rsp_expected[(slot_cycle+3)%4].rsp.written) stale_updates++;
+    end
+
+    pulse_overrun[(slot_cycle+3)%4] = any_drop;
+    pulse_saturation[(slot_cycle+3)%4] = any_saturation;
+    pulse_miss[(slot_cycle+3)%4] = any_miss;
+  endfunction
+
+  // OUTPUT CHECKS OF THIS CYCLE
+  function automatic void check_outputs(longint this_cycle);
+    int unsigned index = int'(this_cycle % 4);
+
+    if (upd_rsp_valid_o !== rsp_expected[index].valid) begin
+      fail($sformatf(
+           "update response valid %0b, model %0b", upd_rsp_valid_o, rsp_expected[index].valid));
+    end else if (rsp_expected[index].valid) begin
+      responses_checked++;
+      if (upd_rsp_o !== rsp_expected[index].rsp) begin
+        fail($sformatf(
+             "update response channel %0d written %0b sample %0d, model %0d %0b %0d",
+             upd_rsp_o.channel,
+             upd_rsp_o.written,
+             upd_rsp_o.sample,
+             rsp_expected[index].rsp.channel,
+             rsp_expected[index].rsp.written,
+             rsp_expected[index].rsp.sample
+             ));
+      end
+    end
+    rsp_expected[index].valid = 1'b0;
+
+    if (dump_pending[index]) begin
+      dumps_checked++;
+      if (dump_expected[index].blanked == '1) full_blank_dumps++;
+      if (dump_expected[index].saturated && $signed(
+              dump_expected[index].acc[2*ArmP]
+          ) < $signed(
+              AccW'(AccHigh)
+          )) begin
+        sticky_dumps++;
+      end
+      if (dump_rd_data_o !== dump_expected[index]) begin
+        string text = $sformatf(
+            "dump of channel %0d sample %0d:", dump_channel[index], dump_expected[index].sample
+        );
+        for (int acc = 0; acc < NumAccs; acc++) begin
+          if (dump_rd_data_o.acc[acc] !== dump_expected[index].acc[acc]) begin
+            text = {
+              text,
+              $sformatf(
+                  " acc%0d %h/%h", acc, dump_rd_data_o.acc[acc], dump_expected[index].acc[acc]
+              )
+            };
+          end
+        end
+        text = {
+          text,
+          $sformatf(
+              " blanked %0d/%0d sat %0b/%0b over %0b/%0b gen %0d/%0d sample %0d",
+              dump_rd_data_o.blanked,
+              dump_expected[index].blanked,
+              dump_rd_data_o.saturated,
+              dump_expected[index].saturated,
+              dump_rd_data_o.overrun,
+              dump_expected[index].overrun,
+              dump_rd_data_o.gen,
+              dump_expected[index].gen,
+              dump_rd_data_o.sample
+          )
+        };
+        fail(text);
+      end
+    end
+    dump_pending[index] = 1'b0;
+
+    if (snap_pending[index]) begin
+      snaps_checked++;
+      if (snap_rd_data_o !== snap_expected[index]) begin
+        fail($sformatf(
+             "snapshot chip %0d frac %h phase %h cycles %h gen %0d run %0b, model %0d %h %h %h %0d %0b",
+             snap_rd_data_o.chip,
+             snap_rd_data_o.frac,
+             snap_rd_data_o.carr_phase,
+             snap_rd_data_o.carr_cycles,
+             snap_rd_data_o.gen,
+             snap_rd_data_o.running,
+             snap_expected[index].chip,
+             snap_expected[index].frac,
+             snap_expected[index].carr_phase,
+             snap_expected[index].carr_cycles,
+             snap_expected[index].gen,
+             snap_expected[index].running
+             ));
+      end
+    end
+    snap_pending[index] = 1'b0;
+
+    if (overrun_o !== pulse_overrun[index] || saturation_o !== pulse_saturation[index] ||
+        window_miss_o !== pulse_miss[index]) begin
+      fail($sformatf(
+           "pulses overrun %0b saturation %0b miss %0b, model %0b %0b %0b",
+           overrun_o,
+           saturation_o,
+           window_miss_o,
+           pulse_overrun[index],
+           pulse_saturation[index],
+           pulse_miss[index]
+           ));
+    end
+    if (saturation_o === 1'b1) saturations_seen++;
+    pulse_overrun[index] = 1'b0;
+    pulse_saturation[index] = 1'b0;
+    pulse_miss[index] = 1'b0;
+  endfunction
+
+  // INPUTS OF THIS CYCLE
+  task automatic drive(longint this_cycle);
+    longint sample = this_cycle / SlotsPerSample;
+    int unsigned slot = int'(this_cycle % SlotsPerSample);
+    int unsigned index = int'(this_cycle % 4);
+    tb_command command = null;
+    tb_update update = null;
+
+    now_sample = sample;
+    time_i.sample = SampleW'(sample);
+    time_i.slot = SlotW'(slot);
+    time_i.tic = tic_samples.exists(sample);
+    if (slot == 0) make_samples(sample);
+    for (int unsigned engine = 0; engine < Engines; engine++) begin
+      window_i[engine] = make_window(SlotsPerSample * engine + slot, sample);
+    end
+
+    // one command and one update among the channels of this slot, those aimed at
+    // exactly this sample first
+    pick_offset++;
+    for (int unsigned step = 0; step < Engines; step++) begin
+      int unsigned channel = SlotsPerSample * ((step + pick_offset) % Engines) + slot;
+      if (command == null && cmd_queue[channel].size() > 0 &&
+          cmd_queue[channel][0].not_before == sample) begin
+        command = cmd_queue[channel].pop_front();
+      end
+    end
+    for (int unsigned step = 0; step < Engines; step++) begin
+      int unsigned channel = SlotsPerSample * ((step + pick_offset) % Engines) + slot;
+      if (command == null && cmd_queue[channel].size() > 0 &&
+          cmd_queue[channel][0].not_before <= sample) begin
+        command = cmd_queue[channel].pop_front();
+      end
+      if (update == null && upd_queue[channel].size() > 0 &&
+          upd_queue[channel][0].not_before <= sample) begin
+        update = upd_queue[channel].pop_front();
+      end
+    end
+
+    cmd_valid_i = 1'b0;
+    cmd_i = '0;
+    if (command != null) begin
+      command.cmd.gen = choose_gen(command.cmd.channel, command.gen_choice);
+      if (command.cmd.op == CmdStart && command.start_lead != 0) begin
+        command.cmd.start_sample = SampleW'(sample + command.start_lead);
+      end
+      cmd_valid_i = 1'b1;
+      cmd_i = command.cmd;
+    end
+
+    upd_valid_i = 1'b0;
+    upd_i = '0;
+    if (update != null) begin
+      update.upd.gen = choose_gen(update.upd.channel, update.gen_choice);
+      upd_valid_i = 1'b1;
+      upd_i = update.upd;
+    end
+
+    dump_rd_valid_i   = 1'b0;
+    dump_rd_channel_i = '0;
+    for (int unsigned channel = 0; channel < Channels; channel++) begin
+      if (timed_read[channel] == this_cycle) begin
+        dump_reads.push_front(channel);
+        timed_read[channel] = -1;
+      end
+    end
+    if (dump_reads.size() > 0) begin
+      int unsigned channel = dump_reads.pop_front();
+      dump_rd_valid_i = 1'b1;
+      dump_rd_channel_i = ChannelW'(channel);
+      dump_expected[(this_cycle+2)%4] = model[channel].hold;
+      dump_pending[(this_cycle+2)%4] = 1'b1;
+      dump_channel[(this_cycle+2)%4] = channel;
+      model[channel].hold_full = 1'b0;
+    end
+
+    snap_rd_valid_i   = 1'b0;
+    snap_rd_channel_i = '0;
+    if (snap_reads.size() > 0) begin
+      int unsigned channel = snap_reads.pop_front();
+      snap_rd_valid_i = 1'b1;
+      snap_rd_channel_i = ChannelW'(channel);
+      snap_expected[(this_cycle+2)%4] = snap_model[channel];
+      snap_pending[(this_cycle+2)%4] = 1'b1;
+    end
+
+    #1;
+    cmd_taken[index] = null;
+    upd_taken[index] = null;
+    if (command != null) begin
+      if (cmd_ready_o !== 1'b1) fail("command not taken in its slot");
+      cmd_taken[index] = command;
+    end
+    if (update != null) begin
+      if (upd_ready_o !== 1'b1) fail("update not taken in its slot");
+      upd_taken[index] = update;
+    end
+  endtask
+
+  task automatic drive_reset();
+    time_i = '0;
+    for (int band = 0; band < NumBands; band++) smp_i[band] = '0;
+    for (int engine = 0; engine < Engines; engine++) window_i[engine] = '0;
+    cmd_valid_i = 1'b0;
+    cmd_i = '0;
+    upd_valid_i = 1'b0;
+    upd_i = '0;
+    dump_rd_valid_i = 1'b0;
+    dump_rd_channel_i = '0;
+    snap_rd_valid_i = 1'b0;
+    snap_rd_channel_i = '0;
+  endtask
+
+  // CLOCK LOOP
+  bit running = 1'b0;
+
+  always @(negedge clk) begin
+    if (!running) begin
+      drive_reset();
+    end else begin
+      if (cycle >= 2) check_events(cycle - 2);
+      check_outputs(cycle);
+      drive(cycle);
+      cycle++;
+      if (cycle > Watchdog) $fatal(1, "watchdog expired");
+    end
+  end
+
+  task automatic wait_sample(longint sample);
+    while (now_sample < sample) @(negedge clk);
+  endtask
+
+  // Sample at which the channel's next epoch falls, counted from the next sample it will run.
+  function automatic longint next_epoch(int unsigned channel);
+    int ahead = model[channel].samples_to_epoch(200_000);
+    return ahead < 0 ? -1 : stepped[channel] + 1 + ahead;
+  endfunction
+
+  function automatic bit all_tracking();
+    for (int unsigned channel = 0; channel < Channels; channel++) begin
+      if (model[channel].mode != RefTrack) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  task automatic wait_tracking();
+    while (!all_tracking()) @(negedge clk);
+  endtask
+
+  task automatic start_all(svr_mod_e modulation, bit mixed);
+    for (int unsigned channel = 0; channel < Channels; channel++) begin
+      queue_random_start(channel, mixed ? random_modulation() : modulation, 4 + channel % 7);
+    end
+    wait_tracking();
+  endtask
+
+  task automatic random_updates(int unsigned count, int unsigned stale_percent);
+    for (int unsigned round = 0; round < count; round++) begin
+      int unsigned channel = $urandom % Channels;
+      gen_choice_e choice = $urandom % 100 < stale_percent ? GenStale : GenCurrent;
+      queue_update(channel, $urandom, chip_rate(100, 900), choice, now_sample + $urandom % 20);
+      wait_sample(now_sample + 1 + $urandom % 8);
+    end
+  endtask
+
+  task automatic drain(int unsigned samples);
+    wait_sample(now_sample + samples);
+  endtask
+
+  // TESTS
+  task automatic test_bpsk();
+    start_all(ModBpsk1, 1'b0);
+    random_updates(60, 10);
+    drain(5000);
+  endtask
+
+  task automatic test_start();
+    start_all(ModBpsk1, 1'b1);
+    drain(400);
+    // restart onto a live channel with a held dump and a pending slew
+    for (int round = 0; round < 6; round++) begin
+      int unsigned channel = $urandom % Channels;
+      longint epoch = next_epoch(channel);
+      withhold[channel] = 1'b1;
+      wait_sample(epoch + 2);
+      queue_slew(channel, 64'sd1 << 31, GenCurrent, now_sample);
+      queue_random_start(channel, random_modulation(), now_sample + 3);
+      wait_sample(now_sample + 30);
+      withhold[channel] = 1'b0;
+      if (model[channel].hold_full) dump_reads.push_back(channel);
+      drain(100);
+    end
+    // start chip just before the end of the code
+    for (int unsigned channel = 0; channel < Channels; channel += 2) begin
+      ref_code code = random_code(40, 120);
+      queue_start(channel, random_words(ModBpsk1), code, 70, 0, code.length - 1, 32'hFFFF_FF00,
+                  now_sample);
+    end
+    // a start on a TIC sample, a stop while waiting and a stop while tracking
+    tic_samples[now_sample+90] = 1'b1;
+    queue_start(0, random_words(ModSinBoc), random_code(40, 120), 0, now_sample + 90, 5, 0,
+                now_sample);
+    if (Channels > 1) begin
+      queue_random_start(1, ModBpsk1, now_sample);
+      queue_stop(1, now_sample + 20);
+      queue_random_start(1, ModBpsk1, now_sample + 40);
+    end
+    queue_stop(Channels - 1, now_sample + 10);
+    drain(800);
+    for (int unsigned channel = 0; channel < Channels; channel++) begin
+      if (model[channel].mode == RefIdle) queue_random_start(channel, ModBpsk1, now_sample);
+    end
+    drain(800);
+  endtask
+
+  // Waits until the channel's armed commit has passed its guard. Returns 0 when the
+  // commit took effect first or the arm was not taken.
+  task automatic wait_guarded(int unsigned channel, output bit guarded);
+    int unsigned commits = model[channel].commits;
+    longint limit = now_sample + 20_000;
+    while (!model[channel].armed && model[channel].commits == commits && now_sample < limit) begin
+      @(negedge clk);
+    end
+    while (model[channel].armed && model[channel].guard < CommitGuardChips && now_sample < limit) begin
+      @(negedge clk);
+    end
+    guarded = model[channel].armed && model[channel].commits == commits;
+  endtask
+
+  task automatic commit_rounds(int unsigned channel, int rounds);
+    for (int round = 0; round < rounds; round++) begin
+      longint epoch;
+      bit guarded;
+      while (model[channel].armed || model[channel].mode != RefTrack) drain(1);
+      // arm either just after an epoch or within the guard of the next one
+      epoch = next_epoch(channel);
+      if (round % 2 == 0) wait_sample(epoch + 1);
+      else wait_sample(epoch - 20 > now_sample ? epoch - 20 : now_sample);
+      queue_arm(channel, random_words(random_modulation()), random_code(40, 240), now_sample);
+      wait_guarded(channel, guarded);
+      if (!guarded) continue;
+      // a commit, a slew and a dump in one sample period, and stale writes after it
+      epoch = next_epoch(channel);
+      queue_slew(channel, 64'sd1 << 30, GenCurrent, epoch - 1);
+      queue_slew(channel, -(64'sd1 << 30), GenCurrent, epoch);
+      queue_immediate(channel, 1'b1, $urandom, GenCurrent, epoch);
+      queue_update(channel, $urandom, chip_rate(100, 900), GenCurrent, epoch);
+      queue_update(channel, $urandom, chip_rate(100, 900), GenStale, epoch + 2);
+      queue_immediate(channel, 1'b0, chip_rate(100, 900), GenStale, epoch + 3);
+      queue_immediate(channel, 1'b0, chip_rate(100, 900), GenCurrent, epoch + 4);
+      wait_sample(epoch + 6);
+    end
+  endtask
+
+  task automatic test_commit();
+    start_all(ModBpsk1, 1'b1);
+    for (int unsigned channel = 0; channel < Channels; channel++) begin
+      automatic int unsigned thread_channel = channel;
+      fork
+        begin
+          drain(thread_channel % 17);
+          commit_rounds(thread_channel, 6);
+        end
+      join_none
+    end
+    wait fork;
+    drain(600);
+  endtask
+
+  task automatic slew_rounds(int unsigned channel, int rounds);
+    for (int round = 0; round < rounds; round++) begin
+      longint amount;
+      longint epoch = next_epoch(channel);
+      int unsigned kind = $urandom % 5;
+      int unsigned landing = $urandom % 4;
+      unique case (kind)
+        0: amount = 64'sd1 << 31;
+        1: amount = -(64'sd1 << 31);
+        2: amount = longint'($urandom % 4 + 1) <<< 32;
+        3: amount = -(longint'($urandom % 4 + 1) <<< 32);
+        default: amount = longint'($signed($urandom)) <<< ($urandom % 8);
+      endcase
+      // land the move on the epoch sample, either side of it, or anywhere
+      unique case (landing)
+        0: queue_slew(channel, amount, GenCurrent, epoch);
+        1: queue_slew(channel, amount, GenCurrent, epoch - 1);
+        2: queue_slew(channel, amount, GenCurrent, epoch + 1);
+        default: queue_slew(channel, amount, $urandom % 4 == 0 ? GenStale : GenCurrent, now_sample);
+      endcase
+      if ($urandom % 6 == 0)
+        queue_immediate(channel, 1'b0, chip_rate(100, 900), GenCurrent, now_sample);
+      wait_sample(epoch + 2 + $urandom % 40);
+    end
+  endtask
+
+  task automatic test_slew();
+    start_all(ModBpsk1, 1'b1);
+    for (int unsigned channel = 0; channel < Channels; channel++) begin
+      automatic int unsigned thread_channel = channel;
+      fork
+        slew_rounds(thread_channel, 12);
+      join_none
+    end
+    wait fork;
+    // slews near the limits of the remainder
+    queue_slew(0, SlewHigh, GenCurrent, now_sample);
+    queue_slew(0, SlewHigh, GenCurrent, now_sample);
+    drain(300);
+    queue_slew(0, SlewLow, GenCurrent, now_sample);
+    queue_slew(0, SlewLow, GenCurrent, now_sample);
+    queue_slew(0, SlewLow, GenCurrent, now_sample);
+    drain(1500);
+  endtask
+
+  task automatic test_blank();
+    blank_percent = 30;
+    start_all(ModBpsk1, 1'b1);
+    random_updates(20, 0);
+    drain(5000);
+  endtask
+
+  task automatic test_tic();
+    longint epoch;
+    start_all(ModBpsk1, 1'b1);
+    for (int round = 0; round < 40; round++) begin
+      tic_samples[now_sample+20+$urandom%20] = 1'b1;
+      drain(45);
+    end
+    // TICs on the epoch of channel 0, one sample before and one after
+    for (int offset = -1; offset <= 1; offset++) begin
+      epoch = next_epoch(0);
+      if (epoch < now_sample + 4) begin
+        drain(10);
+        epoch = next_epoch(0);
+      end
+      tic_samples[epoch+offset] = 1'b1;
+      wait_sample(epoch + 30);
+    end
+    // TICs around a commit epoch and a dry-run epoch
+    queue_arm(0, random_words(ModBpsk1), random_code(40, 100), now_sample);
+    while (!model[0].armed || model[0].guard < CommitGuardChips) @(negedge clk);
+    epoch = next_epoch(0);
+    tic_samples[epoch] = 1'b1;
+    wait_sample(epoch + 30);
+    queue_random_start(0, ModBpsk1, now_sample);
+    while (model[0].mode != RefDry) @(negedge clk);
+    epoch = next_epoch(0);
+    tic_samples[epoch] = 1'b1;
+    tic_samples[epoch+25] = 1'b1;
+    drain(1000);
+  endtask
+
+  task automatic test_boc();
+    for (int unsigned channel = 0; channel < Channels; channel++) begin
+      svr_chan_words_t words;
+      ref_code code = random_code(40, 160);
+      words = random_words(svr_mod_e'(channel % 4));
+      if (channel % 8 >= 4) begin
+        words.offsets.very = 13'd2048;
+        words.offsets.early_late = 13'd683;
+      end
+      if (channel % 3 == 2) begin
+        words.offsets.very = 13'd8191;
+        words.offsets.early_late = 13'd4096;
+      end
+      queue_start(channel, words, code, 64 + channel % 9, 0, $urandom % code.length, $urandom, 2);
+    end
+    wait_tracking();
+    for (int unsigned channel = 0; channel < Channels; channel++) begin
+      svr_chan_words_t words = random_words(ModCboc);
+      words.sinboc_replica = channel % 2 == 0;
+      queue_arm(channel, words, random_code(40, 160), now_sample + 200);
+    end
+    drain(2500);
+  endtask
+
+  task automatic test_overrun();
+    start_all(ModBpsk1, 1'b1);
+    // hold off the reads of some channels across several epochs
+    for (int unsigned channel = 1; channel < Channels; channel += 2) withhold[channel] = 1'b1;
+    if (Channels == 3) withhold[2] = 1'b1;
+    drain(1500);
+    // a read one clock after the slot clock of an epoch still frees the register for
+    // that epoch, and a read two clocks after it does not
+    for (int offset = 1; offset <= 2; offset++) begin
+      longint epoch;
+      while (!model[1].hold_full) drain(1);
+      epoch = next_epoch(1);
+      while (epoch < now_sample + 3) begin
+        drain(1);
+        epoch = next_epoch(1);
+      end
+      timed_read[1] = SlotsPerSample * epoch + 1 + offset;
+      wait_sample(epoch + 2);
+    end
+    for (int unsigned channel = 0; channel < Channels; channel++) begin
+      if (withhold[channel] && model[channel].hold_full) dump_reads.push_back(channel);
+      withhold[channel] = 1'b0;
+    end
+    drain(500);
+  endtask
+
+  task automatic test_limits();
+    svr_chan_words_t words = random_words(ModCboc);
+    ref_code code = new(1023, 1'b0);
+    ref_code long_code = new(1023, 1'b1);
+    int unsigned dumps;
+    words.band = 1'b0;
+    words.carr_inc = '0;
+    words.sinboc_replica = 1'b0;
+    words.code_inc = chip_rate(25, 25);
+    // band 0 follows the prompt of channel 0 and turns against it late in the code
+    follow_channel = 0;
+    follow_turn = 850;
+    blank_percent = 0;
+    queue_start(0, words, code, 70, 0, 1000, 0, 2);
+    words = random_words(ModBpsk1);
+    words.band = 1'b0;
+    words.code_inc = chip_rate(15, 15);
+    queue_start(1, words, long_code, 70, 0, 1010, 0, 2);
+    for (int unsigned channel = 2; channel < Channels; channel++) begin
+      queue_random_start(channel, ModBpsk1, 4 + channel % 7);
+    end
+    wait_tracking();
+    while (model[0].saturations == 0) drain(1);
+    // a whole integration of channel 1 blanked, past the range of the count
+    blank_all = 1'b1;
+    dumps = model[1].dumps;
+    while (model[1].dumps < dumps + 2) drain(1);
+    blank_all = 1'b0;
+    drain(200);
+  endtask
+
+  task automatic test_miss();
+    int unsigned channel = Channels - 1;
+    start_all(ModBpsk1, 1'b0);
+    drain(200);
+    absent_from[channel] = now_sample + 10;
+    absent_to[channel]   = now_sample + 29;
+    drain(600);
+  endtask
+
+  task automatic test_mixed();
+    blank_percent = 5;
+    start_all(ModBpsk1, 1'b1);
+    for (int round = 0; round < 300; round++) begin
+      int unsigned channel = $urandom % Channels;
+      int unsigned kind = $urandom % 10;
+      unique case (kind)
+        0:
+        if (model[channel].mode == RefTrack && !model[channel].armed) begin
+          queue_arm(channel, random_words(random_modulation()), random_code(40, 240), now_sample);
+        end
+        1:
+        queue_slew(channel, longint'($signed($urandom)) <<< ($urandom % 4), GenCurrent, now_sample);
+        2: if ($urandom % 4 == 0) queue_random_start(channel, random_modulation(), now_sample);
+        3:
+        if ($urandom % 8 == 0) begin
+          queue_stop(channel, now_sample);
+          queue_random_start(channel, random_modulation(), now_sample + 50);
+        end
+        4: tic_samples[now_sample+25+$urandom%10] = 1'b1;
+        5: queue_immediate(channel, 1'(($urandom)), chip_rate(100, 900), GenCurrent, now_sample);
+        default:
+        queue_update(channel, $urandom, chip_rate(100, 900),
+                     $urandom % 8 == 0 ? GenStale : GenCurrent, now_sample);
+      endcase
+      drain(1 + $urandom % 12);
+    end
+    drain(1500);
+  endtask
+
+  // MAIN
+  initial begin
+    int unsigned seed;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "bpsk";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    for (int unsigned channel = 0; channel < Channels; channel++) begin
+      model[channel] = new(channel);
+      stepped[channel] = -1;
+      withhold[channel] = 1'b0;
+      absent_from[channel] = -1;
+      absent_to[channel] = -2;
+      timed_read[channel] = -1;
+    end
+    for (int index = 0; index < 4; index++) begin
+      cmd_taken[index] = null;
+      upd_taken[index] = null;
+      rsp_expected[index].valid = 1'b0;
+      dump_pending[index] = 1'b0;
+      snap_pending[index] = 1'b0;
+      pulse_overrun[index] = 1'b0;
+      pulse_saturation[index] = 1'b0;
+      pulse_miss[index] = 1'b0;
+    end
+    foreach (blank_burst[band]) blank_burst[band] = 0;
+
+    drive_reset();
+    repeat (ResetCycles) @(negedge clk);
+    rst_n   = 1'b1;
+    running = 1'b1;
+    wait_sample(4);
+
+    unique case (test_name)
+      "bpsk": test_bpsk();
+      "start": test_start();
+      "commit": test_commit();
+      "slew": test_slew();
+      "blank": test_blank();
+      "tic": test_tic();
+      "boc": test_boc();
+      "overrun": test_overrun();
+      "limits": test_limits();
+      "miss": test_miss();
+      "mixed": test_mixed();
+      default: $fatal(1, "unknown test %s", test_name);
+    endcase
+
+    // let every read finish
+    while (dump_reads.size() > 0 || snap_reads.size() > 0) @(negedge clk);
+    repeat (8) @(negedge clk);
+
+    if (window_misses_o != 16'(misses_expected)) begin
+      fail($sformatf("window miss count %0d, model %0d", window_misses_o, misses_expected));
+    end
+    if (dumps_checked == 0 || events_checked == 0) fail("nothing was checked");
+    if (test_name == "overrun" && drops_expected == 0) fail("no overrun was produced");
+    if (test_name == "limits" && (saturations_seen == 0 || full_blank_dumps == 0 || sticky_dumps == 0)) begin
+      fail($sformatf(
+           "limits not reached: %0d saturations, %0d fully blanked, %0d sticky",
+           saturations_seen,
+           full_blank_dumps,
+           sticky_dumps
+           ));
+    end
+    if (test_name == "commit" && commits_seen == 0) fail("no commit took effect");
+    if (test_name == "tic" && snaps_checked == 0) fail("no snapshot was read");
+
+    $display(
+        "SUMMARY test %s engines %0d seed %0d: %0d events, %0d dumps, %0d snapshots, %0d responses (%0d stale), %0d commits, %0d drops, %0d saturations, %0d misses",
+        test_name, Engines, seed, events_checked, dumps_checked, snaps_checked, responses_checked,
+        stale_updates, commits_seen, drops_expected, saturations_seen, misses_expected);
+    $display("EXPECT a_no_overrun %0d", drops_expected);
+    $display("EXPECT a_window_word_present %0d", misses_expected);
+    if (errors == 0) $display("RESULT PASS");
+    else $display("RESULT FAIL %0d mismatches", errors);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,303 @@
+// Correlator engines with their command, update and read routing.
+module svr_corr
+  import svr_pkg::*;
+#(
+    parameter  svr_cfg_t    Cfg         = SvrCfgDefault,
+    parameter  type         smp_t       = svr_smp_t,
+    parameter  type         time_t      = svr_time_t,
+    parameter  type         chcmd_t     = svr_chcmd_t,
+    parameter  type         upd_req_t   = svr_upd_req_t,
+    parameter  type         upd_rsp_t   = svr_upd_rsp_t,
+    parameter  type         dump_t      = svr_dump_t,
+    parameter  type         snapshot_t  = svr_snapshot_t,
+    parameter  type         eng_event_t = svr_eng_event_t,
+    parameter  type         window_t    = svr_window_t,
+    parameter  type         win_word_t  = svr_win_word_t,
+    localparam int unsigned MissCountW  = 16
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // TIME AND SAMPLES
+    input time_t time_i,
+    input smp_t  smp_i [Cfg.Bands],
+
+    // CHANNEL COMMANDS
+    input  logic   cmd_valid_i,
+    output logic   cmd_ready_o,
+    input  chcmd_t cmd_i,
+
+    // LOOP UPDATES
+    input  logic     upd_valid_i,
+    output logic     upd_ready_o,
+    input  upd_req_t upd_i,
+    output logic     upd_rsp_valid_o,
+    output upd_rsp_t upd_rsp_o,
+
+    // ENGINE STATE
+    output eng_event_t event_o [Cfg.Engines],
+    input  window_t    window_i[Cfg.Engines],
+
+    // DUMP AND SNAPSHOT READS
+    input  logic                     dump_rd_valid_i,
+    input  logic      [ChannelW-1:0] dump_rd_channel_i,
+    output dump_t                    dump_rd_data_o,
+    input  logic                     snap_rd_valid_i,
+    input  logic      [ChannelW-1:0] snap_rd_channel_i,
+    output snapshot_t                snap_rd_data_o,
+
+    // EVENTS
+    output logic                  overrun_o,
+    output logic                  saturation_o,
+    output logic                  window_miss_o,
+    output logic [MissCountW-1:0] window_misses_o
+);
+
+  localparam int unsigned Engines = Cfg.Engines;
+  localparam int unsigned EngineSelW = EngineW + 1;  // channels 48 to 63 map past the last engine
+
+  // Channel c runs on engine c / 3 in slot c % 3. For c below 64,
+  // floor(43 c / 128) equals c / 3.
+  function automatic logic [EngineSelW-1:0] channel_engine(input logic [ChannelW-1:0] channel);
+    logic [ChannelW+6:0] scaled;
+    scaled = (ChannelW + 7)'(channel) * (ChannelW + 7)'(43);
+    return EngineSelW'(scaled >> 7);
+  endfunction
+
+  function automatic logic [SlotW-1:0] channel_slot(input logic [ChannelW-1:0] channel);
+    logic [ChannelW-1:0] base;
+    base = ChannelW'(channel_engine(channel)) * ChannelW'(SlotsPerSample);
+    return SlotW'(channel - base);
+  endfunction
+
+  function automatic logic channel_present(input logic [ChannelW-1:0] channel);
+    return channel < ChannelW'(SlotsPerSample * Engines);
+  endfunction
+
+  // TIME PIPELINE
+  time_t time_s1_q;
+  time_t time_s2_q;
+  logic  alive_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      time_s1_q <= '0;
+      time_s2_q <= '0;
+      alive_q   <= 1'b0;
+    end else begin
+      time_s1_q <= time_i;
+      time_s2_q <= time_s1_q;
+      alive_q   <= 1'b1;
+    end
+  end
+
+  // COMMAND AND UPDATE ROUTING
+  // A command or update is taken only in a clock of its channel's slot and
+  // reaches the engine two clocks later, when that channel is in stage 2.
+  logic                      cmd_accept;
+  logic                      upd_accept;
+  logic                      cmd_valid_q [2];
+  logic     [EngineSelW-1:0] cmd_engine_q[2];
+  chcmd_t                    cmd_q       [2];
+  logic                      upd_valid_q [2];
+  logic     [EngineSelW-1:0] upd_engine_q[2];
+  upd_req_t                  upd_q       [2];
+
+  assign cmd_ready_o = alive_q && channel_slot(cmd_i.channel) == time_i.slot;
+  assign upd_ready_o = alive_q && channel_slot(upd_i.channel) == time_i.slot;
+  assign cmd_accept  = cmd_valid_i && cmd_ready_o;
+  assign upd_accept  = upd_valid_i && upd_ready_o;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned stage = 0; stage < 2; stage++) begin
+        cmd_valid_q[stage] <= 1'b0;
+        upd_valid_q[stage] <= 1'b0;
+      end
+    end else begin
+      cmd_valid_q[0] <= cmd_accept;
+      cmd_valid_q[1] <= cmd_valid_q[0];
+      upd_valid_q[0] <= upd_accept;
+      upd_valid_q[1] <= upd_valid_q[0];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    cmd_engine_q[0] <= channel_engine(cmd_i.channel);
+    cmd_engine_q[1] <= cmd_engine_q[0];
+    cmd_q[0] <= cmd_i;
+    cmd_q[1] <= cmd_q[0];
+    upd_engine_q[0] <= channel_engine(upd_i.channel);
+    upd_engine_q[1] <= upd_engine_q[0];
+    upd_q[0] <= upd_i;
+    upd_q[1] <= upd_q[0];
+  end
+
+  // READ ROUTING
+  logic [EngineSelW-1:0] dump_rd_engine;
+  logic [SlotW-1:0] dump_rd_slot;
+  logic [EngineSelW-1:0] dump_rd_engine_q;
+  logic [SlotW-1:0] dump_rd_slot_q;
+  logic [EngineSelW-1:0] snap_rd_engine_q;
+  logic [SlotW-1:0] snap_rd_slot_q;
+
+  assign dump_rd_engine = channel_engine(dump_rd_channel_i);
+  assign dump_rd_slot   = channel_slot(dump_rd_channel_i);
+
+  always_ff @(posedge clk) begin
+    dump_rd_engine_q <= dump_rd_engine;
+    dump_rd_slot_q   <= dump_rd_slot;
+    snap_rd_engine_q <= channel_engine(snap_rd_channel_i);
+    snap_rd_slot_q   <= channel_slot(snap_rd_channel_i);
+  end
+
+  // ENGINES
+  logic      [Engines-1:0] upd_written;
+  logic      [Engines-1:0] engine_overrun;
+  logic      [Engines-1:0] engine_saturation;
+  logic      [Engines-1:0] engine_miss;
+  dump_t                   engine_dump       [Engines];
+  snapshot_t               engine_snap       [Engines];
+
+  for (genvar engine = 0; engine < Engines; engine++) begin : g_engine
+    svr_corr_engine #(
+        .Cfg        (Cfg),
+        .EngineIndex(engine),
+        .smp_t      (smp_t),
+        .time_t     (time_t),
+        .chcmd_t    (chcmd_t),
+        .upd_req_t  (upd_req_t),
+        .dump_t     (dump_t),
+        .snapshot_t (snapshot_t),
+        .eng_event_t(eng_event_t),
+        .window_t   (window_t),
+        .win_word_t (win_word_t)
+    ) u_engine (
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .time_i          (time_i),
+        .time_s1_i       (time_s1_q),
+        .time_s2_i       (time_s2_q),
+        .smp_i           (smp_i),
+        .window_i        (window_i[engine]),
+        .cmd_valid_i     (cmd_valid_q[1] && cmd_engine_q[1] == EngineSelW'(engine)),
+        .cmd_i           (cmd_q[1]),
+        .upd_valid_i     (upd_valid_q[1] && upd_engine_q[1] == EngineSelW'(engine)),
+        .upd_i           (upd_q[1]),
+        .upd_written_o   (upd_written[engine]),
+        .event_o         (event_o[engine]),
+        .dump_free_i     (dump_rd_valid_i && dump_rd_engine == EngineSelW'(engine)),
+        .dump_free_slot_i(dump_rd_slot),
+        .dump_read_slot_i(dump_rd_slot_q),
+        .dump_read_data_o(engine_dump[engine]),
+        .snap_read_slot_i(snap_rd_slot_q),
+        .snap_read_data_o(engine_snap[engine]),
+        .overrun_o       (engine_overrun[engine]),
+        .saturation_o    (engine_saturation[engine]),
+        .window_miss_o   (engine_miss[engine])
+    );
+  end
+
+  // UPDATE RESPONSE
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      upd_rsp_valid_o <= 1'b0;
+    end else begin
+      upd_rsp_valid_o <= upd_valid_q[1];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    upd_rsp_o.channel <= upd_q[1].channel;
+    upd_rsp_o.written <= |upd_written;
+    upd_rsp_o.sample  <= time_s2_q.sample + 1'b1;
+  end
+
+  // READ DATA
+  always_ff @(posedge clk) begin
+    dump_rd_data_o <= '0;
+    snap_rd_data_o <= '0;
+    for (int unsigned engine = 0; engine < Engines; engine++) begin
+      if (dump_rd_engine_q == EngineSelW'(engine)) begin
+        dump_rd_data_o <= engine_dump[engine];
+      end
+      if (snap_rd_engine_q == EngineSelW'(engine)) begin
+        snap_rd_data_o <= engine_snap[engine];
+      end
+    end
+  end
+
+  // EVENT PULSES
+  logic [EngineSelW-1:0] missing_engines;
+  logic [  MissCountW:0] misses_next;
+
+  always_comb begin
+    missing_engines = '0;
+    for (int unsigned engine = 0; engine < Engines; engine++) begin
+      missing_engines = missing_engines + EngineSelW'(engine_miss[engine]);
+    end
+    misses_next = (MissCountW + 1)'(window_misses_o) + (MissCountW + 1)'(missing_engines);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      overrun_o <= 1'b0;
+      saturation_o <= 1'b0;
+      window_miss_o <= 1'b0;
+      window_misses_o <= '0;
+    end else begin
+      overrun_o <= |engine_overrun;
+      saturation_o <= |engine_saturation;
+      window_miss_o <= |engine_miss;
+      window_misses_o <= misses_next[MissCountW] ? '1 : misses_next[MissCountW-1:0];
+    end
+  end
+
+`ifndef SYNTHESIS
+  // ASSERTIONS
+  /* verilator lint_off SYNCASYNCNET */  // checks sample rst_n only to disable themselves
+  a_command_channel_present :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_accept |-> channel_present(
+      cmd_i.channel
+  ))
+  else $error("command for a channel this build lacks");
+
+  a_update_channel_present :
+  assert property (@(posedge clk) disable iff (!rst_n) upd_accept |-> channel_present(
+      upd_i.channel
+  ))
+  else $error("loop update for a channel this build lacks");
+
+  a_dump_read_channel_present :
+  assert property (@(posedge clk) disable iff (!rst_n) dump_rd_valid_i |-> channel_present(
+      dump_rd_channel_i
+  ))
+  else $error("dump read of a channel this build lacks");
+
+  a_snap_read_channel_present :
+  assert property (@(posedge clk) disable iff (!rst_n) snap_rd_valid_i |-> channel_present(
+      snap_rd_channel_i
+  ))
+  else $error("snapshot read of a channel this build lacks");
+
+  a_one_response_per_update :
+  assert property (@(posedge clk) disable iff (!rst_n) upd_accept |-> ##3 upd_rsp_valid_o)
+  else $error("loop update without its response");
+
+  a_command_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cmd_valid_i && !cmd_ready_o |=> cmd_valid_i && $stable(
+      cmd_i
+  ))
+  else $error("command withdrawn before it was taken");
+
+  a_update_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    upd_valid_i && !upd_ready_o |=> upd_valid_i && $stable(
+      upd_i
+  ))
+  else $error("update withdrawn before it was taken");
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule

@@ -1,0 +1,212 @@
+// Saturating accumulators and dump holding registers of one engine's three channels.
+module svr_corr_accum
+  import svr_pkg::*;
+#(
+    parameter type dump_t = svr_dump_t,
+    localparam int unsigned ProductW = 13
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // STAGE 1
+    input  logic        [  SlotW-1:0]               slot_s1_i,
+    input  logic signed [NumArms-1:0][ProductW-1:0] product_i_i,
+    input  logic signed [NumArms-1:0][ProductW-1:0] product_q_i,
+    input  logic        [NumArms-1:0]               negative_i,
+    input  logic                                    add_i,        // correlating, not blanked
+    input  logic                                    blank_i,      // correlating, blanked
+    input  logic                                    close_i,      // integration ends here
+    output logic                                    dump_o,       // the dump will be held
+
+    // STAGE 2
+    input logic [     SlotW-1:0] slot_s2_i,
+    input logic                  clear_i,     // start or stop after the sample
+    input logic [      GenW-1:0] gen_i,
+    input logic [   SampleW-1:0] sample_i,
+    input logic [CarrPhaseW-1:0] carr_inc_i,
+    input logic [ CodeFracW-1:0] code_inc_i,
+
+    // HOLDING READ
+    input  logic              free_i,
+    input  logic  [SlotW-1:0] free_slot_i,
+    input  logic  [SlotW-1:0] read_slot_i,
+    output dump_t             read_data_o,
+
+    output logic overrun_o,
+    output logic saturation_o
+);
+
+  localparam int unsigned Slots = SlotsPerSample;
+  localparam int unsigned SumW = AccW + 1;
+  localparam logic signed [AccW-1:0] AccMax = {1'b0, {(AccW - 1) {1'b1}}};
+  localparam logic signed [AccW-1:0] AccMin = {1'b1, {(AccW - 1) {1'b0}}};
+
+  typedef logic signed [NumAccs-1:0][AccW-1:0] acc_set_t;
+
+  // HOLDING CHECK
+  logic hold_valid_q[Slots];
+  logic hold_full;
+
+  always_comb begin
+    hold_full = hold_valid_q[slot_s1_i] && !(free_i && free_slot_i == slot_s1_i);
+    dump_o = close_i && !hold_full;
+  end
+
+  // STAGE 1 REGISTERS
+  logic signed [NumArms-1:0][ProductW-1:0] product_i_q;
+  logic signed [NumArms-1:0][ProductW-1:0] product_q_q;
+  logic        [NumArms-1:0]               negative_q;
+  logic                                    add_q;
+  logic                                    blank_q;
+  logic                                    close_q;
+  logic                                    write_q;
+  logic                                    drop_q;
+
+  always_ff @(posedge clk) begin
+    product_i_q <= product_i_i;
+    product_q_q <= product_q_i;
+    negative_q  <= negative_i;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      add_q   <= 1'b0;
+      blank_q <= 1'b0;
+      close_q <= 1'b0;
+      write_q <= 1'b0;
+      drop_q  <= 1'b0;
+    end else begin
+      add_q   <= add_i;
+      blank_q <= blank_i;
+      close_q <= close_i;
+      write_q <= dump_o;
+      drop_q  <= close_i && hold_full;
+    end
+  end
+
+  // ACCUMULATE
+  acc_set_t                   acc_q         [Slots];
+  logic     [BlankCountW-1:0] blanked_q     [Slots];
+  logic                       saturated_q   [Slots];
+  logic                       overrun_q     [Slots];
+  acc_set_t                   acc_sum;
+  logic     [    NumAccs-1:0] acc_clipped;
+  logic     [BlankCountW-1:0] blanked_sum;
+  logic                       saturated_sum;
+
+  always_comb begin
+    for (int unsigned arm = 0; arm < NumArms; arm++) begin
+      for (int unsigned rail = 0; rail < 2; rail++) begin
+        logic signed [ProductW-1:0] product;
+        logic signed [SumW-1:0] addend;
+        logic signed [SumW-1:0] total;
+        product = rail == 0 ? product_i_q[arm] : product_q_q[arm];
+        addend  = SumW'(product);
+        if (negative_q[arm]) begin
+          addend = -addend;
+        end
+        if (!add_q) begin
+          addend = '0;
+        end
+        total = SumW'($signed(acc_q[slot_s2_i][2*arm+rail])) + addend;
+        acc_clipped[2*arm+rail] = total[SumW-1] != total[SumW-2];
+        if (!acc_clipped[2*arm+rail]) begin
+          acc_sum[2*arm+rail] = total[AccW-1:0];
+        end else if (total[SumW-1]) begin
+          acc_sum[2*arm+rail] = AccMin;
+        end else begin
+          acc_sum[2*arm+rail] = AccMax;
+        end
+      end
+    end
+
+    blanked_sum = blanked_q[slot_s2_i];
+    if (blank_q && blanked_sum != '1) begin
+      blanked_sum = blanked_sum + 1'b1;
+    end
+    saturated_sum = saturated_q[slot_s2_i] || |acc_clipped;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned slot = 0; slot < Slots; slot++) begin
+        acc_q[slot] <= '0;
+        blanked_q[slot] <= '0;
+        saturated_q[slot] <= 1'b0;
+        overrun_q[slot] <= 1'b0;
+      end
+    end else begin
+      if (close_q || clear_i) begin
+        acc_q[slot_s2_i] <= '0;
+        blanked_q[slot_s2_i] <= '0;
+        saturated_q[slot_s2_i] <= 1'b0;
+      end else begin
+        acc_q[slot_s2_i] <= acc_sum;
+        blanked_q[slot_s2_i] <= blanked_sum;
+        saturated_q[slot_s2_i] <= saturated_sum;
+      end
+      if (write_q) begin
+        overrun_q[slot_s2_i] <= 1'b0;
+      end else if (drop_q) begin
+        overrun_q[slot_s2_i] <= 1'b1;
+      end
+    end
+  end
+
+  // HOLDING REGISTERS
+  dump_t hold_q[Slots];
+
+  always_ff @(posedge clk) begin
+    if (write_q) begin
+      hold_q[slot_s2_i].acc <= acc_sum;
+      hold_q[slot_s2_i].blanked <= blanked_sum;
+      hold_q[slot_s2_i].saturated <= saturated_sum;
+      hold_q[slot_s2_i].overrun <= overrun_q[slot_s2_i];
+      hold_q[slot_s2_i].gen <= gen_i;
+      hold_q[slot_s2_i].sample <= sample_i;
+      hold_q[slot_s2_i].carr_inc <= carr_inc_i;
+      hold_q[slot_s2_i].code_inc <= code_inc_i;
+    end
+  end
+
+  // A read frees its register in the same clock. It wins over a dump written
+  // in that clock, because the read data is taken one clock later and so
+  // returns that dump.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned slot = 0; slot < Slots; slot++) begin
+        hold_valid_q[slot] <= 1'b0;
+      end
+    end else begin
+      for (int unsigned slot = 0; slot < Slots; slot++) begin
+        if (free_i && free_slot_i == SlotW'(slot)) begin
+          hold_valid_q[slot] <= 1'b0;
+        end else if (write_q && slot_s2_i == SlotW'(slot)) begin
+          hold_valid_q[slot] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assign read_data_o  = hold_q[read_slot_i];
+  assign overrun_o    = drop_q;
+  assign saturation_o = close_q && saturated_sum;
+
+`ifndef SYNTHESIS
+  // ASSERTIONS
+  a_no_overrun :
+  assert property (@(posedge clk) disable iff (!rst_n) !drop_q)
+  else $error("dump dropped on a full holding register");
+
+  a_read_holds_dump :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    free_i |-> hold_valid_q[free_slot_i] || write_q && slot_s2_i == free_slot_i)
+  else $error("holding register read while empty");
+
+  a_slot_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    slot_s1_i < SlotW'(Slots) && slot_s2_i < SlotW'(Slots) && read_slot_i < SlotW'(Slots))
+  else $error("slot index out of range");
+`endif
+
+endmodule

@@ -1,0 +1,563 @@
+// One correlator engine, a barrel pipeline serving the channels of its three slots.
+module svr_corr_engine
+  import svr_pkg::*;
+#(
+    parameter svr_cfg_t    Cfg         = SvrCfgDefault,
+    parameter int unsigned EngineIndex = 0,
+    parameter type         smp_t       = svr_smp_t,
+    parameter type         time_t      = svr_time_t,
+    parameter type         chcmd_t     = svr_chcmd_t,
+    parameter type         upd_req_t   = svr_upd_req_t,
+    parameter type         dump_t      = svr_dump_t,
+    parameter type         snapshot_t  = svr_snapshot_t,
+    parameter type         eng_event_t = svr_eng_event_t,
+    parameter type         window_t    = svr_window_t,
+    parameter type         win_word_t  = svr_win_word_t
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // TIME AND SAMPLES
+    /* verilator lint_off UNUSEDSIGNAL */  // the TIC flag is used in stage 2 only
+    input time_t   time_i,                // stage 0
+    input time_t   time_s1_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input time_t   time_s2_i,
+    input smp_t    smp_i    [Cfg.Bands],
+    /* verilator lint_off UNUSEDSIGNAL */  // the current code length is counted here, not taken
+    input window_t window_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // COMMANDS AND UPDATES, ALIGNED TO STAGE 2
+    /* verilator lint_off UNUSEDSIGNAL */  // the channel was decoded by the routing
+    input  logic     cmd_valid_i,
+    input  chcmd_t   cmd_i,
+    input  logic     upd_valid_i,
+    input  upd_req_t upd_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic     upd_written_o,
+
+    output eng_event_t event_o,
+
+    // READ PORTS
+    input  logic                  dump_free_i,
+    input  logic      [SlotW-1:0] dump_free_slot_i,
+    input  logic      [SlotW-1:0] dump_read_slot_i,
+    output dump_t                 dump_read_data_o,
+    input  logic      [SlotW-1:0] snap_read_slot_i,
+    output snapshot_t             snap_read_data_o,
+
+    output logic overrun_o,
+    output logic saturation_o,
+    output logic window_miss_o
+);
+
+  localparam int unsigned Slots = SlotsPerSample;
+  localparam int unsigned LengthW = ChipW + 1;
+  localparam int unsigned GuardW = $clog2(CommitGuardChips) + 1;
+  localparam int unsigned NoiseW = 15;
+  localparam int unsigned WipedW = 9;
+  localparam int unsigned ProductW = 13;
+
+  typedef enum logic [1:0] {
+    ModeIdle,  // stopped
+    ModeWait,  // start accepted, waiting for its sample
+    ModeDry,   // NCOs running, correlation off until the first epoch
+    ModeTrack
+  } mode_e;
+
+  typedef struct packed {
+    mode_e                   mode;
+    logic [GenW-1:0]         gen;
+    logic                    armed;         // commit waiting for its epoch
+    logic [GuardW-1:0]       guard;         // prompt chips since the arm, saturating
+    logic                    new_code;      // first period of a code after a start or commit
+    svr_mod_e                modulation;
+    logic                    sinboc;
+    logic                    band;
+    logic [CarrPhaseW-1:0]   carr_inc;
+    logic [CodeFracW-1:0]    code_inc;
+    svr_arm_offsets_t        offsets;
+    logic [CarrPhaseW-1:0]   carr_phase;
+    logic [CarrCycleW-1:0]   carr_cycles;
+    logic [ChipW-1:0]        chip;
+    logic [CodeFracW-1:0]    frac;
+    logic [LengthW-1:0]      length;
+    logic signed [SlewW-1:0] remainder;
+    logic signed [SlewW-1:0] pending;       // slew waiting for the next dump
+    logic [NoiseW-1:0]       noise;
+    svr_chan_words_t         staged;        // words of the start or commit
+    logic [SampleW-1:0]      start_sample;
+    logic [ChipW-1:0]        start_chip;
+    logic [CodeFracW-1:0]    start_frac;
+  } chan_t;
+
+  function automatic logic signed [SlewW-1:0] slew_add(input logic signed [SlewW-1:0] left,
+                                                       input logic signed [SlewW-1:0] right);
+    logic signed [SlewW:0] total;
+    total = (SlewW + 1)'(left) + (SlewW + 1)'(right);
+    if (total[SlewW] == total[SlewW-1]) begin
+      return total[SlewW-1:0];
+    end
+    return total[SlewW] ? {1'b1, {(SlewW - 1) {1'b0}}} : {1'b0, {(SlewW - 1) {1'b1}}};
+  endfunction
+
+  function automatic logic [NoiseW-1:0] noise_step(input logic [NoiseW-1:0] state);
+    return {state[NoiseW-2:0], state[NoiseW-1] ^ state[NoiseW-2]};
+  endfunction
+
+  chan_t               chan_q    [Slots];
+
+  // STAGE 0
+  /* verilator lint_off UNUSEDSIGNAL */  // each stage reads its own fields of the state
+  chan_t               chan_s0;
+  /* verilator lint_on UNUSEDSIGNAL */
+  smp_t                sample_s0;
+  logic                start_s0;
+  logic  [LengthW-1:0] length_s0;
+
+  assign chan_s0   = chan_q[time_i.slot];
+  assign start_s0  = chan_s0.mode == ModeWait && time_i.sample == chan_s0.start_sample;
+  assign length_s0 = chan_s0.length;
+
+  if (Cfg.Bands > 1) begin : g_two_bands
+    assign sample_s0 = smp_i[chan_s0.band];
+  end else begin : g_one_band
+    assign sample_s0 = smp_i[0];
+  end
+
+  // WINDOW REGISTER
+  win_word_t [WinWords-1:0] pilot_s1_q;
+  win_word_t [WinWords-1:0] data_s1_q;
+  logic      [ LengthW-1:0] length_next_s1_q;
+
+  always_ff @(posedge clk) begin
+    pilot_s1_q <= window_i.pilot;
+    data_s1_q <= window_i.data;
+    length_next_s1_q <= {window_i.length_next == '0, window_i.length_next};
+  end
+
+  logic start_s1_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_s1_q <= 1'b0;
+    end else begin
+      start_s1_q <= start_s0;
+    end
+  end
+
+  // NCOS
+  logic                         nco_crossed;
+  logic        [           1:0] nco_chips_crossed;
+  logic                         nco_epoch;
+  logic        [     ChipW-1:0] nco_chip;
+  logic        [ CodeFracW-1:0] nco_frac;
+  logic signed [     SlewW-1:0] nco_remainder;
+  logic        [CarrPhaseW-1:0] nco_carr_phase;
+  logic        [CarrCycleW-1:0] nco_carr_cycles;
+
+  svr_corr_nco u_nco (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .chip_i         (chan_s0.chip),
+      .frac_i         (chan_s0.frac),
+      .code_inc_i     (chan_s0.code_inc),
+      .remainder_i    (chan_s0.remainder),
+      .length_i       (length_s0),
+      .carr_phase_i   (chan_s0.carr_phase),
+      .carr_inc_i     (chan_s0.carr_inc),
+      .carr_cycles_i  (chan_s0.carr_cycles),
+      .crossed_o      (nco_crossed),
+      .chips_crossed_o(nco_chips_crossed),
+      .epoch_o        (nco_epoch),
+      .chip_o         (nco_chip),
+      .frac_o         (nco_frac),
+      .remainder_o    (nco_remainder),
+      .carr_phase_o   (nco_carr_phase),
+      .carr_cycles_o  (nco_carr_cycles)
+  );
+
+  // WIPE-OFF
+  logic                     wiped_blank;
+  logic signed [WipedW-1:0] wiped_i;
+  logic signed [WipedW-1:0] wiped_q;
+
+  svr_corr_wipe u_wipe (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .blank_i(sample_s0.blank),
+      .i_i    (sample_s0.i),
+      .q_i    (sample_s0.q),
+      .phase_i(chan_s0.carr_phase[CarrPhaseW-1-:4]),
+      .blank_o(wiped_blank),
+      .i_o    (wiped_i),
+      .q_o    (wiped_q)
+  );
+
+  // GUARD CANDIDATES
+  // The guard after 0, 1 or 2 prompt chips is formed here, so the next stage only
+  // selects it by the chips the prompt crossed.
+  logic [2:0][GuardW-1:0] guard_ahead;
+  logic [2:0][GuardW-1:0] guard_ahead_q;
+
+  always_comb begin
+    for (int unsigned chips = 0; chips < 3; chips++) begin
+      guard_ahead[chips] = chan_s0.guard;
+      if (chan_s0.armed && !chan_s0.guard[GuardW-1]) begin
+        guard_ahead[chips] = chan_s0.guard + GuardW'(chips);
+        if (guard_ahead[chips] > GuardW'(CommitGuardChips)) begin
+          guard_ahead[chips] = GuardW'(CommitGuardChips);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    guard_ahead_q <= guard_ahead;
+  end
+
+  // STAGE 1
+  /* verilator lint_off UNUSEDSIGNAL */  // each stage reads its own fields of the state
+  chan_t              chan_s1;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic               running_s1;
+  logic               track_s1;
+  logic               epoch_s1;
+  logic               dry_epoch_s1;
+  logic               commit_s1;
+  logic               close_s1;
+  logic  [GuardW-1:0] guard_s1;
+  logic  [NoiseW-1:0] noise_s1;
+  logic               dump_s1;
+  logic               miss_s1;
+
+  assign chan_s1 = chan_q[time_s1_i.slot];
+
+  always_comb begin
+    running_s1 = (chan_s1.mode == ModeDry || chan_s1.mode == ModeTrack) && !start_s1_q;
+    track_s1   = chan_s1.mode == ModeTrack && !start_s1_q;
+    epoch_s1   = running_s1 && nco_epoch;
+    unique case (nco_chips_crossed)
+      2'd0: guard_s1 = guard_ahead_q[0];
+      2'd1: guard_s1 = guard_ahead_q[1];
+      default: guard_s1 = guard_ahead_q[2];
+    endcase
+    dry_epoch_s1 = epoch_s1 && chan_s1.mode == ModeDry;
+    commit_s1 = epoch_s1 && track_s1 && chan_s1.armed && guard_s1[GuardW-1];
+    close_s1 = epoch_s1 && track_s1;
+    noise_s1 = nco_crossed ? noise_step(chan_s1.noise) : chan_s1.noise;
+  end
+
+  // ARMS
+  logic signed [NumArms-1:0][ProductW-1:0] product_i;
+  logic signed [NumArms-1:0][ProductW-1:0] product_q;
+  logic        [NumArms-1:0]               product_negative;
+
+  svr_corr_arms #(
+      .win_word_t(win_word_t)
+  ) u_arms (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .chip_i      (chan_s0.chip),
+      .frac_i      (chan_s0.frac),
+      .length_i    (length_s0),
+      .offsets_i   (chan_s0.offsets),
+      .pilot_i     (pilot_s1_q),
+      .data_i      (data_s1_q),
+      .modulation_i(chan_s1.modulation),
+      .sinboc_i    (chan_s1.sinboc),
+      .new_code_i  (chan_s1.new_code),
+      .noise_i     (chan_s1.noise[NoiseW-1]),
+      .enable_i    (track_s1),
+      .wiped_i_i   (wiped_i),
+      .wiped_q_i   (wiped_q),
+      .product_i_o (product_i),
+      .product_q_o (product_q),
+      .negative_o  (product_negative),
+      .miss_o      (miss_s1)
+  );
+
+  // STAGE 1 REGISTERS
+  logic                         start_s2_q;
+  logic                         epoch_s2_q;
+  logic                         dry_epoch_s2_q;
+  logic                         commit_s2_q;
+  logic        [     ChipW-1:0] chip_s2_q;
+  logic        [ CodeFracW-1:0] frac_s2_q;
+  logic signed [     SlewW-1:0] remainder_s2_q;
+  logic        [CarrPhaseW-1:0] carr_phase_s2_q;
+  logic        [CarrCycleW-1:0] carr_cycles_s2_q;
+  logic        [    GuardW-1:0] guard_s2_q;
+  logic        [    NoiseW-1:0] noise_s2_q;
+  logic        [   LengthW-1:0] length_next_s2_q;
+  eng_event_t                   event_q;
+  logic                         miss_q;
+
+  always_ff @(posedge clk) begin
+    chip_s2_q <= nco_chip;
+    frac_s2_q <= nco_frac;
+    remainder_s2_q <= nco_remainder;
+    carr_phase_s2_q <= nco_carr_phase;
+    carr_cycles_s2_q <= nco_carr_cycles;
+    guard_s2_q <= guard_s1;
+    noise_s2_q <= noise_s1;
+    length_next_s2_q <= length_next_s1_q;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_s2_q <= 1'b0;
+      epoch_s2_q <= 1'b0;
+      dry_epoch_s2_q <= 1'b0;
+      commit_s2_q <= 1'b0;
+      event_q <= '0;
+      miss_q <= 1'b0;
+    end else begin
+      start_s2_q <= start_s1_q;
+      epoch_s2_q <= epoch_s1;
+      dry_epoch_s2_q <= dry_epoch_s1;
+      commit_s2_q <= commit_s1;
+      event_q.valid <= running_s1 || start_s1_q;
+      event_q.slot <= time_s1_i.slot;
+      event_q.epoch <= epoch_s1;
+      event_q.dump <= dump_s1;
+      event_q.committed <= dry_epoch_s1 || commit_s1;
+      event_q.chip <= start_s1_q ? chan_s1.start_chip : nco_chip;
+      event_q.sample <= time_s1_i.sample;
+      miss_q <= miss_s1;
+    end
+  end
+
+  assign event_o = event_q;
+  assign window_miss_o = miss_q;
+
+  // STAGE 2
+  chan_t chan_s2;
+  chan_t sampled_s2;  // state after the sample, its epoch and any commit
+  chan_t ordered_s2;  // after the command of the sample
+  chan_t next_s2;  // after the loop update of the sample
+  logic  cmd_current;
+  logic  clear_s2;
+
+  assign chan_s2 = chan_q[time_s2_i.slot];
+
+  // SAMPLE, EPOCH AND COMMIT
+  always_comb begin
+    sampled_s2 = chan_s2;
+    if (start_s2_q) begin
+      sampled_s2.mode = ModeDry;
+      sampled_s2.armed = 1'b0;
+      sampled_s2.new_code = 1'b0;
+      sampled_s2.modulation = chan_s2.staged.modulation;
+      sampled_s2.sinboc = chan_s2.staged.sinboc_replica;
+      sampled_s2.band = chan_s2.staged.band;
+      sampled_s2.carr_inc = chan_s2.staged.carr_inc;
+      sampled_s2.code_inc = chan_s2.staged.code_inc;
+      sampled_s2.offsets = chan_s2.staged.offsets;
+      sampled_s2.carr_phase = '0;
+      sampled_s2.carr_cycles = '0;
+      sampled_s2.chip = chan_s2.start_chip;
+      sampled_s2.frac = chan_s2.start_frac;
+      sampled_s2.length = length_next_s2_q;
+      sampled_s2.remainder = '0;
+      sampled_s2.noise = NoiseW'(Slots * EngineIndex + 1) + NoiseW'(time_s2_i.slot);
+    end else if (chan_s2.mode == ModeDry || chan_s2.mode == ModeTrack) begin
+      sampled_s2.carr_phase = carr_phase_s2_q;
+      sampled_s2.carr_cycles = carr_cycles_s2_q;
+      sampled_s2.chip = chip_s2_q;
+      sampled_s2.frac = frac_s2_q;
+      sampled_s2.remainder = remainder_s2_q;
+      sampled_s2.noise = noise_s2_q;
+      sampled_s2.guard = guard_s2_q;
+      if (epoch_s2_q) begin
+        sampled_s2.new_code = 1'b0;
+      end
+      if (dry_epoch_s2_q) begin
+        sampled_s2.mode = ModeTrack;
+        sampled_s2.new_code = 1'b1;
+      end else if (commit_s2_q) begin
+        sampled_s2.gen = chan_s2.gen + 1'b1;
+        sampled_s2.armed = 1'b0;
+        sampled_s2.new_code = 1'b1;
+        sampled_s2.modulation = chan_s2.staged.modulation;
+        sampled_s2.sinboc = chan_s2.staged.sinboc_replica;
+        sampled_s2.band = chan_s2.staged.band;
+        sampled_s2.carr_inc = chan_s2.staged.carr_inc;
+        sampled_s2.code_inc = chan_s2.staged.code_inc;
+        sampled_s2.offsets = chan_s2.staged.offsets;
+        sampled_s2.length = length_next_s2_q;
+        sampled_s2.remainder = '0;
+        sampled_s2.pending = '0;
+      end else if (epoch_s2_q) begin
+        sampled_s2.remainder = slew_add(remainder_s2_q, chan_s2.pending);
+        sampled_s2.pending   = '0;
+      end
+    end
+  end
+
+  // COMMAND
+  always_comb begin
+    ordered_s2 = sampled_s2;
+    cmd_current = cmd_i.gen == sampled_s2.gen;
+    clear_s2 = 1'b0;
+    if (cmd_valid_i) begin
+      unique case (cmd_i.op)
+        CmdStart: begin
+          ordered_s2.mode = ModeWait;
+          ordered_s2.gen = cmd_i.gen;
+          ordered_s2.armed = 1'b0;
+          ordered_s2.new_code = 1'b0;
+          ordered_s2.remainder = '0;
+          ordered_s2.pending = '0;
+          ordered_s2.staged = cmd_i.words;
+          ordered_s2.start_sample = cmd_i.start_sample;
+          ordered_s2.start_chip = cmd_i.start_chip;
+          ordered_s2.start_frac = cmd_i.start_frac;
+          clear_s2 = 1'b1;
+        end
+        CmdStop: begin
+          ordered_s2.mode = ModeIdle;
+          ordered_s2.gen = cmd_i.gen;
+          ordered_s2.armed = 1'b0;
+          ordered_s2.new_code = 1'b0;
+          ordered_s2.remainder = '0;
+          ordered_s2.pending = '0;
+          clear_s2 = 1'b1;
+        end
+        CmdArm: begin
+          ordered_s2.armed  = 1'b1;
+          ordered_s2.guard  = '0;
+          ordered_s2.staged = cmd_i.words;
+        end
+        CmdSlew: begin
+          if (cmd_current) begin
+            ordered_s2.pending = slew_add(sampled_s2.pending, cmd_i.slew);
+          end
+        end
+        CmdImmCarr: begin
+          if (cmd_current) begin
+            ordered_s2.carr_inc = cmd_i.words.carr_inc;
+          end
+        end
+        CmdImmCode: begin
+          if (cmd_current) begin
+            ordered_s2.code_inc = cmd_i.words.code_inc;
+          end
+        end
+        default: begin
+        end
+      endcase
+    end
+  end
+
+  // LOOP UPDATE
+  always_comb begin
+    next_s2 = ordered_s2;
+    upd_written_o = upd_valid_i && upd_i.gen == ordered_s2.gen;
+    if (upd_written_o) begin
+      next_s2.carr_inc = upd_i.carr_inc;
+      next_s2.code_inc = upd_i.code_inc;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned slot = 0; slot < Slots; slot++) begin
+        chan_q[slot] <= '0;
+      end
+    end else begin
+      chan_q[time_s2_i.slot] <= next_s2;
+    end
+  end
+
+  // ACCUMULATORS
+  svr_corr_accum #(
+      .dump_t(dump_t)
+  ) u_accum (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .slot_s1_i   (time_s1_i.slot),
+      .product_i_i (product_i),
+      .product_q_i (product_q),
+      .negative_i  (product_negative),
+      .add_i       (track_s1 && !wiped_blank),
+      .blank_i     (track_s1 && wiped_blank),
+      .close_i     (close_s1),
+      .dump_o      (dump_s1),
+      .slot_s2_i   (time_s2_i.slot),
+      .clear_i     (clear_s2),
+      .gen_i       (chan_s2.gen),
+      .sample_i    (time_s2_i.sample),
+      .carr_inc_i  (chan_s2.carr_inc),
+      .code_inc_i  (chan_s2.code_inc),
+      .free_i      (dump_free_i),
+      .free_slot_i (dump_free_slot_i),
+      .read_slot_i (dump_read_slot_i),
+      .read_data_o (dump_read_data_o),
+      .overrun_o   (overrun_o),
+      .saturation_o(saturation_o)
+  );
+
+  // SNAPSHOTS
+  snapshot_t snap_q       [Slots];
+  logic      snap_running;
+
+  assign snap_running = sampled_s2.mode == ModeDry || sampled_s2.mode == ModeTrack;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned slot = 0; slot < Slots; slot++) begin
+        snap_q[slot] <= '0;
+      end
+    end else if (time_s2_i.tic) begin
+      snap_q[time_s2_i.slot].chip <= snap_running ? sampled_s2.chip : '0;
+      snap_q[time_s2_i.slot].frac <= snap_running ? sampled_s2.frac : '0;
+      snap_q[time_s2_i.slot].carr_phase <= snap_running ? sampled_s2.carr_phase : '0;
+      snap_q[time_s2_i.slot].carr_cycles <= snap_running ? sampled_s2.carr_cycles : '0;
+      snap_q[time_s2_i.slot].gen <= sampled_s2.gen;
+      snap_q[time_s2_i.slot].running <= snap_running;
+    end
+  end
+
+  assign snap_read_data_o = snap_q[snap_read_slot_i];
+
+`ifndef SYNTHESIS
+  // ASSERTIONS
+  /* verilator lint_off SYNCASYNCNET */  // checks sample rst_n only to disable themselves
+  a_start_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cmd_valid_i && cmd_i.op == CmdStart |-> cmd_i.start_sample > time_s2_i.sample + 1)
+  else $error("start accepted for a sample that is not ahead");
+
+  a_no_arm_while_waiting :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cmd_valid_i && cmd_i.op == CmdArm |-> chan_s2.mode != ModeWait)
+  else $error("commit armed while a start is pending");
+
+  a_chip_in_code :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (chan_s0.mode == ModeDry || chan_s0.mode == ModeTrack) |-> LengthW'(chan_s0.chip) < chan_s0.length)
+  else $error("prompt chip outside the code");
+
+  a_start_chip_in_code :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    start_s2_q |-> LengthW'(chan_s2.start_chip) < length_next_s2_q)
+  else $error("start chip outside the started code");
+
+  a_code_long_enough :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    start_s2_q || commit_s2_q |-> length_next_s2_q >= LengthW'(2))
+  else $error("code shorter than two chips");
+
+  a_commit_after_guard :
+  assert property (@(posedge clk) disable iff (!rst_n) commit_s1 |-> guard_s1 == GuardW'(CommitGuardChips))
+  else $error("commit before its guard");
+
+  a_slot_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) time_i.slot < SlotW'(Slots))
+  else $error("slot index out of range");
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule

@@ -1,0 +1,151 @@
+// Code and carrier NCO advance of one channel sample, over two barrel stages.
+module svr_corr_nco
+  import svr_pkg::*;
+#(
+    localparam int unsigned LengthW = ChipW + 1
+) (
+    input logic clk,
+    input logic rst_n, // assertions only
+
+    // STAGE 0
+    input logic        [     ChipW-1:0] chip_i,
+    input logic        [ CodeFracW-1:0] frac_i,
+    input logic        [ CodeFracW-1:0] code_inc_i,
+    input logic signed [     SlewW-1:0] remainder_i,
+    input logic        [   LengthW-1:0] length_i,
+    input logic        [CarrPhaseW-1:0] carr_phase_i,
+    input logic        [CarrPhaseW-1:0] carr_inc_i,
+    input logic        [CarrCycleW-1:0] carr_cycles_i,
+
+    // STAGE 1
+    output logic                         crossed_o,        // prompt crossed a chip boundary
+    output logic        [           1:0] chips_crossed_o,
+    output logic                         epoch_o,
+    output logic        [     ChipW-1:0] chip_o,
+    output logic        [ CodeFracW-1:0] frac_o,
+    output logic signed [     SlewW-1:0] remainder_o,
+    output logic        [CarrPhaseW-1:0] carr_phase_o,
+    output logic        [CarrCycleW-1:0] carr_cycles_o
+);
+
+  localparam int unsigned StepW = CodeFracW + 2;  // signed, -(2^32 - 1) to +2^28
+  localparam int unsigned SumW = CodeFracW + 3;
+  localparam int unsigned Candidates = 3;  // the prompt moves 0, 1 or 2 chips a sample
+
+  // SLEW STEP
+  logic signed [  SlewW:0] remainder_wide;
+  logic signed [  SlewW:0] lowest_step;
+  logic signed [  SlewW:0] highest_step;
+  logic signed [StepW-1:0] step;
+
+  always_comb begin
+    remainder_wide = (SlewW + 1)'(remainder_i);
+    lowest_step = -$signed({{(SlewW + 1 - CodeFracW) {1'b0}}, code_inc_i});
+    highest_step = $signed((SlewW + 1)'(MaxSlewStep));
+    if (remainder_wide < lowest_step) begin
+      step = StepW'(lowest_step);
+    end else if (remainder_wide > highest_step) begin
+      step = StepW'(highest_step);
+    end else begin
+      step = StepW'(remainder_wide);
+    end
+  end
+
+  // CHIP CANDIDATES
+  // The chip index after the sample is formed for each possible carry out of
+  // the fraction here, so the next stage only selects by that carry.
+  logic [Candidates-1:0][LengthW-1:0] candidate;
+  logic [Candidates-1:0]              candidate_wraps;
+
+  always_comb begin
+    for (int unsigned moved = 0; moved < Candidates; moved++) begin
+      logic [LengthW-1:0] ahead;
+      ahead = LengthW'(chip_i) + LengthW'(moved);
+      candidate_wraps[moved] = ahead >= length_i;
+      candidate[moved] = candidate_wraps[moved] ? ahead - length_i : ahead;
+    end
+  end
+
+  // CARRIER
+  logic [CarrPhaseW:0] carr_sum;
+  logic                carr_wrap_up;
+  logic                carr_wrap_down;
+
+  always_comb begin
+    carr_sum = {1'b0, carr_phase_i} + {1'b0, carr_inc_i};
+    carr_wrap_up = !carr_inc_i[CarrPhaseW-1] && carr_sum[CarrPhaseW];
+    carr_wrap_down = carr_inc_i[CarrPhaseW-1] && !carr_sum[CarrPhaseW];
+  end
+
+  // STAGE 0 REGISTERS
+  logic signed [     StepW-1:0]              step_q;
+  logic        [   CodeFracW:0]              frac_sum_q;  // fraction plus increment
+  logic signed [     SlewW-1:0]              remainder_q;
+  logic        [Candidates-1:0][LengthW-1:0] candidate_q;
+  logic        [Candidates-1:0]              candidate_wraps_q;
+  logic        [CarrPhaseW-1:0]              carr_phase_q;
+  logic        [CarrCycleW-1:0]              carr_cycles_q;
+  logic                                      carr_wrap_up_q;
+  logic                                      carr_wrap_down_q;
+
+  always_ff @(posedge clk) begin
+    step_q <= step;
+    frac_sum_q <= {1'b0, frac_i} + {1'b0, code_inc_i};
+    remainder_q <= remainder_i;
+    candidate_q <= candidate;
+    candidate_wraps_q <= candidate_wraps;
+    carr_phase_q <= carr_sum[CarrPhaseW-1:0];
+    carr_cycles_q <= carr_cycles_i;
+    carr_wrap_up_q <= carr_wrap_up;
+    carr_wrap_down_q <= carr_wrap_down;
+  end
+
+  // CODE ADVANCE
+  logic signed [SumW-1:0] code_sum;
+  logic        [     1:0] moved;
+
+  always_comb begin
+    code_sum = $signed({2'b00, frac_sum_q}) + SumW'(step_q);
+    moved = code_sum[CodeFracW+1:CodeFracW];
+    chips_crossed_o = moved;
+    crossed_o = moved != 2'd0;
+    frac_o = code_sum[CodeFracW-1:0];
+    epoch_o = 1'b0;
+    chip_o = '0;
+    for (int unsigned index = 0; index < Candidates; index++) begin
+      if (moved == 2'(index)) begin
+        epoch_o = candidate_wraps_q[index];
+        chip_o  = candidate_q[index][ChipW-1:0];
+      end
+    end
+    remainder_o = remainder_q - SlewW'(step_q);
+  end
+
+  // CYCLE COUNT
+  always_comb begin
+    carr_phase_o = carr_phase_q;
+    if (carr_wrap_up_q) begin
+      carr_cycles_o = carr_cycles_q + 1'b1;
+    end else if (carr_wrap_down_q) begin
+      carr_cycles_o = carr_cycles_q - 1'b1;
+    end else begin
+      carr_cycles_o = carr_cycles_q;
+    end
+  end
+
+`ifndef SYNTHESIS
+  // ASSERTIONS
+  a_step_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) step_q <= $signed(
+      StepW'(MaxSlewStep)
+  ) && step_q > -$signed(
+      StepW'(64'd1 << CodeFracW)
+  ))
+  else $error("slew step outside its clamp");
+
+  a_moves_at_most_two :
+  assert property (@(posedge clk) disable iff (!rst_n) !code_sum[SumW-1] && moved != 2'd3)
+  else $error("code phase moved more than two chips in one sample");
+`endif
+
+endmodule
