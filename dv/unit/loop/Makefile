@@ -1,0 +1,48 @@
+ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))../../..)
+BUILD := $(ROOT)/build/loop
+BIN := $(BUILD)/obj/svr_loop_tb
+SEEDS ?= 1 2 3 4 5
+BUILDS := SvrCfgDefault SvrCfgSmall SvrCfgLayout
+RTL := rtl/svr_pkg.sv rtl/common/svr_fifo.sv rtl/common/svr_ram_2p.sv $(addprefix rtl/loop/,$(shell cat $(ROOT)/rtl/loop/svr_loop.f))
+
+.PHONY: all lint elab run
+
+all: lint elab run
+
+# The package's constants that this unit does not use are not reported.
+lint:
+	@mkdir -p $(BUILD)
+	@cd $(ROOT) && for build in $(BUILDS); do \
+	  printf 'module lint_%s;\n  svr_loop_lint #(.Cfg(svr_pkg::%s)) u_lint ();\nendmodule\n' $$build $$build \
+	    > $(BUILD)/lint_$$build.sv; \
+	  verilator --lint-only -Wall -Wno-UNUSEDPARAM $(RTL) dv/unit/loop/svr_loop_lint.sv \
+	    $(BUILD)/lint_$$build.sv --top-module lint_$$build || exit 1; \
+	  slang -q $(RTL) dv/unit/loop/svr_loop_lint.sv $(BUILD)/lint_$$build.sv --top lint_$$build || exit 1; \
+	  echo "lint $$build clean"; \
+	done
+
+elab:
+	@mkdir -p $(BUILD)
+	@cd $(ROOT) && for build in $(BUILDS); do \
+	  printf 'read_slang -DSYNTHESIS %s dv/unit/loop/svr_loop_lint.sv %s --top lint_%s\nhierarchy -top lint_%s\nproc\nflatten\ncheck -assert\n' \
+	    "$(RTL)" $(BUILD)/lint_$$build.sv $$build $$build > $(BUILD)/elab_$$build.ys; \
+	  TMPDIR=/tmp yosys -q -l $(BUILD)/elab_$$build.log $(BUILD)/elab_$$build.ys > /dev/null || \
+	    { tail -20 $(BUILD)/elab_$$build.log; exit 1; }; \
+	  echo "elab $$build clean"; \
+	done
+
+$(BIN): $(addprefix $(ROOT)/,$(RTL)) $(wildcard $(ROOT)/dv/unit/loop/*.sv) $(ROOT)/dv/unit/loop/svr_loop_tb.f
+	mkdir -p $(BUILD)
+	cd $(ROOT) && verilator --binary --timing --assert -j 4 -Wno-fatal -Wno-lint -Wno-style \
+	  -f dv/unit/loop/svr_loop_tb.f --top-module svr_loop_tb -Mdir $(BUILD)/obj -o svr_loop_tb \
+	  > $(BUILD)/build.log 2>&1 || { tail -20 $(BUILD)/build.log; exit 1; }
+
+run: $(BIN)
+	@for seed in $(SEEDS); do \
+	  log=$(BUILD)/seed$$seed.log; \
+	  if $(BIN) +seed=$$seed > $$log 2>&1 && grep -q "self-test PASSED" $$log; then \
+	    echo "seed $$seed passed: $$(grep 'worst lone' $$log)"; \
+	  else \
+	    tail -5 $$log; echo "seed $$seed FAILED"; exit 1; \
+	  fi; \
+	done

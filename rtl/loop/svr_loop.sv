@@ -1,0 +1,845 @@
+// Tracking loops of all channels, from dump to NCO update and dump record.
+module svr_loop
+  import svr_pkg::*;
+  import svr_loop_pkg::*;
+#(
+    parameter svr_cfg_t Cfg         = SvrCfgDefault,
+    parameter type      time_t      = svr_time_t,
+    parameter type      eng_event_t = svr_eng_event_t,
+    parameter type      dump_t      = svr_dump_t,
+    parameter type      reseed_t    = svr_reseed_t,
+    parameter type      upd_req_t   = svr_upd_req_t,
+    parameter type      upd_rsp_t   = svr_upd_rsp_t,
+    parameter type      lock_in_t   = svr_lock_in_t,
+    parameter type      lock_out_t  = svr_lock_out_t,
+    parameter type      sec_req_t   = svr_sec_req_t,
+    parameter type      sec_rsp_t   = svr_sec_rsp_t,
+    parameter type      rec_beat_t  = svr_rec_beat_t,
+    parameter type      reg_req_t   = svr_reg_req_t,
+    parameter type      reg_rsp_t   = svr_reg_rsp_t
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // The loop takes its timing from the update handshake, not from the timebase.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input time_t time_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // DUMPS
+    input  eng_event_t                event_i          [Cfg.Engines],
+    output logic                      dump_rd_valid_o,
+    output logic       [ChannelW-1:0] dump_rd_channel_o,
+    input  dump_t                     dump_rd_data_i,
+
+    // RESEEDS
+    input  logic    reseed_valid_i,
+    output logic    reseed_ready_o,
+    input  reseed_t reseed_i,
+
+    // NCO UPDATES
+    output logic     upd_valid_o,
+    input  logic     upd_ready_i,
+    output upd_req_t upd_o,
+    input  logic     upd_rsp_valid_i,
+    input  upd_rsp_t upd_rsp_i,
+
+    // LOCK UNIT
+    output logic      lock_valid_o,
+    output lock_in_t  lock_o,
+    input  logic      lock_valid_i,
+    input  lock_out_t lock_i,
+
+    // SECONDARY CODES
+    // The secondary chip of each epoch comes with the lock result, so this
+    // port is driven idle and its answer is not used.
+    output sec_req_t sec_req_o,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  sec_rsp_t sec_rsp_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // RECORDS
+    output logic      rec_valid_o,
+    input  logic      rec_ready_i,
+    output rec_beat_t rec_beat_o,
+
+    // REGISTERS
+    input  logic     reg_req_valid_i,
+    output logic     reg_req_ready_o,
+    input  reg_req_t reg_req_i,
+    output logic     reg_rsp_valid_o,
+    input  logic     reg_rsp_ready_i,
+    output reg_rsp_t reg_rsp_o
+);
+
+  localparam int unsigned Engines = Cfg.Engines;
+  localparam int unsigned Channels = SlotsPerSample * Engines;
+  localparam int unsigned ChanW = $clog2(Channels);
+  localparam int unsigned BankW = $clog2(2 * Channels);
+  localparam int unsigned ViewW = 160;
+  localparam int unsigned ViewGroups = ViewW / 16;
+
+  typedef logic [TagW-1:0] tag_t;
+  typedef logic [ChanW-1:0] chan_t;  // channel index inside this build
+  typedef logic [LoopVals-1:0][AccW-1:0] loop_acc_t;
+
+  // The spare copy of a channel's double-buffered state sits Channels rows
+  // after the current one or before it.
+  function automatic logic [BankW-1:0] bank_addr(input logic bank, input logic [ChanW-1:0] channel);
+    return bank ? BankW'(channel) + BankW'(Channels) : BankW'(channel);
+  endfunction
+
+  function automatic logic [31:0] sext_acc(input logic [AccW-1:0] value);
+    return 32'($signed(value));
+  endfunction
+
+  // QUEUE
+  logic                   issue;
+  logic                   issue_reseed;
+  logic    [ChannelW-1:0] issue_channel;
+  reseed_t                issue_data;
+  logic                   queue_empty;
+  logic    [Channels-1:0] busy_q;
+
+  svr_loop_queue #(
+      .Cfg        (Cfg),
+      .eng_event_t(eng_event_t),
+      .reseed_t   (reseed_t)
+  ) u_queue (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .event_i        (event_i),
+      .reseed_valid_i (reseed_valid_i),
+      .reseed_ready_o (reseed_ready_o),
+      .reseed_i       (reseed_i),
+      .busy_i         (busy_q),
+      .issue_o        (issue),
+      .issue_reseed_o (issue_reseed),
+      .issue_channel_o(issue_channel),
+      .issue_data_o   (issue_data),
+      .empty_o        (queue_empty)
+  );
+
+  logic  issue_dump;
+  logic  issue_seed;
+  chan_t issue_chan;
+  chan_t seed_arrival;
+
+  assign issue_chan = ChanW'(issue_channel);
+  assign seed_arrival = ChanW'(reseed_i.channel);
+
+  assign issue_dump = issue && !issue_reseed;
+  assign issue_seed = issue && issue_reseed;
+
+  assign dump_rd_valid_o = issue_dump;
+  assign dump_rd_channel_o = issue_channel;
+
+  // STAGES
+  // dump_at_q[k] marks a dump issued k clocks ago and tag_at_q[k] its tag.
+  // Entries are at least one interval apart, so one entry at most sits at
+  // each stage.
+  logic [  StLast:1] dump_at_q;
+  tag_t              tag_at_q   [1:StLast];
+  logic [StLockIn:1] seed_at_q;
+  tag_t              next_tag_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dump_at_q  <= '0;
+      seed_at_q  <= '0;
+      next_tag_q <= '0;
+    end else begin
+      dump_at_q <= {dump_at_q[StLast-1:1], issue_dump};
+      seed_at_q <= {seed_at_q[StLockIn-1:1], issue_seed};
+      if (issue) begin
+        next_tag_q <= next_tag_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    tag_at_q[1] <= next_tag_q;
+    for (int unsigned stage = 2; stage <= StLast; stage++) begin
+      tag_at_q[stage] <= tag_at_q[stage-1];
+    end
+  end
+
+  // PER-CHANNEL CONTROL
+  // A reseed takes effect on the control state when it is issued. Older
+  // dumps of the channel still in flight then fail the generation check at
+  // write-back, because the reseed's generation was recorded on arrival.
+  svr_loop_ctl_t ctl_q[Channels];
+  logic [GenW-1:0] gen_now_q[Channels];
+  logic [Channels-1:0] sum_bank_q;
+  logic [Channels-1:0] prev_bank_q;
+  logic [Channels-1:0] seeded_q;  // a reseed was issued after the dump in flight
+
+  // ENTRY RECORDS, INDEXED BY TAG
+  chan_t e_channel[Tags];
+  svr_loop_ctl_t e_ctl[Tags];
+  logic e_sum_bank[Tags];
+  logic e_prev_bank[Tags];
+  logic e_has_slot[Tags];
+  logic [RecSlotW-1:0] e_slot[Tags];
+  logic [GenW-1:0] e_gen[Tags];
+  logic [SampleW-1:0] e_sample[Tags];
+  logic e_saturated[Tags];
+  logic e_overrun[Tags];
+  logic [CodeFracW-1:0] e_code_in[Tags];
+  logic [CarrPhaseW-1:0] e_carr_in[Tags];
+  logic [NumAccs-1:0][AccW-1:0] e_acc[Tags];
+  logic [BlankCountW-1:0] e_blanked[Tags];
+  svr_loop_lock_t e_lock[Tags];
+  logic e_extend[Tags];
+  logic e_run[Tags];
+  logic [1:0] e_set[Tags];
+  logic e_four[Tags];
+  logic [7:0] e_epochs[Tags];
+  logic [SumW-1:0] e_prompt_i[Tags];
+  logic [SumW-1:0] e_prompt_q[Tags];
+  logic [ShiftW-1:0] e_shift[Tags];
+  logic [ErrW-1:0] e_pll[Tags];
+  logic [ErrW-1:0] e_fll[Tags];
+  logic [ErrW-1:0] e_dll[Tags];
+  logic e_filter[Tags];
+  logic e_live[Tags];
+  logic [CarrPhaseW-1:0] e_carr_word[Tags];
+  logic [CodeFracW-1:0] e_code_word[Tags];
+  logic [31:0] e_freq[Tags];
+  logic [31:0] e_code_int[Tags];
+  logic e_written[Tags];
+  logic [SampleW-1:0] e_upd_sample[Tags];
+
+  // RECORD SLOTS
+  logic alloc_ok;
+  logic [RecSlotW-1:0] alloc_slot;
+
+  // DUMP DATA
+  tag_t t_data;
+
+  assign t_data = tag_at_q[StData];
+
+  // LOCK RESULT
+  tag_t                 t_lock;
+  svr_loop_lock_t       lock_now;
+  logic                 lock_extend;
+  logic                 lock_run;
+  logic           [1:0] lock_set_use;
+  svr_loop_coef_t       coef         [CoefSets];
+  logic                 four_q;
+  logic                 emlp_q;
+
+  assign t_lock = tag_at_q[StLockIn];
+
+  always_comb begin
+    lock_now.phase_lock  = lock_i.phase_lock;
+    lock_now.code_lock   = lock_i.code_lock;
+    lock_now.bit_sync    = lock_i.bit_sync;
+    lock_now.sec_sync    = lock_i.sec_sync;
+    lock_now.cn0         = lock_i.cn0;
+    lock_now.epoch_index = lock_i.epoch_index;
+    lock_now.sec_chip    = lock_i.sec_chip;
+    lock_now.block_end   = lock_i.block_end;
+    lock_now.jumped      = lock_i.jumped;
+    if (!lock_valid_i) begin
+      lock_now = '0;
+    end
+  end
+
+  assign lock_extend = lock_now.bit_sync || lock_now.sec_sync;
+  assign lock_run = !lock_extend || lock_now.block_end;
+  assign lock_set_use = lock_extend ? coef[e_ctl[t_lock].coef_set].ctrl.sync_set :
+                                      e_ctl[t_lock].coef_set;
+
+  always_ff @(posedge clk) begin
+    if (dump_at_q[StLockIn]) begin
+      four_q <= coef[lock_set_use].ctrl.four_quadrant && lock_now.sec_sync;
+      emlp_q <= coef[lock_set_use].ctrl.emlp;
+    end
+  end
+
+  // DISCRIMINATORS
+  tag_t                     t_sum_read;
+  tag_t                     t_prev_read;
+  tag_t                     t_norm;
+  logic signed [  SumW-1:0] prompt_i;
+  logic signed [  SumW-1:0] prompt_q;
+  logic        [ShiftW-1:0] norm_shift;
+  logic signed [  ErrW-1:0] angle;
+  logic signed [  ErrW-1:0] dll_err;
+  loop_acc_t                lock_acc;
+
+  assign t_sum_read  = tag_at_q[StSumRead];
+  assign t_prev_read = tag_at_q[StNormShift];
+  assign t_norm      = tag_at_q[StNorm];
+  always_comb begin
+    for (int unsigned value = 0; value < LoopVals; value++) begin
+      lock_acc[value] = e_acc[t_lock][2*ArmE+value];
+    end
+  end
+
+  svr_loop_disc #(
+      .Cfg(Cfg)
+  ) u_disc (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .sum_read_i       (dump_at_q[StSumRead]),
+      .sum_read_addr_i  (bank_addr(e_sum_bank[t_sum_read], e_channel[t_sum_read])),
+      .sum_i            (dump_at_q[StLockIn]),
+      .sum_write_addr_i (bank_addr(!e_sum_bank[t_lock], e_channel[t_lock])),
+      .acc_i            (lock_acc),
+      .extend_i         (lock_extend),
+      .negate_i         (lock_extend && lock_now.sec_chip),
+      .open_i           (lock_extend && e_ctl[t_lock].sum_open),
+      .prev_read_i      (dump_at_q[StNormShift]),
+      .prev_read_addr_i (bank_addr(e_prev_bank[t_prev_read], e_channel[t_prev_read])),
+      .prev_write_addr_i(bank_addr(!e_prev_bank[t_norm], e_channel[t_norm])),
+      .four_i           (four_q),
+      .emlp_i           (emlp_q),
+      .prompt_i_o       (prompt_i),
+      .prompt_q_o       (prompt_q),
+      .shift_o          (norm_shift),
+      .angle_o          (angle),
+      .dll_o            (dll_err)
+  );
+
+  // FILTERS
+  // Coefficients are taken from the set in use in the clock that each
+  // product starts.
+  tag_t                         t_filter_read;
+  tag_t                         t_fresh;
+  tag_t                         t_write;
+  logic signed [     CoefW-1:0] carr_coef;
+  logic signed [     CoefW-1:0] code_coef;
+  logic signed [     CoefW-1:0] aid_coef;
+  logic        [CarrPhaseW-1:0] filter_carr;
+  logic        [ CodeFracW-1:0] filter_code;
+  logic        [          31:0] filter_freq;
+  logic        [          31:0] filter_code_int;
+  logic                         live;
+  logic                         filter_run;
+  logic                         state_write;
+
+  assign t_filter_read = tag_at_q[StFilterRead];
+  assign t_fresh       = tag_at_q[StFilterRead+1];
+  assign t_write       = tag_at_q[StWrite];
+
+  always_comb begin
+    carr_coef = '0;
+    code_coef = '0;
+    aid_coef  = coef[e_set[tag_at_q[StDll]]].aid_k;
+    if (dump_at_q[StPll]) begin
+      carr_coef = coef[e_set[tag_at_q[StPll]]].pll_k1;
+    end else if (dump_at_q[StPll+1]) begin
+      carr_coef = coef[e_set[tag_at_q[StPll+1]]].pll_k2;
+    end else if (dump_at_q[StPll+2]) begin
+      carr_coef = coef[e_set[tag_at_q[StPll+2]]].pll_k3;
+    end else if (dump_at_q[StFll]) begin
+      carr_coef = coef[e_set[tag_at_q[StFll]]].fll_k1;
+    end else if (dump_at_q[StFll+1]) begin
+      carr_coef = coef[e_set[tag_at_q[StFll+1]]].fll_k2;
+    end
+    if (dump_at_q[StDll]) begin
+      code_coef = coef[e_set[tag_at_q[StDll]]].dll_k1;
+    end else if (dump_at_q[StDll+1]) begin
+      code_coef = coef[e_set[tag_at_q[StDll+1]]].dll_k2;
+    end
+  end
+
+  // One verdict per dump, taken in the write-back clock: the dump's generation
+  // must equal that of the newest reseed to arrive. A dump that overtook its
+  // own reseed in the queue matches it, but was served with the state from
+  // before the reseed, so it fails as well.
+  assign live = e_gen[t_write] == gen_now_q[e_channel[t_write]] && !seeded_q[e_channel[t_write]];
+  assign filter_run = e_run[t_write] && e_ctl[t_write].hardware && !e_ctl[t_write].stopped;
+  assign state_write = dump_at_q[StWrite] && live && filter_run;
+
+  svr_loop_filter #(
+      .Cfg(Cfg)
+  ) u_filter (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .start_i     (dump_at_q[StPll]),
+      .angle_i     (angle),
+      .fll_valid_i (e_ctl[tag_at_q[StFll]].prev_valid),
+      .dll_i       (dll_err),
+      .carr_coef_i (carr_coef),
+      .code_coef_i (code_coef),
+      .aid_coef_i  (aid_coef),
+      .read_i      (dump_at_q[StFilterRead]),
+      .read_addr_i (e_channel[t_filter_read]),
+      .fresh_i     (e_ctl[t_fresh].fresh),
+      .carr_in_i   (e_carr_in[t_fresh]),
+      .code_in_i   (e_code_in[t_fresh]),
+      .write_i     (state_write),
+      .write_addr_i(e_channel[t_write]),
+      .carr_word_o (filter_carr),
+      .code_word_o (filter_code),
+      .freq_o      (filter_freq),
+      .code_int_o  (filter_code_int)
+  );
+
+  // UPDATE PORT
+  logic upd_valid_q;
+  tag_t upd_tag_q;
+  logic upd_wait_q;  // response still to come
+  upd_req_t upd_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      upd_valid_q <= 1'b0;
+      upd_wait_q  <= 1'b0;
+      upd_tag_q   <= '0;
+      upd_q       <= '0;
+    end else begin
+      if (upd_valid_q && upd_ready_i) begin
+        upd_valid_q <= 1'b0;
+      end
+      if (upd_rsp_valid_i) begin
+        upd_wait_q <= 1'b0;
+      end
+      if (state_write) begin
+        upd_valid_q    <= 1'b1;
+        upd_wait_q     <= 1'b1;
+        upd_tag_q      <= t_write;
+        upd_q          <= '0;
+        upd_q.channel  <= ChannelW'(e_channel[t_write]);
+        upd_q.gen      <= e_gen[t_write];
+        upd_q.carr_inc <= filter_carr;
+        upd_q.code_inc <= filter_code;
+      end
+    end
+  end
+
+  assign upd_valid_o = upd_valid_q;
+  assign upd_o       = upd_q;
+
+  // CONTROL STATE AND ENTRY RECORDS
+  chan_t         wb_chan;
+  svr_loop_ctl_t wb_ctl;
+
+  always_comb begin
+    wb_chan           = e_channel[t_write];
+    wb_ctl            = e_ctl[t_write];
+    wb_ctl.dump_count = wb_ctl.dump_count + 1'b1;
+    wb_ctl.sum_open   = e_extend[t_write] && !e_run[t_write];
+    wb_ctl.sum_count  = wb_ctl.sum_open ? e_epochs[t_write] : '0;
+    if (e_run[t_write]) begin
+      wb_ctl.prev_valid = 1'b1;
+    end
+    if (filter_run) begin
+      wb_ctl.fresh = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned channel = 0; channel < Channels; channel++) begin
+        ctl_q[channel]         <= '0;
+        ctl_q[channel].stopped <= 1'b1;
+        ctl_q[channel].fresh   <= 1'b1;
+        gen_now_q[channel]     <= '0;
+      end
+      busy_q      <= '0;
+      sum_bank_q  <= '0;
+      prev_bank_q <= '0;
+      seeded_q    <= '0;
+    end else begin
+      // Write-back
+      if (dump_at_q[StWrite]) begin
+        busy_q[wb_chan] <= 1'b0;
+        if (live) begin
+          ctl_q[wb_chan]      <= wb_ctl;
+          sum_bank_q[wb_chan] <= !sum_bank_q[wb_chan];
+          if (e_run[t_write]) begin
+            prev_bank_q[wb_chan] <= !prev_bank_q[wb_chan];
+          end
+        end
+      end
+
+      // Issue
+      if (issue_dump) begin
+        busy_q[issue_chan]   <= 1'b1;
+        seeded_q[issue_chan] <= 1'b0;
+      end
+      if (issue_seed) begin
+        seeded_q[issue_chan]         <= 1'b1;
+        ctl_q[issue_chan].hardware   <= issue_data.hardware;
+        ctl_q[issue_chan].stopped    <= issue_data.stop;
+        ctl_q[issue_chan].coef_set   <= issue_data.coef_set;
+        ctl_q[issue_chan].lock_set   <= issue_data.lock_set;
+        ctl_q[issue_chan].fresh      <= 1'b1;
+        ctl_q[issue_chan].prev_valid <= 1'b0;
+        ctl_q[issue_chan].sum_open   <= 1'b0;
+        ctl_q[issue_chan].sum_count  <= '0;
+        ctl_q[issue_chan].dump_count <= '0;
+      end
+
+      // Arrival
+      if (reseed_valid_i && reseed_ready_o) begin
+        gen_now_q[seed_arrival] <= reseed_i.gen;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue_dump) begin
+      e_channel[next_tag_q]   <= issue_chan;
+      e_ctl[next_tag_q]       <= ctl_q[issue_chan];
+      e_sum_bank[next_tag_q]  <= sum_bank_q[issue_chan];
+      e_prev_bank[next_tag_q] <= prev_bank_q[issue_chan];
+      e_has_slot[next_tag_q]  <= alloc_ok;
+      e_slot[next_tag_q]      <= alloc_slot;
+    end
+    if (dump_at_q[StData]) begin
+      e_gen[t_data]       <= dump_rd_data_i.gen;
+      e_sample[t_data]    <= dump_rd_data_i.sample;
+      e_saturated[t_data] <= dump_rd_data_i.saturated;
+      e_overrun[t_data]   <= dump_rd_data_i.overrun;
+      e_code_in[t_data]   <= dump_rd_data_i.code_inc;
+      e_carr_in[t_data]   <= dump_rd_data_i.carr_inc;
+      e_acc[t_data]       <= dump_rd_data_i.acc;
+      e_blanked[t_data]   <= dump_rd_data_i.blanked;
+    end
+    if (dump_at_q[StLockIn]) begin
+      logic [8:0] epochs;
+      epochs = (e_ctl[t_lock].sum_open ? {1'b0, e_ctl[t_lock].sum_count} : 9'd0) + 9'd1;
+      e_lock[t_lock]   <= lock_now;
+      e_extend[t_lock] <= lock_extend;
+      e_run[t_lock]    <= lock_run;
+      e_set[t_lock]    <= lock_set_use;
+      e_four[t_lock]   <= coef[lock_set_use].ctrl.four_quadrant && lock_now.sec_sync;
+      e_epochs[t_lock] <= !lock_extend ? 8'd1 : epochs[8] ? 8'hFF : epochs[7:0];
+    end
+    if (dump_at_q[StNormLead]) begin
+      e_prompt_i[tag_at_q[StNormLead]] <= prompt_i;
+      e_prompt_q[tag_at_q[StNormLead]] <= prompt_q;
+    end
+    if (dump_at_q[StNormShift]) begin
+      e_shift[tag_at_q[StNormShift]] <= norm_shift;
+    end
+    if (dump_at_q[StPll]) begin
+      e_pll[tag_at_q[StPll]] <= angle;
+    end
+    if (dump_at_q[StFll]) begin
+      e_fll[tag_at_q[StFll]] <= e_ctl[tag_at_q[StFll]].prev_valid ? angle : '0;
+    end
+    if (dump_at_q[StDll]) begin
+      e_dll[tag_at_q[StDll]] <= dll_err;
+    end
+    if (dump_at_q[StWrite]) begin
+      e_live[t_write]       <= live;
+      e_filter[t_write]     <= filter_run;
+      e_carr_word[t_write]  <= filter_run ? filter_carr : '0;
+      e_code_word[t_write]  <= filter_run ? filter_code : '0;
+      e_freq[t_write]       <= filter_run ? filter_freq : '0;
+      e_code_int[t_write]   <= filter_run ? filter_code_int : '0;
+      e_written[t_write]    <= 1'b0;
+      e_upd_sample[t_write] <= '0;
+    end
+    if (upd_rsp_valid_i && upd_wait_q && upd_rsp_i.written) begin
+      e_written[upd_tag_q]    <= 1'b1;
+      e_upd_sample[upd_tag_q] <= upd_rsp_i.sample;
+    end
+  end
+
+  // LOCK PORT
+  // A dump goes to the lock unit as read, a reseed with its settings.
+  reseed_t seed_hold_q[StData];
+
+  always_ff @(posedge clk) begin
+    seed_hold_q[0] <= issue_data;
+    for (int unsigned stage = 1; stage < StData; stage++) begin
+      seed_hold_q[stage] <= seed_hold_q[stage-1];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lock_valid_o <= 1'b0;
+      lock_o       <= '0;
+    end else begin
+      lock_valid_o <= dump_at_q[StData] || seed_at_q[StData];
+      lock_o       <= '0;
+      if (dump_at_q[StData]) begin
+        lock_o.channel  <= ChannelW'(e_channel[t_data]);
+        lock_o.gen      <= dump_rd_data_i.gen;
+        lock_o.lock_set <= e_ctl[t_data].lock_set;
+        lock_o.sample   <= dump_rd_data_i.sample;
+        lock_o.acc      <= dump_rd_data_i.acc;
+      end else if (seed_at_q[StData]) begin
+        lock_o.reseed   <= 1'b1;
+        lock_o.channel  <= seed_hold_q[StData-1].channel;
+        lock_o.gen      <= seed_hold_q[StData-1].gen;
+        lock_o.lock_set <= seed_hold_q[StData-1].lock_set;
+        lock_o.stop     <= seed_hold_q[StData-1].stop;
+      end
+    end
+  end
+
+  // RECORD ASSEMBLY
+  // The eight beats of a record are written in eight consecutive clocks
+  // once the update response is in. Entries are an interval apart, so the
+  // buffer's single write port is never asked twice in one clock.
+  function automatic logic [RecBeatW-1:0] record_beat(input int unsigned beat, input tag_t tag);
+    logic [3:0][31:0] words;
+    /* verilator lint_off UNUSEDSIGNAL */  // the record shows only part of the control snapshot
+    svr_loop_ctl_t    ctl;
+    /* verilator lint_on UNUSEDSIGNAL */
+    svr_loop_lock_t   lock;
+    ctl   = e_ctl[tag];
+    lock  = e_lock[tag];
+    words = '0;
+    unique case (beat)
+      0: begin
+        words[0][3:0]   = RecTypeDump;
+        words[0][11:4]  = 8'(e_channel[tag]);
+        words[0][19:12] = e_gen[tag];
+        words[0][20]    = !e_written[tag];
+        words[0][21]    = e_saturated[tag];
+        words[0][22]    = e_overrun[tag];
+        words[0][23]    = !ctl.hardware;
+        words[0][24]    = lock.phase_lock;
+        words[0][25]    = lock.code_lock;
+        words[0][26]    = lock.bit_sync;
+        words[0][27]    = lock.sec_sync;
+        words[0][29]    = e_live[tag] && e_filter[tag];
+        words[1][31:16] = e_live[tag] ? ctl.dump_count + 1'b1 : ctl.dump_count;
+        words[2]        = e_sample[tag][31:0];
+        words[3][15:0]  = e_sample[tag][47:32];
+      end
+      1, 2, 3, 4: begin
+        for (int unsigned lane = 0; lane < 4; lane++) begin
+          int unsigned word;
+          word = 4 * beat + lane;
+          if (word == 4) begin
+            words[lane] = 32'(e_blanked[tag]);
+          end else if (word == 19) begin
+            words[lane] = e_carr_in[tag];
+          end else begin
+            words[lane] = sext_acc(e_acc[tag][word-5]);
+          end
+        end
+      end
+      5: begin
+        words[0]        = e_code_in[tag];
+        words[1]        = {e_fll[tag], e_pll[tag]};
+        words[2][15:0]  = e_dll[tag];
+        words[2][20:16] = e_shift[tag];
+        words[2][21]    = e_four[tag];
+        words[2][22]    = ctl.prev_valid;
+        words[2][23]    = e_extend[tag];
+        words[2][24]    = lock.block_end;
+        words[2][25]    = lock.sec_chip;
+        words[2][26]    = lock.jumped;
+        words[2][27]    = !e_live[tag];
+        words[2][29:28] = e_set[tag];
+        words[2][30]    = ctl.stopped;
+        words[3]        = e_carr_word[tag];
+      end
+      6: begin
+        words[0]        = e_code_word[tag];
+        words[1]        = e_upd_sample[tag][31:0];
+        words[2][15:0]  = e_upd_sample[tag][47:32];
+        words[2][31:16] = lock.cn0;
+        words[3][7:0]   = lock.epoch_index;
+        words[3][15:8]  = e_epochs[tag];
+      end
+      default: begin
+        words[0] = e_prompt_i[tag];
+        words[1] = e_prompt_q[tag];
+        words[2] = e_freq[tag];
+        words[3] = e_code_int[tag];
+      end
+    endcase
+    return words;
+  endfunction
+
+  logic [DroppedW-1:0] dropped;
+  logic                rec_write;
+  logic [RecSlotW-1:0] rec_write_slot;
+  logic [   BeatW-1:0] rec_write_beat;
+  logic [RecBeatW-1:0] rec_write_data;
+
+  always_comb begin
+    rec_write      = 1'b0;
+    rec_write_slot = '0;
+    rec_write_beat = '0;
+    rec_write_data = '0;
+    for (int unsigned beat = 0; beat < DumpRecBeats; beat++) begin
+      if (dump_at_q[StRecord+beat]) begin
+        rec_write      = e_has_slot[tag_at_q[StRecord+beat]];
+        rec_write_slot = e_slot[tag_at_q[StRecord+beat]];
+        rec_write_beat = BeatW'(beat);
+        rec_write_data = record_beat(beat, tag_at_q[StRecord+beat]);
+      end
+    end
+  end
+
+  svr_loop_record #(
+      .rec_beat_t(rec_beat_t)
+  ) u_record (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .alloc_i     (issue_dump),
+      .alloc_ok_o  (alloc_ok),
+      .alloc_slot_o(alloc_slot),
+      .commit_i    (dump_at_q[StLast] && e_has_slot[tag_at_q[StLast]]),
+      .write_i     (rec_write),
+      .write_slot_i(rec_write_slot),
+      .write_beat_i(rec_write_beat),
+      .write_data_i(rec_write_data),
+      .rec_valid_o (rec_valid_o),
+      .rec_ready_i (rec_ready_i),
+      .rec_beat_o  (rec_beat_o),
+      .dropped_o   (dropped)
+  );
+
+  // REGISTERS AND VIEW
+  logic                  view_write;
+  logic [ViewGroups-1:0] view_mask;
+  logic [     ViewW-1:0] view_data;
+  tag_t                  t_view;
+
+  assign t_view = tag_at_q[StView];
+  assign view_write = dump_at_q[StView] && e_live[t_view];
+  assign view_mask = {{3{1'b1}}, {7{e_written[t_view]}}};
+  assign view_data = {
+    e_dll[t_view],
+    e_fll[t_view],
+    e_pll[t_view],
+    e_upd_sample[t_view],
+    e_code_word[t_view],
+    e_carr_word[t_view]
+  };
+
+  svr_loop_regs #(
+      .Cfg      (Cfg),
+      .reg_req_t(reg_req_t),
+      .reg_rsp_t(reg_rsp_t)
+  ) u_regs (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .reg_req_valid_i(reg_req_valid_i),
+      .reg_req_ready_o(reg_req_ready_o),
+      .reg_req_i      (reg_req_i),
+      .reg_rsp_valid_o(reg_rsp_valid_o),
+      .reg_rsp_ready_i(reg_rsp_ready_i),
+      .reg_rsp_o      (reg_rsp_o),
+      .coef_o         (coef),
+      .ctl_i          (ctl_q),
+      .gen_i          (gen_now_q),
+      .dropped_i      (dropped),
+      .view_write_i   (view_write),
+      .view_channel_i (e_channel[t_view]),
+      .view_mask_i    (view_mask),
+      .view_data_i    (view_data)
+  );
+
+  assign sec_req_o = '0;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  /* verilator lint_off SYNCASYNCNET */  // checks sample rst_n only to disable themselves
+  localparam int unsigned LoneBound = 64;
+  localparam int unsigned BurstBound = 512;
+
+  longint unsigned cycle_q;
+  longint unsigned dump_time_q [Channels];
+  logic            dump_alone_q[Channels];
+  int              in_flight_q [Channels];  // dumps seen and not yet recorded
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cycle_q <= 0;
+      for (int unsigned channel = 0; channel < Channels; channel++) begin
+        in_flight_q[channel]  <= 0;
+        dump_alone_q[channel] <= 1'b0;
+        dump_time_q[channel]  <= 0;
+      end
+    end else begin
+      logic ahead;
+      cycle_q <= cycle_q + 1;
+      ahead = !queue_empty;
+      for (int unsigned engine = 0; engine < Engines; engine++) begin
+        logic [ChanW-1:0] channel;
+        channel = ChanW'(SlotsPerSample * engine + 32'(event_i[engine].slot));
+        if (event_i[engine].dump) begin
+          dump_time_q[channel]  <= cycle_q;
+          dump_alone_q[channel] <= !ahead && !busy_q[channel];
+          ahead = 1'b1;
+        end
+      end
+      for (int unsigned channel = 0; channel < Channels; channel++) begin
+        int change;
+        change = 0;
+        for (int unsigned engine = 0; engine < Engines; engine++) begin
+          if (event_i[engine].dump &&
+              SlotsPerSample * engine + 32'(event_i[engine].slot) == channel) begin
+            change = change + 1;
+          end
+        end
+        if (dump_at_q[StLast] && 32'(e_channel[tag_at_q[StLast]]) == channel) begin
+          change = change - 1;
+        end
+        in_flight_q[channel] <= in_flight_q[channel] + change;
+      end
+    end
+  end
+
+  a_update_lone_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    upd_valid_o && upd_ready_i && dump_alone_q[ChanW'(upd_o.channel)] |->
+      cycle_q - dump_time_q[ChanW'(upd_o.channel)] <= 64'(LoneBound))
+  else $error("update of a lone dump later than %0d clocks", LoneBound);
+
+  a_update_burst_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    upd_valid_o && upd_ready_i |-> cycle_q - dump_time_q[ChanW'(upd_o.channel)] <= 64'(BurstBound))
+  else $error("update later than %0d clocks after its dump", BurstBound);
+
+  a_one_dump_per_channel :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dump_at_q[StLast] |-> in_flight_q[e_channel[tag_at_q[StLast]]] >= 1)
+  else $error("record without a dump");
+
+  a_update_not_lost :
+  assert property (@(posedge clk) disable iff (!rst_n) state_write |-> !upd_valid_q || upd_ready_i)
+  else $error("loop update overwritten before svr_corr took it");
+
+  a_update_taken_in_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) upd_valid_o |-> ##[0:2] upd_ready_i)
+  else $error("loop update not taken within a sample period");
+
+  a_update_answered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dump_at_q[StRecord] && e_live[tag_at_q[StRecord]] && e_filter[tag_at_q[StRecord]] |-> !upd_wait_q)
+  else $error("update response missing when the record was finished");
+
+  a_lock_in_time :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dump_at_q[StLockIn] |-> lock_valid_i && lock_i.channel == ChannelW'(e_channel[t_lock]))
+  else $error("lock result missing or for another channel");
+
+  a_lock_expected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    lock_valid_i |-> dump_at_q[StLockIn] || seed_at_q[StLockIn])
+  else $error("lock result without a dump");
+
+  a_record_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) issue_dump |-> alloc_ok)
+  else $error("dump record dropped for lack of room");
+
+  a_stale_at_reseed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dump_at_q[StWrite] && issue_seed && issue_chan == e_channel[t_write] |-> !live)
+  else $error("live write-back meets a reseed of its channel");
+
+  a_upd_rsp_expected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    upd_rsp_valid_i |-> upd_wait_q && upd_rsp_i.channel == ChannelW'(e_channel[upd_tag_q]))
+  else $error("update response without an update of that channel");
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule

@@ -1,0 +1,350 @@
+// Coherent sums, normalization and the PLL, FLL and DLL discriminators.
+module svr_loop_disc
+  import svr_pkg::*;
+  import svr_loop_pkg::*;
+#(
+    parameter  svr_cfg_t    Cfg      = SvrCfgDefault,
+    localparam int unsigned Channels = SlotsPerSample * Cfg.Engines,
+    localparam int unsigned BankW    = $clog2(2 * Channels)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // COHERENT SUM, READ ONE CLOCK AHEAD
+    input logic                          sum_read_i,
+    input logic [   BankW-1:0]           sum_read_addr_i,
+    input logic                          sum_i,
+    input logic [   BankW-1:0]           sum_write_addr_i,  // the spare copy of the channel
+    input logic [LoopVals-1:0][AccW-1:0] acc_i,
+    input logic                          extend_i,
+    input logic                          negate_i,          // secondary chip of the epoch is -1
+    input logic                          open_i,            // a block is in progress
+
+    // PREVIOUS PROMPT
+    input logic             prev_read_i,
+    input logic [BankW-1:0] prev_read_addr_i,
+    input logic [BankW-1:0] prev_write_addr_i,
+
+    // MODES, HELD BY THE CALLER FROM THE SUM TO THE FLL INPUT
+    input logic four_i,
+    input logic emlp_i,
+
+    // RESULTS
+    output logic signed [  SumW-1:0] prompt_i_o,  // from the clock after the sum
+    output logic signed [  SumW-1:0] prompt_q_o,
+    output logic        [ShiftW-1:0] shift_o,     // from two clocks after the sum
+    output logic signed [  ErrW-1:0] angle_o,     // PLL, then FLL five clocks later
+    output logic signed [  ErrW-1:0] dll_o
+);
+
+  localparam int unsigned MulW = NormW + 1;
+  localparam int unsigned MulProdW = 2 * MulW;
+  localparam int unsigned FllW = ProdW + 1;  // cross and dot
+  localparam int unsigned NumW = ProdW + 1;
+  localparam int unsigned DenW = ProdW;
+  localparam int unsigned Lanes = 4;
+  localparam int unsigned SumWords = LoopVals * SumW;
+  localparam int unsigned PrevWords = 2 * NormW;
+  localparam int unsigned LastLocal = StFllIn - StLockIn;  // 8
+
+  localparam logic signed [SumW:0] SumMax = (SumW + 1)'((64'd1 << (SumW - 1)) - 1);
+  localparam logic signed [SumW:0] SumMin = -SumMax - 1;
+
+  typedef logic signed [SumW-1:0] sum_t;
+  typedef logic signed [NormW-1:0] norm_t;
+  typedef logic signed [MulW-1:0] lane_t;
+
+  // Bits needed for the magnitude of a set of one's complement magnitudes
+  function automatic logic [ShiftW:0] lead_width(input logic [63:0] ored);
+    logic [ShiftW:0] width;
+    width = '0;
+    for (int unsigned bit_index = 0; bit_index < 64; bit_index++) begin
+      if (ored[bit_index]) begin
+        width = (ShiftW + 1)'(bit_index + 1);
+      end
+    end
+    return width;
+  endfunction
+
+  function automatic logic [ShiftW-1:0] norm_shift(input logic [ShiftW:0] width);
+    return (width > (ShiftW + 1)'(NormW - 1)) ? ShiftW'(width - (ShiftW + 1)'(NormW - 1)) : '0;
+  endfunction
+
+  // LOCAL STAGES
+  // step_q[k] is set k clocks after the sum clock.
+  logic [LastLocal:1] step_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      step_q <= '0;
+    end else begin
+      step_q <= {step_q[LastLocal-1:1], sum_i};
+    end
+  end
+
+  // SUM RAM
+  logic [SumWords-1:0] sum_old;
+  logic [SumWords-1:0] sum_new_bits;
+  logic                sum_write_q;
+  logic [   BankW-1:0] sum_write_addr_q;
+
+  svr_ram_2p #(
+      .Depth   (2 * Channels),
+      .Width   (SumWords),
+      .MaskGran(SumWords)
+  ) u_sum_ram (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .we_i   (sum_write_q),
+      .waddr_i(sum_write_addr_q),
+      .wmask_i('1),
+      .wdata_i(sum_new_bits),
+      .re_i   (sum_read_i),
+      .raddr_i(sum_read_addr_i),
+      .rdata_o(sum_old)
+  );
+
+  // COHERENT SUM
+  // Outside an extended block the loops see the epoch dump as it is. Inside
+  // one the epoch is wiped by its secondary chip and added with saturation.
+  sum_t sum_q[LoopVals];
+
+  always_ff @(posedge clk) begin
+    if (sum_i) begin
+      for (int unsigned value = 0; value < LoopVals; value++) begin
+        logic signed [SumW:0] epoch;
+        logic signed [SumW:0] total;
+        epoch = (SumW + 1)'($signed(acc_i[value]));
+        if (negate_i) begin
+          epoch = -epoch;
+        end
+        total = epoch;
+        if (open_i) begin
+          total = total + (SumW + 1)'($signed(sum_old[value*SumW+:SumW]));
+        end
+        if (!extend_i) begin
+          sum_q[value] <= SumW'($signed(acc_i[value]));
+        end else if (total > SumMax) begin
+          sum_q[value] <= SumW'(SumMax);
+        end else if (total < SumMin) begin
+          sum_q[value] <= SumW'(SumMin);
+        end else begin
+          sum_q[value] <= SumW'(total);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned value = 0; value < LoopVals; value++) begin
+      sum_new_bits[value*SumW+:SumW] = sum_q[value];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sum_write_q <= 1'b0;
+    end else begin
+      sum_write_q <= sum_i;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (sum_i) begin
+      sum_write_addr_q <= sum_write_addr_i;
+    end
+  end
+
+  assign prompt_i_o = sum_q[ValPI];
+  assign prompt_q_o = sum_q[ValPQ];
+
+  // NORMALIZATION
+  // One shift for all six values keeps their ratios, and every discriminator
+  // is a ratio.
+  logic  [ShiftW-1:0] shift_q;
+  norm_t              norm_q  [LoopVals];
+
+  always_ff @(posedge clk) begin
+    if (step_q[1]) begin
+      logic [63:0] ored;
+      ored = '0;
+      for (int unsigned value = 0; value < LoopVals; value++) begin
+        ored = ored | 64'(sum_q[value] ^ {SumW{sum_q[value][SumW-1]}});
+      end
+      shift_q <= norm_shift(lead_width(ored));
+    end
+    if (step_q[2]) begin
+      for (int unsigned value = 0; value < LoopVals; value++) begin
+        norm_q[value] <= NormW'(sum_q[value] >>> shift_q);
+      end
+    end
+  end
+
+  assign shift_o = shift_q;
+
+  // PREVIOUS PROMPT RAM
+  logic  [PrevWords-1:0] prev_bits;
+  norm_t                 prev_i;
+  norm_t                 prev_q;
+
+  svr_ram_2p #(
+      .Depth   (2 * Channels),
+      .Width   (PrevWords),
+      .MaskGran(PrevWords)
+  ) u_prev_ram (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .we_i   (step_q[3]),
+      .waddr_i(prev_write_addr_i),
+      .wmask_i('1),
+      .wdata_i({norm_q[ValPQ], norm_q[ValPI]}),
+      .re_i   (prev_read_i),
+      .raddr_i(prev_read_addr_i),
+      .rdata_o(prev_bits)
+  );
+
+  assign prev_i = prev_bits[NormW-1:0];
+  assign prev_q = prev_bits[2*NormW-1:NormW];
+
+  // PRODUCTS
+  // The lanes take the FLL products three clocks after the sum and the DLL
+  // products one clock later.
+  lane_t                      lane_a         [Lanes];
+  lane_t                      lane_b         [Lanes];
+  logic signed [MulProdW-1:0] lane_p         [Lanes];
+  lane_t                      early_late_i_q;
+  lane_t                      early_late_q_q;
+
+  always_ff @(posedge clk) begin
+    if (step_q[3]) begin
+      early_late_i_q <= MulW'(norm_q[ValEI]) - MulW'(norm_q[ValLI]);
+      early_late_q_q <= MulW'(norm_q[ValEQ]) - MulW'(norm_q[ValLQ]);
+    end
+  end
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < Lanes; lane++) begin
+      lane_a[lane] = '0;
+      lane_b[lane] = '0;
+    end
+    if (step_q[3]) begin
+      lane_a[0] = MulW'(prev_i);
+      lane_b[0] = MulW'(norm_q[ValPI]);
+      lane_a[1] = MulW'(prev_q);
+      lane_b[1] = MulW'(norm_q[ValPQ]);
+      lane_a[2] = MulW'(prev_i);
+      lane_b[2] = MulW'(norm_q[ValPQ]);
+      lane_a[3] = MulW'(prev_q);
+      lane_b[3] = MulW'(norm_q[ValPI]);
+    end else if (emlp_i) begin
+      lane_a[0] = MulW'(norm_q[ValEI]);
+      lane_b[0] = MulW'(norm_q[ValEI]);
+      lane_a[1] = MulW'(norm_q[ValEQ]);
+      lane_b[1] = MulW'(norm_q[ValEQ]);
+      lane_a[2] = MulW'(norm_q[ValLI]);
+      lane_b[2] = MulW'(norm_q[ValLI]);
+      lane_a[3] = MulW'(norm_q[ValLQ]);
+      lane_b[3] = MulW'(norm_q[ValLQ]);
+    end else begin
+      lane_a[0] = early_late_i_q;
+      lane_b[0] = MulW'(norm_q[ValPI]);
+      lane_a[1] = early_late_q_q;
+      lane_b[1] = MulW'(norm_q[ValPQ]);
+      lane_a[2] = MulW'(norm_q[ValPI]);
+      lane_b[2] = MulW'(norm_q[ValPI]);
+      lane_a[3] = MulW'(norm_q[ValPQ]);
+      lane_b[3] = MulW'(norm_q[ValPQ]);
+    end
+  end
+
+  for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
+    svr_loop_mul #(
+        .AW(MulW),
+        .BW(MulW)
+    ) u_mul (
+        .clk(clk),
+        .a_i(lane_a[lane]),
+        .b_i(lane_b[lane]),
+        .p_o(lane_p[lane])
+    );
+  end
+
+  // FLL CROSS AND DOT
+  logic signed [  FllW-1:0] cross_q;
+  logic signed [  FllW-1:0] dot_q;
+  logic        [ShiftW-1:0] fll_shift_q;
+  norm_t                    fll_x_q;
+  norm_t                    fll_y_q;
+
+  always_ff @(posedge clk) begin
+    if (step_q[5]) begin
+      dot_q   <= FllW'(lane_p[0]) + FllW'(lane_p[1]);
+      cross_q <= FllW'(lane_p[2]) - FllW'(lane_p[3]);
+    end
+    if (step_q[6]) begin
+      logic [63:0] ored;
+      ored = 64'(dot_q ^ {FllW{dot_q[FllW-1]}}) | 64'(cross_q ^ {FllW{cross_q[FllW-1]}});
+      fll_shift_q <= norm_shift(lead_width(ored));
+    end
+    if (step_q[7]) begin
+      fll_x_q <= NormW'(dot_q >>> fll_shift_q);
+      fll_y_q <= NormW'(cross_q >>> fll_shift_q);
+    end
+  end
+
+  // DLL NUMERATOR AND DENOMINATOR
+  logic signed [NumW-1:0] pair_a_q;
+  logic signed [NumW-1:0] pair_b_q;
+  logic signed [NumW-1:0] num_q;
+  logic        [DenW-1:0] den_q;
+
+  always_ff @(posedge clk) begin
+    if (step_q[6]) begin
+      pair_a_q <= NumW'(lane_p[0]) + NumW'(lane_p[1]);
+      pair_b_q <= NumW'(lane_p[2]) + NumW'(lane_p[3]);
+    end
+    if (step_q[7]) begin
+      if (emlp_i) begin
+        num_q <= pair_a_q - pair_b_q;
+        den_q <= DenW'(pair_a_q + pair_b_q);
+      end else begin
+        num_q <= pair_a_q;
+        den_q <= DenW'(pair_b_q);
+      end
+    end
+  end
+
+  // CORDIC, SHARED BY THE PLL AND THE FLL
+  norm_t cordic_x;
+  norm_t cordic_y;
+
+  always_comb begin
+    if (step_q[8]) begin
+      cordic_x = fll_x_q;
+      cordic_y = fll_y_q;
+    end else begin
+      cordic_x = norm_q[ValPI];
+      cordic_y = norm_q[ValPQ];
+    end
+  end
+
+  svr_loop_cordic u_cordic (
+      .clk    (clk),
+      .x_i    (cordic_x),
+      .y_i    (cordic_y),
+      .four_i (four_i),
+      .angle_o(angle_o)
+  );
+
+  // DIVIDER
+  svr_loop_div #(
+      .NumW(NumW),
+      .DenW(DenW)
+  ) u_div (
+      .clk   (clk),
+      .num_i (num_q),
+      .den_i (den_q),
+      .quot_o(dll_o)
+  );
+
+endmodule

@@ -1,0 +1,301 @@
+// Loop registers: coefficient sets, the dropped-record count and the per-channel loop view.
+module svr_loop_regs
+  import svr_pkg::*;
+  import svr_loop_pkg::*;
+#(
+    parameter  svr_cfg_t    Cfg        = SvrCfgDefault,
+    parameter  type         reg_req_t  = svr_reg_req_t,
+    parameter  type         reg_rsp_t  = svr_reg_rsp_t,
+    localparam int unsigned Channels   = SlotsPerSample * Cfg.Engines,
+    localparam int unsigned ChanW      = $clog2(Channels),
+    localparam int unsigned ViewW      = 160,
+    localparam int unsigned ViewGroups = ViewW / 16
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // REGISTER PORT
+    input  logic     reg_req_valid_i,
+    output logic     reg_req_ready_o,
+    input  reg_req_t reg_req_i,
+    output logic     reg_rsp_valid_o,
+    input  logic     reg_rsp_ready_i,
+    output reg_rsp_t reg_rsp_o,
+
+    // COEFFICIENTS
+    output svr_loop_coef_t coef_o[CoefSets],
+
+    // STATE SHOWN TO THE HOST
+    input svr_loop_ctl_t                  ctl_i         [Channels],
+    input logic          [      GenW-1:0] gen_i         [Channels],
+    input logic          [  DroppedW-1:0] dropped_i,
+    input logic                           view_write_i,
+    input logic          [     ChanW-1:0] view_channel_i,
+    input logic          [ViewGroups-1:0] view_mask_i,
+    input logic          [     ViewW-1:0] view_data_i
+);
+
+  // VIEW LAYOUT
+  localparam int unsigned ViewCarrLsb = 0;
+  localparam int unsigned ViewCodeLsb = 32;
+  localparam int unsigned ViewSampleLsb = 64;
+  localparam int unsigned ViewPllLsb = 112;
+  localparam int unsigned ViewFllLsb = 128;
+  localparam int unsigned ViewDllLsb = 144;
+  localparam int unsigned ViewUpdateGroup = 0;  // first group of the words and sample
+  localparam int unsigned ViewDiscGroup = 7;  // first group of the discriminators
+
+  // ADDRESS MAP
+  localparam logic [7:0] PageLoop = 8'h04;
+  localparam logic [11:0] DroppedAddr = 12'h100;
+  localparam logic [5:0] ChannelPage = 6'b000010;
+  localparam logic [7:0] RegStatus = 8'h80;
+  localparam logic [7:0] RegCount = 8'h84;
+  localparam logic [7:0] RegCarr = 8'h88;
+  localparam logic [7:0] RegCode = 8'h8C;
+  localparam logic [7:0] RegSampleLo = 8'h90;
+  localparam logic [7:0] RegSampleHi = 8'h94;
+  localparam logic [7:0] RegCarrDisc = 8'h98;
+  localparam logic [7:0] RegCodeDisc = 8'h9C;
+
+  typedef enum logic [1:0] {
+    KindNone,
+    KindCoef,
+    KindDropped,
+    KindChannel
+  } kind_e;
+
+  // DECODE
+  kind_e                kind;
+  logic  [         1:0] set_index;
+  logic  [         3:0] word_index;
+  logic  [ChannelW-1:0] channel;
+  logic  [         7:0] offset;
+
+  always_comb begin
+    kind       = KindNone;
+    set_index  = reg_req_i.addr[7:6];
+    word_index = reg_req_i.addr[5:2];
+    channel    = reg_req_i.addr[8+:ChannelW];
+    offset     = reg_req_i.addr[7:0];
+    if (reg_req_i.addr[19:12] == PageLoop && !reg_req_i.addr[11]) begin
+      if (reg_req_i.addr[10:8] == '0 && 32'(word_index) < CoefWords) begin
+        kind = KindCoef;
+      end else if (reg_req_i.addr[11:0] == DroppedAddr) begin
+        kind = KindDropped;
+      end
+    end else if (reg_req_i.addr[19:14] == ChannelPage && 32'(channel) < Channels &&
+                 offset >= RegStatus && offset <= RegCodeDisc) begin
+      kind = KindChannel;
+    end
+    if (reg_req_i.addr[1:0] != '0) begin
+      kind = KindNone;
+    end
+  end
+
+  // COEFFICIENT WORDS
+  logic [RegDataW-1:0] coef_q [CoefSets][CoefWords];
+  logic                accept;
+  logic                busy_q;
+
+  assign reg_req_ready_o = !busy_q;
+  assign accept          = reg_req_valid_i && !busy_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned set = 0; set < CoefSets; set++) begin
+        for (int unsigned word = 0; word < CoefWords; word++) begin
+          coef_q[set][word] <= '0;
+        end
+      end
+    end else if (accept && reg_req_i.write && kind == KindCoef) begin
+      for (int unsigned lane = 0; lane < RegDataW / 8; lane++) begin
+        if (reg_req_i.strb[lane]) begin
+          coef_q[set_index][word_index][lane*8+:8] <= reg_req_i.wdata[lane*8+:8];
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned set = 0; set < CoefSets; set++) begin
+      coef_o[set].ctrl.emlp          = coef_q[set][0][0];
+      coef_o[set].ctrl.four_quadrant = coef_q[set][0][1];
+      coef_o[set].ctrl.sync_set      = coef_q[set][0][5:4];
+      coef_o[set].pll_k1             = coef_q[set][1];
+      coef_o[set].pll_k2             = coef_q[set][2];
+      coef_o[set].pll_k3             = coef_q[set][3];
+      coef_o[set].fll_k1             = coef_q[set][4];
+      coef_o[set].fll_k2             = coef_q[set][5];
+      coef_o[set].dll_k1             = coef_q[set][6];
+      coef_o[set].dll_k2             = coef_q[set][7];
+      coef_o[set].aid_k              = coef_q[set][8];
+    end
+  end
+
+  // Control bits that do not exist read as zero
+  function automatic logic [RegDataW-1:0] coef_word(input logic [1:0] set, input logic [3:0] word);
+    if (word == '0) begin
+      return {26'd0, coef_q[set][0][5:4], 2'd0, coef_q[set][0][1:0]};
+    end
+    return coef_q[set][word];
+  endfunction
+
+  // VIEW RAM
+  // A channel's view reads as zero until its first record of each kind.
+  logic [ViewW-1:0] view_rdata;
+  logic [ViewW-1:0] view_wmask;
+  logic [Channels-1:0] update_seen_q;
+  logic [Channels-1:0] disc_seen_q;
+
+  always_comb begin
+    for (int unsigned group = 0; group < ViewGroups; group++) begin
+      view_wmask[group*16+:16] = {16{view_mask_i[group]}};
+    end
+  end
+
+  svr_ram_2p #(
+      .Depth   (Channels),
+      .Width   (ViewW),
+      .MaskGran(16)
+  ) u_view_ram (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .we_i   (view_write_i),
+      .waddr_i(view_channel_i),
+      .wmask_i(view_wmask),
+      .wdata_i(view_data_i),
+      .re_i   (accept && kind == KindChannel),
+      .raddr_i(ChanW'(channel)),
+      .rdata_o(view_rdata)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      update_seen_q <= '0;
+      disc_seen_q   <= '0;
+    end else if (view_write_i) begin
+      if (view_mask_i[ViewUpdateGroup]) begin
+        update_seen_q[view_channel_i] <= 1'b1;
+      end
+      if (view_mask_i[ViewDiscGroup]) begin
+        disc_seen_q[view_channel_i] <= 1'b1;
+      end
+    end
+  end
+
+  // RESPONSE
+  // Every access is answered two clocks after it is taken, the first clock
+  // reading the view RAM.
+  kind_e                kind_q;
+  logic                 write_q;
+  logic     [      1:0] set_q;
+  logic     [      3:0] word_q;
+  logic     [ChanW-1:0] channel_q;
+  logic     [      7:0] offset_q;
+  logic                 stage_q;
+  logic                 rsp_valid_q;
+  reg_rsp_t             rsp_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy_q      <= 1'b0;
+      stage_q     <= 1'b0;
+      rsp_valid_q <= 1'b0;
+      kind_q      <= KindNone;
+      write_q     <= 1'b0;
+      set_q       <= '0;
+      word_q      <= '0;
+      channel_q   <= '0;
+      offset_q    <= '0;
+      rsp_q       <= '0;
+    end else begin
+      if (accept) begin
+        busy_q    <= 1'b1;
+        stage_q   <= 1'b1;
+        kind_q    <= kind;
+        write_q   <= reg_req_i.write;
+        set_q     <= set_index;
+        word_q    <= word_index;
+        channel_q <= ChanW'(channel);
+        offset_q  <= offset;
+      end
+      if (stage_q) begin
+        stage_q     <= 1'b0;
+        rsp_valid_q <= 1'b1;
+        rsp_q       <= '0;
+        rsp_q.rdata <= write_q ? '0 : read_data();
+        rsp_q.error <= kind_q == KindNone;
+      end
+      if (rsp_valid_q && reg_rsp_ready_i) begin
+        rsp_valid_q <= 1'b0;
+        busy_q      <= 1'b0;
+      end
+    end
+  end
+
+  function automatic logic [RegDataW-1:0] read_data();
+    logic          [ChanW-1:0] index;
+    logic                      updated;
+    logic                      judged;
+    svr_loop_ctl_t             ctl;
+    index   = channel_q;
+    ctl     = ctl_i[index];
+    updated = update_seen_q[index];
+    judged  = disc_seen_q[index];
+    unique case (kind_q)
+      KindCoef: return coef_word(set_q, word_q);
+      KindDropped: return RegDataW'(dropped_i);
+      KindChannel: begin
+        unique case (offset_q)
+          RegStatus: begin
+            return {
+              6'd0,
+              ctl.lock_set,
+              ctl.sum_count,
+              1'b0,
+              ctl.sum_open,
+              ctl.prev_valid,
+              ctl.fresh,
+              ctl.coef_set,
+              ctl.stopped,
+              ctl.hardware,
+              gen_i[index]
+            };
+          end
+          RegCount: return {16'd0, ctl.dump_count};
+          RegCarr: return updated ? view_rdata[ViewCarrLsb+:32] : '0;
+          RegCode: return updated ? view_rdata[ViewCodeLsb+:32] : '0;
+          RegSampleLo: return updated ? view_rdata[ViewSampleLsb+:32] : '0;
+          RegSampleHi: return updated ? {16'd0, view_rdata[ViewSampleLsb+32+:16]} : '0;
+          RegCarrDisc: begin
+            return judged ? {view_rdata[ViewFllLsb+:16], view_rdata[ViewPllLsb+:16]} : '0;
+          end
+          RegCodeDisc: return judged ? {16'd0, view_rdata[ViewDllLsb+:16]} : '0;
+          default: return '0;
+        endcase
+      end
+      default: return '0;
+    endcase
+  endfunction
+
+  assign reg_rsp_valid_o = rsp_valid_q;
+  assign reg_rsp_o       = rsp_q;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  /* verilator lint_off SYNCASYNCNET */  // checks sample rst_n only to disable themselves
+  a_rsp_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    reg_rsp_valid_o && !reg_rsp_ready_i |=> reg_rsp_valid_o && $stable(
+      reg_rsp_o
+  ))
+  else $error("register response changed before it was taken");
+
+  a_one_access :
+  assert property (@(posedge clk) disable iff (!rst_n) accept |-> !rsp_valid_q)
+  else $error("register access taken while one is outstanding");
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule
