@@ -1,0 +1,57 @@
+ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))../../..)
+BUILD := $(ROOT)/build/code
+MACROS ?= 0
+
+RTL := rtl/svr_pkg.sv $(addprefix rtl/common/,$(shell cat $(ROOT)/rtl/common/svr_common.f)) \
+  $(addprefix rtl/code/,$(shell cat $(ROOT)/rtl/code/svr_code.f))
+TB := $(addprefix dv/unit/code/,$(shell cat $(ROOT)/dv/unit/code/svr_code_tb.f))
+
+ifeq ($(MACROS),1)
+  VARIANT := macros
+  DEFINES := +define+SVR_SRAM_MACROS dv/macros/svr_sram_1p_model.sv dv/macros/svr_sram_1p_macros.sv \
+    dv/macros/svr_sram_2p_model.sv dv/macros/svr_sram_2p_macros.sv
+else
+  VARIANT := flops
+  DEFINES :=
+endif
+
+# Each run is engines, samples, seed and options
+RUNS := e4_mixed e1_mixed e16_memory e16_lfsr
+e4_mixed_ARGS := 4 200000 1
+e1_mixed_ARGS := 1 100000 5
+e16_memory_ARGS := 16 60000 3 +all_fast +pool=memory
+e16_lfsr_ARGS := 16 60000 4 +all_fast +pool=lfsr
+
+.PHONY: all lint test $(RUNS)
+
+all: lint test
+
+# Only the package's constants that this unit does not use are waived
+lint:
+	@mkdir -p $(BUILD)
+	cd $(ROOT) && verilator --lint-only -Wall -Wno-UNUSEDPARAM $(RTL) --top-module svr_code \
+	  > $(BUILD)/lint_verilator.log 2>&1 || { cat $(BUILD)/lint_verilator.log; exit 1; }
+	cd $(ROOT) && slang --quiet $(RTL) --top svr_code > $(BUILD)/lint_slang.log 2>&1 \
+	  || { cat $(BUILD)/lint_slang.log; exit 1; }
+	cd $(ROOT) && TMPDIR=/tmp yosys -q -l $(BUILD)/lint_yosys.log \
+	  -p "read_slang -D SYNTHESIS $(RTL) --top svr_code; hierarchy -check -top svr_code; proc; check -assert" \
+	  > /dev/null || { tail -20 $(BUILD)/lint_yosys.log; exit 1; }
+	@echo "lint passed: verilator, slang, yosys"
+
+$(BUILD)/obj_$(VARIANT)_%/svr_code_tb: $(addprefix $(ROOT)/,$(RTL) $(TB))
+	@mkdir -p $(dir $@)
+	cd $(ROOT) && verilator --binary --timing --assert -O2 -j 4 -GEngines=$* $(DEFINES) $(RTL) $(TB) \
+	  --top-module svr_code_tb -Mdir $(dir $@) -o svr_code_tb > $(dir $@)build.log 2>&1 \
+	  || { tail -20 $(dir $@)build.log; exit 1; }
+
+define run_rule
+$(1): $(BUILD)/obj_$(VARIANT)_$(word 1,$($(1)_ARGS))/svr_code_tb
+	cd $(ROOT) && $$< +samples=$(word 2,$($(1)_ARGS)) +seed=$(word 3,$($(1)_ARGS)) \
+	  $(wordlist 4,9,$($(1)_ARGS)) > $(BUILD)/$(1)_$(VARIANT).log 2>&1 \
+	  || { tail -20 $(BUILD)/$(1)_$(VARIANT).log; exit 1; }
+	@grep "svr_code_tb" $(BUILD)/$(1)_$(VARIANT).log
+endef
+
+$(foreach run,$(RUNS),$(eval $(call run_rule,$(run))))
+
+test: $(RUNS)

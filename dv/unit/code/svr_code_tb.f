@@ -1,0 +1,2 @@
+svr_code_tb_pkg.sv
+svr_code_tb.sv

@@ -1,0 +1,182 @@
+// Internal types of the code unit and the Gold generator step.
+package svr_code_pkg;
+
+  import svr_pkg::*;
+
+  // DIMENSIONS
+  localparam int unsigned Comps = 2;
+  localparam int unsigned RingW = 2;  // ring slot of a window, WinWords = 4
+  localparam int unsigned LeadW = 3;  // words fetched from the reference word on
+  localparam int unsigned LeadFull = 3;
+  localparam int unsigned WordBitW = 5;  // chip inside a 32-chip word
+  localparam int unsigned PrefetchWords = 2;
+
+  // TABLE MEMORY
+  // Slot words sit at slot x 16 + word, the secondary chips from 1,024 on.
+  localparam int unsigned TableAddrW = 11;
+  localparam int unsigned TableDepth = 1536;
+  localparam int unsigned SlotWordW = 4;
+  localparam int unsigned SecWordW = 9;
+  localparam logic [TableAddrW-1:0] TableSecBase = 11'd1024;
+
+  localparam logic [SlotWordW-1:0] WordCode = 4'd0;
+  localparam logic [SlotWordW-1:0] WordPilotSec = 4'd1;
+  localparam logic [SlotWordW-1:0] WordDataSec = 4'd2;
+  localparam logic [SlotWordW-1:0] WordPilotSource = 4'd4;
+  localparam logic [SlotWordW-1:0] WordDataSource = 4'd9;
+  localparam int unsigned CompWords = 5;  // source, A taps, A init, B taps, B init
+
+  localparam logic [RegDataW-1:0] MaskCode = 32'h0001_3FFF;
+  localparam logic [RegDataW-1:0] MaskSec = 32'h0000_00FF;
+  localparam logic [RegDataW-1:0] MaskSource = 32'h0001_3FFF;
+  localparam logic [RegDataW-1:0] MaskTaps = 32'h0000_3FFF;
+  localparam logic [RegDataW-1:0] MaskInit = 32'h3FFF_3FFF;
+  localparam int unsigned FlagBit = 16;  // single in CODE, LFSR in SOURCE
+  localparam int unsigned CycleLsb = 16;
+
+  // REGISTER WINDOWS
+  localparam logic [RegAddrW-1:0] SlotTableBase = 20'h0_5000;
+  localparam logic [RegAddrW-1:0] SecBase = 20'h0_6000;
+  localparam logic [RegAddrW-1:0] CodeMemBase = 20'h1_0000;
+
+  // CHANNEL DESCRIPTORS
+  typedef struct packed {
+    logic                    lfsr;
+    logic [CodeMemAddrW-1:0] base;
+  } svr_code_src_t;
+
+  typedef struct packed {
+    logic [CodeSlotW-1:0]      slot;
+    logic [ChipW-1:0]          length;  // 0 stands for 16,384
+    logic                      single;
+    svr_code_src_t [Comps-1:0] src;
+  } svr_code_desc_t;
+
+  typedef enum logic [1:0] {
+    LoadStart = 2'd0,
+    LoadArm   = 2'd1,
+    LoadStop  = 2'd2
+  } svr_code_load_e;
+
+  // FETCHED WORDS
+  typedef struct packed {
+    logic                    pend;   // pending window, else the current ring
+    svr_comp_e               comp;
+    logic [RingW-1:0]        place;  // ring slot, or pending word
+    logic [CodeWordIdxW-1:0] index;
+    logic [1:0]              epoch;
+  } svr_code_dest_t;
+
+  typedef struct packed {
+    logic                 valid;
+    svr_code_dest_t       dest;
+    logic [CodeWordW-1:0] chips;
+  } svr_code_fill_t;
+
+  // GOLD GENERATOR
+  typedef struct packed {
+    logic [LfsrW-1:0] taps;
+    logic [LfsrW-1:0] init;
+    logic             short_cycle;
+    logic [LfsrW-1:0] cycle_last;   // short cycle minus one
+  } svr_code_lfsr_reg_t;
+
+  typedef struct packed {
+    svr_code_lfsr_reg_t a;
+    svr_code_lfsr_reg_t b;
+  } svr_code_lfsr_desc_t;
+
+  typedef struct packed {
+    logic [LfsrW-1:0] a;
+    logic [LfsrW-1:0] b;
+    logic [LfsrW-1:0] count_a;  // chips since A was loaded
+    logic [LfsrW-1:0] count_b;
+    logic [ChipW-1:0] chip;     // index of the chip this state produces
+  } svr_code_lfsr_state_t;
+
+  /* verilator lint_off UNUSEDSIGNAL */  // reserved bits of the register words are ignored
+  function automatic svr_code_lfsr_reg_t lfsr_reg_decode(logic [RegDataW-1:0] taps_word,
+                                                         logic [RegDataW-1:0] init_word);
+    svr_code_lfsr_reg_t decoded;
+    logic [LfsrW-1:0] cycle;
+    cycle               = init_word[CycleLsb+:LfsrW];
+    decoded.taps        = taps_word[LfsrW-1:0];
+    decoded.init        = init_word[LfsrW-1:0];
+    decoded.short_cycle = cycle != '0;
+    decoded.cycle_last  = cycle - 1'b1;
+    return decoded;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Output stage of a register: the highest stage that feeds back
+  function automatic logic [LfsrW-1:0] lfsr_output_stage(logic [LfsrW-1:0] taps);
+    logic [LfsrW-1:0] above;
+    above[LfsrW-1] = 1'b0;
+    for (int stage = LfsrW - 2; stage >= 0; stage--) begin
+      above[stage] = above[stage+1] | taps[stage+1];
+    end
+    return taps & ~above;
+  endfunction
+
+  /* verilator lint_off UNUSEDSIGNAL */  // the chip depends on the taps and the two registers only
+  function automatic logic lfsr_chip(svr_code_lfsr_desc_t desc, svr_code_lfsr_state_t state);
+    return
+        ^(state.a & lfsr_output_stage(desc.a.taps)) ^ ^(state.b & lfsr_output_stage(desc.b.taps));
+  endfunction
+
+  function automatic logic [CodeWordIdxW-1:0] word_of(logic [ChipW-1:0] chip);
+    return chip[ChipW-1:WordBitW];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic svr_code_lfsr_state_t lfsr_start(svr_code_lfsr_desc_t desc);
+    svr_code_lfsr_state_t state;
+    state.a       = desc.a.init;
+    state.b       = desc.b.init;
+    state.count_a = '0;
+    state.count_b = '0;
+    state.chip    = '0;
+    return state;
+  endfunction
+
+  function automatic svr_code_lfsr_state_t lfsr_next(
+      svr_code_lfsr_desc_t desc, logic [ChipW-1:0] last_chip, svr_code_lfsr_state_t state);
+    svr_code_lfsr_state_t next;
+    if (state.chip == last_chip) begin
+      next = lfsr_start(desc);
+    end else begin
+      next.chip = state.chip + 1'b1;
+
+      if (desc.a.short_cycle && state.count_a == desc.a.cycle_last) begin
+        next.a       = desc.a.init;
+        next.count_a = '0;
+      end else begin
+        next.a       = {state.a[LfsrW-2:0], ^(state.a & desc.a.taps)};
+        next.count_a = state.count_a + 1'b1;
+      end
+
+      if (desc.b.short_cycle && state.count_b == desc.b.cycle_last) begin
+        next.b       = desc.b.init;
+        next.count_b = '0;
+      end else begin
+        next.b       = {state.b[LfsrW-2:0], ^(state.b & desc.b.taps)};
+        next.count_b = state.count_b + 1'b1;
+      end
+    end
+    return next;
+  endfunction
+
+  // Neighbours of a chip on the code circle
+
+  function automatic logic [ChipW-1:0] chip_before(logic [ChipW-1:0] chip,
+                                                   logic [ChipW-1:0] length);
+    return (chip == '0) ? length - 1'b1 : chip - 1'b1;
+  endfunction
+
+  function automatic logic [ChipW-1:0] chip_after(logic [ChipW-1:0] chip, logic [ChipW-1:0] length);
+    logic [ChipW-1:0] next;
+    next = chip + 1'b1;
+    return (next == length) ? '0 : next;
+  endfunction
+
+endpackage
