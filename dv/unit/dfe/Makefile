@@ -1,0 +1,54 @@
+ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))../../..)
+BUILD := $(ROOT)/build/dfe
+SEED ?= 1
+TESTS ?= regs retime slips dc blank quant agc notch
+SMALL_TESTS ?= $(TESTS)
+
+RTL := rtl/svr_pkg.sv $(addprefix rtl/dfe/,$(shell cat $(ROOT)/rtl/dfe/svr_dfe.f))
+TB := $(shell cat $(ROOT)/dv/tb/svr_tb_rf.f) dv/unit/dfe/svr_dfe_ref_pkg.sv dv/unit/dfe/svr_dfe_tb.sv
+DEPS := $(addprefix $(ROOT)/,$(RTL) $(TB) rtl/dfe/svr_dfe.f)
+SIM_FLAGS := --binary --timing --assert -O2 -j 4 -Wno-fatal --timescale 1ns/1ps --top-module svr_dfe_tb
+
+.PHONY: all test lint run run_small
+
+all: test
+
+test: lint run run_small
+
+# The package constants other units use are the only waiver
+lint:
+	@mkdir -p $(BUILD)
+	cd $(ROOT) && verilator --lint-only -Wall -Wno-UNUSEDPARAM $(RTL) --top-module svr_dfe \
+	  > $(BUILD)/lint_verilator.log 2>&1 || { cat $(BUILD)/lint_verilator.log; exit 1; }
+	cd $(ROOT) && slang --quiet $(RTL) --top svr_dfe > $(BUILD)/lint_slang.log 2>&1 \
+	  || { cat $(BUILD)/lint_slang.log; exit 1; }
+	cd $(ROOT) && TMPDIR=/tmp yosys -q -l $(BUILD)/lint_yosys.log \
+	  -p "read_slang $(RTL) --top svr_dfe; hierarchy -check -top svr_dfe; proc; check -assert" \
+	  > /dev/null || { tail -20 $(BUILD)/lint_yosys.log; exit 1; }
+	@echo "lint passed: verilator, slang, yosys"
+
+$(BUILD)/obj2/svr_dfe_tb: $(DEPS)
+	@mkdir -p $(BUILD)/obj2
+	cd $(ROOT) && verilator $(SIM_FLAGS) -GBands=2 $(RTL) $(TB) -Mdir $(BUILD)/obj2 -o svr_dfe_tb \
+	  > $(BUILD)/obj2/build.log 2>&1 || { tail -30 $(BUILD)/obj2/build.log; exit 1; }
+
+$(BUILD)/obj1/svr_dfe_tb: $(DEPS)
+	@mkdir -p $(BUILD)/obj1
+	cd $(ROOT) && verilator $(SIM_FLAGS) -GBands=1 $(RTL) $(TB) -Mdir $(BUILD)/obj1 -o svr_dfe_tb \
+	  > $(BUILD)/obj1/build.log 2>&1 || { tail -30 $(BUILD)/obj1/build.log; exit 1; }
+
+# A run passes only on its PASS line, so a crash or a missing log fails
+define run_tests
+	@status=0; for test in $(2); do \
+	  log=$(BUILD)/$(1)_$$test.log; \
+	  $(BUILD)/obj$(1)/svr_dfe_tb +test=$$test +seed=$(SEED) +verilator+seed+$(SEED) > $$log 2>&1; \
+	  if grep -q "^PASS $$test" $$log; then echo "PASS $(1) band(s) $$test"; \
+	  else echo "FAIL $(1) band(s) $$test (see $$log)"; status=1; fi; \
+	done; exit $$status
+endef
+
+run: $(BUILD)/obj2/svr_dfe_tb
+	$(call run_tests,2,$(TESTS))
+
+run_small: $(BUILD)/obj1/svr_dfe_tb
+	$(call run_tests,1,$(SMALL_TESTS))
