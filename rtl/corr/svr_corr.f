@@ -1,6 +1,6 @@
-rtl/corr/svr_corr_nco.sv
-rtl/corr/svr_corr_wipe.sv
-rtl/corr/svr_corr_arms.sv
-rtl/corr/svr_corr_accum.sv
-rtl/corr/svr_corr_engine.sv
-rtl/corr/svr_corr.sv
+svr_corr_nco.sv
+svr_corr_wipe.sv
+svr_corr_arms.sv
+svr_corr_accum.sv
+svr_corr_engine.sv
+svr_corr.sv

@@ -1,6 +1,6 @@
-rtl/fft/svr_fft_twiddle_rom.sv
-rtl/fft/svr_fft_cmul.sv
-rtl/fft/svr_fft_delay.sv
-rtl/fft/svr_fft_stage.sv
-rtl/fft/svr_fft_rotator.sv
-rtl/fft/svr_fft.sv
+svr_fft_twiddle_rom.sv
+svr_fft_cmul.sv
+svr_fft_delay.sv
+svr_fft_stage.sv
+svr_fft_rotator.sv
+svr_fft.sv

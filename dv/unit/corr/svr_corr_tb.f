@@ -1,4 +1,4 @@
 rtl/svr_pkg.sv
--f rtl/corr/svr_corr.f
+-F rtl/corr/svr_corr.f
 dv/unit/corr/svr_corr_ref_pkg.sv
 dv/unit/corr/svr_corr_tb.sv
