@@ -1,0 +1,242 @@
+// Running peak of the sweep, row statistics of the revisit and the verdict.
+module svr_acq_peak
+  import svr_pkg::*;
+  import svr_acq_pkg::*;
+#(
+    parameter type search_t = acq_search_t,
+    parameter type geom_t = acq_geom_t,
+    parameter type tag_t = acq_tag_t,
+    parameter type stats_t = acq_stats_t
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic               clear_i,
+    /* verilator lint_off UNUSEDSIGNAL */  // only some fields are needed here
+    input search_t            search_i,
+    input geom_t              geom_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic    [LagW-1:0] side_i,
+
+    input logic              val_valid_i,
+    input logic              val_first_i,
+    input logic              val_last_i,
+    input logic [ValueW-1:0] val_i,
+    input logic [  LagW-1:0] val_lag_i,
+    /* verilator lint_off UNUSEDSIGNAL */  // only some fields are needed here
+    input tag_t              val_tag_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    output logic                     best_valid_o,
+    output logic        [ValueW-1:0] best_value_o,
+    output logic        [  LagW-1:0] best_lag_o,
+    output logic signed [ DoppW-1:0] best_dopp_o,
+    output logic                     best_pass_o,
+
+    output logic [ValueW-1:0] five_peak_o[5],
+
+    input  logic         verdict_start_i,
+    input  logic   [2:0] verdict_row_i,    // best of the five
+    output logic         verdict_done_o,
+    output stats_t       verdict_stats_o,
+    output logic         ratio_pass_o,
+    output logic         clean_o
+);
+
+  localparam int unsigned FullStats = 5;  // set of the recomputed row
+
+  // SWEEP PEAK
+  // The first largest value in sweep order wins, so a later equal value
+  // never replaces it.
+  logic sweep_value;
+
+  assign sweep_value = val_valid_i && val_tag_i.kind == FrameSweep && val_tag_i.last_block;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      best_valid_o <= 1'b0;
+      best_value_o <= '0;
+      best_lag_o   <= '0;
+      best_dopp_o  <= '0;
+      best_pass_o  <= 1'b0;
+    end else if (clear_i) begin
+      best_valid_o <= 1'b0;
+      best_value_o <= '0;
+      best_lag_o   <= '0;
+      best_dopp_o  <= '0;
+      best_pass_o  <= 1'b0;
+    end else if (sweep_value && (!best_valid_o || val_i > best_value_o)) begin
+      best_valid_o <= 1'b1;
+      best_value_o <= val_i;
+      best_lag_o   <= val_lag_i;
+      best_dopp_o  <= val_tag_i.dopp;
+      best_pass_o  <= val_tag_i.pass;
+    end
+  end
+
+  // ROW STATISTICS
+  // Offsets are taken from the row's centre modulo one code period: the
+  // peak's code phase for the recomputed row, and zero for the five rows
+  // of the aligned block.
+  logic [LagW-1:0] code_mask;
+  logic [LagW-1:0] centre;
+  logic [LagW-1:0] zone;
+  logic            stats_value;
+
+  assign code_mask = LagW'((1 << geom_i.code_log2) - 1);
+  assign centre = (val_tag_i.kind == FrameRecompute) ? best_lag_o : '0;
+  assign zone = (side_i << 1) + side_i;
+  assign stats_value = val_valid_i && val_tag_i.last_block
+      && val_tag_i.kind inside {FrameRecompute, FrameFive};
+
+  logic              stat_valid_q;
+  logic              stat_first_q;
+  logic              stat_last_q;
+  logic [ValueW-1:0] stat_value_q;
+  logic [  LagW-1:0] offset_q;
+  logic [       2:0] stat_set_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stat_valid_q <= 1'b0;
+      stat_first_q <= 1'b0;
+      stat_last_q  <= 1'b0;
+      stat_set_q   <= '0;
+    end else begin
+      stat_valid_q <= stats_value;
+      stat_first_q <= val_first_i;
+      stat_last_q  <= val_last_i;
+      stat_set_q   <= (val_tag_i.kind == FrameFive) ? val_tag_i.five : 3'(FullStats);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    stat_value_q <= val_i;
+    offset_q     <= (val_lag_i - centre) & code_mask;
+  end
+
+  logic              in_zone;
+  logic              is_left;
+  logic              is_right;
+  logic              is_peak;
+  logic   [LagW-1:0] mirror;
+  stats_t            running_q;
+  stats_t            running;
+  stats_t            sets_q    [FullStats+1];
+
+  assign mirror   = (code_mask - offset_q + 1'b1) & code_mask;
+  assign in_zone  = offset_q <= zone || mirror <= zone;
+  assign is_left  = mirror == side_i;
+  assign is_right = offset_q == side_i;
+  assign is_peak  = offset_q == '0;
+
+  always_comb begin
+    running = stat_first_q ? '0 : running_q;
+    running.sum = running.sum + SumW'(stat_value_q);
+    if (!in_zone && stat_value_q > running.runner) begin
+      running.runner = stat_value_q;
+    end
+    if (is_left) begin
+      running.left = stat_value_q;
+    end
+    if (is_right) begin
+      running.right = stat_value_q;
+    end
+    if (is_peak) begin
+      running.peak = stat_value_q;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      running_q <= '0;
+      for (int set = 0; set <= FullStats; set++) begin
+        sets_q[set] <= '0;
+      end
+    end else if (clear_i) begin
+      for (int set = 0; set <= FullStats; set++) begin
+        sets_q[set] <= '0;
+      end
+    end else if (stat_valid_q) begin
+      running_q <= running;
+      if (stat_last_q) begin
+        sets_q[stat_set_q] <= running;
+      end
+    end
+  end
+
+  for (genvar row = 0; row < 5; row++) begin : g_five
+    assign five_peak_o[row] = sets_q[row].peak;
+  end
+
+  // VERDICT
+  // ratio: 16 P >= ratio x U with P above zero, so an empty capture never
+  // passes. clean: 256 max(left, right) < fraction x P.
+  stats_t                   chosen_q;
+  logic        [       2:0] verdict_step_q;
+  logic        [ValueW-1:0] side_max;
+  logic signed [ValueW+9:0] ratio_product;
+  logic signed [ValueW+9:0] side_product;
+
+  assign side_max = (chosen_q.left > chosen_q.right) ? chosen_q.left : chosen_q.right;
+
+  svr_acq_mul #(
+      .AW(ValueW + 1),
+      .BW(9)
+  ) u_ratio (
+      .clk(clk),
+      .a_i($signed({1'b0, chosen_q.runner})),
+      .b_i($signed({1'b0, search_i.ratio})),
+      .p_o(ratio_product)
+  );
+
+  svr_acq_mul #(
+      .AW(ValueW + 1),
+      .BW(9)
+  ) u_side (
+      .clk(clk),
+      .a_i($signed({1'b0, chosen_q.peak})),
+      .b_i($signed({1'b0, search_i.fraction})),
+      .p_o(side_product)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chosen_q       <= '0;
+      verdict_step_q <= '0;
+      verdict_done_o <= 1'b0;
+      ratio_pass_o   <= 1'b0;
+      clean_o        <= 1'b0;
+    end else begin
+      verdict_done_o <= 1'b0;
+      if (verdict_start_i) begin
+        chosen_q       <= (search_i.ncoh == NcohW'(1)) ? sets_q[verdict_row_i] : sets_q[FullStats];
+        verdict_step_q <= 3'd1;
+      end else if (verdict_step_q != '0) begin
+        verdict_step_q <= verdict_step_q + 1'b1;
+        if (verdict_step_q == 3'd3) begin
+          verdict_step_q <= '0;
+          verdict_done_o <= 1'b1;
+          ratio_pass_o <= chosen_q.peak != '0 && (ValueW + 10)'({chosen_q.peak, 4'd0}) >= $unsigned(
+              ratio_product
+          );
+          clean_o <= (ValueW + 10)'({side_max, 8'd0}) < $unsigned(side_product);
+        end
+      end
+    end
+  end
+
+  assign verdict_stats_o = chosen_q;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  /* verilator lint_off SYNCASYNCNET */  // checks sample rst_n only to disable themselves
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stats_value && val_tag_i.kind == FrameFive |-> val_tag_i.five < 3'd5)
+  else $error("aligned row index out of range");
+  assert property (@(posedge clk) disable iff (!rst_n) verdict_start_i |-> verdict_row_i < 3'd5)
+  else $error("verdict row out of range");
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule
