@@ -61,7 +61,6 @@ module svr_rsmp_play
   // One request issues while the next one waits, and the waiting request
   // takes over in the clock after the last sample of the current one issues.
   logic                       active_q;
-  logic                       first_q;
   logic      [     AddrW-1:0] addr_q;
   logic      [    CountW-1:0] left_q;
   logic      [          31:0] inc_q;
@@ -90,7 +89,6 @@ module svr_rsmp_play
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       active_q      <= 1'b0;
-      first_q       <= 1'b0;
       addr_q        <= '0;
       left_q        <= '0;
       inc_q         <= '0;
@@ -100,7 +98,6 @@ module svr_rsmp_play
     end else begin
       if (load) begin
         active_q <= source.count != '0;
-        first_q  <= 1'b1;
         addr_q   <= AddrW'(source.start);
         left_q   <= source.count;
         inc_q    <= source.offset_inc;
@@ -108,7 +105,6 @@ module svr_rsmp_play
       end else if (ending) begin
         active_q <= 1'b0;
       end else if (issue) begin
-        first_q <= 1'b0;
         addr_q  <= addr_q + 1'b1;
         left_q  <= left_q - 1'b1;
         phase_q <= phase_q + inc_q;
@@ -123,47 +119,32 @@ module svr_rsmp_play
     end
   end
 
-  // A read starts every word and the first sample of every request.
-  assign read_o      = issue && (first_q || addr_q[1:0] == 2'd0);
+  // Every sample reads its word, although four samples share one. The macro
+  // output then goes straight into a flop, because its clock-to-output
+  // leaves too little of the cycle for a hold mux and the lane select.
+  assign read_o      = issue;
   assign read_addr_o = WordAddrW'(addr_q >> 2);
   assign busy_o      = active_q || pending_q;
 
   // WORD AND LANE
   logic                   valid_q1;
-  logic                   fresh_q1;
   logic    [         1:0] lane_q1;
   logic    [TurnBits-1:0] turn_q1;
   logic                   last_q1;
-  logic    [   WordW-1:0] hold_q;
-  logic    [   WordW-1:0] word;
-  stored_t                picked;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_q1 <= 1'b0;
-      fresh_q1 <= 1'b0;
       lane_q1  <= '0;
       turn_q1  <= '0;
       last_q1  <= 1'b0;
     end else begin
       valid_q1 <= issue;
       if (issue) begin
-        fresh_q1 <= read_o;
         lane_q1  <= addr_q[1:0];
         turn_q1  <= phase_q[31-:TurnBits] + TurnBits'(phase_q[31-TurnBits]);
         last_q1  <= last;
       end
-    end
-  end
-
-  assign word   = fresh_q1 ? read_data_i : hold_q;
-  assign picked = word[32'(lane_q1)*LaneW+:LaneW];
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      hold_q <= '0;
-    end else if (valid_q1) begin
-      hold_q <= word;
     end
   end
 
@@ -199,32 +180,38 @@ module svr_rsmp_play
     endcase
   end
 
-  logic                     valid_q2;
-  logic                     last_q2;
-  logic signed [StoreW-1:0] re_q2;
-  logic signed [StoreW-1:0] im_q2;
-  turn_t                    cos_q2;
-  turn_t                    sin_q2;
+  // WORD
+  // The word is taken every clock, with no enable, and the lane is picked
+  // from the flop in the next stage.
+  logic                valid_q2;
+  logic                last_q2;
+  logic    [WordW-1:0] word_q2;
+  logic    [      1:0] lane_q2;
+  turn_t               cos_q2;
+  turn_t               sin_q2;
+  stored_t             picked;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_q2 <= 1'b0;
       last_q2  <= 1'b0;
-      re_q2    <= '0;
-      im_q2    <= '0;
+      word_q2  <= '0;
+      lane_q2  <= '0;
       cos_q2   <= '0;
       sin_q2   <= '0;
     end else begin
       valid_q2 <= valid_q1;
+      word_q2  <= read_data_i;
       if (valid_q1) begin
         last_q2 <= last_q1;
-        re_q2   <= picked.re;
-        im_q2   <= picked.im;
+        lane_q2 <= lane_q1;
         cos_q2  <= cos_v;
         sin_q2  <= sin_v;
       end
     end
   end
+
+  assign picked = word_q2[32'(lane_q2)*LaneW+:LaneW];
 
   // PRODUCTS
   logic     valid_q3;
@@ -246,10 +233,10 @@ module svr_rsmp_play
       valid_q3 <= valid_q2;
       if (valid_q2) begin
         last_q3   <= last_q2;
-        re_cos_q3 <= re_q2 * cos_q2;
-        im_sin_q3 <= im_q2 * sin_q2;
-        im_cos_q3 <= im_q2 * cos_q2;
-        re_sin_q3 <= re_q2 * sin_q2;
+        re_cos_q3 <= picked.re * cos_q2;
+        im_sin_q3 <= picked.im * sin_q2;
+        im_cos_q3 <= picked.im * cos_q2;
+        re_sin_q3 <= picked.re * sin_q2;
       end
     end
   end
