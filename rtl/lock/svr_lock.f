@@ -1,0 +1,10 @@
+svr_lock_pkg.sv
+svr_lock_mult.sv
+svr_lock_delay.sv
+svr_lock_detect.sv
+svr_lock_bump.sv
+svr_lock_cn0.sv
+svr_lock_sync.sv
+svr_lock_search.sv
+svr_lock_regs.sv
+svr_lock.sv

@@ -1,0 +1,208 @@
+// Register port of the lock unit: settings sets, unit status and channel lock state.
+module svr_lock_regs
+  import svr_pkg::*;
+  import svr_lock_pkg::*;
+#(
+    parameter type reg_req_t = svr_reg_req_t,
+    parameter type reg_rsp_t = svr_reg_rsp_t,
+    parameter int unsigned Channels = 48
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input  logic     reg_req_valid_i,
+    output logic     reg_req_ready_o,
+    input  reg_req_t reg_req_i,
+    output logic     reg_rsp_valid_o,
+    input  logic     reg_rsp_ready_i,
+    output reg_rsp_t reg_rsp_o,
+
+    output svr_lock_set_t settings_o[LockSets],
+
+    input logic [   LostW-1:0] slew_lost_i,
+    input logic [   LostW-1:0] sync_lost_i,
+    input logic [RegDataW-1:0] search_i,
+
+    input logic                report_we_i,
+    input logic [ChannelW-1:0] report_channel_i,
+    input logic [ ReportW-1:0] report_i
+);
+
+  localparam int unsigned ChanAddrW = (Channels > 1) ? $clog2(Channels) : 1;
+  localparam int unsigned WordSelW = $clog2(SetWords);
+
+  typedef enum logic [1:0] {
+    RegIdle,
+    RegRead,
+    RegRespond
+  } reg_state_e;
+
+  // SETTINGS
+  logic [SetWords-1:0][RegDataW-1:0] set_words_q[LockSets];
+
+  for (genvar s = 0; s < LockSets; s++) begin : g_settings
+    assign settings_o[s] = unpack_set(set_words_q[s]);
+  end
+
+  // DECODE
+  reg_state_e                state_q;
+  logic                      alive_q;
+  logic                      in_page;
+  logic                      in_channels;
+  logic       [        10:0] page_offset;
+  logic       [ChannelW-1:0] channel;
+  logic       [         7:0] channel_offset;
+  logic                      set_hit;
+  logic       [LockSetW-1:0] set_index;
+  logic       [WordSelW-1:0] word_index;
+  logic                      lost_hit;
+  logic                      search_hit;
+  logic                      state_hit;
+  logic                      accept;
+  logic       [RegDataW-1:0] strobe_mask;
+  logic       [RegDataW-1:0] write_mask;
+
+  assign in_page = reg_req_i.addr[RegAddrW-1:LockPageBit] == LockPageBase[RegAddrW-1:LockPageBit];
+  assign in_channels = reg_req_i.addr[RegAddrW-1:ChannelPageBit] ==
+      ChannelPageBase[RegAddrW-1:ChannelPageBit];
+  assign page_offset = reg_req_i.addr[10:0];
+  assign channel = reg_req_i.addr[8+:ChannelW];
+  assign channel_offset = reg_req_i.addr[7:0];
+
+  assign set_hit = in_page && page_offset[10:8] == 3'd0 && page_offset[5] == 1'b0 &&
+      page_offset[1:0] == 2'd0;
+  assign set_index = page_offset[SetStrideBit+:LockSetW];
+  assign word_index = page_offset[2+:WordSelW];
+  assign lost_hit = in_page && page_offset == LostOffset && !reg_req_i.write;
+  assign search_hit = in_page && page_offset == SearchOffset && !reg_req_i.write;
+  assign state_hit = in_channels && !reg_req_i.write && 32'(channel) < Channels &&
+      channel_offset[7:4] == ChannelLockFirst[7:4] && channel_offset[3:0] inside {4'h0, 4'h4, 4'h8, 4'hC};
+
+  always_comb begin
+    for (int unsigned b = 0; b < RegDataW / 8; b++) begin
+      strobe_mask[8*b+:8] = {8{reg_req_i.strb[b]}};
+    end
+  end
+
+  assign write_mask = strobe_mask & SetMask[word_index];
+  assign reg_req_ready_o = alive_q && state_q == RegIdle;
+  assign accept = reg_req_valid_i && reg_req_ready_o;
+
+  // REPORT RAM
+  // Written with every result that changes a channel. A channel not yet
+  // reseeded since reset reads as zero.
+  logic [Channels-1:0] reported_q;
+  logic [ ReportW-1:0] report_rdata;
+  logic [WordSelW-1:0] report_word_q;
+  logic                report_known_q;
+
+  svr_ram_2p #(
+      .Depth(Channels),
+      .Width(ReportW)
+  ) u_report (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .we_i   (report_we_i),
+      .waddr_i(ChanAddrW'(report_channel_i)),
+      .wmask_i('1),
+      .wdata_i(report_i),
+      .re_i   (accept && state_hit),
+      .raddr_i(ChanAddrW'(channel)),
+      .rdata_o(report_rdata)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reported_q <= '0;
+    end else if (report_we_i) begin
+      reported_q[ChanAddrW'(report_channel_i)] <= 1'b1;
+    end
+  end
+
+  // ACCESS
+  logic [RegDataW-1:0] rdata_q;
+  logic                error_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q        <= RegIdle;
+      alive_q        <= 1'b0;
+      rdata_q        <= '0;
+      error_q        <= 1'b0;
+      report_word_q  <= '0;
+      report_known_q <= 1'b0;
+      for (int unsigned s = 0; s < LockSets; s++) begin
+        for (int unsigned w = 0; w < SetWords; w++) begin
+          set_words_q[s][w] <= SetReset[w];
+        end
+      end
+    end else begin
+      alive_q <= 1'b1;
+      unique case (state_q)
+        RegIdle: begin
+          if (accept) begin
+            rdata_q <= '0;
+            error_q <= 1'b0;
+            state_q <= RegRespond;
+            if (set_hit) begin
+              if (reg_req_i.write) begin
+                set_words_q[set_index][word_index] <=
+                    (set_words_q[set_index][word_index] & ~write_mask) |
+                    (reg_req_i.wdata & write_mask);
+              end else begin
+                rdata_q <= set_words_q[set_index][word_index];
+              end
+            end else if (lost_hit) begin
+              rdata_q <= {sync_lost_i, slew_lost_i};
+            end else if (search_hit) begin
+              rdata_q <= search_i;
+            end else if (state_hit) begin
+              report_word_q  <= channel_offset[2+:WordSelW];
+              report_known_q <= reported_q[ChanAddrW'(channel)];
+              state_q        <= RegRead;
+            end else begin
+              error_q <= 1'b1;
+            end
+          end
+        end
+        RegRead: begin
+          rdata_q <= report_known_q ? report_rdata[RegDataW*report_word_q+:RegDataW] : '0;
+          state_q <= RegRespond;
+        end
+        RegRespond: begin
+          if (reg_rsp_ready_i) begin
+            state_q <= RegIdle;
+          end
+        end
+        default: state_q <= RegIdle;
+      endcase
+    end
+  end
+
+  assign reg_rsp_valid_o = state_q == RegRespond;
+
+  always_comb begin
+    reg_rsp_o       = '0;
+    reg_rsp_o.rdata = rdata_q;
+    reg_rsp_o.error = error_q;
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  /* verilator lint_off SYNCASYNCNET */  // checks sample rst_n only to disable themselves
+  assert property (@(posedge clk) disable iff (!rst_n)
+      reg_rsp_valid_o && !reg_rsp_ready_i |=> reg_rsp_valid_o && $stable(
+      reg_rsp_o
+  ))
+  else $error("register response withdrawn or changed before it was taken");
+
+  assert property (@(posedge clk) disable iff (!rst_n) !alive_q |-> !reg_req_ready_o)
+  else $error("register port ready in the first clock after reset");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      report_we_i |-> 32'(report_channel_i) < Channels)
+  else $error("lock state written for a channel the build lacks");
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule
