@@ -1,0 +1,67 @@
+SHELL := bash
+.SHELLFLAGS := -eu -o pipefail -c
+.DEFAULT_GOAL := all
+export TMPDIR := /tmp
+
+BUILD := build
+RTL_F := rtl/svr.f
+MACRO_F := dv/macros/svr_macros.f
+BUILD_TOPS := svr_top svr_top_small svr_top_layout
+BUILD_FILES := syn/svr_top_small.sv syn/svr_top_layout.sv
+UNITS := common bus rf fft corr code ctx dfe host loop lock rsmp acq
+JOBS ?= $(shell nproc)
+
+.PHONY: all lint elab test test-units test-top formal mutants synth pnr model clean $(addprefix unit-,$(UNITS))
+
+all: lint elab test
+
+# LINT
+lint:
+	@mkdir -p $(BUILD)/lint
+	@for top in $(BUILD_TOPS); do \
+	  verilator --lint-only -Wall -F $(RTL_F) $(BUILD_FILES) --top-module $$top \
+	    > $(BUILD)/lint/verilator_$$top.log 2>&1 || { cat $(BUILD)/lint/verilator_$$top.log; exit 1; }; \
+	  slang --quiet -F $(RTL_F) $(BUILD_FILES) --top $$top \
+	    > $(BUILD)/lint/slang_$$top.log 2>&1 || { cat $(BUILD)/lint/slang_$$top.log; exit 1; }; \
+	  echo "lint $$top: verilator -Wall and slang clean"; \
+	done
+	@verilator --lint-only -Wall -F $(RTL_F) -F $(MACRO_F) +define+SVR_SRAM_MACROS $(BUILD_FILES) \
+	  --top-module svr_top_layout > $(BUILD)/lint/verilator_macros.log 2>&1 \
+	  || { cat $(BUILD)/lint/verilator_macros.log; exit 1; }
+	@echo "lint svr_top_layout with SRAM macros: verilator -Wall clean"
+
+# ELABORATION
+elab:
+	@mkdir -p $(BUILD)/elab
+	@yosys -q -l $(BUILD)/elab/yosys.log -c syn/elab.tcl > /dev/null \
+	  || { tail -30 $(BUILD)/elab/yosys.log; exit 1; }
+	@echo "elab svr_top: no latch, combinational loop, undriven or multiply driven net"
+
+# TESTS
+test: test-units test-top
+
+test-units: $(addprefix unit-,$(UNITS))
+
+$(addprefix unit-,$(UNITS)): unit-%:
+	$(MAKE) --no-print-directory -C dv/unit/$* test
+
+test-top:
+	$(MAKE) --no-print-directory -C dv/top test
+
+# FORMAL
+formal:
+	$(MAKE) --no-print-directory -C formal all
+
+# MUTANTS
+mutants:
+	python3 scripts/mutants.py run --table dv/mutants/table.tsv --build $(BUILD)/mutants
+
+# IMPLEMENTATION
+synth:
+	$(MAKE) --no-print-directory -C syn synth
+
+pnr:
+	$(MAKE) --no-print-directory -C syn pnr
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,108 @@
+# Sevres-GNSS baseband
+
+Sevres-GNSS is a dual-band GNSS acquisition and tracking baseband in
+SystemVerilog. It takes two complex sample streams at 32.736 Msps from the
+L1/E1 and L5/E5a front ends, tracks up to 48 channels on 16 time-shared
+correlator engines with loops closed in hardware, searches code phase and
+Doppler with a 32,768-point FFT engine, and writes dump, measurement and
+search records into rings in system memory. It runs on one clock of
+98.208 MHz and targets the IHP SG13G2 open flow.
+
+## Block diagram
+
+```
+ band 0 ──┐                                          ┌──> AGC gain codes
+ band 1 ──┴──> svr_dfe ──3-bit samples──┬────────────┴────────> svr_corr (16 engines, 48 channels)
+               (retime, DC, blanking,   │                        │  ^ chip windows
+                notches, AGC)           v                        │  │
+                                  svr_rsmp (resample,            │ svr_code (code SRAM, Gold LFSRs,
+                                   capture, playback)            │           secondary codes)
+                                        │                        │
+                                        v                        v dumps
+                        svr_fft <──> svr_acq ──handoff──> svr_ctx (timebase, staging, starts,
+                       (radix-2^2     (search queue,      │        commits, epochs, TIC)
+                        SDF, BFP)      peak, revisit)     │
+                                        │                 v
+                                        │            svr_loop (discriminators, FLL/PLL/DLL)
+                                        │                 │      ^
+                                        │                 v      │
+                                        │            svr_lock (bump-jump, lock, C/N0, sync)
+                                        v                 v
+                            svr_host: AXI4-Lite registers, interrupts, AXI4 record writer (3 rings)
+```
+
+## Features
+
+- Two 4-bit complex sample ports with strobe retiming and slip handling,
+  DC removal, pulse blanking, two adaptive CW notches per band,
+  requantization to 3 bits and an AGC gain-code controller.
+- 16 correlator engines (1 to 16 by parameter), each serving three channels
+  per sample with 32-bit carrier and code NCOs, 16-phase wipe-off, seven arms
+  (VE, E, P, L, VL, data prompt and a noise arm), BPSK(1), BPSK(10),
+  SinBOC(1,1) and CBOC(6,1,1/11) replicas, 26-bit saturating accumulators,
+  continuous code slew and epoch-aligned commits.
+- A 512 kbit code memory and programmable Gold LFSR pairs, with no code
+  table built in, and a secondary-code RAM of up to 128 chips per code.
+- Hardware loops: dot-product and EMLP DLL, Costas PLL through a pipelined
+  CORDIC, FLL cross-product, FLL-assisted PLL and DLL filters with NCO
+  write-back, and extended coherent integration after sync.
+- Bump-jumping, phase and code lock detectors, C/N0, 20 ms bit sync and
+  secondary-code sync.
+- An FFT search engine of 8,192 to 32,768 points with replica spectra,
+  spectrum rotation per Doppler bin, noncoherent accumulation, a side-peak
+  test and a handoff into a tracking channel with the elapsed-sample
+  correction.
+- An AXI4-Lite register port and an AXI4 record writer with three rings,
+  where every record is published once or counted lost.
+
+## Builds
+
+| build | engines | channels | bands | FFT points | use |
+|---|---|---|---|---|---|
+| `SvrCfgDefault` | 16 | 48 | 2 | 32,768 | shipped |
+| `SvrCfgSmall` | 1 | 3 | 1 | 8,192 | most tests |
+| `SvrCfgLayout` | 2 | 6 | 1 | 8,192 | `make pnr` |
+
+## Using the repository
+
+The test command is:
+
+```
+make lint elab test
+```
+
+`.ci/run` installs the Python packages it uses and runs exactly that.
+
+| target | what it does |
+|---|---|
+| `make lint` | Verilator `-Wall` and slang on the three builds |
+| `make elab` | Yosys reads the default build and finds no latch, loop, undriven or multiply driven net |
+| `make test` | unit tests and top-level tests |
+| `make formal` | SymbiYosys proofs |
+| `make mutants` | the mutant campaign of `dv/mutants/table.tsv` |
+| `make synth` | synthesis and static timing of every unit at the slow corner |
+| `make pnr` | layout of the layout build |
+
+The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys,
+Verible, OpenROAD and the IHP SG13G2 kit with its SRAM macros. Python checks
+use NumPy and SciPy.
+
+## Layout of the repository
+
+| folder | contents |
+|---|---|
+| `rtl/` | the RTL, one folder per unit, with `.f` file lists (`rtl/svr.f` for the whole block) |
+| `include/` | `svr_regs.h`, the register header for firmware |
+| `dv/` | testbench models, unit and top-level tests, reference models, mutants |
+| `formal/` | SymbiYosys proofs |
+| `syn/` | build wrappers, constraints and synthesis scripts |
+| `doc/` | the interface specification, the design document, the design review and the reports |
+| `scripts/` | generators of the constant tables and the mutant script |
+
+## Measured results
+
+Results are filled in from the targets that measured them.
+
+## Known issues
+
+See `doc/known_issues.rst`.
