@@ -1,0 +1,2 @@
+svr_ctx_engine_stub.sv
+svr_ctx_tb.sv

@@ -1,0 +1,437 @@
+// Channel context unit: timebase, TIC, channel control, slew merge and measurement records.
+module svr_ctx #(
+    parameter svr_pkg::svr_cfg_t Cfg = svr_pkg::SvrCfgDefault,
+    parameter type reg_req_t = svr_pkg::svr_reg_req_t,
+    parameter type reg_rsp_t = svr_pkg::svr_reg_rsp_t,
+    parameter type time_t = svr_pkg::svr_time_t,
+    parameter type chcmd_t = svr_pkg::svr_chcmd_t,
+    parameter type eng_event_t = svr_pkg::svr_eng_event_t,
+    parameter type reseed_t = svr_pkg::svr_reseed_t,
+    parameter type slew_req_t = svr_pkg::svr_slew_req_t,
+    parameter type sync_t = svr_pkg::svr_sync_t,
+    parameter type start_req_t = svr_pkg::svr_start_req_t,
+    parameter type start_rsp_t = svr_pkg::svr_start_rsp_t,
+    parameter type snapshot_t = svr_pkg::svr_snapshot_t,
+    parameter type rec_beat_t = svr_pkg::svr_rec_beat_t,
+    parameter int unsigned SnapDelay = 48,  // clocks from a TIC to its first snapshot read
+    localparam int unsigned Channels = svr_pkg::SlotsPerSample * Cfg.Engines,
+    localparam int unsigned MaxChannels = svr_pkg::MaxChannels,
+    localparam int unsigned ChannelW = svr_pkg::ChannelW
+) (
+    input  logic                              clk,
+    input  logic                              rst_n,
+    output time_t                             time_o,
+    input  logic                              reg_req_valid_i,
+    output logic                              reg_req_ready_o,
+    input  reg_req_t                          reg_req_i,
+    output logic                              reg_rsp_valid_o,
+    input  logic                              reg_rsp_ready_i,
+    output reg_rsp_t                          reg_rsp_o,
+    output logic                              corr_cmd_valid_o,
+    input  logic                              corr_cmd_ready_i,
+    output chcmd_t                            corr_cmd_o,
+    output logic                              code_cmd_valid_o,
+    input  logic                              code_cmd_ready_i,
+    output chcmd_t                            code_cmd_o,
+    input  eng_event_t                        event_i          [Cfg.Engines],
+    output logic                              reseed_valid_o,
+    input  logic                              reseed_ready_i,
+    output reseed_t                           reseed_o,
+    input  logic                              slew_valid_i,
+    output logic                              slew_ready_o,
+    input  slew_req_t                         slew_i,
+    input  logic                              sync_valid_i,
+    output logic                              sync_ready_o,
+    input  sync_t                             sync_i,
+    input  logic       [MaxChannels-1:0][3:0] lock_status_i,
+    input  logic                              start_valid_i,
+    output logic                              start_ready_o,
+    input  start_req_t                        start_i,
+    output logic                              start_rsp_valid_o,
+    output start_rsp_t                        start_rsp_o,
+    output logic                              snap_rd_valid_o,
+    output logic       [   ChannelW-1:0]      snap_rd_channel_o,
+    input  snapshot_t                         snap_rd_data_i,
+    output logic                              rec_valid_o,
+    input  logic                              rec_ready_i,
+    output rec_beat_t                         rec_beat_o,
+    output logic                              stale_write_o,
+    output logic                              tic_o
+);
+
+  import svr_pkg::*;
+  import svr_ctx_pkg::*;
+
+  localparam int unsigned RamDepth = Channels * WordsPerChannel;
+  localparam int unsigned RamAddrW = $clog2(RamDepth);
+  localparam int unsigned DataW = RegDataW;
+  localparam logic [SlotW-1:0] LastSlot = SlotW'(SlotsPerSample - 1);
+  localparam int unsigned ChanIndexW = (Channels > 1) ? $clog2(Channels) : 1;
+
+  // Ports stay closed for the first two clocks after reset
+  logic            [         1:0]           wake_q;
+  logic                                     alive;
+
+  time_t                                    now;
+  logic                                     sample_end;
+  logic                                     tic_start;
+  logic            [ SampleW-1:0]           tic_sample;
+  logic            [   DataW-1:0]           tic_seq;
+  logic            [Channels-1:0]           meas_en;
+
+  logic                                     timebase_access;
+  logic                                     timebase_write;
+  logic            [         2:0]           timebase_index;
+  logic            [   DataW-1:0]           timebase_wdata;
+  logic            [ DataW/8-1:0]           timebase_strb;
+  logic            [ SampleW-1:0]           timebase_sample;
+  logic            [   DataW-1:0]           timebase_rdata;
+  logic                                     timebase_error;
+  logic            [   DataW-1:0]           slew_drops;
+
+  logic                                     regs_ram_req;
+  logic                                     regs_ram_we;
+  logic            [RamAddrW-1:0]           regs_ram_addr;
+  logic            [   DataW-1:0]           regs_ram_wmask;
+  logic            [   DataW-1:0]           regs_ram_wdata;
+  logic                                     meas_ram_req;
+  logic            [RamAddrW-1:0]           meas_ram_addr;
+  logic                                     ram_req;
+  logic                                     ram_we;
+  logic            [RamAddrW-1:0]           ram_addr;
+  logic            [   DataW-1:0]           ram_rdata;
+
+  svr_chan_state_t [Channels-1:0]           chan_state;
+  svr_chan_op_t                             op;
+  logic                                     op_valid;
+  logic            [Channels-1:0][GenW-1:0] chan_gen;
+  svr_epoch_t      [Channels-1:0]           tic_epoch;
+  logic            [Channels-1:0]           tic_bank;
+
+  logic                                     ctl_valid;
+  logic                                     ctl_ready;
+  chcmd_t                                   ctl_cmd;
+
+  logic            [Channels-1:0]           reseed_req;
+  logic            [Channels-1:0]           reseed_grant;
+  logic                                     reseed_pick;
+  logic                                     reseed_load;
+  logic                                     pick_valid_q;
+  logic            [ChannelW-1:0]           pick_channel_q;
+  logic                                     reseed_sent;
+  logic            [ChannelW-1:0]           reseed_channel;
+  logic                                     reseed_valid_q;
+  reseed_t                                  reseed_q;
+  /* verilator lint_off UNUSEDSIGNAL */  // a reseed carries only part of the state
+  svr_chan_state_t                          reseed_state;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // RESET RELEASE
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wake_q <= '0;
+    end else begin
+      wake_q <= {wake_q[0], 1'b1};
+    end
+  end
+  assign alive = wake_q[1];
+
+  // TIMEBASE
+  svr_ctx_timebase #(
+      .time_t  (time_t),
+      .Channels(Channels)
+  ) u_timebase (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .time_o      (now),
+      .tic_start_o (tic_start),
+      .tic_sample_o(tic_sample),
+      .tic_seq_o   (tic_seq),
+      .meas_en_o   (meas_en),
+      .access_i    (timebase_access),
+      .write_i     (timebase_write),
+      .index_i     (timebase_index),
+      .wdata_i     (timebase_wdata),
+      .strb_i      (timebase_strb),
+      .sample_i    (timebase_sample),
+      .slew_drops_i(slew_drops),
+      .rdata_o     (timebase_rdata),
+      .error_o     (timebase_error)
+  );
+
+  assign time_o     = now;
+  assign sample_end = now.slot == LastSlot;
+  assign tic_o      = tic_start;
+
+  // REGISTERS AND CONTROL
+  svr_ctx_regs #(
+      .reg_req_t  (reg_req_t),
+      .reg_rsp_t  (reg_rsp_t),
+      .time_t     (time_t),
+      .chcmd_t    (chcmd_t),
+      .start_req_t(start_req_t),
+      .start_rsp_t(start_rsp_t),
+      .Channels   (Channels)
+  ) u_regs (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .time_i           (now),
+      .reg_req_valid_i  (reg_req_valid_i),
+      .reg_req_ready_o  (reg_req_ready_o),
+      .reg_req_i        (reg_req_i),
+      .reg_rsp_valid_o  (reg_rsp_valid_o),
+      .reg_rsp_ready_i  (reg_rsp_ready_i),
+      .reg_rsp_o        (reg_rsp_o),
+      .start_valid_i    (start_valid_i),
+      .start_ready_o    (start_ready_o),
+      .start_i          (start_i),
+      .start_rsp_valid_o(start_rsp_valid_o),
+      .start_rsp_o      (start_rsp_o),
+      .timebase_access_o(timebase_access),
+      .timebase_write_o (timebase_write),
+      .timebase_index_o (timebase_index),
+      .timebase_wdata_o (timebase_wdata),
+      .timebase_strb_o  (timebase_strb),
+      .timebase_sample_o(timebase_sample),
+      .timebase_rdata_i (timebase_rdata),
+      .timebase_error_i (timebase_error),
+      .ram_req_o        (regs_ram_req),
+      .ram_we_o         (regs_ram_we),
+      .ram_addr_o       (regs_ram_addr),
+      .ram_wmask_o      (regs_ram_wmask),
+      .ram_wdata_o      (regs_ram_wdata),
+      .ram_rdata_i      (ram_rdata),
+      .chan_state_i     (chan_state),
+      .op_valid_o       (op_valid),
+      .op_o             (op),
+      .cmd_valid_o      (ctl_valid),
+      .cmd_ready_i      (ctl_ready),
+      .cmd_o            (ctl_cmd),
+      .stale_write_o    (stale_write_o)
+  );
+
+  // STAGING RAM
+  // The register block owns the port whenever it asks. The collector reads
+  // in the other clocks and holds its request until it is served.
+  assign ram_req  = regs_ram_req || meas_ram_req;
+  assign ram_we   = regs_ram_req && regs_ram_we;
+  assign ram_addr = regs_ram_req ? regs_ram_addr : meas_ram_addr;
+
+  svr_ram_1p #(
+      .Depth   (RamDepth),
+      .Width   (DataW),
+      .MaskGran(1),
+      .Latency (1)
+  ) u_stage_ram (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req_i  (ram_req),
+      .we_i   (ram_we),
+      .addr_i (ram_addr),
+      .wmask_i(regs_ram_wmask),
+      .wdata_i(regs_ram_wdata),
+      .rdata_o(ram_rdata)
+  );
+
+  // CHANNELS
+  for (genvar channel = 0; channel < Channels; channel++) begin : g_channel
+    localparam int unsigned Engine = channel / SlotsPerSample;
+    localparam int unsigned Slot = channel % SlotsPerSample;
+
+    logic op_hit;
+    logic sync_hit;
+    logic reseed_hit;
+
+    assign op_hit     = op_valid && op.channel == ChannelW'(channel);
+    assign sync_hit   = sync_valid_i && sync_ready_o && sync_i.channel == ChannelW'(channel);
+    assign reseed_hit = reseed_sent && reseed_q.channel == ChannelW'(channel);
+
+    svr_ctx_chan #(
+        .event_t(eng_event_t),
+        .Slot   (Slot)
+    ) u_chan (
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .sample_end_i    (sample_end),
+        .tic_start_i     (tic_start),
+        .tic_sample_i    (tic_sample),
+        .event_i         (event_i[Engine]),
+        .op_valid_i      (op_hit),
+        .op_i            (op),
+        .sync_valid_i    (sync_hit),
+        .sync_gen_i      (sync_i.gen),
+        .sync_primary_i  (sync_i.primary),
+        .sync_bit_i      (sync_i.bit_sync),
+        .sync_secondary_i(sync_i.sec_sync),
+        .reseed_taken_i  (reseed_pick && reseed_grant[channel]),
+        .reseed_sent_i   (reseed_hit),
+        .reseed_gen_i    (reseed_q.gen),
+        .lock_status_i   (lock_status_i[channel]),
+        .reseed_req_o    (reseed_req[channel]),
+        .state_o         (chan_state[channel])
+    );
+
+    assign chan_gen[channel]  = chan_state[channel].gen;
+    assign tic_epoch[channel] = chan_state[channel].tic_epoch;
+    assign tic_bank[channel]  = chan_state[channel].tic_force_bank;
+  end
+
+  assign sync_ready_o = alive;
+
+  // RESEEDS
+  // Each channel keeps one request that stands for its latest state, so a
+  // start, a commit and a stop that meet before the reseed leaves merge into
+  // one message that carries the current generation and loop settings. The
+  // arbiter picks a channel in one clock and its state is read in the next.
+  assign reseed_load  = pick_valid_q && (!reseed_valid_q || reseed_ready_i);
+  assign reseed_pick  = (!pick_valid_q || reseed_load) && |reseed_req;
+  assign reseed_sent  = reseed_valid_q && reseed_ready_i;
+
+  svr_rr_arb #(
+      .N(Channels)
+  ) u_reseed_arb (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .req_i   (reseed_req),
+      .accept_i(reseed_pick),
+      .grant_o (reseed_grant)
+  );
+
+  always_comb begin
+    reseed_channel = '0;
+    for (int channel = 0; channel < Channels; channel++) begin
+      if (reseed_grant[channel]) begin
+        reseed_channel = reseed_channel | ChannelW'(channel);
+      end
+    end
+  end
+
+  assign reseed_state = chan_state[ChanIndexW'(pick_channel_q)];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pick_valid_q   <= 1'b0;
+      pick_channel_q <= '0;
+      reseed_valid_q <= 1'b0;
+      reseed_q       <= '0;
+    end else begin
+      if (reseed_pick) begin
+        pick_valid_q   <= 1'b1;
+        pick_channel_q <= reseed_channel;
+      end else if (reseed_load) begin
+        pick_valid_q <= 1'b0;
+      end
+
+      if (reseed_load) begin
+        reseed_valid_q    <= 1'b1;
+        reseed_q          <= '0;
+        reseed_q.channel  <= pick_channel_q;
+        reseed_q.gen      <= reseed_state.gen;
+        reseed_q.hardware <= reseed_state.loops.hardware;
+        reseed_q.coef_set <= reseed_state.loops.coef_set;
+        reseed_q.lock_set <= reseed_state.loops.lock_set;
+        reseed_q.stop     <= !reseed_state.running;
+      end else if (reseed_ready_i) begin
+        reseed_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  assign reseed_valid_o = reseed_valid_q;
+  assign reseed_o       = reseed_q;
+
+  // COMMANDS
+  svr_ctx_cmd #(
+      .chcmd_t   (chcmd_t),
+      .slew_req_t(slew_req_t),
+      .Channels  (Channels)
+  ) u_cmd (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .alive_i         (alive),
+      .ctl_valid_i     (ctl_valid),
+      .ctl_ready_o     (ctl_ready),
+      .ctl_cmd_i       (ctl_cmd),
+      .slew_valid_i    (slew_valid_i),
+      .slew_ready_o    (slew_ready_o),
+      .slew_i          (slew_i),
+      .gen_i           (chan_gen),
+      .corr_cmd_valid_o(corr_cmd_valid_o),
+      .corr_cmd_ready_i(corr_cmd_ready_i),
+      .corr_cmd_o      (corr_cmd_o),
+      .code_cmd_valid_o(code_cmd_valid_o),
+      .code_cmd_ready_i(code_cmd_ready_i),
+      .code_cmd_o      (code_cmd_o),
+      .drops_o         (slew_drops)
+  );
+
+  // MEASUREMENT RECORDS
+  svr_ctx_meas #(
+      .snapshot_t(snapshot_t),
+      .rec_beat_t(rec_beat_t),
+      .Channels  (Channels),
+      .SnapDelay (SnapDelay)
+  ) u_meas (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .tic_start_i      (tic_start),
+      .tic_sample_i     (tic_sample),
+      .tic_seq_i        (tic_seq),
+      .meas_en_i        (meas_en),
+      .tic_epoch_i      (tic_epoch),
+      .force_bank_i     (tic_bank),
+      .ram_req_o        (meas_ram_req),
+      .ram_addr_o       (meas_ram_addr),
+      .ram_grant_i      (!regs_ram_req),
+      .ram_rdata_i      (ram_rdata),
+      .snap_rd_valid_o  (snap_rd_valid_o),
+      .snap_rd_channel_o(snap_rd_channel_o),
+      .snap_rd_data_i   (snap_rd_data_i),
+      .rec_valid_o      (rec_valid_o),
+      .rec_ready_i      (rec_ready_i),
+      .rec_beat_o       (rec_beat_o)
+  );
+
+  // Lock status of channels the build lacks
+  if (Channels < MaxChannels) begin : g_unused_lock
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused_lock;
+    assign unused_lock = ^lock_status_i[MaxChannels-1:Channels];
+    /* verilator lint_on UNUSEDSIGNAL */
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  /* verilator lint_off SYNCASYNCNET */  // checks sample rst_n only to disable themselves
+  assert property (@(posedge clk) disable iff (!rst_n)
+      reseed_valid_o && !reseed_ready_i |=> reseed_valid_o && $stable(
+      reseed_o
+  ))
+  else $error("reseed changed before it was taken");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !alive |-> !reg_req_ready_o && !start_ready_o && !slew_ready_o && !sync_ready_o)
+  else $error("a port accepts a transfer in the two clocks after reset");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      reg_req_valid_i && !reg_req_ready_o |=> reg_req_valid_i && $stable(
+      reg_req_i
+  ))
+  else $error("register request withdrawn before it was taken");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      start_valid_i && !start_ready_o |=> start_valid_i && $stable(
+      start_i
+  ))
+  else $error("handoff start withdrawn before it was taken");
+
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(reseed_grant))
+  else $error("reseed grant is not one-hot");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sync_valid_i |-> 32'(sync_i.channel) < Channels)
+  else $error("sync for a channel the build lacks");
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule
