@@ -90,3 +90,38 @@ test or run that covers it. A row whose test is not written yet says so.
      - Epoch counters advance on the engine's epoch event in the same
        sample and are latched at the TIC sample.
      - not yet written (TIC around an epoch)
+   * - An E1 search block of 4 ms is not aligned to the data and
+       secondary-code sign flips. A flip inside the block cancels the true
+       row, the neighbour rows win with (2/pi)^2 of the power, and the
+       neighbours of the wrong row cannot correct it.
+     - high
+     - The capture holds one code period more than the search needs. The
+       revisit replays one code period from the found code boundary,
+       transforms it, and takes the Doppler from the five rows around the
+       peak.
+     - search unit test, sign flip inside the block
+   * - A dump still queued or in the loop pipeline when a start or commit
+       reseeds the channel writes the old satellite's filter and lock state
+       over the seed, and the new satellite's first update pulls the NCO
+       toward the old Doppler.
+     - high
+     - A reseed travels through the dump queue and pipeline behind every
+       outstanding dump of its channel. State, NCO and slew writes are
+       checked against the channel's generation at write-back.
+     - loop unit test, reseed behind a queued dump of the same channel
+   * - A second arm while a commit is pending can apply the words of one
+       commit with the code of the other, or with half-filled windows.
+     - medium
+     - An arm is refused with SLVERR while a commit or start of the channel
+       is pending, and ``STATUS[1]`` stays set until the commit has taken
+       effect in every unit.
+     - context unit test, arm refused while pending
+   * - A start whose start sample has already passed either waits for the
+       counter to wrap or starts late with the phase of the earlier sample.
+     - high
+     - A host start is accepted only if its start sample is at least 64
+       samples ahead, else SLVERR. A late handoff is answered with the
+       current sample, and the search engine recomputes the start sample and
+       code phase and retries.
+     - context unit test, late start refused; search unit test, late
+       handoff retried
