@@ -1,9 +1,12 @@
 Sevres-GNSS interface specification
 ===================================
 
-This note specifies what is seen at the ports and registers of ``svr_top``.
-It is written so that the block can be verified from it alone. Every number
-that a test or the reference model needs is given here once.
+``svr_top`` is a dual-band GNSS acquisition and tracking baseband. It takes
+two complex sample streams, tracks up to 48 channels on 16 time-shared
+correlator engines with loops closed in hardware, searches code phase and
+Doppler with an FFT engine, and writes dump, measurement and search records
+into rings in system memory. This specification gives what is seen at its
+ports and registers, so that the block can be verified from it alone.
 
 Builds
 ------
@@ -20,8 +23,7 @@ build              engines  bands  FFT points  use
 =================  =======  =====  ==========  ===================
 
 A build has ``3 x Engines`` channels. Channel ``c`` runs on engine ``c / 3``
-in slot ``c % 3``. Registers of channels, bands or searches that the build
-lacks read as zero, and a write to them answers SLVERR.
+in slot ``c % 3``.
 
 Ports
 -----
@@ -34,7 +36,7 @@ port                   dir  width                meaning
 ``smp_valid_i``        in   ``Bands``            one strobe per band and sample
 ``smp_i_i``            in   ``Bands`` x 4        I, two's complement
 ``smp_q_i``            in   ``Bands`` x 4        Q, two's complement
-``agc_gain_o``         out  ``Bands`` x 6        gain code, 1 dB per step, 32 nominal
+``agc_gain_o``         out  ``Bands`` x 6        gain code, 32 after reset
 ``s_axil_*``           --   20-bit address       AXI4-Lite slave, 32-bit data
 ``m_axi_aw*``          out  32-bit address       AXI4 write address, 4-bit ID
 ``m_axi_w*``           out  64-bit data          AXI4 write data
@@ -42,274 +44,214 @@ port                   dir  width                meaning
 ``irq_o``              out  1                    level interrupt, active high
 =====================  ===  ===================  ==========================================
 
-The AXI4 master is write-only and has no read channels. It issues INCR
-bursts of 64-bit beats (``awsize`` = 3, every strobe set) with ID 0,
+The AXI4 master is write-only and has no read channels. It issues INCR bursts
+of 64-bit beats (``awsize`` = 3, every strobe set) with ID 0,
 ``awcache`` = 4'b0011 and ``awprot`` = 3'b000. A burst never crosses a 4 KB
 boundary.
 
 The sample ports are synchronous to ``clk``. Each band delivers one sample
 every three clocks. The strobe of a band may sit at any fixed phase of the
-three-clock period and each band may use its own phase.
+three-clock period, and each band may use its own phase.
 
 Time
 ----
 
 Three clocks make a sample period. The timebase numbers the clocks of a
 period slot 0, 1 and 2 and counts periods in a 48-bit sample counter that
-starts at zero when reset ends and never stops. Every time in this note is
-a sample index of that counter.
+is zero in the first clock after reset and never stops. Every time in this
+specification is a sample index of that counter.
 
 * A sample taken at a port during period ``k`` is presented to the
   correlators and to the search as sample ``k + 4`` (``DfeLatency``).
 * A band whose strobe pattern breaks has a slip. A period with no strobe
-  produces a blanked zero sample. A second strobe in one period is dropped.
-  Both are counted in the band's slip counter and raise the slip interrupt.
+  produces a blanked zero sample, and a second strobe in one period is
+  dropped. Both are counted in the band's ``SLIP_COUNT`` and raise the slip
+  interrupt.
 * The TIC is a sample chosen by the TIC generator. Its sequence number and
   sample index are carried by every measurement record.
 
 Register map
 ------------
 
-The AXI4-Lite port decodes a 1 MB window. Inside the block the host port
-forwards each access with its full 20-bit address to the unit that owns it
-(``svr_reg_req_t``), one access at a time. Every register is 32 bits wide
-and word aligned. A byte-strobed write updates only the strobed bytes of a
-read-write register. An access to an address that is not listed answers
-SLVERR and changes nothing. Write address and write data may arrive in
-either order or together. Reads and writes are served one at a time in the
-order they complete their address and data phases, and a read of a register
-returns every write whose response was already sent.
+The AXI4-Lite port decodes a 1 MB window. The host port registers the
+decode for one clock and forwards each access with its full 20-bit address
+to the unit that owns it, one access at a time, holding it until the unit
+takes it. Every register is 32 bits wide and word aligned. A byte-strobed
+write updates only the strobed bytes of a read-write register. Write address
+and write data may arrive in either order or together. Reads and writes are
+served one at a time in the order they complete their address and data
+phases, and a read returns every write whose response was already sent.
 
-=================  ==================  =================================
-offset             size                contents
-=================  ==================  =================================
-``0x00000``        256 B               identity, interrupts, errors
-``0x00100``        3 x 64 B            rings 0 to 2
-``0x01000``        4 KB                timebase and TIC
-``0x02000``        4 KB                sample front end, 256 B per band
-``0x03000``        4 KB                search
-``0x04000``        2 KB                loop filter coefficient sets
-``0x04800``        2 KB                lock detector settings
-``0x05000``        4 KB                code slot table, 64 B per slot
-``0x06000``        2 KB                secondary codes
-``0x08000``        16 KB               channels, 256 B per channel
-``0x10000``        64 KB               code memory
-=================  ==================  =================================
+=================  ==================  ==========  =============================
+offset             size                unit        contents
+=================  ==================  ==========  =============================
+``0x00000``        256 B               host        identity, interrupts, errors
+``0x00100``        3 x 64 B            host        rings 0 to 2
+``0x01000``        4 KB                ctx         timebase and TIC
+``0x02000``        4 KB                dfe         sample front end, 256 B per band
+``0x03000``        4 KB                acq         search
+``0x04000``        2 KB                loop        loop filter coefficient sets
+``0x04800``        2 KB                lock        lock detector settings
+``0x05000``        4 KB                code        code slot table, 64 B per slot
+``0x06000``        2 KB                code        secondary codes, 32 B per slot
+``0x08000``        16 KB               ctx         channels, 256 B per channel
+                                       loop        channel offsets ``0x80`` to ``0xBF``
+                                       lock        channel offsets ``0xC0`` to ``0xFF``
+``0x10000``        64 KB               code        code memory
+=================  ==================  ==========  =============================
 
-Identity, interrupts and errors
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+An address outside these blocks, or an offset a block does not list, answers
+SLVERR and changes nothing. Registers of channels and bands that the build
+lacks read as zero, and a write to them answers SLVERR. Addresses outside the
+blocks and absent channels and bands are answered by the host port without
+reaching a unit. A write to a read-only register is ignored with OKAY in the
+host page (except ``WR_INDEX``), the timebase block and channel offsets up to
+``0xBF``. It answers SLVERR in the front-end, search and lock registers,
+channel offsets ``0xC0`` and up included.
 
-==========  ================  ====  =========================================
-offset      name              acc   fields
-==========  ================  ====  =========================================
-``0x000``   ``ID``            RO    ``0x5356_524E``
-``0x004``   ``VERSION``       RO    ``0x0001_0000``
-``0x008``   ``BUILD``         RO    [4:0] engines, [9:8] bands, [19:16] log2 FFT points
-``0x010``   ``IRQ_STATUS``    W1C   one sticky bit per source
-``0x014``   ``IRQ_ENABLE``    RW    one bit per source
-``0x018``   ``IRQ_RAW``       RO    the current level of each source
-``0x020``   ``ERROR``         W1C   [0] ring AXI error, [1] holding overrun, [2] stale write, [3] refused search, [4] accumulator saturation
-==========  ================  ====  =========================================
+.. include:: interface/host.rst
 
-``irq_o`` is high while any bit of ``IRQ_STATUS & IRQ_ENABLE`` is set. A
-status bit is set in the cycle its source fires and stays set until a write
-of one clears it. A source that fires in the cycle of the clearing write
-leaves the bit set.
+.. include:: interface/ctx.rst
 
-===  =======================  ==============================================
-bit  source                   fires when
-===  =======================  ==============================================
-0-2  ring threshold 0 to 2    a record is published and the ring holds at
-                              least ``THRESHOLD`` unread records
-3-5  ring timeout 0 to 2      the ring holds unread records and none was
-                              published for ``TIMEOUT`` x 1,024 clocks
-6    ring error               a ring received an error response
-7    record lost              any ring or the record buffer dropped a record
-8    search done              a search record was produced
-9    slip                     a band slipped
-10   channel error            holding overrun, stale write or saturation
-11   TIC                      a TIC sample passed
-===  =======================  ==============================================
+.. include:: interface/dfe.rst
 
-Rings
-~~~~~
+.. include:: interface/acq.rst
 
-Ring ``r`` (0 dump, 1 measurement, 2 search) has its registers at
-``0x100 + 0x40 x r``.
+.. include:: interface/rsmp.rst
 
-==========  ==============  ====  ===========================================
-offset      name            acc   fields
-==========  ==============  ====  ===========================================
-``0x00``    ``BASE``        RW    byte address, aligned to the ring size
-``0x04``    ``SIZE``        RW    [4:0] log2 of the ring size in bytes, 12 to 24
-``0x08``    ``REC_SIZE``    RO    record size in bytes (128, 64, 64)
-``0x0C``    ``CTRL``        RW    [0] enable
-``0x10``    ``WR_INDEX``    RO    records published, free running
-``0x14``    ``RD_INDEX``    RW    records read by software, free running
-``0x18``    ``THRESHOLD``   RW    [15:0] unread records that raise the interrupt
-``0x1C``    ``TIMEOUT``     RW    [15:0] in units of 1,024 clocks, 0 disables
-``0x20``    ``LOST``        RO    records lost, cumulative, saturating
-``0x24``    ``STATUS``      RO    [0] error stop, [1] idle, [2] full
-==========  ==============  ====  ===========================================
+.. include:: interface/fft.rst
 
-The ring holds ``2^SIZE / REC_SIZE`` records. Record ``k`` is written at
-``BASE + (k mod entries) x REC_SIZE``. The ring is full when ``WR_INDEX -
-RD_INDEX`` equals the number of entries. ``BASE``, ``SIZE`` and
-``WR_INDEX`` may be written only while the ring is disabled and idle. A
-write of ``WR_INDEX`` is not allowed. Software makes ``RD_INDEX`` equal to
-``WR_INDEX`` when it sets a ring up.
+.. include:: interface/loop.rst
 
-Timebase and TIC
-~~~~~~~~~~~~~~~~
+.. include:: interface/lock.rst
 
-==========  ==================  ====  ==========================================
-offset      name                acc   fields
-==========  ==================  ====  ==========================================
-``0x000``   ``SAMPLE_LO``       RO    sample counter [31:0], latches [47:32]
-``0x004``   ``SAMPLE_HI``       RO    [15:0] sample counter [47:32] latched by the last ``SAMPLE_LO`` read
-``0x008``   ``TIC_PERIOD``      RW    samples between TICs, reset 32,736
-``0x00C``   ``TIC_CTRL``        RW    [0] enable
-``0x010``   ``TIC_SEQ``         RO    TICs since enable
-``0x014``   ``MEAS_EN_LO``      RW    measurement record enable, channels 0 to 31
-``0x018``   ``MEAS_EN_HI``      RW    [15:0] channels 32 to 47
-==========  ==================  ====  ==========================================
-
-When ``TIC_CTRL`` is written from 0 to 1 the first TIC is the sample
-``TIC_PERIOD`` samples after the write reaches the timebase. Later TICs
-follow every ``TIC_PERIOD`` samples.
-
-Channels
-~~~~~~~~
-
-Channel ``c`` has its registers at ``0x8000 + 0x100 x c``. The stage
-registers are read-write and hold the words of the next start or commit.
-Nothing in them acts until ``CONTROL`` is written.
-
-==========  ====================  ====  =============================================
-offset      name                  acc   fields
-==========  ====================  ====  =============================================
-``0x00``    ``STAGE_CODE``        RW    [5:0] code slot, [9:8] modulation, [12] band, [13] SinBOC replica
-``0x04``    ``STAGE_CARR``        RW    carrier increment, signed, fs / 2^32 per LSB
-``0x08``    ``STAGE_RATE``        RW    code increment, chips / 2^32 per sample
-``0x0C``    ``STAGE_ARMS``        RW    [12:0] E and L offset, [28:16] VE and VL offset, 2^-12 chip per LSB
-``0x10``    ``STAGE_LOOP``        RW    [0] hardware loops, [5:4] coefficient set, [9:8] lock set
-``0x14``    ``STAGE_EPOCH``       RW    [7:0] primary modulus M1, [15:8] secondary modulus M2
-``0x18``    ``START_SAMPLE_LO``   RW    start sample [31:0]
-``0x1C``    ``START_SAMPLE_HI``   RW    [15:0] start sample [47:32]
-``0x20``    ``START_CHIP``        RW    [13:0] initial code chip
-``0x24``    ``START_FRAC``        RW    initial code fraction, 2^-32 chip
-``0x28``    ``CONTROL``           WO    [0] start, [1] arm commit, [2] stop
-``0x2C``    ``STATUS``            RO    see below
-``0x30``    ``SLEW``              WO    signed, 2^-20 chip per LSB
-``0x34``    ``CMD_GEN``           RW    [7:0] generation carried by slews and immediate writes
-``0x38``    ``IMM_CARR``          WO    immediate carrier increment
-``0x3C``    ``IMM_RATE``          WO    immediate code increment
-``0x40``    ``EPOCH``             RO    [7:0] primary count, [15:8] secondary count
-``0x44``    ``FLAGS``             W1C   [0] overrun, [1] saturation, [2] stale write
-==========  ====================  ====  =============================================
-
-Modulation codes are 0 BPSK(1), 1 BPSK(10), 2 SinBOC(1,1) and 3
-CBOC(6,1,1/11). ``STATUS`` holds [0] running, [1] commit pending, [2] start
-pending, [15:8] generation, [16] hardware loops, [17] phase lock, [18] code
-lock, [19] bit sync, [20] secondary sync.
-
-Offsets ``0x80`` to ``0xBF`` of a channel block read loop state and offsets
-``0xC0`` to ``0xFF`` read lock state (see the loop and lock sections).
+.. include:: interface/code.rst
 
 Channel operation
 -----------------
+
+A channel is started from its stage registers, may later commit a new
+configuration at one of its code epochs, and runs until it is stopped or
+started again. The loops correct its NCOs after every dump, and slews move
+its code.
 
 Generation
 ~~~~~~~~~~
 
 Every channel has an 8-bit generation. It is incremented when a start is
-accepted and when a commit takes effect. Slews, immediate writes and loop
-updates carry the generation they were issued under. One whose generation
-differs from the channel's current generation is dropped. A host slew or
-immediate write whose ``CMD_GEN`` differs from the current generation
-answers SLVERR, sets ``FLAGS[2]`` and is flagged in the channel's next
-dump record.
+applied, when a stop is applied and at a commit epoch. Slews, immediate
+writes and loop updates carry the generation they were issued under, and one
+whose generation differs from the channel's generation when the engine takes
+it is dropped. A slew or update taken in sample ``n`` is compared with the
+generation after step 5 of sample ``n`` (see the order below), so one issued
+under the old generation and taken in the sample of a commit epoch is
+dropped. When a commit epoch of the channel is reported between the request
+of a start and its application, the commit and the start each raise the
+generation, by two in all.
 
 Start
 ~~~~~
 
 A write of ``CONTROL[0]`` starts the channel from the stage registers at
-``START_SAMPLE``. The start is accepted only if ``START_SAMPLE`` is at least
-64 samples (``StartLead``) after the sample at which the write reaches the
-channel logic. A late start answers SLVERR and changes nothing. An accepted
-start:
+``START_SAMPLE``. The start is accepted when ``START_SAMPLE >= n + 64``
+(``StartLead``), where ``n`` is the sample in which ``svr_ctx`` takes the
+request. A late start answers SLVERR and changes nothing. An accepted start:
 
 * increments the generation, clears the accumulators, the slew remainder,
-  the pending slew and any pending commit, and reseeds the channel's loop
-  and lock state;
+  the pending slew and any armed commit, and reseeds the channel's loop and
+  lock state;
 * holds the channel idle until ``START_SAMPLE``;
-* at ``START_SAMPLE`` loads carrier phase 0, the code phase
-  ``START_CHIP.START_FRAC`` and the staged increments;
-* runs the NCOs with correlation off until the first prompt epoch, which
-  produces no dump;
-* correlates from the sample after that epoch, with the code at chip 0.
+* in sample ``START_SAMPLE`` only loads the channel: carrier phase 0,
+  carrier cycle count 0, the code phase ``START_CHIP.START_FRAC``, the staged
+  words, the code length and the noise seed. A TIC snapshot of that sample
+  shows the loaded state with ``running`` set;
+* advances from the next sample and runs the NCOs with correlation off until
+  the first prompt epoch (the dry-run epoch). That epoch gives no dump and
+  does not move the pending slew;
+* correlates from the sample after the dry-run epoch.
 
-Arms behind the prompt see no chips until their own phase reaches chip 0 of
-the new code. A dump of the previous use that is still held is processed
-under its old generation, so its loop update is not written and its record
-says so. A search handoff is a start with the same rules. A late handoff is
-returned to the search engine, which computes a new start sample and phase.
+At the dry-run epoch and at a commit epoch the code phase is not reset: the
+phase left by the wrap (chip 0 or 1 and the fraction) continues as the phase
+of the code that starts there. From such an epoch until the next one, an arm
+whose phase (prompt minus offset) falls below chip 0 has a zero replica and
+reads no window word. In the sample of a commit epoch the early arms still
+read the old code, modulo its length.
+
+Engine events of the channel are ignored by ``svr_ctx`` for 32 samples after a
+start is applied, because they belong to the previous use. A dump of the
+previous use still in the holding register is served under its old
+generation, so its loop update is not written and its record is flagged
+stale. A search handoff is a start with the same rules.
 
 Commit
 ~~~~~~
 
-A write of ``CONTROL[1]`` arms a commit of the stage registers. It is
-refused with SLVERR while a commit or start of the channel is pending
-(``STATUS[1]`` or ``STATUS[2]``). An armed commit takes effect at the first
-prompt epoch that is at least 64 chips (``CommitGuardChips``) of prompt code
-after the arm reached the channel. ``STATUS[1]`` stays set until the commit
-has taken effect in every unit.
+A write of ``CONTROL[1]`` arms a commit of the stage registers. It is refused
+with SLVERR while ``STATUS[1]`` or ``STATUS[2]`` is set and while the channel
+is not running. The armed commit takes effect at the first prompt epoch at
+which the commit guard has reached 64 (``CommitGuardChips``). The guard
+counts the chip boundaries that the prompt crosses in the samples after the
+one in which the engine took the arm, two in a sample that crosses two, and
+the crossings of the epoch's own sample count.
 
-At a commit epoch the dump of that epoch closes the old configuration. The
-new code starts at chip 0 and the new words, generation and loop state
-apply from the next sample. The commit clears the slew remainder and the
+The dump of a commit epoch closes the old configuration and carries the old
+generation and words. The new code, words, generation and loop state apply
+from the next sample. The carrier phase, the carrier cycle count and the
+noise generator continue. The commit clears the slew remainder and the
 pending slew.
 
 Stop
 ~~~~
 
-A write of ``CONTROL[2]`` stops the channel at once: correlation ends, no
-further dump is produced, the generation is incremented and a pending
-commit is dropped. A dump already held is processed under its old
-generation.
+A write of ``CONTROL[2]`` stops the channel once the engine takes the
+command: correlation ends, no further dump is produced, the generation is
+incremented, an armed commit is dropped and ``STATUS[0]`` is cleared. A dump
+already held is served under its old generation.
 
 Slew
 ~~~~
 
-A slew adds a signed amount of code phase. Slews from the host (``SLEW``)
-and from bump-jumping accumulate in the channel's pending slew. At the
-channel's next dump the pending slew is moved into the slew remainder, from
-which every sample takes a step:
+A slew adds a signed amount of code phase in units of 2^-32 chip. Slews from
+the host (``SLEW``) and from bump-jumping accumulate in the channel's 44-bit
+pending slew, which saturates. Host and loop slews that reach the channel
+close together add in either order, since only a sum at the 44-bit limit
+depends on it. At every epoch of a tracking channel that
+does not commit, including an epoch whose dump is dropped, the pending slew
+is added into the 44-bit slew remainder, which also saturates. Every sample
+takes a step from the remainder:
 
-* ``step = clamp(remainder, -code_inc, +2^28)`` in units of 2^-32 chip;
+* ``step = clamp(remainder, -code_inc, +2^28)``;
 * ``remainder = remainder - step``;
 * the code phase advances by ``code_inc + step``.
 
 The phase therefore never runs backward, every epoch is crossed exactly
 once, and a slew across an epoch moves the dump.
 
+Immediate writes
+~~~~~~~~~~~~~~~~
+
+A channel in software-loop mode takes new carrier and code increments from
+``IMM_CARR`` and ``IMM_RATE``. A channel with hardware loops refuses them with
+SLVERR. An accepted write applies from the sample after the engine takes it.
+
 Order within one sample
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 For channel ``c`` and sample ``n`` the events are applied in this order:
 
-1. a start whose ``START_SAMPLE`` is ``n`` replaces all state, and nothing
+1. a start whose ``START_SAMPLE`` is ``n`` loads the channel, and nothing
    else of this list happens;
 2. sample ``n`` is wiped and correlated with the phases of sample ``n``;
 3. the phases advance by the increments and the slew step;
 4. if the prompt crossed its epoch, the integration closes and is dumped;
-5. at that epoch, a due commit takes effect, else the pending slew moves
-   into the remainder;
+5. at that epoch, a due commit takes effect, else the pending slew moves into
+   the remainder;
 6. at a TIC sample, the snapshot takes the state after steps 1 to 5.
 
-A loop update or immediate write that reaches the channel applies from the
-first sample whose step 2 starts after it arrived. Its record carries that
-sample.
+A command, loop update or immediate write that the engine takes in the slot
+clock of sample ``n`` applies from sample ``n + 1``, and a command and an
+update taken in the same clock are applied in that order. The loop unit
+records that sample with the update.
 
 Correlator arithmetic
 ---------------------
@@ -318,7 +260,8 @@ Samples
 ~~~~~~~
 
 A requantized sample carries 3-bit two's complement codes ``i`` and ``q``
-with levels ``2i+1`` and ``2q+1`` (odd levels from -7 to +7).
+with levels ``2i+1`` and ``2q+1`` (odd levels from -7 to +7), and a blank
+flag.
 
 Carrier
 ~~~~~~~
@@ -346,14 +289,14 @@ The wiped sample is ``I' = I cos + Q sin`` and ``Q' = Q cos - I sin``.
 Code
 ~~~~
 
-The prompt code phase is a chip index ``chip`` (0 to L-1, where L is the
-code length) and a 32-bit fraction. An arm with offset ``d`` (in 2^-12 chip)
+The prompt code phase is a chip index ``chip`` (0 to L-1, where L is the code
+length) and a 32-bit fraction. An arm with offset ``d`` (in 2^-12 chip)
 reads the chip at the prompt phase plus ``d x 2^20`` (early arms) or minus
 it (late arms), modulo L. VE and VL use the very offset, E and L the
-early-late offset. P, the data prompt and the noise arm use the prompt
-phase. The pilot arms read the pilot code and the data prompt reads the
-data code of the channel's code slot. A signal with one component uses the
-same code for both.
+early-late offset. P, the data prompt and the noise arm use the prompt phase.
+The pilot arms read the pilot code and the data prompt reads the data code of
+the channel's code slot. A signal with one component uses the same code for
+both.
 
 Replica
 ~~~~~~~
@@ -367,27 +310,34 @@ A chip ``c`` is +1 or -1. For an arm whose phase fraction is ``f``:
   pilot arm uses CBOC(-) ``r = c (19 s1 - 6 s6)``. With the SinBOC replica
   option set, CBOC channels use ``r = 19 c s1`` on every arm.
 
-The noise arm uses the prompt replica multiplied by a pseudo-random chip
-``p``. ``p`` is the output of a 15-stage maximal-length generator
-(x^15 + x^14 + 1) that is seeded with ``channel + 1`` at a start and steps
-once each time the prompt chip index changes.
+Noise arm
+~~~~~~~~~
+
+The noise arm uses the pilot prompt replica multiplied by a pseudo-random
+chip ``p``. A 15-bit state ``g`` is seeded with ``channel + 1`` at the start
+sample. The chip of a sample is ``g[14]``, where 1 means -1. After every
+sample whose advance crosses one or more chip boundaries, the dry run
+included, ``g`` becomes ``{g[13:0], g[14] ^ g[13]}`` (x^15 + x^14 + 1).
 
 Accumulation and dumps
 ~~~~~~~~~~~~~~~~~~~~~~
 
 Each arm adds ``r I'`` and ``r Q'`` into 26-bit signed accumulators that
-saturate. A blanked sample adds nothing and is counted. The dump of an
-epoch holds the 14 accumulators, the blanked count, a saturation flag and
-the words in force. It is written into the channel's holding register and
-accumulation restarts with the next sample. A dump that finds the holding
-register still full is an overrun: the new dump is dropped, counted in
-``FLAGS[0]`` and flagged in the next record.
+saturate. A blanked sample adds nothing and is counted. The dump of an epoch
+holds the 14 accumulators, the blanked count, a saturation flag, an overrun
+flag, the generation and the words in force. It is written into the
+channel's holding register, and accumulation restarts with the next sample.
+A dump that finds the holding register still full is an overrun: the new
+dump is dropped, ``ERROR[1]`` and the channel error interrupt are raised, and
+the next dump written carries the overrun flag.
+
+.. include:: interface/corr.rst
 
 Records
 -------
 
-Records are little-endian. Word ``w`` of a record sits at byte ``4w``. Word
-0 and word 1 are common to every record.
+Records are little-endian. Word ``w`` of a record sits at byte ``4w``. Word 0
+and word 1 are common to every record.
 
 =====  =========  ===========================================================
 word   bits       field
@@ -395,11 +345,13 @@ word   bits       field
 0      [3:0]      type: 1 dump, 2 measurement, 3 search
 0      [11:4]     channel (search: search tag)
 0      [19:12]    generation
-0      [31:20]    flags
-1      [15:0]     lost: the ring's ``LOST`` counter, low 16 bits, when the
-                  record's burst was issued
-1      [31:16]    sequence
+0      [31:20]    flags of the record type
+1      [15:0]     lost: the ring's ``LOST`` counter, low 16 bits, filled in
+                  by the record writer
+1      [31:16]    sequence of the record type
 =====  =========  ===========================================================
+
+The search record is given in the search section.
 
 Dump record, 128 bytes
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -407,7 +359,10 @@ Dump record, 128 bytes
 =====  =========  ===========================================================
 word   bits       field
 =====  =========  ===========================================================
-0      [20]       update not written (stale generation or software loop)
+0      [20]       no NCO update was written for this dump: a stale dump, a
+                  software-loop or stopped channel, an epoch inside an
+                  extended block, or an update the engine answered with
+                  ``written`` clear
 0      [21]       saturation in this integration
 0      [22]       overrun before this dump
 0      [23]       software loop mode
@@ -415,25 +370,32 @@ word   bits       field
 0      [25]       code lock
 0      [26]       bit sync
 0      [27]       secondary sync
-0      [28]       stale host write since the last record
-0      [29]       loop filters ran on this dump
-1      [31:16]    dump count of the channel since its start, low 16 bits
+0      [28]       0
+0      [29]       the dump was live and ran the loop filters
+1      [31:16]    dump count of the channel since its last reseed
 2      [31:0]     sample of the epoch, bits 31:0
 3      [15:0]     sample of the epoch, bits 47:32
-3      [23:16]    primary epoch count after the epoch
-3      [31:24]    secondary epoch count after the epoch
+3      [31:16]    0
 4      [15:0]     blanked samples
 5-18              accumulators VE I, VE Q, E I, E Q, P I, P Q, L I, L Q,
                   VL I, VL Q, DP I, DP Q, N I, N Q, sign extended
-19-31             loop fields (see the loop section)
+19-31             loop words, given in the tracking loop section
 =====  =========  ===========================================================
+
+Bits 24 to 27 are the lock result of this dump. The channel generation is
+the generation of the dump, which is the old one for a dump of a commit
+epoch.
 
 Measurement record, 64 bytes
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
+A TIC gives one measurement record per channel enabled in ``MEAS_EN``, in
+ascending channel order.
+
 =====  =========  ===========================================================
 word   bits       field
 =====  =========  ===========================================================
+0      [19:12]    generation in the snapshot
 0      [20]       channel running
 1      [31:16]    TIC sequence, low 16 bits
 2      [31:0]     TIC sample, bits 31:0
@@ -444,18 +406,21 @@ word   bits       field
 5      [31:0]     code fraction
 6      [31:0]     carrier phase
 7      [31:0]     carrier cycles
-8      [31:0]     carrier increment in force
-9      [31:0]     code increment in force
+8      [31:0]     carrier increment of the bank in force at the TIC
+9      [31:0]     code increment of the bank in force at the TIC
 10     [31:0]     TIC sequence
 11-15             zero
 =====  =========  ===========================================================
 
+The bank in force holds the increments of the last start, commit or immediate
+write. Updates of the hardware loops are not shown in words 8 and 9.
+
 Record writer
 -------------
 
-Each unit hands its records to the record writer, which stores them in an
-on-chip buffer of 128 record slots of 128 bytes and writes them to memory.
-No unit ever waits on the AXI4 master.
+The loop unit, ``svr_ctx`` and the search engine hand their records to the
+record writer, which stores them in an on-chip buffer of 128 record slots of
+128 bytes and writes them to memory. No unit waits on the AXI4 master.
 
 * A record for a disabled ring, a full ring or a full buffer is dropped.
   The ring's ``LOST`` counter is incremented, ``IRQ_STATUS[7]`` is set, and
@@ -464,48 +429,72 @@ No unit ever waits on the AXI4 master.
   leave no free entry behind ``RD_INDEX``.
 * Each record is written as one INCR burst of ``REC_SIZE / 8`` beats. Up to
   eight bursts are outstanding. Records of one ring are issued in the order
-  they were produced. Records of different rings may be issued in any
+  they were produced, and records of different rings may be issued in any
   order.
 * ``WR_INDEX`` advances by one for each OKAY response, in issue order.
 * An error response (SLVERR or DECERR) for a record of ring ``r`` stops
-  ``WR_INDEX`` of ring ``r`` at the failed slot, clears ``CTRL[0]``, sets
+  ``WR_INDEX`` of ring ``r`` at the failed slot, clears ``CTRL[0]``, and sets
   ``STATUS[0]``, ``ERROR[0]`` and ``IRQ_STATUS[6]``. The failed record, the
-  records of ring ``r`` already in flight behind it and the records dropped
-  while the ring is disabled are each added to ``LOST``. Writing ``CTRL[0]``
-  to 1 clears ``STATUS[0]`` and resumes at ``WR_INDEX``.
+  records of ring ``r`` already in flight behind it, those still queued and
+  those dropped while the ring is disabled are each added to ``LOST``.
+  Writing ``CTRL[0]`` with 1 clears ``STATUS[0]`` and resumes at
+  ``WR_INDEX``, so the next record is written into the failed slot.
 
-Every record is therefore either published once or counted once in
-``LOST``.
+Every record that reaches the record writer is therefore either published
+once or counted once in ``LOST``. Records can also be lost before they reach
+it: a dump record that finds the loop unit's record buffer full is counted
+in ``LOOP_DROPPED``, and the measurement records of a TIC cut short by the
+next TIC are not counted.
 
 Reset
 -----
 
-``rst_n`` resets the whole block. While it is low and for the two clocks
-after it rises, no port accepts a transfer (every ready is low) and
-``m_axi_awvalid``, ``m_axi_wvalid``, ``s_axil_bvalid``, ``s_axil_rvalid``
-and ``irq_o`` are low. An AXI4-Lite transfer may start in the first cycle
-in which the ready signals can rise and will complete normally.
+``rst_n`` resets the whole block through a two-stage synchronizer. While it
+is low and for the two clocks after it rises, no port accepts a transfer
+(every ready is low) and ``m_axi_awvalid``, ``m_axi_wvalid``,
+``s_axil_bvalid``, ``s_axil_rvalid`` and ``irq_o`` are low. An AXI4-Lite
+transfer may start in the first cycle in which the ready signals can rise
+and will complete normally. An access to the timebase or channel blocks in
+the first 16 clocks per channel after reset waits until ``svr_ctx`` has
+cleared its stage registers. A reset drops every search, queued or running,
+and every record not yet published.
 
 A burst in flight is lost by a reset. AXI requires the master and its
-interconnect to be reset together, so the integration must either reset
-the memory port with the block, or quiesce the writer first: disable every
-ring and wait until each ring's ``STATUS[1]`` (idle) is set before the
-block alone is reset.
+interconnect to be reset together, so the integration must either reset the
+memory port with the block, or quiesce the writer first: disable every ring
+and wait until each ring's ``STATUS[1]`` (idle) is set before the block alone
+is reset.
 
 Error cases
 -----------
 
-==================================  ========================================================
-case                                outcome
-==================================  ========================================================
-unmapped register address           SLVERR, no effect
-late start                          SLVERR, no effect
-arm while a commit is pending       SLVERR, no effect
-stale slew or immediate write       SLVERR, ``FLAGS[2]``, flagged in the next dump record
-immediate write in hardware mode    SLVERR, no effect
-full ring or record buffer          record dropped, ``LOST`` incremented, interrupt
-AXI error response                  ring stopped at the failed slot, records counted lost
-sample slip                         slip counter, blanked zero or dropped sample, interrupt
-accumulator saturation              saturated value, flag in the dump record and ``FLAGS[1]``
-holding register overrun            newer dump dropped, ``FLAGS[0]``, flag in the next record
-==================================  ========================================================
+======================================  ========================================================
+case                                    outcome
+======================================  ========================================================
+unmapped register address               SLVERR, no effect
+late start (host or handoff)            SLVERR or a refused handoff, no effect
+arm while a commit or start is          SLVERR, no effect
+pending, or on a stopped channel
+``CONTROL`` with more than one bit      SLVERR, no effect
+stale host slew or immediate write      SLVERR, ``FLAGS[2]``, ``ERROR[2]``, channel error
+                                        interrupt
+immediate write in hardware mode        SLVERR, no effect
+``TIC_PERIOD`` below 1,024              SLVERR, no effect
+``SIZE`` out of range, ``BASE`` or      SLVERR, no effect
+``SIZE`` while the ring is enabled or
+busy, any write of ``WR_INDEX``
+refused search submit                   SLVERR, ``REFUSALS``, ``REASON``, ``ERROR[3]``
+full ring or record buffer              record dropped, ``LOST`` incremented, interrupt
+AXI error response                      ring stopped at the failed slot, records counted lost
+full loop record buffer                 record dropped, ``LOOP_DROPPED``, assertion
+TIC while measurement records of the    rest of the old TIC not sent, assertion
+last one are still being sent
+full slew or sync FIFO of the lock      entry dropped, ``LOCK_LOST``, assertion
+unit
+stale loop slew                         dropped, ``SLEW_DROPS``
+sample slip                             ``SLIP_COUNT``, blanked zero or dropped sample, interrupt
+accumulator saturation                  saturated value, flag in the dump record, ``ERROR[4]``,
+                                        channel error interrupt
+holding register overrun                newer dump dropped, flag in the next dump record,
+                                        ``ERROR[1]``, channel error interrupt
+======================================  ========================================================

@@ -121,7 +121,7 @@ def render_doc(tables):
 def main():
     parser = argparse.ArgumentParser(description="Write the polyphase taps of svr_rsmp.")
     parser.add_argument("--output", type=pathlib.Path, default=ROOT / "rtl" / "rsmp" / "svr_rsmp_taps.sv")
-    parser.add_argument("--doc", type=pathlib.Path, default=ROOT / "doc" / "unit_rsmp.rst")
+    parser.add_argument("--doc", type=pathlib.Path, default=ROOT / "doc" / "interface" / "rsmp.rst")
     parser.add_argument("--print-doc", action="store_true", help="print the table block of the unit notes")
     parser.add_argument("--check", action="store_true", help="fail when the RTL or the notes differ")
     args = parser.parse_args()

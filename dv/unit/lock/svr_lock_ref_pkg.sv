@@ -1,4 +1,4 @@
-// Transaction-level reference model of the lock unit, written from doc/unit_lock.rst.
+// Transaction-level reference model of the lock unit, written from the lock section of doc/interface.rst.
 package svr_lock_ref_pkg;
 
   import svr_pkg::*;

@@ -8,7 +8,7 @@ import sys
 import numpy as np
 
 ROOT = pathlib.Path(__file__).resolve().parents[3]
-NOTES = ROOT / "doc" / "unit_rsmp.rst"
+NOTES = ROOT / "doc" / "interface" / "rsmp.rst"
 
 # Figures of the unit notes
 LEAD = 20

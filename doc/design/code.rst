@@ -1,0 +1,210 @@
+Codes (svr_code)
+----------------
+
+``svr_code`` contains the code SRAM (16,384 words of 32 chips), the code slot
+table, the secondary-code RAM, one Gold generator per engine, a spare
+generator for the replica stream, and a chip window per channel and
+component. A window is a ring of four 32-chip words tagged by their word
+index in the code, refilled from the code SRAM for memory codes and from the
+engine's generator for Gold codes.
+
+=========================  ==================================================
+file                       contents
+=========================  ==================================================
+``svr_code.sv``            top level, command loader, event registers, miss counter
+``svr_code_chan.sv``       rings, pending prefetch and refill state of one channel
+``svr_code_view.sv``       window presentation and miss check of one engine
+``svr_code_lfsr.sv``       Gold generator of one engine and its six stream contexts
+``svr_code_fetch.sv``      code SRAM port: arbitration and read pipeline
+``svr_code_regs.sv``       register port and the slot-table RAM with its shared port
+``svr_code_sec.sv``        secondary-code copies and their two read ports
+``svr_code_replica.sv``    replica stream for the search engine
+``svr_code_pkg.sv``        internal types and the generator step functions
+=========================  ==================================================
+
+===================  ================  ==========================================
+store                size              notes
+===================  ================  ==========================================
+code SRAM            16,384 x 32       ``svr_ram_1p``, whole-word writes
+slot table           1,536 x 32        ``svr_ram_1p`` with byte mask, also holds a
+                                       readable copy of the secondary chips
+secondary chips      2 x 512 x 32      ``svr_ram_2p``, one copy per read port
+secondary lengths    128 x 8 flops     read by both ports in the same clock
+windows              464 bits/channel  two rings and two pending words per component
+generator contexts   about 930 bits    per engine, six streams
+===================  ================  ==========================================
+
+Windows
+~~~~~~~
+
+The windows of an engine are registered and presented in the slot clock of
+each channel. The view module selects the prefetched words in the clock
+before a window is presented, so the switch after a committed event needs no
+wait for the channel state, which follows one clock later. An assertion
+checks the event lag.
+
+Each ring is steered by the reference chip, the chip one behind the prompt
+chip of the last event. With ``R`` the word of the reference chip, a ring
+holds words ``R - 1`` to ``R + 2`` modulo the number of words. The arms reach
+at most one chip from the prompt, so this covers the word of the latest arm
+and the one behind it, and the word of the earliest arm and the one beyond
+it. When ``R`` moves on, the oldest slot is refetched with the next word of
+the code. The word after the last word is word 0, and the last word is read
+once per pass even when it is partial. After a start or commit the chip
+behind the prompt belongs to the old code, so ``R`` stays 0 until the prompt
+leaves chip 0. The rings then hold words 0 and 1 from the prefetch, and words
+2 and 3 follow.
+
+Budget
+~~~~~~
+
+The fastest code (BPSK(10) at 0.3125 chip per sample plus a slew of 1/16
+chip) moves 0.375 chip per sample, so a word lasts 256 clocks. A word is
+requested when ``R`` moves and is first needed 62 chips later, which is 496
+clocks.
+
+=========================  =====================================================
+resource                   demand at the fastest code on every channel
+=========================  =====================================================
+code SRAM port             96 streams need 0.375 word per clock of 1
+Gold generator             six streams need 0.75 chip per clock of 2
+slot-table port            about 10 reads per start or commit
+=========================  =====================================================
+
+Commands and prefetch
+~~~~~~~~~~~~~~~~~~~~~
+
+A start or arm reads ``CODE`` and both SOURCE words of the slot (about 6
+clocks, during which the command port is not ready) and loads the channel's
+pending code. A start also stops the current code, because the correlator
+does not correlate until the first epoch. The pending code's words 0 and 1 of
+both components are prefetched. Memory prefetches have priority over refills
+on the SRAM port and take about 10 clocks. A Gold prefetch reads four
+generator words and runs 64 chips, about 40 clocks per component. An arm has
+at least 615 clocks before its commit. A start has at least 192 clocks before
+its first epoch, which covers two channels of one engine with Gold codes on
+both components started together.
+
+Code SRAM port
+~~~~~~~~~~~~~~
+
+The port takes one access per clock, in this order of priority:
+
+1. a host access or replica read that has waited 16 clocks;
+2. prefetch words, round-robin over channels;
+3. refill words, round-robin over channels, pilot before data;
+4. replica reads;
+5. host accesses.
+
+A channel granted in one clock sits out the next, because its word count is
+updated one clock after the grant. Read data reach a ring five clocks after
+the grant.
+
+Gold generators
+~~~~~~~~~~~~~~~
+
+The generator of an engine serves its three channels. It produces two chips
+per clock and saves the register state of each current stream after every
+word. After a commit it reloads the stream's generator words from the slot
+table and runs from chip 0. Words 0 and 1 are already in the ring from the
+prefetch, so it runs through them without writing. Prefetch jobs come first,
+then context loads, then refills, round-robin within each class. A command
+or commit of the job's channel aborts the job.
+
+Secondary and replica ports
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each secondary read port has its own RAM copy, so it is never delayed. Host
+reads of the secondary chips come from the copy in the slot-table RAM. The
+replica port takes one request at a time and buffers eight beats. Memory
+codes are read at low priority on the SRAM port, and Gold codes come from the
+spare generator.
+
+Window misses
+~~~~~~~~~~~~~
+
+``window_miss_o`` counts, per engine and clock, windows presented for a
+running channel in which the word of the prompt chip, of the chip after it or
+of the chip before it (except right after a commit) is absent in either ring.
+It also counts commits with an incomplete prefetch. An assertion fires on
+any miss, because the budget above rules them out.
+
+Ports
+~~~~~
+
+Every struct is a type parameter whose default comes from ``svr_pkg``.
+
+=====================  ===  ======================  ============================================
+port                   dir  type                    meaning
+=====================  ===  ======================  ============================================
+``time_i``             in   ``svr_time_t``          sample index and slot of this clock
+``reg_req_*``          in   ``svr_reg_req_t``       register access, full 20-bit byte address
+``reg_rsp_*``          out  ``svr_reg_rsp_t``       register response, ``error`` is SLVERR
+``cmd_*``              in   ``svr_chcmd_t``         channel commands from ``svr_ctx``
+``event_i[e]``         in   ``svr_eng_event_t``     one per engine and clock from ``svr_corr``
+``window_o[e]``        out  ``svr_window_t``        windows of the channel in the current slot
+``sec_req_i[2]``       in   ``svr_sec_req_t``       secondary lookups, one per clock each
+``sec_rsp_o[2]``       out  ``svr_sec_rsp_t``       answers two clocks after the request
+``rep_req_*``          in   ``svr_replica_req_t``   replica request (slot, component)
+``rep_*``              out  ``svr_replica_rsp_t``   replica beats of 32 chips from chip 0
+``window_miss_o``      out  16 bits                 saturating count of missed window words
+=====================  ===  ======================  ============================================
+
+The parameter ``MissW`` sets the width of ``window_miss_o``. No ready is high
+while ``rst_n`` is low or in the first clock after it rises.
+
+Verification
+~~~~~~~~~~~~
+
+``make -C dv/unit/code test`` loads every code through the register port,
+runs behavioral prompt trackers on all channels and checks every presented
+window word against reference chips. The codes are:
+
+====  ======  ======  ==================================================
+slot  length  single  pilot and data
+====  ======  ======  ==================================================
+0     1,023   no      memory, random chips
+1     4,092   no      memory, random chips
+2     10,230  no      memory, random chips
+3     1,023   yes     Gold pair for GPS C/A PRN 1
+4     10,230  no      13-stage Gold pair, A short-cycled at 8,190, and memory
+5     10,230  no      two 14-stage Gold pairs, B short-cycled at 5,001 in data
+6     16,384  yes     memory (length written as 0)
+7     993     no      memory, one chip in the last word
+====  ======  ======  ==================================================
+
+The C/A reference comes from the phase-selector form of the GPS interface
+specification and is checked against its first ten chips (1440 octal). The
+other Gold references follow the definition in the specification.
+
+The trackers advance at BPSK(1) or BPSK(10) rates, many with the full slew of
+1/16 chip per sample. They issue starts (most near the end of the code, so
+the first epoch comes soon), arms that commit at the first epoch 64 chips
+after the arm, stops and restarts. Each window is checked for word chips,
+indices, the presence of the prompt, previous and next chips, ``length`` and
+``length_next``. The secondary ports are read with random requests every
+clock, replica streams are taken with random backpressure, and the host
+reads and writes code SRAM words with random strobes, slot registers and
+unmapped words while the channels run. The margin of the refill rule is
+checked on every window, except near the wrap of a code whose last word
+holds a single chip, where such windows are counted and printed.
+
+==========  =======  ====================================  =======  ==============================
+run         engines  channels and codes                    samples  result
+==========  =======  ====================================  =======  ==============================
+e4_mixed    4        all slots, mixed rates and slews      200,000  pass, 236 starts, 47 commits
+e1_mixed    1        all slots, mixed rates and slews      100,000  pass, 54 starts, 2 commits
+e16_memory  16       memory codes, BPSK(10) and full slew  60,000   pass, 130 starts, 46 commits
+e16_lfsr    16       Gold codes, BPSK(10) and full slew    60,000   pass, 127 starts, 44 commits
+==========  =======  ====================================  =======  ==============================
+
+Each run also checked between 70 and 270 replica streams and every clock of
+both secondary ports. The longest host access took 40 clocks, in
+``e16_memory``. ``window_miss_o`` stayed at zero in every run. The target
+takes about 11 minutes on 4 threads, most of it compiling the 16-engine
+build. Verilator ``-Wall``, slang and Yosys ``read_slang`` with ``check
+-assert`` are clean on the default build, and Verilator ``-Wall`` on the two
+small builds. ``e1_mixed`` also passes on the SRAM macro models. Two planted
+faults were caught: a view that ignores an event of the present clock, and a
+short cycle one chip late. The other runs on the macro models, the
+correlator together with this unit, and any formal proof were not run.

@@ -1,0 +1,121 @@
+Sample front end (svr_dfe)
+--------------------------
+
+Each band has its own chain, which handles one sample per period of three
+clocks. Every stage owns one clock of the period and holds its result for
+the other two. The two notches and the requantizer share one complex
+multiplier per band: the first notch uses it in slot 0, the second in slot 1
+and the requantizer in slot 2. Every recurrence closes within one period.
+
+Pipeline
+~~~~~~~~
+
+Period ``n`` is the three clocks in which the sample counter is ``n``, and a
+clock is written as period/slot.
+
+====================  =================================================
+clocks                step for sample ``n``
+====================  =================================================
+n/0 to n/2            strobe captured
+n/2                   retimed sample registered
+n+1/0                 DC subtraction, level statistics
+n+1/1                 blank decision, DC integrator update
+n+1/0 to n+1/2        first notch (multiplier, sums, output)
+n+1/1 to n+2/0        second notch (multiplier, sums, output)
+n+2/2 to n+3/1        requantization (multiplier, sums, code)
+n+3/2                 bus sample loaded
+====================  =================================================
+
+Each band decodes the slot one clock ahead into local flops, so the timebase
+must be reset with the unit, start in slot 0 and advance one slot per clock.
+An assertion checks this in simulation. The scale of the requantizer is
+delayed inside the chain, so a register write applies to the same sample at
+every stage.
+
+Multiplier
+~~~~~~~~~~
+
+The complex multiplier is built from eight partial products (a 16-bit
+operand times the low 9 and the high 9 bits of an 18-bit operand). The
+partial products are registered, then joined and summed with their rounding
+constants in a second stage, so every multiply has two pipeline stages. The
+notch recurrence is the tightest loop: the multiplier's two stages and the
+output stage, which adds three words and saturates, fill the three clocks of
+the period.
+
+Timing
+~~~~~~
+
+``make synth`` puts the plain worst path at the one-hot slot flop of band 0,
+which selects the operands of the shared notch multiplier and drives 870
+pins. After ``repair_design`` the unit meets the clock and the worst path
+moves to the zero update of the second notch. The figures are in the timing
+report.
+
+Ports
+~~~~~
+
+=====================  ===  =====================  ===========================================
+port                   dir  type                   meaning
+=====================  ===  =====================  ===========================================
+``clk``                in   1                      the block clock
+``rst_n``              in   1                      asynchronous reset, active low
+``time_i``             in   ``time_t``             timebase, only the slot is used
+``smp_valid_i``        in   ``Bands``              strobe of each band
+``smp_i_i``            in   ``Bands`` x 4          I, two's complement
+``smp_q_i``            in   ``Bands`` x 4          Q, two's complement
+``agc_gain_o``         out  ``Bands`` x 6          gain code, 32 after reset
+``reg_req_valid_i``    in   1                      register request
+``reg_req_ready_o``    out  1                      high only in slot 2 with no response pending
+``reg_req_i``          in   ``reg_req_t``          full 20-bit address
+``reg_rsp_valid_o``    out  1                      register response, one clock after the request
+``reg_rsp_ready_i``    in   1
+``reg_rsp_o``          out  ``reg_rsp_t``          read data and SLVERR flag
+``smp_o``              out  ``Bands`` x ``smp_t``  sample ``time_i.sample``, stable for the period
+``slip_o``             out  ``Bands``              one-clock pulse after a period with a slip
+=====================  ===  =====================  ===========================================
+
+Verification
+~~~~~~~~~~~~
+
+``make -C dv/unit/dfe test`` drives every band of the default and the
+one-band build, from its own stimulus or from the RF model, and checks every
+bus sample, gain code and slip pulse in every clock, and every register
+response, against a reference model written from the specification. Each
+test runs with its own seed.
+
+==========  ================================================================
+test        contents
+==========  ================================================================
+``regs``    reset values, byte strobes, SLVERR cases, counter clears
+``retime``  every strobe phase on every band, phase changes between runs,
+            each output compared with its port sample four periods earlier
+``slips``   random missing samples and one or two extra strobes per period,
+            counts compared with the injected slips
+``dc``      offsets on both rails, estimate and residual mean
+``blank``   random pulses from the testbench and from the RF model, hold
+            across pulses, notches running, counts
+``quant``   random scale changes including 0, 1 and 1023, every code reached
+``agc``     closed loop with the RF model, stepping up and down, manual
+            override and release
+``notch``   CW tone at +3 dB J/N, suppression and frequency estimate
+==========  ================================================================
+
+The notch test places a tone at a random frequency between 0.5 and 12 MHz
+from the band centre, lets the notches converge for 48,000 samples and then
+compares the tone-to-noise ratio at the port and on the bus over 65,536
+samples. It passes when the ratio falls by at least 20 dB and the estimate of
+the first notch, averaged over 16 reads, is within 30 kHz of the tone.
+
+=====================================  ====================================
+result (seeds 1 to 9, both bands)      value
+=====================================  ====================================
+tone removed                           30.4 to 32.4 dB
+error of the frequency estimate        at most 10.8 kHz
+``abs(z)`` of the first notch          0.997 to 0.999
+DC estimate error (``dc``, seed 1)     at most 0.020 LSB
+=====================================  ====================================
+
+Each of six faults planted in a copy of the RTL (gradient sign, hold length,
+strobe choice, AGC mark comparison, scale timing, zero alternation) made the
+matching test fail.

@@ -1,0 +1,67 @@
+Correlator engine rules
+-----------------------
+
+``svr_corr`` holds ``Engines`` identical engines. Each engine serves the
+three channels of its slots, one channel sample per clock, and closes every
+per-channel recurrence once per sample period. The rules below complete the
+channel operation and correlator arithmetic sections at the level of the
+engine, where the reference model predicts every dump, update response and
+snapshot.
+
+Timing
+~~~~~~
+
+``T0`` is the slot clock of sample ``n``, the clock in which the slot counter
+is the channel's slot and the sample counter is ``n``.
+
+==========================================  ==================================
+event                                       clock
+==========================================  ==================================
+command or update taken in ``T0``           acts from sample ``n + 1``
+engine event for sample ``n``               ``T0 + 2``
+update response                             3 clocks after the update was
+                                            taken, carrying sample ``n + 1``
+dump of sample ``n`` written                end of ``T0 + 2``
+TIC snapshot of sample ``n`` written        end of ``T0 + 2``
+overrun, saturation and window miss pulses  ``T0 + 3``
+==========================================  ==================================
+
+Commands and updates are taken only in the slot clock of their channel. The
+readiness to take one depends on the channel field of the request, so the
+sender must not make the request depend on it. A command and an update taken
+in the same clock are applied in that order.
+
+Rules
+~~~~~
+
+1. **Code length.** The engine takes ``length_next`` from the window presented
+   in the slot clock of the start sample and in that of a commit epoch. A
+   length field of 0 means 16,384 chips. ``START_CHIP`` must be below the
+   code length.
+2. **Immediate writes.** ``IMM_CARR`` replaces the carrier increment and
+   ``IMM_RATE`` the code increment, from the sample after the command is
+   taken.
+3. **Counts and flags.** The blanked count saturates at 65,535. The
+   saturation flag of a dump is set when any accumulator clipped during the
+   integration. The overrun flag is set by a dropped dump and cleared by the
+   next dump that is written, and a start or stop does not clear it.
+4. **Idle channels.** From a stop, or from a start until its sample, the NCOs
+   hold and the engine reports no event. The snapshot of such a channel has
+   zero chip, fraction, phase and cycle count, ``running`` clear and the
+   current generation.
+5. **Holding register.** The dump of sample ``n`` is dropped when the holding
+   register is full in clock ``T0 + 1`` and no read of that channel is
+   presented in that clock. A read presented in clock ``t`` empties the
+   register at the end of ``t`` and returns its content of clock ``t + 1``. A
+   dump written at the end of ``t`` is therefore returned by that read, and
+   the register is left empty.
+6. **Window miss.** An arm whose window word is missing gets a zero replica,
+   and the channel sample is counted as a miss. A late arm blocked after a
+   start or commit is not a miss.
+7. **Pulses.** The overrun pulse marks a dropped dump and the saturation
+   pulse the close of an integration with the saturation flag set, written
+   or dropped. Engines that fire in the same clock give one pulse.
+8. **Missing channels.** A command for a channel the build lacks is taken
+   and dropped. An update for it is answered with ``written`` clear.
+9. **Offsets.** Arm offsets above 4,096 (one chip) are handled the same way
+   up to 8,191, as long as the window holds the words.

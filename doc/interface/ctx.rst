@@ -1,0 +1,193 @@
+Timebase and channel registers
+------------------------------
+
+``svr_ctx`` owns the timebase block at ``0x01000`` and offsets ``0x00`` to
+``0x7F`` of every channel block. It takes one request at a time, from the
+register port or from the search handoff, and a handoff waiting in the same
+clock as a register access goes first. Below, sample ``n`` of a request is
+``time.sample`` in the clock in which ``svr_ctx`` takes it. That clock comes
+at least one clock after the AXI4-Lite access completes its phases, and
+later while ``svr_ctx`` serves another request.
+
+After reset the stage registers are cleared one word per clock, and the
+register and handoff ports of ``svr_ctx`` stay closed until that is done,
+16 clocks per channel (768 clocks in the default build). An access to these
+blocks in that time is held by the host port and completes afterwards.
+
+Timebase and TIC
+~~~~~~~~~~~~~~~~
+
+==========  ==================  ====  ========  ===========================================
+offset      name                acc   reset     fields
+==========  ==================  ====  ========  ===========================================
+``0x000``   ``SAMPLE_LO``       RO    --        sample counter [31:0], latches [47:32]
+``0x004``   ``SAMPLE_HI``       RO    --        [15:0] sample counter [47:32] latched by the
+                                                last ``SAMPLE_LO`` read
+``0x008``   ``TIC_PERIOD``      RW    32,736    samples between TICs, 1,024 or more
+``0x00C``   ``TIC_CTRL``        RW    0         [0] enable
+``0x010``   ``TIC_SEQ``         RO    0         TICs since the last enable
+``0x014``   ``MEAS_EN_LO``      RW    0         measurement records of channels 0 to 31
+``0x018``   ``MEAS_EN_HI``      RW    0         [15:0] channels 32 to 47
+``0x01C``   ``SLEW_DROPS``      RO    0         loop slews dropped as stale, wrapping
+==========  ==================  ====  ========  ===========================================
+
+The slot counter runs 0, 1, 2 and the sample counter advances when slot 2
+ends. Both are zero in the first clock after reset.
+
+* A ``TIC_CTRL`` write that sets the enable while it is clear makes the
+  first TIC the sample ``n + TIC_PERIOD`` and clears ``TIC_SEQ``. Each TIC
+  adds one to ``TIC_SEQ``, so the first TIC after an enable carries sequence
+  1. Writing the enable while it is set does nothing.
+* A ``TIC_PERIOD`` below 1,024 answers SLVERR and the register keeps its
+  value. A period written while the generator runs applies from the TIC
+  after the next one.
+* ``MEAS_EN`` is sampled at the TIC. Bits of channels the build lacks read
+  as zero.
+
+Channel registers
+~~~~~~~~~~~~~~~~~
+
+Channel ``c`` has its registers at ``0x08000 + 0x100 x c``. The stage
+registers are read-write, read as zero until written, and hold the words of
+the next start or commit. Nothing in them acts until ``CONTROL`` is
+written.
+
+==========  ====================  ====  =============================================
+offset      name                  acc   fields
+==========  ====================  ====  =============================================
+``0x00``    ``STAGE_CODE``        RW    [5:0] code slot, [9:8] modulation, [12] band,
+                                        [13] SinBOC replica
+``0x04``    ``STAGE_CARR``        RW    carrier increment, fs / 2^32 per LSB
+``0x08``    ``STAGE_RATE``        RW    code increment, chips / 2^32 per sample
+``0x0C``    ``STAGE_ARMS``        RW    [12:0] E and L offset, [28:16] VE and VL
+                                        offset, 2^-12 chip per LSB
+``0x10``    ``STAGE_LOOP``        RW    [0] hardware loops, [5:4] coefficient set,
+                                        [9:8] lock set
+``0x14``    ``STAGE_EPOCH``       RW    [7:0] primary modulus M1, [15:8] secondary
+                                        modulus M2
+``0x18``    ``START_SAMPLE_LO``   RW    start sample [31:0]
+``0x1C``    ``START_SAMPLE_HI``   RW    [15:0] start sample [47:32]
+``0x20``    ``START_CHIP``        RW    [13:0] initial code chip
+``0x24``    ``START_FRAC``        RW    initial code fraction, 2^-32 chip
+``0x28``    ``CONTROL``           WO    [0] start, [1] arm commit, [2] stop
+``0x2C``    ``STATUS``            RO    see below
+``0x30``    ``SLEW``              WO    signed, 2^-20 chip per LSB
+``0x34``    ``CMD_GEN``           RW    [7:0] generation carried by slews and
+                                        immediate writes
+``0x38``    ``IMM_CARR``          WO    immediate carrier increment
+``0x3C``    ``IMM_RATE``          WO    immediate code increment
+``0x40``    ``EPOCH``             RO    [7:0] primary count, [15:8] secondary count
+``0x44``    ``FLAGS``             W1C   [2] stale host write
+==========  ====================  ====  =============================================
+
+Modulation codes are 0 BPSK(1), 1 BPSK(10), 2 SinBOC(1,1) and 3
+CBOC(6,1,1/11). Offsets ``0x48`` to ``0x7F`` answer SLVERR.
+
+====  ============================================================
+bit   ``STATUS``
+====  ============================================================
+0     running: set when a start is applied, cleared by a stop
+1     commit pending: set by an arm, cleared when ``svr_loop`` takes
+      the reseed that carries the commit's generation
+2     start pending: set when a start is applied, cleared by the
+      start's first epoch
+15:8  generation
+16    hardware loops in force
+17    phase lock
+18    code lock
+19    bit sync, from the lock unit or from its last sync message
+20    secondary sync, from the lock unit or from its last sync message
+====  ============================================================
+
+Bits 17 to 20 are those of the channel's last live dump in the lock unit.
+The sync message bits are cleared at every generation change.
+
+Register access
+~~~~~~~~~~~~~~~
+
+* Timebase registers are answered two clocks after the request is taken.
+  A stage register takes one staging RAM access.
+* ``CONTROL`` with exactly one of bits 0 to 2 set acts. With none set it
+  answers OKAY and does nothing, and with more than one set it answers
+  SLVERR and does nothing.
+* The response to ``CONTROL``, ``SLEW``, ``IMM_CARR`` and ``IMM_RATE`` is
+  sent only after the resulting command has left for the engines, so a
+  later read sees its effect. A start is applied to the channel 14 clocks
+  after the request is taken, and a handoff start 4 clocks after.
+* Write-only registers ignore the byte strobes and read as zero. Writes to
+  read-only registers are ignored. Both answer OKAY.
+* ``SLEW`` is converted to the 2^-32 chip units of the slew by a left shift
+  of 12 bits, keeping the sign in 44 bits.
+* A host slew or immediate write whose ``CMD_GEN`` differs from the
+  generation at the time of the check answers SLVERR, sets ``FLAGS[2]``,
+  ``ERROR[2]`` and ``IRQ_STATUS[10]``. An immediate write with a current
+  generation on a channel with hardware loops answers SLVERR and sets no
+  flag.
+* ``FLAGS[2]`` is cleared by a write with bit 2 and byte strobe 0 set.
+  ``FLAGS[1:0]`` read as zero. Holding register overruns and saturations are
+  reported in the dump record and in ``ERROR``.
+
+Search handoff
+~~~~~~~~~~~~~~
+
+A handoff start follows the start rules of the channel operation section,
+with the sample ``n`` at which ``svr_ctx`` takes it. The answer comes five
+clocks later with ``now`` equal to ``n``, ``accepted`` set when the start
+was accepted, and the new generation (or the current one when the start was
+refused). The handoff takes its epoch moduli from the channel's
+``STAGE_EPOCH`` and its loop settings from the search registers. It does not
+change the stage registers.
+
+Increment banks
+~~~~~~~~~~~~~~~
+
+Each channel keeps two banks of carrier and code increments. A start or arm
+writes the staged increments into the bank not in force, and the channel
+flips banks at the start's first epoch and at a commit epoch. An immediate
+write changes the bank in force. The bank in force therefore holds the
+increments of the last start or commit that has taken effect, updated by
+immediate writes. Loop updates of the hardware loops do not reach it.
+
+Epoch counters
+~~~~~~~~~~~~~~
+
+Each channel counts its prompt epochs. The primary count wraps at M1, and
+the secondary count advances when the primary count wraps and wraps at M2. A
+modulus of zero counts 256 states. The moduli come from ``STAGE_EPOCH`` at
+a start or arm, and take force when the start is applied or at the commit
+epoch.
+
+* The first epoch after a start sets both counts to zero.
+* At a commit epoch the counts advance under the old moduli, and the new
+  moduli apply from the next epoch. The counts continue through a commit,
+  because the code phase is continuous there.
+* A sync message from the lock unit applies when its generation is current
+  and the generation does not change in the same clock. It sets the primary
+  count and the sync bits of ``STATUS``.
+* At the TIC sample each channel keeps a copy of its counts. Epochs of
+  samples up to and including the TIC sample update the copy, so it is the
+  count after every epoch up to the TIC sample. A sync does not change the
+  copy.
+
+Measurement records
+~~~~~~~~~~~~~~~~~~~
+
+Snapshots are read 48 clocks (``SnapDelay``) after the first clock of the
+TIC sample, and the engines must have written every snapshot and reported
+every epoch of that sample by then. The enabled channels are sent in
+ascending order, one record every four clocks while the ring stream does not
+stall, so the 48 records of a TIC leave about 250 clocks after it.
+
+If a TIC arrives while the records of the last one are still being sent, the
+record in progress is completed, the remaining records of the old TIC are
+not sent, and the new TIC is drained. An assertion fires, because with the
+shortest period this takes more than 2,800 clocks of stall on the record
+stream.
+
+Loop slews
+~~~~~~~~~~
+
+Slews from the lock unit are checked against the channel's generation on
+entry and again at the head of a four-entry queue, and a stale one is
+dropped and counted in ``SLEW_DROPS``. Commands from the register port go
+ahead of queued loop slews.

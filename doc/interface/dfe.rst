@@ -1,0 +1,192 @@
+Sample front end
+----------------
+
+Each band of ``svr_dfe`` retimes its port samples onto the sample period,
+removes DC, blanks pulses, runs two adaptive CW notches and requantizes to
+the 3-bit odd levels used by the correlators and the search. It also counts
+strong samples and steps the band's gain code.
+
+Registers
+~~~~~~~~~
+
+Band ``b`` has its registers at ``0x02000 + 0x100 x b``. A field that is not
+listed reads as zero. An unlisted offset, a band the build lacks (band blocks
+2 to 15 included) and a write to a read-only register answer SLVERR and
+change nothing. Byte strobes apply to the read-write registers. A write of
+any value to a counter (``RC``) clears it.
+
+==========  ==================  ====  ==========================================  ==============
+offset      name                acc   fields                                      reset
+==========  ==================  ====  ==========================================  ==============
+``0x00``    ``DC_CTRL``         RW    [0] enable, [11:8] shift ``s``              on, ``s`` = 12
+``0x04``    ``DC_EST``          RO    [15:0] I, [31:16] Q, signed, 2^-8 LSB       0
+``0x08``    ``BLANK_CTRL``      RW    [0] enable, [31:16] hold ``L`` in samples   off, 0
+``0x0C``    ``BLANK_THRESH``    RW    [9:0] threshold ``T``, 1/16 LSB             192
+``0x10``    ``BLANK_COUNT``     RC    pulse-blanked samples, saturating           0
+``0x14``    ``SLIP_COUNT``      RC    [15:0] missing, [31:16] dropped, each       0
+                                      saturating
+``0x20``    ``NOTCH0_CTRL``     RW    [0] enable, [11:8] step ``m``,              off, 6, 4
+                                      [18:16] pole ``K``
+``0x24``    ``NOTCH0_ZERO``     RO    [15:0] real, [31:16] imaginary, signed,     0
+                                      2^-14
+``0x28``    ``NOTCH1_CTRL``     RW    as ``NOTCH0_CTRL``, second notch            off, 6, 4
+``0x2C``    ``NOTCH1_ZERO``     RO    as ``NOTCH0_ZERO``, second notch            0
+``0x30``    ``QUANT_SCALE``     RW    [9:0] scale ``S``                           384
+``0x40``    ``AGC_CTRL``        RW    [0] manual, [13:8] manual code,             off, 32, 3
+                                      [19:16] level threshold ``V``
+``0x44``    ``AGC_WINDOW``      RW    [23:0] window ``W`` in samples              4,096
+``0x48``    ``AGC_LOW``         RW    [23:0] low mark                             512
+``0x4C``    ``AGC_HIGH``        RW    [23:0] high mark                            768
+``0x50``    ``AGC_STATUS``      RO    [5:0] gain code, [31:8] count of the last   32, 0
+                                      window
+==========  ==================  ====  ==========================================  ==============
+
+The unit takes a register request only in slot 2 and answers in the next
+clock. A write taken in period ``j`` applies to samples ``j`` and later at
+every stage, and a write to a counter clears the counts of the samples
+before ``j``. A read taken in period ``j`` returns:
+
+=================  ==================================================
+register           state returned
+=================  ==================================================
+counters           events of samples ``j - 1`` and earlier
+``DC_EST``         the accumulator after sample ``j - 1``
+``NOTCH0_ZERO``    the zero used for sample ``j``
+``NOTCH1_ZERO``    the zero used for sample ``j - 1``
+``AGC_STATUS``     the code on ``agc_gain_o`` in period ``j``, and the
+                   count of the last window that ended by sample ``j - 1``
+=================  ==================================================
+
+Timing
+~~~~~~
+
+Sample ``n`` of a band is the one taken at its port during period ``n``. It
+reaches the correlators and the search as bus sample ``n + 4``
+(``DfeLatency``). Until then, after reset, the bus carries blanked zero
+samples. The gain code decided by sample ``n`` is on ``agc_gain_o`` during
+period ``n + 2``. The slip pulse of a period ``n`` with a slip is raised in
+slot 0 of period ``n + 1``.
+
+Arithmetic
+~~~~~~~~~~
+
+Every step is exact integer arithmetic. ``floor`` rounds toward minus
+infinity and ``sat_w(v)`` limits ``v`` to the range of a ``w``-bit two's
+complement word. The rails I and Q are handled alike, and a complex value is
+written ``a = a_re + j a_im``. The settings of sample ``n`` are those in force
+for it by the write rule above.
+
+Retiming
+^^^^^^^^
+
+The first strobe of period ``n`` gives sample ``n``, ``x = (smp_i_i,
+smp_q_i)`` of that clock. Every further strobe of the period is dropped and
+counted in ``SLIP_COUNT[31:16]``. A period without a strobe gives an absent
+sample, ``x = 0``, which is blanked. An absent sample after the first strobe
+since reset is a missing sample and is counted in ``SLIP_COUNT[15:0]``. A
+slip is a missing sample or at least one dropped strobe.
+
+DC removal
+^^^^^^^^^^
+
+Each rail has a 24-bit accumulator ``A`` in units of 2^-20 LSB, zero after
+reset. For sample ``n``:
+
+* ``D = floor((A + 2^15) / 2^16)``, the estimate in 1/16 LSB;
+* ``d = 16 x - D``, the corrected sample in 1/16 LSB;
+* ``E = 2^20 x - A``;
+* the next ``A`` is 0 when DC removal is disabled, ``A`` unchanged when the
+  sample is blanked (absent or pulse-blanked), and ``A + floor(E / 2^s)``
+  otherwise.
+
+The accumulator never leaves ``[-8 x 2^20, 7 x 2^20]``. ``DC_EST`` returns
+``floor(A / 2^12)``.
+
+Pulse blanking
+^^^^^^^^^^^^^^
+
+The magnitude of a sample is ``M = max(|d_re|, |d_im|)``. A sample is over
+the threshold when it is not absent and ``M > T``. With a hold counter
+``H`` that is zero after reset:
+
+* the sample is pulse-blanked when blanking is enabled and it is over the
+  threshold or ``H > 0``;
+* the next ``H`` is 0 when blanking is disabled, ``L`` when the sample is
+  over, ``H - 1`` when ``H > 0``, and 0 otherwise.
+
+A pulse is therefore blanked together with the ``L`` samples after its last
+sample over the threshold. ``BLANK_COUNT`` counts pulse-blanked samples. The
+notch input ``v`` is ``d`` for a sample that is not blanked and 0 for a
+blanked one.
+
+Notches
+^^^^^^^
+
+Each notch has a 16-bit complex zero ``z`` with 14 fraction bits and an
+18-bit complex pole state ``f`` in 1/16 LSB, both zero after reset. With
+``K`` the pole setting, the filter is ``(1 - z q^-1) / (1 - (1 - 2^-K) z
+q^-1)``, so the zero sits on the tone and the pole just inside it sets the
+notch width. The first notch filters ``v`` and the second filters the output
+of the first, blanked samples included. For sample ``n`` with input ``u``
+(12 bits):
+
+* ``P = z[n] f[n-1]``, the exact complex product;
+* ``p = floor((P + 2^13) / 2^14)`` and ``r = floor((P + 2^(13+K)) /
+  2^(14+K))``, on each part;
+* when the notch is enabled, ``y = sat_12(u - r)`` and ``f[n] = sat_18(u -
+  r + p)``;
+* when it is disabled, ``y = u`` and ``f[n] = 0``.
+
+The zero adapts by sign-error LMS. With ``sgn(a) = -1`` for a negative ``a``
+and +1 otherwise, ``k = sgn(y_re) + j sgn(y_im)`` and ``G = k conj(f[n-1])``:
+
+* ``g[n] = floor((G + h) / 2^m)`` on each part, where ``h = 2^(m-1)`` for
+  ``m > 0`` and 0 for ``m = 0``, when the notch is enabled and sample ``n``
+  is not blanked;
+* ``g[n] = 0`` otherwise;
+* ``z[n+1] = sat_16(z[n] + g[n-1])`` when the notch is enabled for sample
+  ``n``, and 0 when it is disabled.
+
+The gradient is applied one sample late. ``m`` and ``K`` are those of sample
+``n`` for ``g[n]``. ``NOTCHx_ZERO`` returns ``z``, and the tone frequency
+estimate is ``arg(z) x 32.736 MHz / 2 pi``.
+
+Requantization
+^^^^^^^^^^^^^^
+
+The output of the second notch, ``w``, is multiplied by the scale, ``p = w
+S``, and each rail gets a code ``c``:
+
+* ``c = min(3, floor((p - 1) / 2^13))`` for ``p > 0``;
+* ``c = max(-4, floor(p / 2^13))`` for ``p < 0``;
+* for ``p = 0``, ``c`` alternates between 0 and -1 on each rail, starting
+  with 0 after reset. Blanked samples do not advance it.
+
+The level is ``2c + 1``, so the step is ``2^13 / S`` in 1/16 LSB, and a
+product on a decision boundary goes to the level nearer zero. A plain floor
+is not used because the 4-bit port is mid-tread: with the DC estimate on a
+whole LSB, every port sample equal to it would leave as level +1 (in a test
+with an offset of -2 LSB, one LSB of noise and ``S = 384`` a plain floor gave
+an output mean of +0.37 levels). A blanked sample leaves with both codes 0
+and ``blank`` set.
+
+Gain control
+^^^^^^^^^^^^
+
+The level statistic works on the retimed 4-bit sample, before DC removal,
+and takes blanked samples too, so the gain can come down while the blanker
+is active on most samples. Sample ``n`` is high when it is not absent and
+``max(|x_re|, |x_im|) > V`` (the magnitude of -8 is 8). Two counters, ``C``
+and ``N``, are zero after reset. For sample ``n``:
+
+* ``C' = C + 1`` when the sample is high, else ``C``, and ``N' = N + 1``;
+* when ``N' >= W`` the window ends with count ``C'``, and ``C`` and ``N``
+  restart at 0. A window of 0 behaves as 1;
+* otherwise ``C = C'`` and ``N = N'``.
+
+The gain code ``G`` is 32 after reset, and a higher code means more gain.
+After sample ``n``, ``G`` is the manual code when manual mode is set.
+Otherwise, at the end of a window, ``G`` steps down by one when ``C' >
+AGC_HIGH`` and ``G > 0``, and up by one when ``C' < AGC_LOW`` and ``G <
+63``. The counters keep running in manual mode, and the automatic steps
+continue from the manual code when manual mode is cleared.

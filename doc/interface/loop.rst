@@ -1,0 +1,328 @@
+Tracking loops
+--------------
+
+``svr_loop`` closes the carrier and code loops of every channel. It takes the
+dumps that the engines announce, serves them one at a time in arrival order,
+forms the discriminators, runs the loop filters and writes the new NCO words
+back to the engine. Every served dump is also passed to the lock unit and
+produces one dump record.
+
+The carrier discriminators (Costas PLL and cross-product FLL) share one
+pipelined CORDIC, and the DLL discriminator (dot product or EMLP) is
+normalized by a pipelined restoring divider. A 2nd-order FLL assists a
+3rd-order PLL, and a 2nd-order DLL is aided by the carrier. Each channel uses
+one of four coefficient sets. Once the lock unit reports bit or
+secondary-code sync, the loops run on coherent sums of several epochs, while
+records continue for every epoch.
+
+Service schedule
+~~~~~~~~~~~~~~~~
+
+Queue
+^^^^^
+
+A dump announced by the engine event in clock ``t`` and a reseed whose
+handshake completes in clock ``t`` enter the queue at the end of clock ``t``
+and can be issued from clock ``t + 1``. Entries keep arrival order. Dumps of
+one clock are ordered by engine, lowest first, and a reseed of the same clock
+comes after them. The queue holds 64 entries, and ``svr_loop`` takes a reseed
+while fewer than 8 reseeds wait in it. A channel has at most one dump
+waiting, because its holding register is freed only by the read.
+
+Issue
+^^^^^
+
+The head of the queue is issued in clock ``c`` when both hold:
+
+* no entry was issued in clocks ``c - 7`` to ``c - 1``;
+* the head is a reseed, or no earlier dump of its channel is in flight. A dump
+  is in flight from the clock after its issue to its write-back clock
+  ``i + 48`` inclusive.
+
+A blocked head holds back the whole queue. Two dumps of one channel less than
+49 clocks apart cannot occur with the code lengths of this specification, so
+this wait is never seen in operation. A dump is issued by reading its holding
+register in its issue clock ``i``, and the data arrive in clock ``i + 2``. A
+reseed is issued in the same way without a read.
+
+Stages
+^^^^^^
+
+Every entry follows the same fixed schedule from its issue clock ``i``.
+
+==========  =============================================================
+clock       step
+==========  =============================================================
+``i``       read request, control state sampled, record slot reserved
+``i + 2``   dump data taken
+``i + 3``   entry to the lock unit (a dump with its data and the
+            channel's lock set, a reseed with its own fields)
+``i + 19``  lock result taken, coherent sum formed
+``i + 22``  normalized arms, PLL into the CORDIC, FLL products
+``i + 27``  FLL into the CORDIC, DLL into the divider
+``i + 32``  PLL error
+``i + 37``  FLL error
+``i + 44``  DLL error
+``i + 48``  generation check and every state write of the entry
+``i + 49``  update offered to the engine
+``i + 55``  record beat 0 written, then one beat a clock up to beat 7
+``i + 63``  record readable by the record stream
+==========  =============================================================
+
+The engine takes an update only in the slot clock of its channel, so the
+update is taken in clock ``i + 49``, ``i + 50`` or ``i + 51`` and its
+response, with the first sample run with the new words, arrives three clocks
+later. The record waits for that response.
+
+Latency
+^^^^^^^
+
+A dump announced in clock ``t`` into an empty queue is issued in ``t + 1``, or
+up to 7 clocks later when another entry was issued just before, so its update
+is taken by ``t + 59``. When all 48 channels dump in one sample period the
+last dump is issued ``47 x 8`` clocks after the first and its update is taken
+by ``t + 428``. With the 8 reseeds that the queue may also hold the bound is
+``8 + 55 x 8 + 51 = 499`` clocks. Both requirements (64 and 512 clocks) are
+concurrent assertions on every update.
+
+Generations and reseeds
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The unit keeps two generations per channel. ``gen_now`` is the generation of
+the newest reseed that has arrived and is updated at the end of its handshake
+clock. The control state (hardware mode, stop, coefficient set, lock set) is
+replaced when a reseed is issued: the filters are marked unseeded, the
+previous prompt and any open coherent block are dropped and the dump count
+is cleared.
+
+A dump is live when, in its write-back clock ``i + 48``, its own generation
+equals ``gen_now`` of its channel and no reseed of the channel was issued
+after the dump. Only a live dump writes any state, sends an update or
+counts. A dump that is not live still gets its discriminators and its
+record, flagged stale.
+
+An older dump in flight fails the check because the reseed's generation
+arrived before the reseed was issued. A dump of the new generation that
+overtook its reseed in the queue fails because the reseed was issued after
+it. The update carries the dump's generation, and the engine checks it once
+more against the NCO. Dumps of a channel that is stopped (``stop`` in its
+last reseed) or in software-loop mode run no filters and send no update.
+
+Arithmetic
+~~~~~~~~~~
+
+Every operation is exact integer arithmetic on the stated widths. ``>>>`` is
+an arithmetic shift (floor), and values marked "mod" wrap.
+
+Coherent sum
+^^^^^^^^^^^^
+
+The loops use E, P and L, in-phase and quadrature (accumulators 2 to 7 of the
+dump), sign extended from 26 bits. Let ``ext = bit_sync or sec_sync`` and
+``s = sec_chip`` from this dump's lock result.
+
+* Without ``ext``, the value ``S`` of each arm is the accumulator itself, the
+  dump runs the filters, and the epoch count ``n`` is 1.
+* With ``ext``, ``S = sat32(B + v)``, where ``v`` is the accumulator, negated
+  when ``s`` is 1, and ``B`` is the channel's stored sum when a block is open,
+  else 0. ``sat32`` clamps to ``[-2^31, 2^31 - 1]``. ``n`` is the stored
+  count plus one when a block is open, else 1, saturating at 255. The dump
+  runs the filters when ``block_end`` is set.
+
+A live dump stores ``S`` and ``n`` and leaves the block open exactly when
+``ext`` is set and ``block_end`` is not. The coefficient set in use is the
+channel's set when ``ext`` is clear, and ``SYNC_SET`` of that set when
+``ext`` is set. The carrier discriminators are four-quadrant when the set in
+use has ``FOUR_QUADRANT`` and ``sec_sync`` is set, else two-quadrant.
+
+Normalization
+^^^^^^^^^^^^^
+
+All six values share one shift. Let ``m`` be the bitwise OR over the six
+values of ``S`` for ``S >= 0`` and ``-S - 1`` for ``S < 0``, and ``w`` the
+position of the highest set bit of ``m`` plus one (0 when ``m`` is 0). The
+shift is ``h = max(0, w - 17)`` and the normalized value is ``N = S >>> h``,
+an 18-bit signed number.
+
+CORDIC
+^^^^^^
+
+``atan2q(x, y, four)`` maps two 18-bit signed values to a 16-bit signed angle
+in units of ``2^-16`` cycle.
+
+1. If ``x = y = 0`` the result is 0.
+2. If ``x < 0``, both are negated. The angle accumulator ``z`` starts at
+   ``2^19`` when ``x < 0`` and ``four`` is set, else at 0.
+3. ``X = 8x`` and ``Y = 8y`` (24-bit signed).
+4. For ``k = 0`` to 15: if ``Y >= 0`` then ``X += Y >>> k``,
+   ``Y -= X_old >>> k`` and ``z += A_k``, else ``X -= Y >>> k``,
+   ``Y += X_old >>> k`` and ``z -= A_k``, where ``X_old`` is ``X`` before
+   this step. ``z`` is 20 bits, mod ``2^20``.
+5. The result is ``((z + 8) mod 2^20) >> 4`` read as a signed 16-bit value.
+
+``A_k = round(atan(2^-k) / (2 pi) x 2^20)`` is 131072, 77376, 40884, 20753,
+10417, 5213, 2607, 1304, 652, 326, 163, 81, 41, 20, 10, 5. The CORDIC gain
+scales only ``X``, which is not used, so no gain correction is applied.
+
+Carrier discriminators
+^^^^^^^^^^^^^^^^^^^^^^
+
+* PLL: ``e_p = atan2q(N_PI, N_PQ, four)``. In two-quadrant mode this is the
+  Costas discriminator ``atan(Q/I)``.
+* FLL: with the previous normalized prompt ``(I', Q')`` of the channel,
+  ``dot = I' N_PI + Q' N_PQ`` and ``cross = I' N_PQ - Q' N_PI``. Both are
+  normalized together by the rule above and ``e_f = atan2q(dot, cross,
+  four)``. In two-quadrant mode this equals ``atan2(cross sgn(dot),
+  |dot|)``, which ignores a sign change of the prompt between the two dumps.
+  Without a previous prompt ``e_f = 0``.
+
+The previous prompt is the ``(N_PI, N_PQ)`` of the last live dump that ran
+the filters, so in an extended block the FLL compares whole blocks.
+
+DLL discriminator
+^^^^^^^^^^^^^^^^^
+
+* Dot product (``EMLP`` clear): ``num = (N_EI - N_LI) N_PI + (N_EQ - N_LQ)
+  N_PQ`` and ``den = N_PI^2 + N_PQ^2``.
+* EMLP: ``num = (N_EI^2 + N_EQ^2) - (N_LI^2 + N_LQ^2)`` and ``den =
+  (N_EI^2 + N_EQ^2) + (N_LI^2 + N_LQ^2)``.
+
+``e_d = sgn(num) min(floor(|num| 2^12 / den), 2^15 - 1)``, and ``e_d = 0``
+when ``den = 0``. The quotient is truncated toward zero.
+
+Loop filters
+^^^^^^^^^^^^
+
+The filters run for a live dump that runs the filters (see the coherent sum)
+of a channel in hardware mode that is not stopped. Each channel keeps three
+60-bit integrators, ``R`` (carrier rate), ``F`` (carrier frequency) and ``C``
+(code rate), in units of ``2^-28`` NCO word, and a 32-bit carrier base ``B``.
+All integrator arithmetic is mod ``2^60``. Products of a 32-bit coefficient
+and a 16-bit error are 48-bit and sign extended.
+
+When the filters of the channel are unseeded, the dump's own words seed them
+first: ``R = 0``, ``F = carr_inc x 2^28``, ``C = code_inc x 2^28`` and ``B =
+carr_inc``, with ``carr_inc`` and ``code_inc`` the words in force at the
+dump's epoch. Then, with the coefficients of the set in use::
+
+  R' = R + PLL_K3 e_p + FLL_K2 e_f
+  F' = F + R' + PLL_K2 e_p + FLL_K1 e_f
+  Wc = bits [59:28] of (F' + PLL_K1 e_p)
+  D  = (Wc - B) mod 2^32, signed
+  A  = (AID_K D) mod 2^60
+  C' = C + DLL_K2 e_d
+  Wd = bits [59:28] of (C' + DLL_K1 e_d + A)
+
+``Wc`` and ``Wd`` are the new carrier and code increments. A live dump writes
+``R'``, ``F'``, ``C'`` and ``B`` back and sends the update ``(channel, gen,
+Wc, Wd)``. ``AID_K`` converts a carrier word change into a code word change
+in units of ``2^-28`` (for example ``2^28 / 1540`` on L1). The coefficients
+are read in the clocks that use them (PLL at ``i + 32`` to ``i + 34``, FLL at
+``i + 37`` and ``i + 38``, DLL and aiding at ``i + 44`` and ``i + 45``), so a
+set must not be written while a channel uses it.
+
+Registers
+~~~~~~~~~
+
+Coefficient sets
+^^^^^^^^^^^^^^^^
+
+Set ``s`` (0 to 3) sits at ``0x04000 + 0x40 x s``. All registers are RW and
+reset to zero. Other addresses from ``0x04000`` to ``0x047FF`` that are not
+listed answer SLVERR. A register access is answered two clocks after it is
+taken.
+
+==========  ==============  =================================================
+offset      name            fields
+==========  ==============  =================================================
+``0x00``    ``LOOP_CTRL``   [0] EMLP (else dot product), [1] four-quadrant
+                            carrier discriminators after secondary sync,
+                            [5:4] ``SYNC_SET``, the set used once synchronized
+``0x04``    ``PLL_K1``      signed, PLL proportional gain
+``0x08``    ``PLL_K2``      signed, PLL gain into ``F``
+``0x0C``    ``PLL_K3``      signed, PLL gain into ``R``
+``0x10``    ``FLL_K1``      signed, FLL gain into ``F``
+``0x14``    ``FLL_K2``      signed, FLL gain into ``R``
+``0x18``    ``DLL_K1``      signed, DLL proportional gain
+``0x1C``    ``DLL_K2``      signed, DLL gain into ``C``
+``0x20``    ``AID_K``       signed, carrier aiding ratio
+==========  ==============  =================================================
+
+``0x04100`` is ``LOOP_DROPPED`` (RO), the number of dump records dropped for
+lack of room in the unit's record buffer, saturating at 65,535.
+
+Channel loop view
+^^^^^^^^^^^^^^^^^
+
+Offsets ``0x80`` to ``0x9C`` of a channel block are read-only. A write to them
+answers OKAY and is ignored. Offsets ``0xA0`` to ``0xBF`` answer SLVERR.
+
+==========  ====================  ==========================================
+offset      name                  fields
+==========  ====================  ==========================================
+``0x80``    ``LOOP_STATUS``       [7:0] ``gen_now``, [8] hardware, [9]
+                                  stopped, [11:10] coefficient set, [12]
+                                  filters unseeded, [13] previous prompt
+                                  held, [14] coherent block open, [23:16]
+                                  epochs in the open block, [25:24] lock set
+``0x84``    ``LOOP_COUNT``        [15:0] dump count since the last reseed
+``0x88``    ``LOOP_CARR``         carrier word of the last written update
+``0x8C``    ``LOOP_CODE``         code word of the last written update
+``0x90``    ``LOOP_SAMPLE_LO``    first sample of that update, [31:0]
+``0x94``    ``LOOP_SAMPLE_HI``    [15:0] first sample of that update, [47:32]
+``0x98``    ``LOOP_CARR_DISC``    [15:0] ``e_p``, [31:16] ``e_f`` of the last
+                                  live dump
+``0x9C``    ``LOOP_CODE_DISC``    [15:0] ``e_d`` of the last live dump
+==========  ====================  ==========================================
+
+``0x88`` to ``0x94`` read zero until the channel's first written update, and
+``0x98`` and ``0x9C`` until its first live dump. They are updated in clock
+``i + 55``.
+
+Dump record, loop words
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Word 0 [29] is set when the dump was live and ran the filters. Word 1
+[31:16] is the dump count after this dump: live dumps count, the first live
+dump after a reseed has count 1, and a stale dump shows the count without
+itself. Words 19 to 31 are:
+
+=====  =========  ===========================================================
+word   bits       field
+=====  =========  ===========================================================
+19     [31:0]     carrier increment in force at the epoch
+20     [31:0]     code increment in force at the epoch
+21     [15:0]     ``e_p``
+21     [31:16]    ``e_f`` (0 without a previous prompt)
+22     [15:0]     ``e_d``
+22     [20:16]    normalization shift ``h``
+22     [21]       four-quadrant carrier discriminators
+22     [22]       previous prompt held (``e_f`` valid)
+22     [23]       ``ext``, coherent extension in use
+22     [24]       ``block_end`` of the lock result
+22     [25]       ``sec_chip`` of the lock result
+22     [26]       ``jumped`` of the lock result
+22     [27]       stale: the dump was not live
+22     [29:28]    coefficient set in use
+22     [30]       channel stopped
+23     [31:0]     ``Wc`` when the filters ran, else 0
+24     [31:0]     ``Wd`` when the filters ran, else 0
+25     [31:0]     first sample run with the new words, [31:0], when the update
+                  was written, else 0
+26     [15:0]     the same sample, [47:32]
+26     [31:16]    C/N0 of the lock result, dB-Hz in 8.8
+27     [7:0]      ``epoch_index`` of the lock result
+27     [15:8]     ``n``, epochs in the coherent values
+28     [31:0]     ``S`` of P in-phase
+29     [31:0]     ``S`` of P quadrature
+30     [31:0]     ``F'`` bits [59:28] when the filters ran, else 0
+31     [31:0]     ``C'`` bits [59:28] when the filters ran, else 0
+=====  =========  ===========================================================
+
+"The filters ran" in words 23, 24, 30 and 31 means a dump that runs the
+filters in a channel in hardware mode that is not stopped, live or not. The
+values are then the ones computed, whether or not they were written.
+
+Records wait in a buffer of 32 records inside ``svr_loop`` and are streamed
+to the record writer in issue order. A dump that finds no free slot loses its
+record, which is counted in ``LOOP_DROPPED`` and fires an assertion.

@@ -1,0 +1,165 @@
+Known issues
+============
+
+Each row is one open issue: a missed target, a check not yet run or not
+passed, a feature not built as specified, or a point the specification
+leaves open. Timing figures are the worst setup slack at the slow corner
+from ``make synth``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 12 42
+
+   * - Issue
+     - Where
+     - Reason or figure
+   * - The unit misses 98.208 MHz.
+     - ``svr_acq``
+     - ``make synth``: -9.953 ns plain, -2.771 ns after ``repair_design``, in the operand select of the handoff multiplier.
+   * - The unit misses 98.208 MHz.
+     - ``svr_ctx``
+     - ``make synth``: -11.535 ns plain, from the TIC flop into all 48 channels. The fanout repair had not finished.
+   * - The plain netlist misses 98.208 MHz.
+     - ``svr_dfe``
+     - ``make synth``: -17.297 ns plain, +0.472 ns after ``repair_design``. No layout was run.
+   * - No timing figure.
+     - ``svr_code``, ``svr_corr``, ``svr_fft``, ``svr_lock``, ``svr_loop``
+     - ``make synth`` had not finished these units when the figures were taken.
+   * - The record path proof is not decided.
+     - ``svr_host``
+     - ``prove`` with ``abc pdr`` left 37 of 75 assertions open after 30 minutes. ``bmc`` passes to depth 17 only.
+   * - The search time is not measured to the record's write response.
+     - ``svr_acq``
+     - 30.70 ms (3,015,163 clocks) from the end of the capture to the last record beat in the unit bench. The AXI write is not included and no top-level run measures it.
+   * - The peak's code phase is a whole sample.
+     - ``svr_acq``
+     - Up to 1/16 chip off at 8.192 Msps on 1.023 Mchip/s codes.
+   * - The aligned block of the revisit may hold a data bit edge.
+     - ``svr_acq``
+     - Codes shorter than the block (GPS C/A at 2 or 4 ms) start a block on a code epoch, not on a bit edge.
+   * - A strong CW tone can saturate a search frame.
+     - ``svr_acq``
+     - The best masks depend on the input level. The record flags the saturation.
+   * - Each playback request waits for the previous block to be taken.
+     - ``svr_acq``
+     - A few clocks per block, inside the measured search time.
+   * - The neighbour-row choice ``>`` in place of ``>=`` is not caught.
+     - ``svr_acq``
+     - Equal neighbours do not occur in the synthesized signals, and no test makes them.
+   * - Three channels of one engine with Gold codes on both components, started together at the minimum lead near the end of the code, can reach the first epoch before the third prefetch.
+     - ``svr_code``
+     - About 240 clocks of prefetch against 192 clocks of lead. The commit counts a miss and refetches. No test covers it.
+   * - A code of length 1 modulo 32 lacks the margin word beyond the earliest arm near its wrap.
+     - ``svr_code``
+     - The four ring words hold every word the arms read but not the margin. No standard code has this length.
+   * - A slot changed while a channel or the replica stream uses it gives an undefined code.
+     - ``svr_code``
+     - Nothing detects it.
+   * - The code unit is not yet run with the correlator, on the macro models beyond ``e1_mixed``, or under a formal proof.
+     - ``svr_code``
+     - Not yet run.
+   * - Codes of 16,384 chips are not simulated in the correlator.
+     - ``svr_corr``
+     - One period takes too long at test rates. The length field 0 is decoded.
+   * - The holding-register race is tested with reads one and two clocks after the slot clock only, and every correlator test runs with seed 1 only.
+     - ``svr_corr``
+     - Not yet run.
+   * - ``in_ready_o`` depends on ``in_valid_i`` and ``in_i`` in the same clock.
+     - ``svr_fft``
+     - A mode change is detected on the offered first sample.
+   * - The 4,096-word delay line of span 2^13 maps to four 4096 x 16 macros.
+     - ``svr_fft``
+     - Shape rule of the RAM wrapper.
+   * - The delay lines run every clock, also with no frame in flight.
+     - ``svr_fft``
+     - Power only.
+   * - Round-half-up biases a few bins when early stages shift and later ones do not.
+     - ``svr_fft``
+     - 91 LSB in one bin against a bound of 360 (mask ``0x5555``, 32,768 points). Rounding to even would remove it.
+   * - The loop unit does not read the secondary-code RAM.
+     - ``svr_loop``
+     - The reseed carries no code slot. The secondary chip comes from the lock result, and the lookup port is driven to zero.
+   * - Dump record word 0 [28] (stale host write) and word 3 [31:16] (epoch counts) are 0, so a stale immediate write is not flagged in the next record as the design review fix requires.
+     - ``svr_loop``, ``svr_ctx``
+     - No port carries the stale flag or the epoch counters from ``svr_ctx`` to ``svr_loop``.
+   * - ``FLAGS[1:0]`` (per-channel overrun and saturation) are not built, and overruns are not counted.
+     - ``svr_ctx``, ``svr_corr``
+     - No port carries the engine's per-channel flags to ``svr_ctx``. The dump record flags and ``ERROR[1]``, ``ERROR[4]`` report them.
+   * - A coefficient set written while a channel runs its filters can mix old and new values in one run.
+     - ``svr_loop``
+     - The coefficients are sampled in the clocks that use them.
+   * - A dump record dropped by the loop unit's full record buffer is counted in ``LOOP_DROPPED``, not in the ring's ``LOST``.
+     - ``svr_loop``
+     - The buffer sits ahead of the record writer. An assertion fires, and at most 17 of 32 slots were seen in use.
+   * - The measurement records of a TIC that finds the collector busy are cut short without a count.
+     - ``svr_ctx``
+     - An assertion fires. It needs more than 2,800 clocks of record-port stall at the shortest TIC period. No test covers it.
+   * - Measurement record words 8 and 9 do not show hardware loop updates.
+     - ``svr_ctx``
+     - They come from the increment bank in force, which only starts, commits and immediate writes change.
+   * - The context unit testbench has no reference model.
+     - ``svr_ctx``
+     - Expected values come from the stub's own reading of the specification.
+   * - ``svr_lock`` requires a live dump at least 16 clocks after the channel's reseed, while ``svr_loop`` lets a dump follow its reseed at once.
+     - ``svr_lock``, ``svr_loop``
+     - The two units' rules contradict each other. The loop unit bench has this case, and the top-level model flags it as a broken rule.
+   * - A dump of the old generation in flight at a reseed is stale for ``svr_loop`` but live for ``svr_lock``.
+     - ``svr_lock``, ``svr_loop``
+     - ``svr_lock`` sees the dump before the reseed entry. It can jump, and ``svr_ctx`` drops the slew as stale.
+   * - The formal loop proof assumes every reseed carries its channel's generation plus one, while ``svr_ctx`` merges a start and a commit into one reseed two generations on.
+     - ``svr_ctx``, formal
+     - The assumption and the reseed merge rule contradict each other.
+   * - A channel in an extended block gets one loop update per block, not one per dump.
+     - ``svr_loop``
+     - Extended coherent integration runs the filters at block ends only. Every dump still gives one record.
+   * - A write to a read-only register answers OKAY in the host, timebase, channel and loop blocks and SLVERR in the front-end, search and lock blocks.
+     - several
+     - Each unit settled its own rule.
+   * - A reseed issued in the write-back clock ``i + 48`` of an earlier dump: stale or live.
+     - ``svr_loop``
+     - Not stated. The top-level model counts ``i + 1`` to ``i + 48``.
+   * - The dump count of a stale dump when a reseed is issued while it is in flight.
+     - ``svr_loop``
+     - Not stated whether the count at issue or at write-back is shown.
+   * - Which reseeds count toward the 8 that close ``svr_loop`` to further reseeds.
+     - ``svr_loop``
+     - Not stated whether a reseed issued or taken in the current clock counts.
+   * - The loop state of a channel before its first reseed.
+     - ``svr_loop``
+     - Reset values of hardware mode, stop, sets and ``gen_now`` are not given.
+   * - Unused fields of lock entries (``stop`` of a dump, ``sample`` and ``acc`` of a reseed).
+     - ``svr_loop``
+     - Not specified.
+   * - Whether software-loop and stopped channels keep a previous prompt, and the exact meaning of dump word 0 [29].
+     - ``svr_loop``
+     - "Ran the filters" is used in two senses.
+   * - The previous prompt is kept across sync, so the first FLL error after secondary sync can sit near half a cycle.
+     - ``svr_loop``
+     - Whether the prompt should be dropped at sync is open.
+   * - The clock from which a loop register write is seen, the clock at which ``LOOP_CTRL`` is read, and which PLL gain is read in which clock.
+     - ``svr_loop``
+     - Not stated.
+   * - Lock settings written within 16 clocks before an entry: old or new values.
+     - ``svr_lock``
+     - Only entries 16 clocks or more after the write response are specified.
+   * - Whether the bit-sync steps run only in bit-sync mode and the secondary steps only in secondary mode.
+     - ``svr_lock``
+     - Not stated. With ``M = 1`` the bit-sync steps would declare a false sync.
+   * - One sync message per declaration, or one per synchronized dump.
+     - ``svr_lock``
+     - Not stated.
+   * - The lock set used by a live dump: the entry's field or the set stored at the reseed.
+     - ``svr_lock``
+     - Not stated.
+   * - When the secondary chip of a result is read, and the clock at which a search ends and updates ``LOCK_SEARCH``.
+     - ``svr_lock``
+     - "Stage 3" of the pipeline is not defined.
+   * - A change of sync mode, secondary slot or component while a channel uses the set.
+     - ``svr_lock``
+     - Forbidden, with no outcome given.
+   * - A host write to secondary chips or code memory words while a channel, the lock search or the replica stream reads them.
+     - ``svr_code``
+     - No outcome or order is given.
+   * - A second start of a channel while an earlier start still waits for its sample.
+     - ``svr_ctx``, ``svr_corr``
+     - ``svr_code`` replaces the pending code, but neither ``svr_ctx`` nor ``svr_corr`` states the outcome.

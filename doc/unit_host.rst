@@ -1,224 +1,0 @@
-Host unit
-=========
-
-``svr_host`` joins the block to the system. It serves the AXI4-Lite register
-port, forwards each access to the unit that owns its address, keeps the
-identity, interrupt, error and ring registers, and writes the records of the
-three rings to memory through the AXI4 master.
-
-Structure
----------
-
-==================  ==============================================================
-module              contents
-==================  ==============================================================
-``svr_host``        reset release, address decode, unit register ports
-``svr_axil_slave``  AXI4-Lite channels, holding registers, access order
-``svr_host_regs``   identity, interrupt, error and ring registers, timeouts
-``svr_rec_writer``  stream intake, record buffer, free slots, ring queues
-``svr_rec_ring``    per ring: enable, error stop, indices, ``LOST``, held records
-``svr_rec_axi``     ring select, burst table, AW, W and B channels
-==================  ==============================================================
-
-Register port
--------------
-
-The slave has a one-entry holding register per request channel, so write
-address and write data complete in either order, and the next access can
-complete its phases while the current one is served. One access at a time
-goes out on the internal register bus as ``svr_reg_req_t``. We record whether
-a held read completed before the held write, and serve the older one first.
-
-The decode in ``svr_host`` is registered, so a request spends one clock in
-it before it is routed. It sends the host page (``0x00000`` to ``0x00FFF``)
-to ``svr_host_regs``, which answers in the same cycle. Every other mapped
-address goes to one of six unit ports with its full 20-bit address. The
-port index is fixed:
-
-=====  ==========  ===============================================================
-index  unit        addresses
-=====  ==========  ===============================================================
-0      ``ctx``     ``0x01000``-``0x01FFF``, channel offsets ``0x00``-``0x7F``
-1      ``dfe``     ``0x02000``-``0x02FFF`` (bands the build has)
-2      ``search``  ``0x03000``-``0x03FFF``
-3      ``loop``    ``0x04000``-``0x047FF``, channel offsets ``0x80``-``0xBF``
-4      ``lock``    ``0x04800``-``0x04FFF``, channel offsets ``0xC0``-``0xFF``
-5      ``code``    ``0x05000``-``0x05FFF``, ``0x06000``-``0x067FF``, ``0x10000``-``0x1FFFF``
-=====  ==========  ===============================================================
-
-A unit request is held until the unit takes it, and the host is ready for
-the response only from the unit it is waiting on. Channels and bands that
-the build lacks, and unmapped addresses, are answered by the host without
-reaching a unit.
-
-Every ready of the block, including the record streams and ``m_axi_bready``,
-stays low while ``rst_n`` is low and for two clocks after it rises. The
-interrupt output is gated the same way.
-
-Interrupts and errors
----------------------
-
-Unit events are registered once on entry. A status bit is set by its source
-and cleared by a write of one, and a source that fires in the cycle of the
-clearing write keeps its bit. ``irq_o`` is registered from
-``IRQ_STATUS & IRQ_ENABLE``, so it follows a status change by one clock.
-
-The threshold check runs two clocks after a publish, on the registered
-unread count that already includes the record. The timeout counts clocks
-from the last publish while the ring holds unread records, fires once when
-the count reaches ``TIMEOUT`` x 1,024, and starts again after the next
-publish, after the ring empties or after ``TIMEOUT`` is written with 0.
-
-Record writer
--------------
-
-Intake
-~~~~~~
-
-The three streams share one write port of the record buffer, which holds
-128 slots of 128 bytes in a 1,024 x 128 ``svr_ram_2p``. A stream owns the
-port for a whole record and writes one beat per clock, so a dump record is
-stored in eight clocks and records of one stream follow each other without
-a gap. At a record boundary the dump stream goes first, unless the record
-just taken was a dump and another stream is waiting. Measurement and search
-take turns. With every stream busy the dump stream waits for at most one
-record of four beats, and the other two for at most three records (20
-clocks).
-
-The keep or drop decision is taken on the first beat. A record is kept when
-its ring is enabled, the ring has room and a slot is free. A dropped record
-is consumed at the same rate without writing the buffer, and ``LOST`` is
-incremented on its first beat. The ring's room compares published plus
-live records against the entries behind ``RD_INDEX``. The compare runs over
-two register stages (index gap, then sum against the ring size), so it is
-made for zero, one and two extra records, and the one matching the records
-accepted in the last two clocks is used. Publishing and errors only lower
-the fill level, so the late view is safe.
-
-Free slots are a bitmap. The next free slot is searched by a binary tree one
-clock ahead, both with and without the slot on offer, so the intake only
-selects between two registered answers. Released slots rejoin the bitmap
-one clock later. Completed records wait in one linked list per ring, in
-production order.
-
-Bursts
-~~~~~~
-
-``svr_rec_axi`` picks the rings round robin. A record leaves its list as one
-INCR burst with ID 0, its address and the ring's ``LOST`` value are taken at
-that moment and the burst enters an eight-entry table in issue order. The
-AW register takes a new burst once the previous address has been accepted.
-The W side walks the table independently of AW, reads one 128-bit word per
-slot beat into a three-word queue and sends each word as two 64-bit beats.
-The queue depth hides the read latency, so ``wvalid`` never drops inside a
-burst. Word 1 bits [15:0] of beat 0 are replaced on the way out. Responses
-return in table order and free the slot.
-
-Errors
-~~~~~~
-
-``svr_rec_ring`` counts live records (held and still publishable) and, after
-an error, doomed records. An OKAY response for a live record publishes it.
-An error response for a live record stops the ring, counts the record in
-``LOST`` and turns every other held record of the ring into a doomed one.
-The doomed records in flight are counted lost as their responses return.
-The doomed records still queued are discarded from the head of the list at
-one per clock, each counted lost, without a burst. The issue index returns
-to ``WR_INDEX``, so a re-enabled ring writes its next record into the failed
-slot.
-
-Reset
-~~~~~
-
-The writer does not wait for bursts in flight before a reset. The memory
-port must be reset with the block, or the rings disabled and idle first, as
-the specification requires.
-
-Decisions where the specification is open
------------------------------------------
-
-* A channel or band the build lacks reads as zero and answers a write with
-  SLVERR, for every offset of its block. Band blocks 2 to 15 of the front-end
-  page count as absent bands.
-* An address with bits [1:0] not zero answers SLVERR.
-* A write to a read-only host register is ignored and answers OKAY, except
-  ``WR_INDEX``, which answers SLVERR.
-* A write of ``BASE`` or ``SIZE`` while the ring is enabled or not idle, and a
-  ``SIZE`` outside 12 to 24, answers SLVERR and changes nothing.
-* Reset values are ``SIZE`` 12, and 0 for ``BASE``, ``CTRL``, ``RD_INDEX``,
-  ``THRESHOLD``, ``TIMEOUT``, ``IRQ_ENABLE``. ``THRESHOLD`` 0 behaves as 1.
-* ``IRQ_RAW`` shows for a threshold source that the unread count is not zero
-  and reaches ``THRESHOLD``, for a timeout source that the timeout has fired
-  and the ring still holds unread records, for the ring error source that
-  any ring has ``STATUS[0]``. The other sources show their pulse.
-* ``STATUS[2]`` counts published records only. The drop rule also counts
-  records in flight.
-* A read and a write that complete their phases in the same clock are
-  served write first.
-* A record accepted or issued in the same clock as an error response of its
-  ring is doomed with the others. An error response wins over a ``CTRL``
-  write in the same clock.
-* ``LOST`` rises by one per discarded record over several clocks after an
-  error, not in one step.
-* Writing ``CTRL[0]`` with 1 while doomed records are still draining is
-  accepted. New records queue behind them.
-* ``bresp`` bit 1 alone separates errors from OKAY and EXOKAY.
-* The writer ends a record after the ring's beat count (8, 4, 4) and checks
-  ``last`` against it by assertion only.
-* The record lost field carries ``LOST`` when the burst enters the table.
-
-Verification
-------------
-
-The unit testbench (``dv/unit/host``) runs ``svr_host`` with six stub units
-(register files with random ready and response delays), the AXI4-Lite host
-model, the AXI4 memory model with stalls and injected errors, and the ring
-scoreboard, which checks that every produced record is published once, in
-order per ring, or counted once in ``LOST``. It checks the lost field of
-every published record. Its cases are:
-
-=================  ==================================================================
-case               what it does
-=================  ==================================================================
-registers          identity, strobes, unmapped and absent addresses, ring register
-                   rules, 600 routed unit accesses in each AW and W order, reads
-                   racing writes, access order monitor
-wrap               750 records into 4 KB rings with a consumer, several wraps
-full_ring          100 records into a 64-entry ring without a consumer, 36 lost
-full_buffer        memory stalled, 260 records, 132 lost, first-beat waits bounded
-axi_errors         five SLVERR and DECERR responses in a stream of 360 records
-error_stop         error stop, drops while disabled, resume at the failed slot
-interrupts         every source, masking, clear in the cycle of a fire
-reset_burst        reset inside a W burst with the memory port reset, access in
-                   the first clock after reset
-reset_quiesced     rings disabled and idle, then the block reset alone
-=================  ==================================================================
-
-The formal check (``formal/host/svr_rec.sby``) runs ``svr_rec_writer`` with
-``svr_rec_axi`` at 4 slots, 2 outstanding bursts, records of 2, 1 and 1 beats,
-10-bit indices and 4 KB rings, with the record buffer stubbed, against free
-record streams and a free AXI slave that only keep their protocols. Software
-is modelled by a read index that lags the write index by zero entries or by
-two, one or no entries short of the ring size, and by free ``CTRL`` writes.
-The properties are the assertions of the two modules and of
-``svr_rec_ring``:
-
-* a slot is never taken twice or released when not held,
-* records of a ring are published in production order, none twice and none
-  skipped unless an error doomed it,
-* accepted records equal published plus lost plus held records, and ``LOST``
-  equals dropped plus lost held records,
-* ``WR_INDEX`` moves only on an OKAY response, by one,
-* the AXI and stream handshake and burst rules.
-
-=========  ================  ===================================================
-task       engine            result
-=========  ================  ===================================================
-``bmc``    ``abc bmc3``      pass, bounded to depth 17 (16 clocks after reset)
-``cover``  ``smtbmc yices``  every cover reached by step 15 (error stop, doomed
-                             burst, flush, second publish, full buffer, full ring)
-``prove``  ``abc pdr``       not decided: 38 of 75 assertions proved unbounded,
-                             among them the ``WR_INDEX`` rule of every ring,
-                             the others (slot ownership, order, accounting)
-                             open after 30 minutes, so the task fails
-=========  ================  ===================================================

@@ -1,354 +1,0 @@
-svr_lock
-========
-
-svr_lock follows the dump stream that svr_loop serves and keeps, for every
-channel, the bump-jump counters, the phase and code lock detectors, a C/N0
-estimate and the bit or secondary-code synchronization. It sends bump-jump
-slews and epoch syncs to svr_ctx, shows four lock flags per channel to
-svr_ctx, and returns one result per entry to svr_loop, which uses the epoch
-position to run its extended coherent integration.
-
-All arithmetic below is exact integer arithmetic. ``floor`` rounds toward
-minus infinity, ``x >> k`` of a signed value is ``floor(x / 2^k)`` and
-``min``, ``max`` and comparisons act on the mathematical values. A reference
-model that follows this note reproduces every output bit of the unit.
-
-Entries and timing
-------------------
-
-svr_loop passes one entry (``svr_lock_in_t``) per served dump and one per
-reseed, in service order, at most one every 8 clocks and without
-backpressure. The result (``svr_lock_out_t``) leaves exactly 16 clocks
-(``LockLatency``) after its entry, for every entry. An entry is one of three
-kinds:
-
-* a reseed (``reseed`` set). It stores the entry's generation and lock set
-  as the channel's own, clears all lock state of the channel and marks the
-  channel active, or inactive when ``stop`` is set;
-* a live dump: a dump of an active channel whose ``gen`` equals the
-  channel's generation;
-* a quiet dump: any other dump, including every dump of a channel that has
-  not been reseeded since reset. It changes nothing.
-
-A reseed and a quiet dump produce a quiet result: ``channel`` is the
-entry's channel, ``block_end`` is 1 and every other field is 0. Only a live
-dump updates state and produces the fields described below. The entry's
-``sample`` field is not used. The epoch position counts live dumps.
-
-A settings set is read by the entries accepted at least 16 clocks after
-the write response that changed it. The sync mode, secondary slot and
-secondary component of a set must not change while a channel that uses the
-set is active.
-
-Powers
-------
-
-Arm ``a`` of an entry has ``I_a = acc[2a]`` and ``Q_a = acc[2a+1]``, 26-bit
-two's complement. The unit uses the arms VE (0), P (2), VL (4) and N (6):
-
-* ``pow_a = I_a^2 + Q_a^2`` for VE, P, VL and N, 52 bits unsigned;
-* ``nbd = I_P^2 - Q_P^2``, 52 bits signed;
-* ``s = 1`` when ``I_P < 0``, else 0 (the prompt sign).
-
-Bump-jumping
-------------
-
-Each channel has two counters ``ve`` and ``vl`` (8 bits), a hold-off count
-``hold`` (4 bits) and a jump count ``jumps`` (8 bits), all zero after a
-reseed. With the set's ratio ``R``, jump count ``J``, down step ``D`` and
-hold-off ``H`` a live dump does:
-
-1. If bump-jumping is disabled in the set, ``ve``, ``vl`` and ``hold``
-   become 0 and nothing else happens.
-2. Otherwise, if ``hold > 0``, ``hold`` is decremented and ``ve`` and
-   ``vl`` become 0.
-3. Otherwise ``hit_ve = 16 pow_VE > R pow_P`` and
-   ``hit_vl = 16 pow_VL > R pow_P``. Each counter becomes
-   ``min(c + 1, 255)`` on a hit and ``max(c - D, 0)`` otherwise.
-4. A counter that is now at least ``max(J, 1)`` causes a jump. When both
-   do, VE wins if ``pow_VE >= pow_VL``. The jump sets ``jumped``, clears
-   ``ve`` and ``vl``, loads ``hold`` with ``H`` and increments ``jumps``
-   (saturating at 255).
-
-A jump toward VE issues a slew of ``+2^31`` (half a chip forward), a jump
-toward VL one of ``-2^31``. The slew carries the dump's channel and
-generation. Because svr_ctx applies a slew from the channel's next dump
-on, the dump after a jump still shows the old position. A hold-off of at
-least 1 keeps that dump out of the counters.
-
-Phase and code lock
--------------------
-
-Each channel has four filters of 52 bits: ``fd`` on ``nbd`` (signed),
-``fw`` on ``pow_P``, ``fp`` on ``pow_P`` and ``fn`` on ``pow_N``
-(unsigned), a live-dump count ``count`` (8 bits, saturating at 255) and the
-two lock flags ``pl`` and ``cl``. All are zero after a reseed. For a filter
-``y`` with input ``x`` and shift ``k``:
-
-* ``y' = x`` when ``count`` is 0 (the first live dump seeds the filter);
-* ``y' = y + ((x - y) >> k)`` otherwise.
-
-``fd`` and ``fw`` use the phase-lock shift, ``fp`` and ``fn`` the power
-shift. ``count' = min(count + 1, 255)``. With the set's thresholds the
-flags become:
-
-* ``pl' = 0`` when ``count' < LOCK_MIN``, else
-  ``256 fd' >= PL_OFF fw'`` when ``pl`` was set and
-  ``256 fd' > PL_ON fw'`` when it was clear;
-* ``cl' = 0`` when ``count' < LOCK_MIN``, else
-  ``16 fp' >= CL_OFF fn'`` when ``cl`` was set and
-  ``16 fp' > CL_ON fn'`` when it was clear.
-
-``PL_ON / 256`` is the smoothed ``cos(2 phi)`` needed for phase lock and
-``CL_ON / 16`` the ratio of prompt to noise-arm power needed for code lock.
-
-C/N0
-----
-
-The noise arm carries the prompt's noise power and no signal, so
-``fp - fn`` estimates the signal power and ``fn`` the noise power of one
-dump. C/N0 is computed from the filters after the dump:
-
-* ``d = fp' - fn'``. When ``d <= 0`` the estimate is 0.
-* ``lg(x)`` is a base-2 logarithm with 10 fractional bits. For ``x = 0`` it
-  is 0. Otherwise ``e`` is the bit position of the leading one of ``x``,
-  ``m = floor(x 2^(6-e)) - 64`` (the six bits below the leading one) and
-  ``lg(x) = 1024 e + T[m]``.
-* ``delta = lg(d) - lg(fn')``.
-* ``cn0 = (771 delta) >> 10`` plus ``CN0_OFFSET``, limited to 0 and
-  65,535.
-
-``771 / 1024`` scales ``2^-10 log2`` units to 8.8 dB (``10 log10 2`` times
-``256 / 1024``). ``CN0_OFFSET`` is ``10 log10(1 / T)`` in 8.8 dB for the
-integration time ``T`` of one dump, for example 7,680 for 1 ms and 6,139 for
-4 ms. It is the only place where the integration time enters.
-
-``T[m] = round(1024 log2(1 + m / 64))``:
-
-======  ====  ====  ====  ====  ====  ====  ====  ====
-m       +0    +1    +2    +3    +4    +5    +6    +7
-======  ====  ====  ====  ====  ====  ====  ====  ====
-0       0     23    45    68    90    111   132   153
-8       174   194   214   234   254   273   292   311
-16      330   348   366   384   402   419   436   454
-24      470   487   504   520   536   552   568   584
-32      599   614   629   644   659   674   689   703
-40      717   731   745   759   773   787   800   813
-48      827   840   853   866   879   891   904   916
-56      929   941   953   965   977   989   1001  1012
-======  ====  ====  ====  ====  ====  ====  ====  ====
-
-Epoch position
---------------
-
-Every channel counts its live dumps modulo ``M``, which depends on the
-set's sync mode: 1 with no sync, 20 for bit sync and the channel's
-secondary length ``L`` for secondary sync. ``L`` is the length that svr_code
-returns for the set's secondary slot and component when the reseed passes
-through the unit. A length below 2 or above 128 gives ``M = 1`` and the
-channel never synchronizes.
-
-The channel keeps ``next`` (the phase of its next live dump, 0 after a
-reseed) and a flag ``synced``. A live dump has phase ``ph = next``. Bit or
-secondary sync (below) may be declared on the dump, which fixes its epoch
-index ``idx``. On a dump that was already synchronized ``idx = ph``. At the
-end of the dump ``next`` becomes ``idx + 1`` when the channel is
-synchronized and ``ph + 1`` when it is not, wrapping to 0 at ``M``.
-Synchronization holds until the next reseed.
-
-Bit sync
---------
-
-Bit sync serves signals whose data bits last 20 epochs (GPS L1 C/A). The
-channel keeps 20 bins of 6 bits, a transition total of 8 bits, the last
-prompt sign and a flag telling whether there was a last sign. While the
-channel is not synchronized, a live dump does:
-
-1. A transition is seen when there was a last sign and it differs from
-   ``s``. It increments bin ``ph`` (saturating at 63) and the total
-   (saturating at 255).
-2. Bit sync is declared when a transition was seen, bin ``ph`` is now at
-   least ``BIT_COUNT`` and no other bin holds more than ``BIT_OTHER``. The
-   dump is the first epoch of a bit, so ``idx = 0``.
-3. Otherwise, when ``BIT_LIMIT`` is not 0 and the total is at least
-   ``BIT_LIMIT``, every bin and the total are cleared.
-4. The last sign becomes ``s``.
-
-After bit sync the bins and the total stay frozen. Noise transitions spread
-over all bins and their sum grows with time, so step 2 looks at each other
-bin on its own.
-
-Secondary sync
---------------
-
-Secondary sync serves pilots with a secondary code of length ``L`` (25 on
-E1-C, 20 on the L5 pilot). The channel keeps a history ``h`` of 128 prompt
-signs (bit 0 is the latest dump), a history count (8 bits, saturating at
-255), the polarity ``pol`` and one pending search result. A live dump in
-secondary mode does:
-
-1. If a search result is pending it is consumed. If it passed, secondary
-   sync is declared with ``idx = (ph + offset) mod L`` and ``pol`` is taken
-   from the result.
-2. ``h`` shifts up by one with ``s`` entering bit 0, and the history count
-   is incremented.
-3. If the channel is still not synchronized, ``M`` is a valid length and the
-   history count is at least ``L``, a search is run on ``h`` and this
-   dump's phase ``ph``, and its result is pending for the next live dump.
-
-A search compares the latest ``L`` signs with every rotation of the
-secondary code ``c`` (chip ``j`` is 1 for -1). For ``r = 0`` to ``L - 1``:
-
-* ``A_r`` is the number of ``k < L`` with ``h[k] == c[(r - k) mod L]``;
-* ``C_r = 2 A_r - L``.
-
-The best rotation ``r*`` has the largest ``|C_r|``, the lowest ``r`` on a
-tie. The search passes when ``|C_r*| >= SEC_MIN``. Then ``pol`` is 1 when
-``C_r*`` is negative (the carrier loop sits half a cycle off) and
-``offset = (r* - ph) mod L``. A search that fails is dropped, and the next
-live dump starts a new one.
-
-The searches of all channels share one engine. It copies the channel's
-history, loads the code one chip per clock from svr_code's secondary RAM,
-then scores one rotation per clock. A search of length ``L`` holds the
-engine for ``2L + 7`` clocks. The pipeline has priority on the state RAM and
-on the secondary port, so a search also waits one clock for each entry that
-arrives as it starts or passes stage 3 while the code loads, about
-``L / 8 + 1`` clocks. Searches queue in round-robin order. A queue of 48
-searches of 128 chips therefore ends within 13,500 clocks, far inside the
-shortest epoch of a signal with a secondary code (1 ms, 98,208 clocks). So
-every result is ready for the channel's next live dump, and an assertion
-checks it. Secondary sync is therefore declared on the ``(L + 1)``-th live
-dump after a reseed at the earliest, 104 ms on E1-C and 21 ms on the L5
-pilot.
-
-Secondary sync also counts as bit sync, because the data symbols of these
-signals start on secondary chip boundaries.
-
-Result fields
--------------
-
-==================  ============================================================
-field               live dump
-==================  ============================================================
-``channel``         the entry's channel
-``phase_lock``      ``pl'``
-``code_lock``       ``cl'``
-``bit_sync``        the channel is synchronized (either mode)
-``sec_sync``        the channel is synchronized in secondary mode
-``cn0``             C/N0, 8.8 dB-Hz
-``epoch_index``     ``idx`` when synchronized, else 0
-``sec_chip``        ``c[idx] xor pol`` when ``sec_sync``, else 0
-``block_end``       see below
-``jumped``          a bump-jump slew was issued for this dump
-==================  ============================================================
-
-``sec_chip`` includes the polarity, so a pilot prompt multiplied by it has
-a positive in-phase part wherever the carrier loop settled.
-
-An extended block has ``K = max(BLOCK_LEN, 1)`` epochs. Blocks start at
-``idx = 0`` and a block also ends at ``idx = M - 1``. The channel keeps a
-block position ``b`` (7 bits) and a flag ``run``, both cleared by a reseed.
-
-* When the channel is not synchronized after the dump, ``block_end = 1``.
-* Otherwise, when ``run`` is clear and ``idx`` is not 0, ``block_end = 1``.
-* Otherwise ``run`` is set, ``b`` is taken as 0 when ``idx = 0``,
-  ``block_end`` is 1 when ``b + 1 = K`` or ``idx + 1 = M``, and ``b``
-  becomes 0 at a block end and ``b + 1`` otherwise.
-
-Slews and syncs
----------------
-
-A jump and a sync leave with the result of their dump. Each goes into a
-FIFO of four entries toward svr_ctx. A full FIFO drops the new entry,
-increments ``LOCK_LOST`` and fires an assertion, and it never stalls the
-pipeline.
-
-The sync carries the dump's channel and generation, ``primary = next``
-after the dump (the epoch index of the channel's next dump), ``bit_sync =
-1`` and ``sec_sync = 1`` in secondary mode. svr_ctx loads its primary
-counter with it, so the primary modulus ``M1`` of the channel must equal
-``M``.
-
-``lock_status_o[c]`` holds phase lock (bit 0), code lock (1), bit sync (2)
-and secondary sync (3) of channel ``c`` as of its last live dump. It changes
-with the result and a reseed clears it.
-
-Registers
----------
-
-Lock settings sets
-~~~~~~~~~~~~~~~~~~
-
-Set ``s`` (0 to 3) has its registers at ``0x04800 + 0x40 x s``. They are
-read-write, and bits outside the fields read as 0.
-
-==========  ==============  ===============================================  ============
-offset      name            fields                                           reset
-==========  ==============  ===============================================  ============
-``0x00``    ``CTRL``        [0] bump-jump enable, [5:4] sync mode            ``0x0000_0000``
-``0x04``    ``BUMP``        [7:0] ``R``, [15:8] ``J``, [19:16] ``D``,        ``0x0201_0810``
-                            [27:24] ``H``
-``0x08``    ``PHASE``       [7:0] ``PL_ON``, [15:8] ``PL_OFF``,              ``0x0004_4D80``
-                            [19:16] phase-lock shift
-``0x0C``    ``CODE``        [7:0] ``CL_ON``, [15:8] ``CL_OFF``,              ``0x0006_2028``
-                            [19:16] power shift
-``0x10``    ``MISC``        [7:0] ``LOCK_MIN``, [15:8] ``BLOCK_LEN``         ``0x0000_0108``
-``0x14``    ``CN0``         [15:0] ``CN0_OFFSET``                            ``0x0000_1E00``
-``0x18``    ``BIT``         [5:0] ``BIT_COUNT``, [13:8] ``BIT_OTHER``,       ``0x0040_0306``
-                            [23:16] ``BIT_LIMIT``
-``0x1C``    ``SEC``         [5:0] secondary slot, [8] component              ``0x0014_0000``
-                            (0 pilot, 1 data), [23:16] ``SEC_MIN``
-==========  ==============  ===============================================  ============
-
-Sync modes are 0 none, 1 bit sync and 2 secondary sync. Mode 3 acts as 0.
-
-Unit status
-~~~~~~~~~~~
-
-===========  ================  ====  ========================================================
-offset       name              acc   fields
-===========  ================  ====  ========================================================
-``0x04F00``  ``LOCK_LOST``     RO    [15:0] slews dropped, [31:16] syncs dropped, saturating
-``0x04F04``  ``LOCK_SEARCH``   RO    last finished search: [5:0] channel, [15:8] ``|C_r*|``,
-                                     [22:16] ``r*``, [24] passed, [25] ``pol``
-===========  ================  ====  ========================================================
-
-A search of a channel that was reseeded while it ran is discarded and does
-not update ``LOCK_SEARCH``.
-
-Channel lock state
-~~~~~~~~~~~~~~~~~~
-
-Channel ``c`` reads its lock state at ``0x08000 + 0x100 x c`` plus the
-offsets below. The words are written with every reseed and live dump of the
-channel and read as zero before its first reseed.
-
-==========  ================  ==========================================================
-offset      name              fields
-==========  ================  ==========================================================
-``0xC0``    ``LOCK_STATE``    [0] phase lock, [1] code lock, [2] bit sync, [3] secondary
-                              sync, [4] ``pol``, [5] active, [9:8] lock set,
-                              [23:16] generation
-``0xC4``    ``LOCK_CN0``      [15:0] C/N0, [23:16] ``count``
-``0xC8``    ``LOCK_BUMP``     [7:0] ``ve``, [15:8] ``vl``, [19:16] ``hold``,
-                              [31:24] ``jumps``
-``0xCC``    ``LOCK_EPOCH``    [6:0] epoch index, [15:8] secondary length as read at
-                              the reseed, [23:16] bit transition total
-==========  ================  ==========================================================
-
-The registers of a reseed show the new generation, lock set and active flag
-with every other field 0, except the secondary length. Every other address
-of the unit, and every write to a read-only register, answers SLVERR and
-changes nothing.
-
-Checks
-------
-
-These assertions guard the rules the unit relies on:
-
-* two entries are at least 8 clocks apart;
-* a live dump comes at least 16 clocks after the previous live dump or
-  reseed of its channel;
-* a live dump never finds a search of its channel still queued or running;
-* no slew or sync is dropped.
