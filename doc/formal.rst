@@ -36,13 +36,13 @@ assertion of the same expression for simulation. Properties that span
 clocks use auxiliary registers in the harness (ages, counts, the numbers of
 dumps per channel).
 
-The loop is proved in two parts, because neither PDR nor k-induction closed
-on the whole unit in the time we allowed. The queue proof shows the issue
-stream: entries leave in arrival order (dumps of one clock before a reseed
+The loop is split in two proofs, because neither PDR nor bounded model
+checking got far on the whole unit (see the results). The queue proof states the
+issue stream: entries leave in arrival order (dumps of one clock before a reseed
 of that clock), issues are at least 8 clocks apart, a dump never issues
 while its channel is busy, and a dump that finds ``n`` entries waiting is
 issued within ``8 + 8n`` clocks. The pipeline proof cuts the queue's outputs
-and assumes exactly that stream. It shows what follows the issue: the lock
+and assumes exactly that stream. It states what follows the issue: the lock
 port entry, one update by ``i + 51`` when the dump is live, hardware, running
 and closes a block, none otherwise, and one record in issue order. The
 bounds from the dump event are the sums. With 3 channels a dump has at most
@@ -79,9 +79,14 @@ property                   meaning
                            in hardware mode, not stopped and runs the filters, else none
 ``a_no_stale``             no update for a dump whose generation was stale at write-back
 ``a_record_order``         records of a channel come in arrival order with the dump's
-                           channel, generation and number
+                           channel, generation and number (simulation only)
 ``a_record_issue``         a record is complete within 112 clocks of its lock port entry
 =========================  ================================================================
+
+The loop harness also carries the bounds from the event as twins for
+simulation: ``a_lone_bound`` (64 clocks), ``a_any_bound`` (139 clocks with
+spacing, 512 without), ``a_service_time`` and ``a_record_time`` (200 and 640
+clocks).
 
 The helpers ``a_chip_in_code``, ``a_guard_count`` and ``a_start_state`` of the
 correlator harness and the ``h_*`` assertions of the queue harness restate
@@ -95,7 +100,54 @@ Results
 All runs were measured by ``make formal`` on the build machine, 8 cores,
 while other jobs shared it.
 
-RESULTS_TABLE
+=====================  ============================  ================  ====================  =========================  ========  ======
+proof                  properties                    unit and size     engine                reach                      result    time
+=====================  ============================  ================  ====================  =========================  ========  ======
+``svr_corr.prove``     phase, slew step, commit      ``svr_corr``,     smtbmc bitwuzla,      unbounded                  PASS      268 s
+                       guard and arm, generation     1 engine          k-induction, k = 12
+``svr_loop_queue``     order, spacing, busy, issue   queue, 3          smtbmc yices,         unbounded (base case to    FAIL      900 s
+``.prove``             bound, room                   channels          k-induction, k = 4    depth 4 passed)            time-out
+``svr_loop.pipe``      lock port order, update       ``svr_loop``,     abc bmc3              depth 56 (no violation     FAIL      900 s
+                       owner and time, stale, record 3 channels,                             up to depth 48)            time-out
+                       time                          queue cut
+``svr_rec.bmc``        record path (host proof)      record writer     abc bmc3              depth 17                   FAIL      900 s
+                                                                                                                        time-out
+``svr_rec.prove``      record path (host proof)      record writer     abc pdr               unbounded                  FAIL      901 s
+                                                                                                                        time-out
+``svr_rec.cover``      record path reachability      record writer     smtbmc yices          cover depth 24             PASS      25 s
+=====================  ============================  ================  ====================  =========================  ========  ======
+
+The whole run took 15 min 6 s of wall time and only 7 min 38 s of processor
+time, because the machine was shared. The four failures are time-outs at
+900 s, none is a counterexample. They stay failures until a run decides
+them.
+
+Earlier runs of the loop, outside ``make formal``, gave the following. PDR
+on the whole unit, one property at a time, did not converge in 10 minutes
+for any property. Bounded model checking of the whole unit slowed to
+minutes per clock near depth 25, and the queue alone near depth 20. With
+the queue cut, the record check through the buffer RAM slowed the pipeline
+to the same degree, so ``a_record_order`` was taken out of the proof.
+The queue proof's induction step failed on missing helpers three times
+before this run. Each counterexample was unreachable, and the helpers were
+added.
+
+The correlator proof was checked against a planted fault on a copy of the
+RTL (the upper slew clamp raised by one): its induction step fails on
+``a_slew_step``.
+
+``make -C formal sva`` ran 100,000 clocks of random stimulus per harness
+with every twin, the queue contract and the unit's own assertions active.
+All passed:
+
+====================================  =========================================
+run                                   traffic
+====================================  =========================================
+loop, 256-clock spacing               1,124 dumps, 514 updates, 1,124 records
+loop, no spacing                      5,661 dumps, 2,164 updates, 5,656 records
+queue                                 11,962 issues
+correlator                            643 epochs, 33 commits
+====================================  =========================================
 
 Assumptions
 -----------
@@ -121,7 +173,7 @@ Loop:
   is over 30,000 clocks for every code of the specification, even at the
   largest slew step. The queue's wait for a busy channel (a dump less than
   49 clocks after the last one was issued) is therefore out of reach, as the
-  unit note states.
+  loop interface (Tracking loops, Issue) states.
 * Every reseed carries its channel's generation plus one, and a dump carries
   its channel's current generation or one of the 127 before it. The context
   unit increments the generation at every start, stop and commit and hands
@@ -142,8 +194,14 @@ constrained by the queue contract above.
 Not covered
 -----------
 
+* The loop's bounds from the dump event (64 clocks alone, 139 clocks with 3
+  channels, 512 required) rest on the queue and pipeline proofs, and both
+  timed out. They are so far checked only by the Verilator twins
+  (``a_lone_bound``, ``a_any_bound``, ``a_service_time``).
 * The record contents through the record buffer RAM are checked only in
-  simulation (``a_record_order`` of the Verilator twin). With the RAM in the
-  cone the SAT effort grew past a few dozen clocks.
+  simulation (``a_record_order``).
+* The dump spacing of the specification keeps a busy channel from blocking
+  the queue, so the wait for a busy channel is proved only not to happen.
+  The loop run without spacing in simulation covers it.
 * The engine's accumulators, the window lookup and the arms are outside
   every property.

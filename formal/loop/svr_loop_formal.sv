@@ -1,0 +1,624 @@
+// Formal harness of svr_loop at one engine against a free correlator, lock unit and record writer.
+module svr_loop_formal
+  import svr_pkg::*;
+#(
+    parameter int unsigned DumpSpacing = 256,  // clocks between two dumps of one channel, 0 for none
+    parameter int unsigned AnyBound = 139,  // event to update taken, any dump
+    parameter int unsigned RecordBound = 200,  // event to last record beat taken
+    parameter int unsigned RecordIssueBound = 112  // lock port entry to last record beat taken
+) (
+    input logic clk,
+
+    // FREE ENVIRONMENT
+    input logic                     dump_in,
+    input logic          [GenW-1:0] dump_gen_in,
+    input svr_dump_t                dump_data_in,
+    input logic                     seed_in,
+    input svr_reseed_t              seed_data_in,
+    input svr_lock_out_t            lock_data_in,
+    input logic                     written_in,
+    input logic       [SampleW-1:0] upd_sample_in,
+    input logic                     rec_ready_in,
+    input logic                     reg_req_valid_in,
+    input svr_reg_req_t             reg_req_in,
+    input logic                     reg_rsp_ready_in,
+    input svr_time_t                time_in,
+    input svr_sec_rsp_t             sec_rsp_in
+);
+
+  localparam svr_cfg_t Cfg = SvrCfgSmall;
+  localparam int unsigned Channels = SlotsPerSample * Cfg.Engines;
+  localparam int unsigned LockDelay = LockLatency;
+  localparam int unsigned RecordStall = 4;  // clocks the record writer may hold ready low
+  localparam int unsigned AgeW = 11;
+  localparam int unsigned SinceW = 6;
+  localparam int unsigned CountW = 5;
+  localparam int unsigned SeqW = 3;  // dumps of one channel are numbered modulo 8
+  localparam int unsigned Seqs = 1 << SeqW;
+  localparam int unsigned LoneBound = 64;
+
+  // Service schedule of the loop interface, in clocks after a dump is seen
+  // on the lock port, which is three clocks after its issue
+  localparam int unsigned LockReturn = 16;
+  localparam int unsigned WriteBack = 45;
+  localparam int unsigned LastAccept = 48;
+
+  // RESET
+  logic init_q = 1'b1;
+  logic rst_n;
+
+  always_ff @(posedge clk) init_q <= 1'b0;
+  assign rst_n = !init_q;
+
+  // TIMEBASE
+  // The slot counter starts at any phase.
+  logic [SlotW-1:0] slot_q;
+  logic [SlotW-1:0] event_slot;
+  logic             alive_q;
+
+  always_ff @(posedge clk) begin
+    slot_q <= (slot_q == SlotW'(SlotsPerSample - 1)) ? '0 : slot_q + 1'b1;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) alive_q <= 1'b0;
+    else alive_q <= 1'b1;
+  end
+
+  assign event_slot = (slot_q == '0) ? 2'd1 : (slot_q == 2'd1) ? 2'd2 : 2'd0;
+
+  // DUT PORTS
+  svr_eng_event_t                engine_event         [Cfg.Engines];
+  logic                          dump_rd_valid;
+  logic           [ChannelW-1:0] dump_rd_channel;
+  svr_dump_t                     dump_rd_data;
+  logic                          reseed_valid;
+  logic                          reseed_ready;
+  svr_reseed_t                   reseed;
+  logic                          upd_valid;
+  logic                          upd_ready;
+  svr_upd_req_t                  upd;
+  logic                          upd_rsp_valid;
+  svr_upd_rsp_t                  upd_rsp;
+  logic                          lock_out_valid;
+  svr_lock_in_t                  lock_out;
+  logic                          lock_in_valid;
+  svr_lock_out_t                 lock_in;
+  svr_sec_req_t                  sec_req;
+  logic                          rec_valid;
+  logic                          rec_ready;
+  svr_rec_beat_t                 rec_beat;
+  logic                          reg_req_ready;
+  logic                          reg_rsp_valid;
+  svr_reg_rsp_t                  reg_rsp;
+
+  svr_loop #(
+      .Cfg(Cfg)
+  ) u_loop (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .time_i           (time_in),
+      .event_i          (engine_event),
+      .dump_rd_valid_o  (dump_rd_valid),
+      .dump_rd_channel_o(dump_rd_channel),
+      .dump_rd_data_i   (dump_rd_data),
+      .reseed_valid_i   (reseed_valid),
+      .reseed_ready_o   (reseed_ready),
+      .reseed_i         (reseed),
+      .upd_valid_o      (upd_valid),
+      .upd_ready_i      (upd_ready),
+      .upd_o            (upd),
+      .upd_rsp_valid_i  (upd_rsp_valid),
+      .upd_rsp_i        (upd_rsp),
+      .lock_valid_o     (lock_out_valid),
+      .lock_o           (lock_out),
+      .lock_valid_i     (lock_in_valid),
+      .lock_i           (lock_in),
+      .sec_req_o        (sec_req),
+      .sec_rsp_i        (sec_rsp_in),
+      .rec_valid_o      (rec_valid),
+      .rec_ready_i      (rec_ready),
+      .rec_beat_o       (rec_beat),
+      .reg_req_valid_i  (reg_req_valid_in),
+      .reg_req_ready_o  (reg_req_ready),
+      .reg_req_i        (reg_req_in),
+      .reg_rsp_valid_o  (reg_rsp_valid),
+      .reg_rsp_ready_i  (reg_rsp_ready_in),
+      .reg_rsp_o        (reg_rsp)
+  );
+
+  // CONTEXT UNIT
+  // A reseed is offered for a channel of the build and held until taken. It
+  // brings the channel's next generation.
+  logic                seed_hold_q;
+  svr_reseed_t         seed_q;
+  svr_reseed_t         seed_fresh;
+  logic                seed_take;
+  logic [1:0]          seed_channel;
+  logic [GenW-1:0]     gen_latest_q[Channels];
+
+  always_comb begin
+    seed_fresh         = seed_data_in;
+    seed_fresh.channel = ChannelW'(seed_data_in.channel[1:0] == 2'd3 ? 2'd0 : seed_data_in.channel[1:0]);
+    seed_fresh.gen     = gen_latest_q[seed_fresh.channel[1:0]] + 1'b1;
+    reseed             = seed_hold_q ? seed_q : seed_fresh;
+    reseed_valid       = seed_hold_q || (seed_in && alive_q);
+  end
+
+  assign seed_take    = reseed_valid && reseed_ready;
+  assign seed_channel = reseed.channel[1:0];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seed_hold_q   <= 1'b0;
+      for (int unsigned channel = 0; channel < Channels; channel++) gen_latest_q[channel] <= '0;
+    end else begin
+      seed_hold_q <= reseed_valid && !reseed_ready;
+      if (seed_take) begin
+        gen_latest_q[seed_channel]  <= reseed.gen;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!seed_hold_q) seed_q <= seed_fresh;
+  end
+
+  // CORRELATOR
+  // A channel dumps only into an empty holding register, in the clock that
+  // follows its slot clock by two, and with the spacing of its code period.
+  logic [Channels-1:0] held_q;
+  logic [GenW-1:0]     held_gen_q [Channels];
+  logic [AgeW-1:0]     since_dump_q[Channels];
+  logic [Channels-1:0] dumped_q;
+  logic                dump;
+  logic [GenW-1:0]     dump_gen;  // the current generation or one of the 127 before it
+  logic [GenW-1:0]     read_gen_q [2];
+  logic [SeqW-1:0]     read_seq_q [2];
+  logic [SeqW-1:0]     arrived_q  [Channels];  // dumps of each channel so far
+  logic [1:0]          read_q;
+
+  always_comb begin
+    dump = dump_in && alive_q && !held_q[event_slot];
+    if (DumpSpacing != 0 && dumped_q[event_slot] && 32'(since_dump_q[event_slot]) < DumpSpacing) begin
+      dump = 1'b0;
+    end
+  end
+
+  assign dump_gen = gen_latest_q[event_slot] - GenW'(dump_gen_in[GenW-2:0]);
+
+  always_comb begin
+    engine_event[0]       = '0;
+    engine_event[0].valid = alive_q;
+    engine_event[0].slot  = event_slot;
+    engine_event[0].dump  = dump;
+    engine_event[0].epoch = dump;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_q   <= '0;
+      dumped_q <= '0;
+      read_q   <= '0;
+      for (int unsigned channel = 0; channel < Channels; channel++) begin
+        since_dump_q[channel] <= '0;
+      end
+    end else begin
+      read_q <= {read_q[0], dump_rd_valid};
+      for (int unsigned channel = 0; channel < Channels; channel++) begin
+        if (since_dump_q[channel] != '1) since_dump_q[channel] <= since_dump_q[channel] + 1'b1;
+      end
+      if (dump_rd_valid) held_q[dump_rd_channel[1:0]] <= 1'b0;
+      if (dump) begin
+        held_q[event_slot]       <= 1'b1;
+        dumped_q[event_slot]     <= 1'b1;
+        since_dump_q[event_slot] <= '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (dump) held_gen_q[event_slot] <= dump_gen;
+    read_gen_q[0] <= held_gen_q[dump_rd_channel[1:0]];
+    read_gen_q[1] <= read_gen_q[0];
+    read_seq_q[0] <= arrived_q[dump_rd_channel[1:0]] - 1'b1;
+    read_seq_q[1] <= read_seq_q[0];
+  end
+
+  // The sample field carries the dump's number within its channel.
+  always_comb begin
+    dump_rd_data            = dump_data_in;
+    dump_rd_data.gen        = read_gen_q[1];
+    dump_rd_data.sample     = {dump_data_in.sample[SampleW-1:SeqW], read_seq_q[1]};
+  end
+
+  // Updates are taken in the slot clock of their channel and answered three
+  // clocks later.
+  logic [2:0]          rsp_q;
+  logic [ChannelW-1:0] rsp_channel_q[3];
+
+  assign upd_ready = alive_q && upd.channel == ChannelW'(slot_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) rsp_q <= '0;
+    else rsp_q <= {rsp_q[1:0], upd_valid && upd_ready};
+  end
+
+  always_ff @(posedge clk) begin
+    rsp_channel_q[0] <= upd.channel;
+    rsp_channel_q[1] <= rsp_channel_q[0];
+    rsp_channel_q[2] <= rsp_channel_q[1];
+  end
+
+  assign upd_rsp_valid   = rsp_q[2];
+  assign upd_rsp.channel = rsp_channel_q[2];
+  assign upd_rsp.written = written_in;
+  assign upd_rsp.sample  = upd_sample_in;
+
+  // LOCK UNIT
+  // Each entry is answered LockLatency clocks later with free lock results.
+  logic                lock_pipe_q   [LockDelay];
+  logic [ChannelW-1:0] lock_chan_q   [LockDelay];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned stage = 0; stage < LockDelay; stage++) lock_pipe_q[stage] <= 1'b0;
+    end else begin
+      lock_pipe_q[0] <= lock_out_valid;
+      for (int unsigned stage = 1; stage < LockDelay; stage++) lock_pipe_q[stage] <= lock_pipe_q[stage-1];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    lock_chan_q[0] <= lock_out.channel;
+    for (int unsigned stage = 1; stage < LockDelay; stage++) lock_chan_q[stage] <= lock_chan_q[stage-1];
+  end
+
+  always_comb begin
+    lock_in         = lock_data_in;
+    lock_in.channel = lock_chan_q[LockDelay-1];
+    lock_in_valid   = lock_pipe_q[LockDelay-1];
+  end
+
+  // RECORD WRITER
+  // Ready stays high inside a record and is low for at most RecordStall
+  // clocks before one.
+  logic       in_record_q;
+  logic [2:0] stall_q;
+
+  assign rec_ready = rec_ready_in || in_record_q || 32'(stall_q) >= RecordStall;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_record_q <= 1'b0;
+      stall_q     <= '0;
+    end else begin
+      if (rec_valid && rec_ready) in_record_q <= !rec_beat.last;
+      stall_q <= (rec_valid && !rec_ready) ? stall_q + 1'b1 : '0;
+    end
+  end
+
+  // QUEUE CONTRACT
+  // The issue stream as the queue proof shows it. The pipeline proof cuts
+  // the queue and assumes this, the simulation checks it.
+  logic                issue;
+  logic                issue_reseed;
+  logic [1:0]          issue_channel;
+  svr_reseed_t         issue_data;
+  logic [2:0]          since_issue_q;
+  logic                issued_once_q;
+  logic [5:0]          busy_count_q[Channels];
+  logic [3:0]          seeds_taken_q;
+  logic [3:0]          seeds_issued_q;
+
+  assign issue         = u_loop.issue;
+  assign issue_reseed  = u_loop.issue_reseed;
+  assign issue_channel = u_loop.issue_channel[1:0];
+  assign issue_data    = u_loop.issue_data;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      since_issue_q  <= '0;
+      issued_once_q  <= 1'b0;
+      seeds_taken_q  <= '0;
+      seeds_issued_q <= '0;
+      for (int unsigned channel = 0; channel < Channels; channel++) busy_count_q[channel] <= '0;
+    end else begin
+      if (issue) begin
+        since_issue_q <= '0;
+        issued_once_q <= 1'b1;
+      end else if (since_issue_q != '1) begin
+        since_issue_q <= since_issue_q + 1'b1;
+      end
+      seeds_taken_q  <= seeds_taken_q + 4'(seed_take);
+      seeds_issued_q <= seeds_issued_q + 4'(issue && issue_reseed);
+      for (int unsigned channel = 0; channel < Channels; channel++) begin
+        if (busy_count_q[channel] != '0) busy_count_q[channel] <= busy_count_q[channel] - 1'b1;
+      end
+      if (issue && !issue_reseed && issue_channel < 2'(Channels)) busy_count_q[issue_channel] <= 6'd48;
+    end
+  end
+
+  logic q_spacing;
+  logic q_dump;
+  logic q_reseed;
+
+  always_comb begin
+    q_spacing = !issue || !issued_once_q || since_issue_q == 3'd7;
+    q_dump = !(issue && !issue_reseed) ||
+             (u_loop.issue_channel < ChannelW'(Channels) && held_q[issue_channel] &&
+              busy_count_q[issue_channel] == '0);
+    q_reseed = !(issue && issue_reseed) ||
+               (seeds_taken_q != seeds_issued_q && u_loop.issue_channel == issue_data.channel &&
+                issue_data.channel < ChannelW'(Channels));
+  end
+
+`ifdef FORMAL
+  always_comb begin
+    if (rst_n) begin
+      q_issue_spacing : assume (q_spacing);
+      q_issue_dump : assume (q_dump);
+      q_issue_reseed : assume (q_reseed);
+    end else begin
+      q_issue_reset : assume (!issue);
+    end
+  end
+`else
+  q_issue_spacing : assert property (@(posedge clk) disable iff (!rst_n) q_spacing);
+  q_issue_dump : assert property (@(posedge clk) disable iff (!rst_n) q_dump);
+  q_issue_reseed : assert property (@(posedge clk) disable iff (!rst_n) q_reseed);
+`endif
+
+  // REFERENCE STATE FROM THE PORTS
+  // Entries that have arrived and have not yet been seen leaving the queue.
+  // A reseed is seen on the lock port three clocks after its issue.
+  logic              seed_report;
+  logic              dump_report;
+  logic [1:0]        report_channel;
+  logic [SeqW-1:0]   report_seq;
+  logic [CountW-1:0] queued_q;
+  logic [AgeW-1:0]   cycle_q;
+
+  assign seed_report    = lock_out_valid && lock_out.reseed;
+
+  // The lock port carries no hardware flag, so it is taken from the reseed
+  // at its issue and delayed to its lock port entry.
+  logic seed_hw_q[3];
+
+  always_ff @(posedge clk) begin
+    seed_hw_q[0] <= issue_data.hardware;
+    seed_hw_q[1] <= seed_hw_q[0];
+    seed_hw_q[2] <= seed_hw_q[1];
+  end
+  assign dump_report    = lock_out_valid && !lock_out.reseed;
+  assign report_channel = lock_out.channel[1:0];
+  assign report_seq     = lock_out.sample[SeqW-1:0];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queued_q <= '0;
+      cycle_q  <= '0;
+    end else begin
+      queued_q <= queued_q + CountW'(dump) + CountW'(seed_take) - CountW'(dump_rd_valid) -
+                  CountW'(seed_report);
+      cycle_q  <= cycle_q + 1'b1;
+    end
+  end
+
+  // RECORDS
+  // A record's channel and number are read from its first beat.
+  logic            record_out;
+  logic            record_first;
+  logic [1:0]      record_channel;
+  logic [1:0]      record_channel_q;
+  logic [SeqW-1:0] record_seq;
+  logic [GenW-1:0] record_gen;
+
+  assign record_out     = rec_valid && rec_ready && rec_beat.last;
+  assign record_first   = rec_valid && rec_ready && !in_record_q;
+  assign record_channel = rec_beat.data[5:4];
+  assign record_seq     = rec_beat.data[64+:SeqW];
+  assign record_gen     = rec_beat.data[19:12];
+
+  always_ff @(posedge clk) begin
+    if (record_first) record_channel_q <= record_channel;
+  end
+
+  // Control fields of the newest reseed issued per channel, from the lock port
+  logic [Channels-1:0] hw_issued_q;
+  logic [Channels-1:0] stop_issued_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hw_issued_q   <= '0;
+      stop_issued_q <= '1;
+    end else if (seed_report && report_channel < 2'(Channels)) begin
+      hw_issued_q[report_channel]   <= seed_hw_q[2];
+      stop_issued_q[report_channel] <= lock_out.stop;
+    end
+  end
+
+  // DUMPS BY ARRIVAL
+  // Each dump is noted under its channel and number with its arrival clock,
+  // its generation and whether it found the queue empty.
+  logic [AgeW-1:0]  note_time_q  [Channels][Seqs];
+  logic [GenW-1:0]  note_gen_q   [Channels][Seqs];
+  logic [AgeW-1:0]  note_report_q[Channels][Seqs];
+  logic             note_lone_q  [Channels][Seqs];
+  logic [SeqW-1:0]  served_q     [Channels];
+  logic [SeqW-1:0]  recorded_q   [Channels];
+
+  always_ff @(posedge clk) begin
+    if (dump) begin
+      note_time_q[event_slot][arrived_q[event_slot]] <= cycle_q;
+      note_gen_q[event_slot][arrived_q[event_slot]]  <= dump_gen;
+      note_lone_q[event_slot][arrived_q[event_slot]] <=
+          queued_q == CountW'(dump_rd_valid) + CountW'(seed_report);
+    end
+  end
+
+  // SERVED DUMPS
+  // The newest served dump of each channel is followed from its lock port
+  // entry to the end of its update window. The next dump of the channel is
+  // served at least 49 clocks after it, so one per channel is enough.
+  logic [Channels-1:0] serving_q;
+  logic [Channels-1:0] serve_hw_q;
+  logic [Channels-1:0] serve_stop_q;
+  logic [Channels-1:0] run_q;
+  logic [Channels-1:0] reseeded_q;
+  logic [SinceW-1:0]   since_q      [Channels];
+  logic [SeqW-1:0]     serve_seq_q  [Channels];
+  logic [GenW-1:0]     gen_wb_q     [Channels];
+  logic [1:0]          updates_q    [Channels];
+  logic [AgeW-1:0]     update_age_q [Channels];
+  logic                upd_take;
+  logic [1:0]          upd_channel;
+
+  assign upd_take    = upd_valid && upd_ready;
+  assign upd_channel = upd.channel[1:0];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      serving_q <= '0;
+      for (int unsigned channel = 0; channel < Channels; channel++) begin
+        arrived_q[channel]  <= '0;
+        served_q[channel]   <= '0;
+        recorded_q[channel] <= '0;
+      end
+    end else begin
+      if (dump) arrived_q[event_slot] <= arrived_q[event_slot] + 1'b1;
+      if (dump_report && report_channel < 2'(Channels)) begin
+        serving_q[report_channel] <= 1'b1;
+        served_q[report_channel]  <= served_q[report_channel] + 1'b1;
+      end
+      if (record_out && record_channel_q < 2'(Channels)) begin
+        recorded_q[record_channel_q] <= recorded_q[record_channel_q] + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned channel = 0; channel < Channels; channel++) begin
+      if (since_q[channel] != '1) since_q[channel] <= since_q[channel] + 1'b1;
+      if (32'(since_q[channel]) == WriteBack) gen_wb_q[channel] <= gen_latest_q[channel];
+      if (32'(since_q[channel]) == LockReturn) begin
+        run_q[channel] <= !(lock_in.bit_sync || lock_in.sec_sync) || lock_in.block_end;
+      end
+      if (seed_report && report_channel == 2'(channel) && 32'(since_q[channel]) < LastAccept) begin
+        reseeded_q[channel] <= 1'b1;
+      end
+      if (upd_take && upd_channel == 2'(channel) && updates_q[channel] != 2'd3) begin
+        updates_q[channel]    <= updates_q[channel] + 1'b1;
+        update_age_q[channel] <= cycle_q - note_time_q[channel][serve_seq_q[channel]];
+      end
+    end
+    if (dump_report && report_channel < 2'(Channels)) begin
+      since_q[report_channel]     <= SinceW'(1);
+      serve_seq_q[report_channel] <= report_seq;
+      serve_hw_q[report_channel]  <= hw_issued_q[report_channel];
+      serve_stop_q[report_channel] <= stop_issued_q[report_channel];
+      note_report_q[report_channel][report_seq] <= cycle_q;
+      reseeded_q[report_channel]  <= 1'b0;
+      updates_q[report_channel]   <= '0;
+    end
+  end
+
+  // Verdict once the write-back and the lock port entries behind it are known
+  logic [Channels-1:0] decide;
+  logic [Channels-1:0] live;
+  logic [Channels-1:0] expect_update;
+
+  always_comb begin
+    for (int unsigned channel = 0; channel < Channels; channel++) begin
+      logic [SeqW-1:0] seq;
+      seq = serve_seq_q[channel];
+      decide[channel] = serving_q[channel] && 32'(since_q[channel]) == LastAccept + 1;
+      live[channel] = note_gen_q[channel][seq] == gen_wb_q[channel] && !reseeded_q[channel];
+      expect_update[channel] = live[channel] && serve_hw_q[channel] && !serve_stop_q[channel] &&
+                               run_q[channel];
+    end
+  end
+
+  // PROPERTIES
+  // Each is an immediate assertion for the proof, with a concurrent twin for
+  // simulation below.
+  logic [Channels-1:0] p_update_time;
+  logic [Channels-1:0] p_record_issue;
+  logic [Channels-1:0] p_lone_bound;
+  logic [Channels-1:0] p_any_bound;
+  logic [Channels-1:0] p_no_stale;
+  logic [Channels-1:0] p_service_time;
+  logic [Channels-1:0] p_record_time;
+  logic                p_service_order;
+  logic                p_update_owner;
+  logic                p_record_order;
+
+  always_comb begin
+    for (int unsigned channel = 0; channel < Channels; channel++) begin
+      logic [SeqW-1:0] seq;
+      logic            updated_in_time;
+      seq = serve_seq_q[channel];
+      updated_in_time = updates_q[channel] == 2'(expect_update[channel]) &&
+                        (updates_q[channel] == '0 || 32'(update_age_q[channel]) <= AnyBound);
+      p_update_time[channel] = !decide[channel] || updates_q[channel] == 2'(expect_update[channel]);
+      p_record_issue[channel] = recorded_q[channel] == served_q[channel] ||
+                                32'(AgeW'(cycle_q - note_report_q[channel][recorded_q[channel]])) <
+                                RecordIssueBound;
+      p_any_bound[channel] = !decide[channel] || updated_in_time;
+      // Without the spacing a lone dump can wait for its own channel's last one.
+      p_lone_bound[channel] = DumpSpacing == 0 || !(decide[channel] && note_lone_q[channel][seq]) ||
+                              (updated_in_time && (updates_q[channel] == '0 ||
+                                                   32'(update_age_q[channel]) <= LoneBound));
+      p_no_stale[channel] = !decide[channel] || updates_q[channel] == '0 || live[channel];
+
+      // A waiting dump is served in time for its update window to end by the bound.
+      p_service_time[channel] = served_q[channel] == arrived_q[channel] ||
+                                32'(AgeW'(cycle_q - note_time_q[channel][served_q[channel]])) <=
+                                AnyBound - LastAccept;
+      p_record_time[channel] = recorded_q[channel] == arrived_q[channel] ||
+                               32'(AgeW'(cycle_q - note_time_q[channel][recorded_q[channel]])) <
+                               RecordBound;
+    end
+    p_service_order = !dump_report ||
+                      (report_channel < 2'(Channels) && served_q[report_channel] != arrived_q[report_channel] &&
+                       report_seq == served_q[report_channel]);
+    p_update_owner = !upd_take ||
+                     (upd_channel < 2'(Channels) && upd.channel < ChannelW'(Channels) &&
+                      serving_q[upd_channel] && updates_q[upd_channel] == '0 &&
+                      32'(since_q[upd_channel]) <= LastAccept &&
+                      upd.gen == note_gen_q[upd_channel][serve_seq_q[upd_channel]]);
+    p_record_order = !record_first ||
+                     (rec_beat.data[3:0] == RecTypeDump && record_channel < 2'(Channels) &&
+                      rec_beat.data[11:6] == '0 &&
+                      recorded_q[record_channel] != served_q[record_channel] &&
+                      record_seq == recorded_q[record_channel] &&
+                      record_gen == note_gen_q[record_channel][record_seq]);
+  end
+
+`ifdef FORMAL
+  // The pipeline proof cuts the queue. The bounds from the event then
+  // follow from the queue proof's issue bound and the fixed schedule, and
+  // the record contents through the buffer RAM are left to simulation.
+  always_comb begin
+    if (rst_n) begin
+      a_service_order : assert (p_service_order);
+      a_update_owner : assert (p_update_owner);
+      a_update_time : assert (&p_update_time);
+      a_no_stale : assert (&p_no_stale);
+      a_record_issue : assert (&p_record_issue);
+    end
+  end
+`else
+  a_service_order : assert property (@(posedge clk) disable iff (!rst_n) p_service_order);
+  a_update_owner : assert property (@(posedge clk) disable iff (!rst_n) p_update_owner);
+  a_update_time : assert property (@(posedge clk) disable iff (!rst_n) &p_update_time);
+  a_no_stale : assert property (@(posedge clk) disable iff (!rst_n) &p_no_stale);
+  a_record_order : assert property (@(posedge clk) disable iff (!rst_n) p_record_order);
+  a_record_issue : assert property (@(posedge clk) disable iff (!rst_n) &p_record_issue);
+  a_service_time : assert property (@(posedge clk) disable iff (!rst_n) &p_service_time);
+  a_any_bound : assert property (@(posedge clk) disable iff (!rst_n) &p_any_bound);
+  a_lone_bound : assert property (@(posedge clk) disable iff (!rst_n) &p_lone_bound);
+  a_record_time : assert property (@(posedge clk) disable iff (!rst_n) &p_record_time);
+`endif
+
+endmodule
