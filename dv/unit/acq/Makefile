@@ -1,9 +1,11 @@
 ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))../../..)
 BUILD := $(ROOT)/build/acq
+export PYTHONDONTWRITEBYTECODE := 1
 LOG2MAX ?= 13
 SET ?= unit
 SEED ?= 1
 ONLY ?=
+THREADS ?= 4
 
 PKG := rtl/svr_pkg.sv
 COMMON := $(addprefix rtl/common/,$(shell cat $(ROOT)/rtl/common/svr_common.f))
@@ -17,11 +19,14 @@ OBJ := $(BUILD)/obj$(LOG2MAX)
 BIN := $(OBJ)/svr_acq_tb
 RUN := $(BUILD)/$(SET)$(if $(ONLY),_$(ONLY))_$(LOG2MAX)_seed$(SEED)
 
-.PHONY: all test lint run default
+.PHONY: all test lint run default mutant-build mutant-test
 
 all: lint run
 
-test: lint run
+test:
+	@passed=0; failed=0; for check in lint run; do \
+	  if $(MAKE) --no-print-directory $$check; then passed=$$((passed + 1)); else failed=$$((failed + 1)); fi; \
+	done; echo "$$passed passed, $$failed failed"; [ $$failed -eq 0 ]
 
 # Every size is linted through the testbench with no waiver on the command line.
 # The default build is also linted alone, and by slang and Yosys.
@@ -42,7 +47,7 @@ lint:
 
 $(BIN): $(addprefix $(ROOT)/,$(RTL) $(FFT) $(TB))
 	@mkdir -p $(OBJ)
-	cd $(ROOT) && verilator --binary --timing --assert -O2 -j 4 -Wno-fatal -Wno-lint -Wno-style \
+	cd $(ROOT) && verilator --binary --timing --assert -O2 -j $(THREADS) -Wno-fatal -Wno-lint -Wno-style \
 	  -GLog2Max=$(LOG2MAX) $(RTL) $(FFT) $(TB) --top-module svr_acq_tb -Mdir $(OBJ) -o svr_acq_tb \
 	  > $(OBJ)/build.log 2>&1 || { tail -20 $(OBJ)/build.log; exit 1; }
 
@@ -55,3 +60,8 @@ run: $(BIN)
 # The search-time measurement at the shipped size
 default:
 	$(MAKE) run LOG2MAX=15 SET=default
+
+# MUTANTS
+mutant-build: $(BIN)
+
+mutant-test: run

@@ -280,7 +280,9 @@ class Search:
 
 # SIGNALS
 
-def make_code(rng, length):
+def make_code(rng, length, pattern=None):
+    if pattern:
+        return np.resize(np.array(pattern, dtype=np.int64), length)
     return rng.integers(0, 2, length).astype(np.int64)
 
 
@@ -419,6 +421,11 @@ def unit_cases(rng):
                               expect={"too_long": True}))
     cases.append(default_case(name="gap", pause=3000, start=-1, stop=1, doppler_hz=100.0,
                               model=False, expect={"gap": True}))
+    # Alternating chips put the signal and the replica into a few strong lines,
+    # which drive both spectrum stores into clipping from values above 2^14.
+    cases.append(default_case(name="lines", length=1000, pattern=(0, 1), sig_mask=0x00FF,
+                              doppler_hz=1500.0, start=-3, stop=3,
+                              expect={"no_handoff": True, "clipped": True}))
     return cases
 
 
@@ -487,7 +494,7 @@ def gen(run_dir, log2_max, set_name, seed, only=None):
 
     def submit(case, capture_name):
         if case["length"] not in codes:
-            code = make_code(rng, case["length"])
+            code = make_code(rng, case["length"], case.get("pattern"))
             codes[case["length"]] = code
             write_chips(run_dir / f"chips_{case['length']}.txt", code)
         plan.append(f"chips {run_dir / ('chips_%d.txt' % case['length'])}")
@@ -723,9 +730,11 @@ def check_search(entry, record, record_cycle, run, log, rows, fails, run_dir):
         lags = np.tile(model.lags, len(expected))
         fails.check(np.array_equal(mine[:, 6], lags), f"{name}: lag order")
 
-    # Surface against exact arithmetic around the peak
+    # Surface against exact arithmetic around the peak. The bound leaves out store
+    # clipping, so a clipped case is checked bit for bit only.
     worst = 0.0
-    for dopp in (model.best_dopp - 1, model.best_dopp, model.best_dopp + 1):
+    near = [] if expect.get("clipped") else [model.best_dopp - 1, model.best_dopp, model.best_dopp + 1]
+    for dopp in near:
         error, bound = surface_bound(model, model.spectra[(model.best_pass, 0)], dopp)
         worst = max(worst, error / bound)
         fails.check(error <= bound, f"{name}: row {dopp} error {error:.2f} over bound {bound:.2f}")

@@ -2,6 +2,7 @@ ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))../../..)
 BUILD := $(ROOT)/build/bus
 BIN := $(BUILD)/obj/svr_bus_tb
 SEEDS ?= 1 2 3 4 5
+THREADS ?= 4
 
 SOURCES := dv/unit/bus/svr_bus_regfile.sv dv/unit/bus/svr_bus_tb.sv
 MODELS := $(shell cat $(ROOT)/dv/tb/svr_tb_bus.f)
@@ -23,27 +24,32 @@ expect.sb_uncounted := ring scoreboard: ring
 expect.sb_content := ring scoreboard: ring
 expect.sb_failed := ring scoreboard: ring
 
-.PHONY: all lint run faults
+.PHONY: all test lint run faults mutant-build mutant-test
 
-all: lint run faults
+all: test
+
+test:
+	@passed=0; failed=0; for check in lint $(addprefix seed-,$(SEEDS)) $(addprefix fault-,$(FAULTS)); do \
+	  if $(MAKE) --no-print-directory $$check; then passed=$$((passed + 1)); else failed=$$((failed + 1)); fi; \
+	done; echo "$$passed passed, $$failed failed"; [ $$failed -eq 0 ]
 
 lint:
 	cd $(ROOT) && verilator --lint-only $(FLAGS)
 
 $(BIN): $(addprefix $(ROOT)/,$(MODELS) $(SOURCES) dv/tb/svr_tb_bus.f)
 	mkdir -p $(BUILD)
-	cd $(ROOT) && verilator --binary --assert -j 4 $(FLAGS) -Mdir $(BUILD)/obj -o svr_bus_tb \
+	cd $(ROOT) && verilator --binary --assert -j $(THREADS) $(FLAGS) -Mdir $(BUILD)/obj -o svr_bus_tb \
 	  > $(BUILD)/build.log 2>&1 || { tail -20 $(BUILD)/build.log; exit 1; }
 
-run: $(BIN)
-	@for seed in $(SEEDS); do \
-	  log=$(BUILD)/seed$$seed.log; \
-	  if $(BIN) +seed=$$seed > $$log 2>&1 && grep -q "self-test PASSED" $$log; then \
-	    echo "seed $$seed passed"; \
-	  else \
-	    tail -5 $$log; echo "seed $$seed FAILED"; exit 1; \
-	  fi; \
-	done
+run: $(addprefix seed-,$(SEEDS))
+
+seed-%: $(BIN)
+	@log=$(BUILD)/seed$*.log; \
+	if $(BIN) +seed=$* > $$log 2>&1 && grep -q "self-test PASSED" $$log; then \
+	  echo "seed $* passed"; \
+	else \
+	  tail -5 $$log; echo "seed $* FAILED"; exit 1; \
+	fi
 
 faults: $(addprefix fault-,$(FAULTS))
 
@@ -52,3 +58,8 @@ fault-%: $(BIN)
 	if $(BIN) +seed=1 +fault=$* > $$log 2>&1; then echo "fault $* was not caught"; exit 1; fi; \
 	if grep -q "$(expect.$*)" $$log; then echo "fault $* caught"; \
 	else tail -5 $$log; echo "fault $* stopped the run without the expected message"; exit 1; fi
+
+# MUTANTS
+mutant-build: $(BIN)
+
+mutant-test: seed-1

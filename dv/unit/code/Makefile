@@ -1,6 +1,7 @@
 ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))../../..)
 BUILD := $(ROOT)/build/code
 MACROS ?= 0
+THREADS ?= 4
 
 RTL := rtl/svr_pkg.sv $(addprefix rtl/common/,$(shell cat $(ROOT)/rtl/common/svr_common.f)) \
   $(addprefix rtl/code/,$(shell cat $(ROOT)/rtl/code/svr_code.f))
@@ -22,9 +23,14 @@ e1_mixed_ARGS := 1 100000 5
 e16_memory_ARGS := 16 60000 3 +all_fast +pool=memory
 e16_lfsr_ARGS := 16 60000 4 +all_fast +pool=lfsr
 
-.PHONY: all lint test $(RUNS)
+.PHONY: all lint test mutant-build mutant-test $(RUNS)
 
-all: lint test
+all: test
+
+test:
+	@passed=0; failed=0; for check in lint $(RUNS); do \
+	  if $(MAKE) --no-print-directory $$check; then passed=$$((passed + 1)); else failed=$$((failed + 1)); fi; \
+	done; echo "$$passed passed, $$failed failed"; [ $$failed -eq 0 ]
 
 # Only the package's constants that this unit does not use are waived
 lint:
@@ -40,7 +46,7 @@ lint:
 
 $(BUILD)/obj_$(VARIANT)_%/svr_code_tb: $(addprefix $(ROOT)/,$(RTL) $(TB))
 	@mkdir -p $(dir $@)
-	cd $(ROOT) && verilator --binary --timing --assert -O2 -j 4 -GEngines=$* $(DEFINES) $(RTL) $(TB) \
+	cd $(ROOT) && verilator --binary --timing --assert -O2 -j $(THREADS) -GEngines=$* $(DEFINES) $(RTL) $(TB) \
 	  --top-module svr_code_tb -Mdir $(dir $@) -o svr_code_tb > $(dir $@)build.log 2>&1 \
 	  || { tail -20 $(dir $@)build.log; exit 1; }
 
@@ -49,9 +55,12 @@ $(1): $(BUILD)/obj_$(VARIANT)_$(word 1,$($(1)_ARGS))/svr_code_tb
 	cd $(ROOT) && $$< +samples=$(word 2,$($(1)_ARGS)) +seed=$(word 3,$($(1)_ARGS)) \
 	  $(wordlist 4,9,$($(1)_ARGS)) > $(BUILD)/$(1)_$(VARIANT).log 2>&1 \
 	  || { tail -20 $(BUILD)/$(1)_$(VARIANT).log; exit 1; }
-	@grep "svr_code_tb" $(BUILD)/$(1)_$(VARIANT).log
+	@grep "svr_code_tb" $(BUILD)/$(1)_$(VARIANT).log && grep -q "svr_code_tb PASSED" $(BUILD)/$(1)_$(VARIANT).log
 endef
 
 $(foreach run,$(RUNS),$(eval $(call run_rule,$(run))))
 
-test: $(RUNS)
+# MUTANTS
+mutant-build: $(BUILD)/obj_$(VARIANT)_4/svr_code_tb
+
+mutant-test: e4_mixed

@@ -761,6 +761,19 @@ module svr_code_tb;
     orders.push_back(order);
   endfunction
 
+  // WATCHDOG
+  // A unit that stops answering leaves a wait of the test open for good, so the
+  // run is stopped at four times its nominal length.
+  initial begin
+    int unsigned     run_samples;
+    longint unsigned limit;
+
+    if (!$value$plusargs("samples=%d", run_samples)) run_samples = 40000;
+    limit = 4 * SlotsPerSample * longint'(run_samples) + 200_000;
+    wait (cycle > limit);
+    $fatal(1, "watchdog: still running after %0d clocks", cycle);
+  end
+
   initial begin
     int unsigned samples;
     int unsigned seed;

@@ -51,6 +51,8 @@ module svr_ram_1p_check #(
   logic        [   Width-1:0] expect_data;
   logic        [   Width-1:0] expect_known;
   logic                       pending;
+  logic        [   Width-1:0] held;  // word of the last checked read
+  bit                         holding = 1'b0;
   logic        [AddrBits-1:0] hot            [HotWords];
   int unsigned                cycle;
   int unsigned                writes;
@@ -106,6 +108,17 @@ module svr_ram_1p_check #(
         errors_o++;
         $error("%m: read %h, expected %h under %h", rdata, expect_data, expect_known);
       end
+    end
+
+    // Between reads the output keeps its last word, as the SRAM macros do
+    if (!rst_n) begin
+      holding = 1'b0;
+    end else if (pending) begin
+      held    = rdata;
+      holding = 1'b1;
+    end else if (holding && rdata != held) begin
+      errors_o++;
+      $error("%m: read data changed from %h to %h without a read", held, rdata);
     end
     pending = 1'b0;
 

@@ -990,6 +990,9 @@ module svr_ctx_tb #(
   function automatic longint next_epoch(int c, longint earliest);
     longint last = longint'(now.sample) - ((int'(now.slot) > c % SlotsPerSample) ? 0 : 1);
     longint epoch = last + longint'(u_stub.chan[c].period - u_stub.chan[c].phase);
+    // A channel whose start never reached the stub has no period, and the loop
+    // below would spin without time passing, out of reach of the watchdog
+    if (u_stub.chan[c].period <= 0) $fatal(1, "channel %0d has no epoch period", c);
     while (epoch < earliest) epoch += longint'(u_stub.chan[c].period);
     return epoch;
   endfunction

@@ -3,17 +3,22 @@ BUILD := $(ROOT)/build/dfe
 SEED ?= 1
 TESTS ?= regs retime slips dc blank quant agc notch
 SMALL_TESTS ?= $(TESTS)
+THREADS ?= 4
+RUNS := $(addprefix b2-,$(TESTS)) $(addprefix b1-,$(SMALL_TESTS))
 
 RTL := rtl/svr_pkg.sv $(addprefix rtl/dfe/,$(shell cat $(ROOT)/rtl/dfe/svr_dfe.f))
 TB := $(shell cat $(ROOT)/dv/tb/svr_tb_rf.f) dv/unit/dfe/svr_dfe_ref_pkg.sv dv/unit/dfe/svr_dfe_tb.sv
 DEPS := $(addprefix $(ROOT)/,$(RTL) $(TB) rtl/dfe/svr_dfe.f)
-SIM_FLAGS := --binary --timing --assert -O2 -j 4 -Wno-fatal --timescale 1ns/1ps --top-module svr_dfe_tb
+SIM_FLAGS := --binary --timing --assert -O2 -j $(THREADS) -Wno-fatal --timescale 1ns/1ps --top-module svr_dfe_tb
 
-.PHONY: all test lint run run_small
+.PHONY: all test lint run run_small mutant-build mutant-test $(RUNS)
 
 all: test
 
-test: lint run run_small
+test:
+	@passed=0; failed=0; for check in lint $(RUNS); do \
+	  if $(MAKE) --no-print-directory $$check; then passed=$$((passed + 1)); else failed=$$((failed + 1)); fi; \
+	done; echo "$$passed passed, $$failed failed"; [ $$failed -eq 0 ]
 
 # The package constants other units use are the only waiver
 lint:
@@ -38,17 +43,18 @@ $(BUILD)/obj1/svr_dfe_tb: $(DEPS)
 	  > $(BUILD)/obj1/build.log 2>&1 || { tail -30 $(BUILD)/obj1/build.log; exit 1; }
 
 # A run passes only on its PASS line, so a crash or a missing log fails
-define run_tests
-	@status=0; for test in $(2); do \
-	  log=$(BUILD)/$(1)_$$test.log; \
-	  $(BUILD)/obj$(1)/svr_dfe_tb +test=$$test +seed=$(SEED) +verilator+seed+$(SEED) > $$log 2>&1; \
-	  if grep -q "^PASS $$test" $$log; then echo "PASS $(1) band(s) $$test"; \
-	  else echo "FAIL $(1) band(s) $$test (see $$log)"; status=1; fi; \
-	done; exit $$status
-endef
+.SECONDEXPANSION:
+$(RUNS): b%: $$(BUILD)/obj$$(firstword $$(subst -, ,$$*))/svr_dfe_tb
+	@bands=$(firstword $(subst -, ,$*)); test=$(lastword $(subst -, ,$*)); log=$(BUILD)/$${bands}_$$test.log; \
+	$< +test=$$test +seed=$(SEED) +verilator+seed+$(SEED) > $$log 2>&1; \
+	if grep -q "^PASS $$test" $$log; then echo "PASS $$bands band(s) $$test"; \
+	else grep -E "ERROR|FAIL|%Error|%Fatal" $$log | head -5; echo "FAIL $$bands band(s) $$test (see $$log)"; exit 1; fi
 
-run: $(BUILD)/obj2/svr_dfe_tb
-	$(call run_tests,2,$(TESTS))
+run: $(addprefix b2-,$(TESTS))
 
-run_small: $(BUILD)/obj1/svr_dfe_tb
-	$(call run_tests,1,$(SMALL_TESTS))
+run_small: $(addprefix b1-,$(SMALL_TESTS))
+
+# MUTANTS
+mutant-build: $(BUILD)/obj2/svr_dfe_tb
+
+mutant-test: run

@@ -1,9 +1,11 @@
 ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))../../..)
 BUILD := $(ROOT)/build/fft
+export PYTHONDONTWRITEBYTECODE := 1
 LOG2MAX ?= 15
 SET ?= default
 SEED ?= 1
 MACROS ?= 0
+THREADS ?= 4
 
 RTL := rtl/svr_pkg.sv rtl/common/svr_ram_1p.sv $(addprefix rtl/fft/,$(shell cat $(ROOT)/rtl/fft/svr_fft.f))
 TB := dv/unit/fft/svr_fft_tb.sv
@@ -21,9 +23,14 @@ OBJ := $(BUILD)/obj_$(VARIANT)
 BIN := $(OBJ)/svr_fft_tb
 RUN := $(BUILD)/$(SET)_$(VARIANT)_seed$(SEED)
 
-.PHONY: all lint run frames twiddle
+.PHONY: all test lint run frames twiddle mutant-build mutant-test
 
-all: twiddle lint run
+all: test
+
+test:
+	@passed=0; failed=0; for check in twiddle lint run; do \
+	  if $(MAKE) --no-print-directory $$check; then passed=$$((passed + 1)); else failed=$$((failed + 1)); fi; \
+	done; echo "$$passed passed, $$failed failed"; [ $$failed -eq 0 ]
 
 # The generated table must match its generator
 twiddle:
@@ -46,7 +53,7 @@ lint:
 
 $(BIN): $(addprefix $(ROOT)/,$(RTL) $(TB) rtl/fft/svr_fft.f)
 	@mkdir -p $(OBJ)
-	cd $(ROOT) && verilator --binary --timing --assert -O2 -j 4 -GLog2Max=$(LOG2MAX) \
+	cd $(ROOT) && verilator --binary --timing --assert -O2 -j $(THREADS) -GLog2Max=$(LOG2MAX) \
 	  $(DEFINES) $(RTL) $(TB) --top-module svr_fft_tb -Mdir $(OBJ) -o svr_fft_tb \
 	  > $(OBJ)/build.log 2>&1 || { tail -20 $(OBJ)/build.log; exit 1; }
 
@@ -57,3 +64,8 @@ run: $(BIN) frames
 	cd $(ROOT) && $(BIN) +frames=$(RUN)/frames.txt +out=$(RUN)/out.txt +verilator+seed+$(SEED) \
 	  > $(RUN)/sim.log 2>&1 || { tail -20 $(RUN)/sim.log; exit 1; }
 	cd $(ROOT) && $(CHECK) check $(RUN) > $(RUN)/check.log; status=$$?; cat $(RUN)/check.log; exit $$status
+
+# MUTANTS
+mutant-build: $(BIN)
+
+mutant-test: run

@@ -5,6 +5,8 @@ ENGINES ?= 3 16
 # The 48-channel build runs shorter streams
 SCALE.3 := 2
 SCALE.16 := 1
+THREADS ?= 4
+RUNS := $(foreach engines,$(ENGINES),$(addprefix e$(engines)-,$(SEEDS)))
 
 RTL := rtl/svr_pkg.sv rtl/common/svr_fifo.sv rtl/common/svr_rr_arb.sv rtl/common/svr_ram_2p.sv \
        $(addprefix rtl/lock/,$(shell cat $(ROOT)/rtl/lock/svr_lock.f))
@@ -13,11 +15,16 @@ SOURCES := $(RTL) dv/unit/lock/svr_lock_ref_pkg.sv dv/unit/lock/svr_lock_tb.sv
 # The shared package holds parameters of every unit, so UNUSEDPARAM is
 # waived for it as a whole.
 LINT_FLAGS := --lint-only -Wall -Wno-UNUSEDPARAM
-SIM_FLAGS := --binary --timing --assert -O2 -j 4 -Wno-fatal --top-module svr_lock_tb
+SIM_FLAGS := --binary --timing --assert -O2 -j $(THREADS) -Wno-fatal --top-module svr_lock_tb
 
-.PHONY: all lint run
+.PHONY: all test lint run mutant-build mutant-test $(RUNS)
 
-all: lint run
+all: test
+
+test:
+	@passed=0; failed=0; for check in lint $(RUNS); do \
+	  if $(MAKE) --no-print-directory $$check; then passed=$$((passed + 1)); else failed=$$((failed + 1)); fi; \
+	done; echo "$$passed passed, $$failed failed"; [ $$failed -eq 0 ]
 
 lint:
 	cd $(ROOT) && for engines in 1 2 3 16; do \
@@ -34,17 +41,21 @@ $(BUILD)/obj_%/svr_lock_tb: $(addprefix $(ROOT)/,$(SOURCES))
 	cd $(ROOT) && verilator $(SIM_FLAGS) -GEngines=$* $(SOURCES) -Mdir $(BUILD)/obj_$* \
 	  -o svr_lock_tb > $(BUILD)/build_$*.log 2>&1 || { tail -20 $(BUILD)/build_$*.log; exit 1; }
 
-run: $(foreach engines,$(ENGINES),$(BUILD)/obj_$(engines)/svr_lock_tb)
-	@for engines in $(ENGINES); do \
-	  for seed in $(SEEDS); do \
-	    log=$(BUILD)/run_e$${engines}_s$$seed.log; \
-	    scale=$$( [ $$engines = 3 ] && echo $(SCALE.3) || echo $(SCALE.16) ); \
-	    if $(BUILD)/obj_$$engines/svr_lock_tb +seed=$$seed +scale=$$scale > $$log 2>&1 && \
-	       grep -q "self-test PASSED" $$log; then \
-	      echo "engines $$engines seed $$seed passed"; \
-	    else \
-	      grep -E "ERROR|FAIL|Assertion|%Error" $$log | head -10; \
-	      echo "engines $$engines seed $$seed FAILED"; exit 1; \
-	    fi; \
-	  done; \
-	done
+run: $(RUNS)
+
+.SECONDEXPANSION:
+$(RUNS): e%: $$(BUILD)/obj_$$(firstword $$(subst -, ,$$*))/svr_lock_tb
+	@engines=$(firstword $(subst -, ,$*)); seed=$(lastword $(subst -, ,$*)); \
+	log=$(BUILD)/run_e$${engines}_s$$seed.log; \
+	scale=$$( [ $$engines = 3 ] && echo $(SCALE.3) || echo $(SCALE.16) ); \
+	if $< +seed=$$seed +scale=$$scale > $$log 2>&1 && grep -q "self-test PASSED" $$log; then \
+	  echo "engines $$engines seed $$seed passed"; \
+	else \
+	  grep -E "ERROR|FAIL|Assertion|%Error" $$log | head -10; \
+	  echo "engines $$engines seed $$seed FAILED"; exit 1; \
+	fi
+
+# MUTANTS
+mutant-build: $(BUILD)/obj_3/svr_lock_tb
+
+mutant-test: $(addprefix e3-,$(SEEDS))

@@ -2,12 +2,18 @@ ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))../../..)
 BUILD := $(ROOT)/build/loop
 BIN := $(BUILD)/obj/svr_loop_tb
 SEEDS ?= 1 2 3 4 5
+THREADS ?= 4
 BUILDS := SvrCfgDefault SvrCfgSmall SvrCfgLayout
 RTL := rtl/svr_pkg.sv rtl/common/svr_fifo.sv rtl/common/svr_ram_2p.sv $(addprefix rtl/loop/,$(shell cat $(ROOT)/rtl/loop/svr_loop.f))
 
-.PHONY: all lint elab run
+.PHONY: all test lint elab run mutant-build mutant-test
 
-all: lint elab run
+all: test
+
+test:
+	@passed=0; failed=0; for check in lint elab $(addprefix seed-,$(SEEDS)); do \
+	  if $(MAKE) --no-print-directory $$check; then passed=$$((passed + 1)); else failed=$$((failed + 1)); fi; \
+	done; echo "$$passed passed, $$failed failed"; [ $$failed -eq 0 ]
 
 # The package's constants that this unit does not use are not reported.
 lint:
@@ -33,16 +39,21 @@ elab:
 
 $(BIN): $(addprefix $(ROOT)/,$(RTL)) $(wildcard $(ROOT)/dv/unit/loop/*.sv) $(ROOT)/dv/unit/loop/svr_loop_tb.f
 	mkdir -p $(BUILD)
-	cd $(ROOT) && verilator --binary --timing --assert -j 4 -Wno-fatal -Wno-lint -Wno-style \
+	cd $(ROOT) && verilator --binary --timing --assert -j $(THREADS) -Wno-fatal -Wno-lint -Wno-style \
 	  -f dv/unit/loop/svr_loop_tb.f --top-module svr_loop_tb -Mdir $(BUILD)/obj -o svr_loop_tb \
 	  > $(BUILD)/build.log 2>&1 || { tail -20 $(BUILD)/build.log; exit 1; }
 
-run: $(BIN)
-	@for seed in $(SEEDS); do \
-	  log=$(BUILD)/seed$$seed.log; \
-	  if $(BIN) +seed=$$seed > $$log 2>&1 && grep -q "self-test PASSED" $$log; then \
-	    echo "seed $$seed passed: $$(grep 'worst lone' $$log)"; \
-	  else \
-	    tail -5 $$log; echo "seed $$seed FAILED"; exit 1; \
-	  fi; \
-	done
+run: $(addprefix seed-,$(SEEDS))
+
+seed-%: $(BIN)
+	@log=$(BUILD)/seed$*.log; \
+	if $(BIN) +seed=$* > $$log 2>&1 && grep -q "self-test PASSED" $$log; then \
+	  echo "seed $* passed: $$(grep 'worst lone' $$log)"; \
+	else \
+	  tail -5 $$log; echo "seed $* FAILED"; exit 1; \
+	fi
+
+# MUTANTS
+mutant-build: $(BIN)
+
+mutant-test: run

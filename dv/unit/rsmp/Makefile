@@ -1,6 +1,8 @@
 ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))../../..)
 BUILD := $(ROOT)/build/rsmp
+export PYTHONDONTWRITEBYTECODE := 1
 SEED ?= 1
+THREADS ?= 4
 
 RTL := rtl/svr_pkg.sv rtl/common/svr_fifo.sv rtl/common/svr_ram_1p.sv \
   $(addprefix rtl/rsmp/,$(shell cat $(ROOT)/rtl/rsmp/svr_rsmp.f))
@@ -12,10 +14,14 @@ DEPS := $(addprefix $(ROOT)/,$(RTL) $(TB) rtl/rsmp/svr_rsmp.f)
 # scenario:bands:log2 N_max
 RUNS ?= main:2:13 small:1:13 full:2:15
 
-.PHONY: all test lint taps run
+.PHONY: all test lint taps run mutant-build mutant-test
 
 all: test
-test: taps lint run
+
+test:
+	@passed=0; failed=0; for check in taps lint $(foreach run,$(RUNS),run-$(word 1,$(subst :, ,$(run)))); do \
+	  if $(MAKE) --no-print-directory $$check; then passed=$$((passed + 1)); else failed=$$((failed + 1)); fi; \
+	done; echo "$$passed passed, $$failed failed"; [ $$failed -eq 0 ]
 
 # The tap module and the table of the unit notes must match their generator
 taps:
@@ -40,7 +46,7 @@ lint:
 
 $(BUILD)/obj_%/svr_rsmp_tb: $(DEPS)
 	@mkdir -p $(@D)
-	cd $(ROOT) && verilator --binary --timing --assert -O2 -j 4 \
+	cd $(ROOT) && verilator --binary --timing --assert -O2 -j $(THREADS) \
 	  -GBands=$(word 1,$(subst _, ,$*)) -GLog2Max=$(word 2,$(subst _, ,$*)) \
 	  $(RTL) $(TB) --top-module svr_rsmp_tb -Mdir $(@D) -o svr_rsmp_tb \
 	  > $(@D)/build.log 2>&1 || { tail -30 $(@D)/build.log; exit 1; }
@@ -64,3 +70,8 @@ endef
 $(foreach run,$(RUNS),$(eval $(call run_one,$(word 1,$(subst :, ,$(run))),$(word 2,$(subst :, ,$(run))),$(word 3,$(subst :, ,$(run))))))
 
 run: $(foreach run,$(RUNS),run-$(word 1,$(subst :, ,$(run))))
+
+# MUTANTS
+mutant-build: $(BUILD)/obj_2_13/svr_rsmp_tb
+
+mutant-test: run-main
