@@ -38,7 +38,10 @@ elab:
 	@echo "elab svr_top: no latch, combinational loop, undriven or multiply driven net"
 
 # TESTS
-test: test-units test-top
+# Units run four at a time, each with its own Verilator threads
+test:
+	$(MAKE) --no-print-directory -j4 test-units
+	$(MAKE) --no-print-directory test-top
 
 test-units: $(addprefix unit-,$(UNITS))
 
@@ -54,7 +57,7 @@ formal:
 
 # MUTANTS
 mutants:
-	python3 scripts/mutants.py run --table dv/mutants/table.tsv --build $(BUILD)/mutants
+	python3 scripts/mutants.py run --table dv/mutants/table.tsv --build $(BUILD)/mutants --jobs 6
 
 # IMPLEMENTATION
 synth:

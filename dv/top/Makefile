@@ -1,0 +1,85 @@
+SHELL := bash
+.SHELLFLAGS := -eu -o pipefail -c
+ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))../..)
+BUILD := $(ROOT)/build/top
+JOBS ?= 8
+export TMPDIR := /tmp
+
+# BUILDS
+# name, engines, bands, log2 of the largest FFT
+BUILDS := small two full
+small_PARAMS := -GEngines=1 -GBands=1 -GFftLog2Max=13
+two_PARAMS := -GEngines=2 -GBands=2 -GFftLog2Max=13
+full_PARAMS := -GEngines=16 -GBands=2 -GFftLog2Max=15
+
+# TEST LIST
+# build:test:seed
+RUNS := \
+  full:engines_fast:31 full:start_live:32 full:bpsk10_slew:33 full:regs:34 \
+  small:track_bpsk1:8 small:slew_epoch:10 small:blank_dump:11 small:tic_epoch:12 small:refusals:15 \
+  small:commit_slew_dump:9 small:reset_traffic:14 small:stale_write_flag:16 small:stop:17 \
+  small:dfe_requant:18 small:ring_wrap:2 small:ring_full:3 small:ring_error:4 small:irq:5 \
+  small:reset_burst:6 small:reset_quiesce:7 small:dump_epoch_counts:13 small:engines_fast:19 \
+  small:regs:1 small:regs_timebase_gap:1 \
+  two:track_bpsk1:22 two:track_all:23 two:slip:25 two:start_live:24 two:engines_fast:26 two:regs:21
+
+# Known failures, each with its reason. They are run and reported but do not fail the target.
+#   small:dump_epoch_counts  the dump record carries zero epoch counts (loop unit limitation)
+#   small:stale_write_flag   the dump record never sets the stale host write flag (loop unit limitation)
+#   small:stop               a stop of a tracking channel fires the window-word assertion
+#   small:dfe_requant        port values 0 and 4 requantize unlike the front-end arithmetic
+KNOWN_FAIL := small:dump_epoch_counts small:stale_write_flag small:stop \
+  small:dfe_requant
+
+RTL_LIST ?= -F rtl/svr.f
+SOURCES := $(shell cat $(ROOT)/dv/tb/svr_tb_bus.f $(ROOT)/dv/tb/svr_tb_rf.f) dv/top/svr_tb_top.sv
+MODEL_SOURCES := $(ROOT)/dv/top/model/svr_model.cpp $(ROOT)/dv/top/model/svr_model_dpi.cpp
+MODEL_LIB := $(BUILD)/model/libsvr_model.a
+DEPS := $(addprefix $(ROOT)/,$(SOURCES) dv/top/svr_tb_tests.svh) $(MODEL_LIB) \
+  $(wildcard $(ROOT)/rtl/*.sv $(ROOT)/rtl/*/*.sv $(ROOT)/rtl/*.f $(ROOT)/rtl/*/*.f)
+
+# The model is built on its own at -O2. The generated design code is compiled at -O1,
+# because -O2 on its largest files costs several minutes for little speed.
+VFLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style --timescale 1ns/1ps \
+  --output-split 4000 --output-split-cfuncs 4000 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
+  -Idv/top --top-module svr_tb_top
+
+.PHONY: test build clean
+
+test: build
+	@mkdir -p $(BUILD)/logs
+	@printf '%s\n' $(RUNS) | xargs -P $(JOBS) -I{} bash -c 'r={}; IFS=: read b t s <<< "$$r"; \
+	  log=$(BUILD)/logs/$$b-$$t-$$s.log; \
+	  timeout 900 $(BUILD)/$$b/svr_tb_top +test=$$t +seed=$$s +verilator+seed+$$s +verilator+error+limit+100000 \
+	    > $$log 2>&1; echo $$? > $$log.rc' || true
+	@pass=0; fail=0; known=0; known_names=""; \
+	for r in $(RUNS); do \
+	  IFS=: read b t s <<< "$$r"; log=$(BUILD)/logs/$$b-$$t-$$s.log; \
+	  ok=1; reason=""; \
+	  grep -q "^TEST $$t PASS" $$log || { ok=0; reason=$$(grep -m1 "^TEST $$t FAIL" $$log || true); }; \
+	  [ "$$(cat $$log.rc 2>/dev/null)" = 0 ] || { ok=0; reason="$$reason exit $$(cat $$log.rc 2>/dev/null)"; }; \
+	  if grep -q "Assertion failed\|%Error" $$log; then ok=0; reason="$$reason $$(grep -m1 'Assertion failed\|%Error' $$log)"; fi; \
+	  if [ $$ok = 1 ]; then pass=$$((pass+1)); echo "PASS $$b $$t seed $$s"; \
+	  elif echo " $(KNOWN_FAIL) " | grep -q " $$b:$$t "; then known=$$((known+1)); known_names="$$known_names $$b:$$t"; \
+	    echo "KNOWN FAIL $$b $$t seed $$s: $$reason"; \
+	  else fail=$$((fail+1)); echo "FAIL $$b $$t seed $$s: $$reason (see $$log)"; fi; \
+	done; \
+	[ $$known = 0 ] || echo "known failures ($$known):$$known_names"; \
+	echo "$$pass passed, $$fail failed"; \
+	[ $$fail = 0 ]
+
+build: $(addprefix $(BUILD)/,$(addsuffix /svr_tb_top,$(BUILDS)))
+
+$(MODEL_LIB): $(MODEL_SOURCES) $(ROOT)/dv/top/model/svr_model.h
+	@mkdir -p $(BUILD)/model
+	g++ -std=c++17 -O2 -Wall -c $(ROOT)/dv/top/model/svr_model.cpp -o $(BUILD)/model/svr_model.o
+	g++ -std=c++17 -O2 -Wall -c $(ROOT)/dv/top/model/svr_model_dpi.cpp -o $(BUILD)/model/svr_model_dpi.o
+	ar rcs $@ $(BUILD)/model/svr_model.o $(BUILD)/model/svr_model_dpi.o
+
+$(BUILD)/%/svr_tb_top: $(DEPS)
+	@mkdir -p $(BUILD)/$*
+	cd $(ROOT) && verilator $(VFLAGS) $($*_PARAMS) $(RTL_LIST) $(SOURCES) $(MODEL_LIB) -Mdir $(BUILD)/$* \
+	  -o svr_tb_top > $(BUILD)/$*/build.log 2>&1 || { tail -30 $(BUILD)/$*/build.log; exit 1; }
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,1233 @@
+#include "svr_model.h"
+
+#include <algorithm>
+#include <cstdio>
+#include <cstdlib>
+
+namespace svr {
+
+// HELPERS
+int64_t saturate(int64_t value, int bits) {
+  const int64_t high = (int64_t(1) << (bits - 1)) - 1;
+  const int64_t low = -(int64_t(1) << (bits - 1));
+  return std::clamp(value, low, high);
+}
+
+static int64_t sign_extend(uint64_t value, int bits) {
+  const uint64_t sign = uint64_t(1) << (bits - 1);
+  value &= (sign << 1) - 1;
+  return int64_t(value ^ sign) - int64_t(sign);
+}
+
+static uint32_t merge(uint32_t old_value, uint32_t value, uint32_t strb) {
+  uint32_t keep = 0;
+  for (int b = 0; b < 4; b++)
+    if (strb & (1u << b)) keep |= 0xFFu << (8 * b);
+  return (old_value & ~keep) | (value & keep);
+}
+
+static int bit_length(uint64_t value) {
+  int width = 0;
+  while (value) {
+    width++;
+    value >>= 1;
+  }
+  return width;
+}
+
+int Model::fail(const std::string& text) {
+  errors++;
+  if (errors <= 40) std::printf("MODEL ERROR at sample %lld: %s\n", (long long)next_sample_, text.c_str());
+  std::fflush(stdout);
+  return 0;
+}
+
+// SAMPLE FRONT END
+static void run_notch(Notch& notch, bool enable, int step, int pole, bool blanked, int64_t ur, int64_t ui,
+                      int64_t& yr, int64_t& yi) {
+  const int64_t pr_full = notch.zr * notch.fr - notch.zi * notch.fi;
+  const int64_t pi_full = notch.zr * notch.fi + notch.zi * notch.fr;
+  const int64_t pr = (pr_full + (int64_t(1) << 13)) >> 14;
+  const int64_t pi = (pi_full + (int64_t(1) << 13)) >> 14;
+  const int64_t rr = (pr_full + (int64_t(1) << (13 + pole))) >> (14 + pole);
+  const int64_t ri = (pi_full + (int64_t(1) << (13 + pole))) >> (14 + pole);
+  int64_t fr = 0, fi = 0;
+  if (enable) {
+    yr = saturate(ur - rr, 12);
+    yi = saturate(ui - ri, 12);
+    fr = saturate(ur - rr + pr, 18);
+    fi = saturate(ui - ri + pi, 18);
+  } else {
+    yr = ur;
+    yi = ui;
+  }
+
+  // Sign-error gradient, applied one sample late
+  const int64_t cr = yr < 0 ? -1 : 1;
+  const int64_t ci = yi < 0 ? -1 : 1;
+  const int64_t gr_full = cr * notch.fr + ci * notch.fi;
+  const int64_t gi_full = ci * notch.fr - cr * notch.fi;
+  const int64_t half = step > 0 ? int64_t(1) << (step - 1) : 0;
+  int64_t gr = 0, gi = 0;
+  if (enable && !blanked) {
+    gr = (gr_full + half) >> step;
+    gi = (gi_full + half) >> step;
+  }
+  if (enable) {
+    notch.zr = saturate(notch.zr + notch.gr, 16);
+    notch.zi = saturate(notch.zi + notch.gi, 16);
+  } else {
+    notch.zr = 0;
+    notch.zi = 0;
+  }
+  notch.gr = gr;
+  notch.gi = gi;
+  notch.fr = fr;
+  notch.fi = fi;
+}
+
+BusSample Dfe::step(int strobes, int xi, int xq) {
+  const bool absent = strobes == 0;
+  if (absent && seen_strobe) missing++;
+  if (strobes > 1) dropped += strobes - 1;
+  if ((absent && seen_strobe) || strobes > 1) slips++;
+  if (strobes > 0) seen_strobe = true;
+  const int64_t x[2] = {absent ? 0 : xi, absent ? 0 : xq};
+
+  // Settings of this sample
+  const bool dc_enable = regs.dc_ctrl & 1;
+  const int dc_shift = (regs.dc_ctrl >> 8) & 0xF;
+  const bool blank_enable = regs.blank_ctrl & 1;
+  const int hold_length = regs.blank_ctrl >> 16;
+  const int threshold = regs.blank_thresh & 0x3FF;
+  const int scale = regs.quant_scale & 0x3FF;
+
+  // DC removal
+  int64_t d[2], e[2];
+  for (int r = 0; r < 2; r++) {
+    const int64_t estimate = (acc[r] + (int64_t(1) << 15)) >> 16;
+    d[r] = 16 * x[r] - estimate;
+    e[r] = (x[r] << 20) - acc[r];
+  }
+
+  // Pulse blanking
+  const int64_t magnitude = std::max(std::llabs(d[0]), std::llabs(d[1]));
+  const bool over = !absent && magnitude > threshold;
+  const bool pulse = blank_enable && (over || hold > 0);
+  if (!blank_enable) hold = 0;
+  else if (over) hold = hold_length;
+  else if (hold > 0) hold--;
+  if (pulse) blank_count++;
+  const bool blanked = absent || pulse;
+  for (int r = 0; r < 2; r++) {
+    if (!dc_enable) acc[r] = 0;
+    else if (!blanked) acc[r] += e[r] >> dc_shift;
+  }
+
+  // Notches
+  int64_t ur = blanked ? 0 : d[0];
+  int64_t ui = blanked ? 0 : d[1];
+  for (int k = 0; k < 2; k++) {
+    const uint32_t ctrl = regs.notch_ctrl[k];
+    int64_t yr, yi;
+    run_notch(notch[k], ctrl & 1, (ctrl >> 8) & 0xF, (ctrl >> 16) & 0x7, blanked, ur, ui, yr, yi);
+    ur = yr;
+    ui = yi;
+  }
+
+  // Requantization
+  BusSample out;
+  out.blank = blanked;
+  if (!blanked) {
+    out.i = int(std::clamp<int64_t>((ur * scale) >> 13, -4, 3));
+    out.q = int(std::clamp<int64_t>((ui * scale) >> 13, -4, 3));
+  }
+
+  // Gain control
+  const int level = (regs.agc_ctrl >> 16) & 0xF;
+  const bool high = !absent && std::max(std::llabs(x[0]), std::llabs(x[1])) > level;
+  const uint32_t count = agc_count + (high ? 1 : 0);
+  const uint32_t samples = agc_samples + 1;
+  const uint32_t window = std::max<uint32_t>(regs.agc_window & 0xFFFFFF, 1);
+  bool window_end = samples >= window;
+  if (window_end) {
+    agc_count = 0;
+    agc_samples = 0;
+  } else {
+    agc_count = count;
+    agc_samples = samples;
+  }
+  if (regs.agc_ctrl & 1) {
+    gain = (regs.agc_ctrl >> 8) & 0x3F;
+  } else if (window_end) {
+    if (count > (regs.agc_high & 0xFFFFFF) && gain > 0) gain--;
+    else if (count < (regs.agc_low & 0xFFFFFF) && gain < 63) gain++;
+  }
+  return out;
+}
+
+// CODES
+std::vector<uint8_t> CodeStore::component(int slot, int first_word, int length) const {
+  std::vector<uint8_t> chips(length);
+  const uint32_t source = slots[slot][first_word];
+  if (!(source & (1u << 16))) {
+    const uint32_t base = source & 0x3FFF;
+    for (int j = 0; j < length; j++) chips[j] = (memory[(base + j / 32) & 0x3FFF] >> (j % 32)) & 1;
+    return chips;
+  }
+
+  // Gold pair
+  uint32_t taps[2], init[2], cycle[2], state[2];
+  for (int r = 0; r < 2; r++) {
+    taps[r] = slots[slot][first_word + 1 + 2 * r] & 0x3FFF;
+    init[r] = slots[slot][first_word + 2 + 2 * r] & 0x3FFF;
+    cycle[r] = (slots[slot][first_word + 2 + 2 * r] >> 16) & 0x3FFF;
+    state[r] = init[r];
+  }
+  for (int j = 0; j < length; j++) {
+    int chip = 0;
+    for (int r = 0; r < 2; r++) {
+      if (cycle[r] != 0 && j != 0 && j % int(cycle[r]) == 0) state[r] = init[r];
+      if (taps[r] != 0) chip ^= (state[r] >> (bit_length(taps[r]) - 1)) & 1;
+    }
+    chips[j] = uint8_t(chip);
+    for (int r = 0; r < 2; r++) {
+      const uint32_t feedback = __builtin_parity(state[r] & taps[r]);
+      state[r] = ((state[r] << 1) | feedback) & 0x3FFF;
+    }
+  }
+  return chips;
+}
+
+std::shared_ptr<const CodeImage> CodeStore::image(int slot) const {
+  auto image = std::make_shared<CodeImage>();
+  const uint32_t code = slots[slot][0];
+  image->length = (code & 0x3FFF) == 0 ? 16384 : int(code & 0x3FFF);
+  image->pilot = component(slot, 4, image->length);
+  image->data = (code & (1u << 16)) ? image->pilot : component(slot, 9, image->length);
+  return image;
+}
+
+// MODEL
+Model::Model(int engines, int bands) : engines_(engines), bands_(bands), channel_count_(3 * engines) {
+  reset();
+}
+
+void Model::reset() {
+  next_sample_ = 0;
+  for (int b = 0; b < kMaxBands; b++) {
+    dfe_[b] = Dfe();
+    bus_[b].assign(kDfeLatency, BusSample());
+    agc_due_[b].assign(2, 32);
+  }
+  for (int c = 0; c < kMaxChannels; c++) {
+    channels_[c] = Channel();
+    channels_[c].index = c;
+    lock_[c] = LockState();
+    loop_[c] = LoopControl();
+    gen_marks_[c].clear();
+    gen_marks_[c].push_back({-1000000, 0});
+  }
+  for (auto& set : lock_sets_) set = LockSet();
+  for (auto& set : loop_sets_)
+    for (auto& word : set) word = 0;
+  writes_.clear();
+  queue_.clear();
+  last_issue_ = -1000;
+  tic_period_ = 32736;
+  tic_enabled_ = false;
+  meas_enable_[0] = meas_enable_[1] = 0;
+  tic_ = TicWindow();
+  tic_count_ = 0;
+  tic_candidates_.clear();
+  for (int r = 0; r < 3; r++) {
+    expected_[r].clear();
+    skipped_[r] = produced_[r] = matched_[r] = 0;
+  }
+  outbox_.clear();
+}
+
+void Model::unmask_all() {
+  for (auto& ring : masks_)
+    for (auto& word : ring) word = 0;
+}
+
+int64_t Model::sample_of(int64_t cycle) const {
+  const int64_t offset = cycle - origin_;
+  return offset >= 0 ? offset / 3 : -((2 - offset) / 3);
+}
+
+uint32_t Model::dfe_counter(int band, int which) const {
+  const Dfe& dfe = dfe_[band];
+  if (which == 0) return std::min<uint32_t>(dfe.blank_count, 0xFFFFFFFFu);
+  return std::min<uint32_t>(dfe.missing, 0xFFFF) | (std::min<uint32_t>(dfe.dropped, 0xFFFF) << 16);
+}
+
+// REGISTER WRITES
+void Model::write(uint32_t addr, uint32_t data, uint32_t strb, int resp, int64_t lo_cycle, int64_t hi_cycle) {
+  PendingWrite write{addr, data, strb, resp, std::max<int64_t>(sample_of(lo_cycle), 0),
+                     std::max<int64_t>(sample_of(hi_cycle), 0)};
+  if (write.hi < next_sample_)
+    fail("register write at " + std::to_string(addr) + " reached the model after sample " +
+         std::to_string(write.hi) + " had been run");
+  auto place = writes_.end();
+  while (place != writes_.begin() && std::prev(place)->hi > write.hi) --place;
+  writes_.insert(place, write);
+}
+
+void Model::apply_write(const PendingWrite& write) {
+  const uint32_t addr = write.addr & 0xFFFFF;
+  const bool okay = write.resp == 0;
+
+  // Channels carry the response rules, so they see refused writes as well.
+  if (addr >= 0x08000 && addr < 0x08000 + 0x100 * kMaxChannels) {
+    const int c = (addr - 0x08000) >> 8;
+    if (c >= channel_count_) {
+      if (okay) fail("write to channel " + std::to_string(c) + " that the build lacks answered OKAY");
+      return;
+    }
+    channel_write(channels_[c], addr & 0xFF, write.data, write.strb, write);
+    return;
+  }
+  if (!okay) return;
+
+  if (addr >= 0x10000 && addr < 0x20000) {
+    uint32_t& word = code_.memory[(addr - 0x10000) >> 2];
+    word = merge(word, write.data, write.strb);
+  } else if (addr >= 0x05000 && addr < 0x06000) {
+    uint32_t& word = code_.slots[(addr - 0x05000) >> 6][(addr & 0x3F) >> 2];
+    word = merge(word, write.data, write.strb);
+  } else if (addr >= 0x02000 && addr < 0x02000 + 0x100 * uint32_t(bands_)) {
+    DfeRegs& regs = dfe_[(addr - 0x02000) >> 8].regs;
+    uint32_t* reg = nullptr;
+    switch (addr & 0xFF) {
+      case 0x00: reg = &regs.dc_ctrl; break;
+      case 0x08: reg = &regs.blank_ctrl; break;
+      case 0x0C: reg = &regs.blank_thresh; break;
+      case 0x20: reg = &regs.notch_ctrl[0]; break;
+      case 0x28: reg = &regs.notch_ctrl[1]; break;
+      case 0x30: reg = &regs.quant_scale; break;
+      case 0x40: reg = &regs.agc_ctrl; break;
+      case 0x44: reg = &regs.agc_window; break;
+      case 0x48: reg = &regs.agc_low; break;
+      case 0x4C: reg = &regs.agc_high; break;
+      default: break;
+    }
+    if (reg) *reg = merge(*reg, write.data, write.strb);
+  } else if (addr >= 0x01000 && addr < 0x02000) {
+    switch (addr & 0xFFF) {
+      case 0x008: tic_period_ = merge(tic_period_, write.data, write.strb); break;
+      case 0x00C: {
+        const bool enable = merge(tic_enabled_, write.data, write.strb) & 1;
+        if (enable && !tic_enabled_) {
+          tic_ = TicWindow();
+          tic_.first_lo = write.lo + tic_period_;
+          tic_.first_hi = write.hi + tic_period_;
+          tic_count_ = 0;
+          tic_candidates_.clear();
+        }
+        tic_enabled_ = enable;
+        break;
+      }
+      case 0x014: meas_enable_[0] = merge(meas_enable_[0], write.data, write.strb); break;
+      case 0x018: meas_enable_[1] = merge(meas_enable_[1], write.data, write.strb) & 0xFFFF; break;
+      default: break;
+    }
+  } else if (addr >= 0x04000 && addr < 0x04100) {
+    const int set = (addr - 0x04000) >> 6;
+    const int word = (addr & 0x3F) >> 2;
+    if (word < 9) loop_sets_[set][word] = merge(loop_sets_[set][word], write.data, write.strb);
+  } else if (addr >= 0x04800 && addr < 0x04900) {
+    LockSet& set = lock_sets_[(addr - 0x04800) >> 6];
+    uint32_t* words[8] = {&set.ctrl, &set.bump, &set.phase, &set.code, &set.misc, &set.cn0, &set.bit, &set.sec};
+    const int word = (addr & 0x3F) >> 2;
+    if (word < 8) *words[word] = merge(*words[word], write.data, write.strb);
+  }
+}
+
+static Words words_from(const StageRegs& stage) {
+  Words words;
+  words.slot = stage.code & 0x3F;
+  words.modulation = (stage.code >> 8) & 3;
+  words.band = (stage.code >> 12) & 1;
+  words.sinboc = (stage.code >> 13) & 1;
+  words.carr_inc = stage.carr;
+  words.code_inc = stage.rate;
+  words.early_late = stage.arms & 0x1FFF;
+  words.very = (stage.arms >> 16) & 0x1FFF;
+  return words;
+}
+
+static LoopConfig loops_from(const StageRegs& stage) {
+  return {bool(stage.loop & 1), int((stage.loop >> 4) & 3), int((stage.loop >> 8) & 3)};
+}
+
+static int modulus(uint32_t field) { return field == 0 ? 256 : int(field); }
+
+// Epochs of a running channel in samples (lo, hi]
+bool Model::epoch_between(const Channel& channel, int64_t lo, int64_t hi, bool commits_too) const {
+  for (const auto& [sample, commit] : channel.epochs)
+    if (sample > lo && sample <= hi && (commits_too || !commit)) return true;
+  return false;
+}
+
+int Model::gen_at_sample(const Channel& channel, int64_t sample) const {
+  int gen = 0;
+  for (const auto& [from, value] : channel.gens)
+    if (from <= sample) gen = value;
+  return gen;
+}
+
+void Model::set_gen(Channel& channel, int gen, int64_t sample) {
+  channel.gen = gen & 0xFF;
+  channel.gens.push_back({sample, channel.gen});
+  if (channel.gens.size() > 16) channel.gens.erase(channel.gens.begin());
+}
+
+void Model::channel_write(Channel& channel, uint32_t offset, uint32_t value, uint32_t strb,
+                          const PendingWrite& write) {
+  StageRegs& stage = channel.stage;
+  const bool okay = write.resp == 0;
+  uint32_t* reg = nullptr;
+  switch (offset) {
+    case 0x00: reg = &stage.code; break;
+    case 0x04: reg = &stage.carr; break;
+    case 0x08: reg = &stage.rate; break;
+    case 0x0C: reg = &stage.arms; break;
+    case 0x10: reg = &stage.loop; break;
+    case 0x14: reg = &stage.epoch; break;
+    case 0x18: reg = &stage.start_lo; break;
+    case 0x1C: reg = &stage.start_hi; break;
+    case 0x20: reg = &stage.start_chip; break;
+    case 0x24: reg = &stage.start_frac; break;
+    case 0x34: reg = &stage.cmd_gen; break;
+    case 0x44:
+      if (okay) channel.flags &= ~value;
+      return;
+    case 0x28: {
+      const int bits = __builtin_popcount(value & 7);
+      if (bits != 1) {
+        if ((bits == 0) != okay)
+          fail("CONTROL " + std::to_string(value) + " of channel " + std::to_string(channel.index) +
+               (okay ? " answered OKAY, expected SLVERR" : " answered SLVERR, expected OKAY"));
+        return;
+      }
+      if (value & 1) command_start(channel, write);
+      else if (value & 2) command_arm(channel, write);
+      else command_stop(channel, write);
+      return;
+    }
+    case 0x30: command_slew(channel, write); return;
+    case 0x38: command_immediate(channel, write, true); return;
+    case 0x3C: command_immediate(channel, write, false); return;
+    default: return;
+  }
+  if (okay) *reg = merge(*reg, value, strb);
+}
+
+// COMMANDS
+// A command is applied as if it reached the channel in the last sample of its write
+// window. Where an epoch inside the window would change the outcome, the test timing
+// is reported as ambiguous instead of guessed.
+void Model::command_start(Channel& channel, const PendingWrite& write) {
+  const int64_t start = (int64_t(channel.stage.start_hi & 0xFFFF) << 32) | channel.stage.start_lo;
+  const bool must_accept = start >= write.hi + kStartLead;
+  const bool must_refuse = start < write.lo + kStartLead;
+  const std::string name = "start of channel " + std::to_string(channel.index) + " at sample " +
+                           std::to_string(start) + " written in samples " + std::to_string(write.lo) +
+                           " to " + std::to_string(write.hi);
+  if (write.resp == 0 && must_refuse) fail(name + " answered OKAY, expected SLVERR");
+  if (write.resp != 0 && must_accept) fail(name + " answered SLVERR");
+  if (write.resp != 0) return;
+  if (epoch_between(channel, write.lo - 1, write.hi, true))
+    fail(name + ": an epoch of the old use falls inside the write window (ambiguous test timing)");
+
+  set_gen(channel, channel.gen + 1, write.hi);
+  channel.mode = Mode::Waiting;
+  channel.start_sample = start;
+  channel.start_chip = channel.stage.start_chip & 0x3FFF;
+  channel.start_frac = channel.stage.start_frac;
+  channel.start_words = words_from(channel.stage);
+  channel.start_loops = loops_from(channel.stage);
+  channel.start_code = code_.image(channel.start_words.slot);
+  channel.start_modulus1 = modulus(channel.stage.epoch & 0xFF);
+  channel.start_modulus2 = modulus((channel.stage.epoch >> 8) & 0xFF);
+  std::fill(std::begin(channel.acc), std::end(channel.acc), 0);
+  channel.blanked = 0;
+  channel.saturated = false;
+  channel.remainder = 0;
+  channel.pending = 0;
+  channel.armed = false;
+  channel.loops = channel.start_loops;
+  add_reseed(channel.index, channel.gen, false, channel.start_loops, 3 * write.hi + 2);
+}
+
+void Model::command_arm(Channel& channel, const PendingWrite& write) {
+  // Refused while a commit or start is pending (start pending lasts to the first epoch) and
+  // on a channel that is not running
+  const bool pending = channel.armed || channel.mode != Mode::Tracking;
+  const bool settling = channel.commit_sample >= 0 && channel.commit_sample + 40 >= write.lo;
+  const std::string name = "arm of channel " + std::to_string(channel.index);
+  if (write.resp == 0 && pending) fail(name + " while a commit or start was pending answered OKAY");
+  if (write.resp != 0 && !pending && !settling) fail(name + " with nothing pending answered SLVERR");
+  if (write.resp != 0) return;
+  channel.armed = true;
+  channel.guard = 0;
+  channel.guard_lo = int(std::min<int64_t>(
+      kCommitGuard, channel.crossings - channel.crossing_at[std::max<int64_t>(write.lo, 0) & 1023]));
+  channel.commit_words = words_from(channel.stage);
+  channel.commit_loops = loops_from(channel.stage);
+  channel.commit_code = code_.image(channel.commit_words.slot);
+  channel.commit_modulus1 = modulus(channel.stage.epoch & 0xFF);
+  channel.commit_modulus2 = modulus((channel.stage.epoch >> 8) & 0xFF);
+}
+
+void Model::command_stop(Channel& channel, const PendingWrite& write) {
+  const std::string name = "stop of channel " + std::to_string(channel.index);
+  if (write.resp != 0) {
+    fail(name + " answered SLVERR");
+    return;
+  }
+  if (epoch_between(channel, write.lo - 1, write.hi, true))
+    fail(name + ": an epoch falls inside the write window (ambiguous test timing)");
+  channel.mode = Mode::Idle;
+  set_gen(channel, channel.gen + 1, write.hi);
+  channel.armed = false;
+  add_reseed(channel.index, channel.gen, true, channel.loops, 3 * write.hi + 2);
+}
+
+void Model::command_slew(Channel& channel, const PendingWrite& write) {
+  const int wanted = channel.stage.cmd_gen & 0xFF;
+  const bool stale_lo = wanted != gen_at_sample(channel, write.lo);
+  const bool stale_hi = wanted != channel.gen;
+  const std::string name = "slew of channel " + std::to_string(channel.index);
+  if (write.resp == 0 && stale_lo && stale_hi) fail(name + " under a stale generation answered OKAY");
+  if (write.resp != 0 && !stale_lo && !stale_hi) fail(name + " under the current generation answered SLVERR");
+  if (write.resp != 0) {
+    channel.stale_write = true;
+    channel.flags |= 4;
+    return;
+  }
+  // An accepted slew taken before a commit epoch of its window was cleared by that commit.
+  if (stale_hi) return;
+  if (epoch_between(channel, write.lo, write.hi, false))
+    fail(name + ": an epoch falls inside the write window (ambiguous test timing)");
+  const int64_t amount = int64_t(int32_t(write.data)) * 4096;
+  channel.pending = saturate(channel.pending + amount, 44);
+}
+
+void Model::command_immediate(Channel& channel, const PendingWrite& write, bool carrier) {
+  const int wanted = channel.stage.cmd_gen & 0xFF;
+  const bool stale_lo = wanted != gen_at_sample(channel, write.lo);
+  const bool stale_hi = wanted != channel.gen;
+  const bool hardware = channel.loops.hardware;
+  const std::string name = std::string(carrier ? "IMM_CARR" : "IMM_RATE") + " of channel " +
+                           std::to_string(channel.index);
+  if (write.resp == 0 && (hardware || (stale_lo && stale_hi))) fail(name + " answered OKAY, expected SLVERR");
+  if (write.resp != 0 && !hardware && !stale_lo && !stale_hi) fail(name + " answered SLVERR");
+  if (write.resp != 0) {
+    if (!hardware) {
+      channel.stale_write = true;
+      channel.flags |= 4;
+    }
+    return;
+  }
+  if (stale_hi) return;
+  if (carrier) {
+    channel.words.carr_inc = write.data;
+    channel.bank_carr = write.data;
+  } else {
+    channel.words.code_inc = write.data;
+    channel.bank_code = write.data;
+  }
+}
+
+// SAMPLE STEP
+void Model::step(const int agc_seen[kMaxBands]) {
+  const int64_t n = next_sample_;
+  while (!writes_.empty() && writes_.front().hi < n) {
+    apply_write(writes_.front());
+    writes_.pop_front();
+  }
+
+  // Front end
+  BusSample input[kMaxBands];
+  for (int b = 0; b < bands_; b++) {
+    const int expected = agc_due_[b].front();
+    agc_due_[b].pop_front();
+    if (agc_seen[b] >= 0 && agc_seen[b] != expected)
+      fail("band " + std::to_string(b) + " agc_gain_o " + std::to_string(agc_seen[b]) + ", expected " +
+           std::to_string(expected));
+    bus_[b].push_back(dfe_[b].step(port_[b].strobes, port_[b].xi, port_[b].xq));
+    agc_due_[b].push_back(dfe_[b].gain);
+    input[b] = bus_[b].front();
+    bus_[b].pop_front();
+  }
+
+  // Channels in slot order, engines ascending inside a slot
+  for (int slot = 0; slot < 3; slot++)
+    for (int e = 0; e < engines_; e++) {
+      Channel& channel = channels_[3 * e + slot];
+      const int band = channel.words.band < bands_ ? channel.words.band : 0;
+      run_channel(channel, n, input[band]);
+    }
+
+  take_tic(n);
+  serve_queue(3 * n + 2, false);
+  next_sample_++;
+}
+
+Snapshot Model::snapshot(const Channel& channel) const {
+  Snapshot snap;
+  snap.gen = channel.gen;
+  snap.primary = channel.primary;
+  snap.secondary = channel.secondary;
+  if (channel.mode == Mode::DryRun || channel.mode == Mode::Tracking) {
+    snap.running = true;
+    snap.chip = uint32_t(channel.chip);
+    snap.frac = channel.frac;
+    snap.phase = channel.phase;
+    snap.cycles = uint32_t(channel.cycles);
+  }
+  snap.carr_inc = channel.bank_carr;
+  snap.code_inc = channel.bank_code;
+  return snap;
+}
+
+static const int kCos[16] = {8, 7, 6, 3, 0, -3, -6, -7, -8, -7, -6, -3, 0, 3, 6, 7};
+static const int kSin[16] = {0, 3, 6, 7, 8, 7, 6, 3, 0, -3, -6, -7, -8, -7, -6, -3};
+
+void Model::correlate(Channel& channel, const BusSample& sample) {
+  if (sample.blank) {
+    channel.blanked = std::min(channel.blanked + 1, 65535);
+    return;
+  }
+  const int level_i = 2 * sample.i + 1;
+  const int level_q = 2 * sample.q + 1;
+  const int k = channel.phase >> 28;
+  const int wiped_i = level_i * kCos[k] + level_q * kSin[k];
+  const int wiped_q = level_q * kCos[k] - level_i * kSin[k];
+
+  const CodeImage& code = *channel.code;
+  const int64_t span = int64_t(channel.length) << 32;
+  const int64_t prompt = (int64_t(channel.chip) << 32) | channel.frac;
+  const int64_t very = int64_t(channel.words.very) << 20;
+  const int64_t early_late = int64_t(channel.words.early_late) << 20;
+  const int64_t offsets[7] = {very, early_late, 0, -early_late, -very, 0, 0};
+  const int modulation = channel.words.modulation;
+  int replica[7];
+  for (int arm = 0; arm < 7; arm++) {
+    int64_t phase = prompt + offsets[arm];
+    if (phase < 0 && channel.behind) {
+      replica[arm] = 0;
+      continue;
+    }
+    if (phase < 0) phase += span;
+    if (phase >= span) phase -= span;
+    const int index = int(phase >> 32);
+    const uint32_t fraction = uint32_t(phase);
+    const bool data_arm = arm == 5;
+    const uint8_t bit = data_arm ? code.data[index] : code.pilot[index];
+    const int chip = bit ? -1 : 1;
+    const int s1 = (fraction >> 31) ? -1 : 1;
+    const int s6 = (((uint64_t(fraction) * 12) >> 32) & 1) ? -1 : 1;
+    int value = chip;
+    if (modulation == 2) value = chip * s1;
+    if (modulation == 3) {
+      if (channel.words.sinboc) value = 19 * chip * s1;
+      else value = data_arm ? chip * (19 * s1 + 6 * s6) : chip * (19 * s1 - 6 * s6);
+    }
+    replica[arm] = value;
+  }
+  replica[6] = replica[2] * (((channel.noise >> 14) & 1) ? -1 : 1);
+
+  for (int arm = 0; arm < 7; arm++) {
+    const int64_t sums[2] = {channel.acc[2 * arm] + int64_t(replica[arm]) * wiped_i,
+                             channel.acc[2 * arm + 1] + int64_t(replica[arm]) * wiped_q};
+    for (int r = 0; r < 2; r++) {
+      const int64_t clipped = saturate(sums[r], 26);
+      if (clipped != sums[r]) channel.saturated = true;
+      channel.acc[2 * arm + r] = int32_t(clipped);
+    }
+  }
+}
+
+void Model::run_channel(Channel& channel, int64_t n, const BusSample& sample) {
+  channel.crossing_at[n & 1023] = channel.crossings;
+  if (channel.mode == Mode::Idle) return;
+
+  // 1. start
+  if (channel.mode == Mode::Waiting) {
+    if (n != channel.start_sample) return;
+    channel.mode = Mode::DryRun;
+    channel.words = channel.start_words;
+    channel.loops = channel.start_loops;
+    channel.code = channel.start_code;
+    channel.length = channel.code->length;
+    channel.phase = 0;
+    channel.cycles = 0;
+    channel.chip = channel.start_chip;
+    channel.frac = channel.start_frac;
+    channel.noise = uint16_t(channel.index + 1);
+    channel.remainder = 0;
+    channel.armed = false;
+    channel.behind = false;
+    channel.modulus1 = channel.start_modulus1;
+    channel.modulus2 = channel.start_modulus2;
+    channel.epochs.clear();
+    return;
+  }
+
+  // 2. wipe and correlate
+  const double prompt_chips = channel.chip + channel.frac / 4294967296.0;
+  if (channel.mode == Mode::Tracking) correlate(channel, sample);
+
+  // 3. advance
+  const int64_t step = std::clamp<int64_t>(channel.remainder, -int64_t(channel.words.code_inc), kMaxSlewStep);
+  channel.remainder -= step;
+  const int64_t total = int64_t(channel.frac) + int64_t(channel.words.code_inc) + step;
+  const int carry = int(total >> 32);
+  channel.frac = uint32_t(total);
+  channel.chip += carry;
+  const bool epoch = channel.chip >= channel.length;
+  if (epoch) channel.chip -= channel.length;
+  const uint32_t before = channel.phase;
+  channel.phase = before + channel.words.carr_inc;
+  if (int32_t(channel.words.carr_inc) >= 0 && channel.phase < before) channel.cycles++;
+  if (int32_t(channel.words.carr_inc) < 0 && channel.phase > before) channel.cycles--;
+  if (carry > 0) {
+    const uint16_t g = channel.noise;
+    channel.noise = uint16_t(((g << 1) | (((g >> 14) ^ (g >> 13)) & 1)) & 0x7FFF);
+  }
+  channel.crossings += carry;
+  channel.crossing_at[n & 1023] = channel.crossings;
+  if (channel.armed) {
+    channel.guard = std::min(kCommitGuard, channel.guard + carry);
+    channel.guard_lo = std::min(kCommitGuard, channel.guard_lo + carry);
+  }
+  if (!epoch) return;
+
+  // 4. dump
+  if (channel.mode == Mode::DryRun) {
+    channel.mode = Mode::Tracking;
+    channel.behind = true;
+    channel.primary = 0;
+    channel.secondary = 0;
+    channel.bank_carr = channel.words.carr_inc;
+    channel.bank_code = channel.words.code_inc;
+    channel.epochs.push_back({n, true});
+    if (channel.epochs.size() > 8) channel.epochs.pop_front();
+    return;
+  }
+  channel.behind = false;
+  channel.primary = (channel.primary + 1) % channel.modulus1;
+  if (channel.primary == 0) channel.secondary = (channel.secondary + 1) % channel.modulus2;
+  Dump dump;
+  dump.channel = channel.index;
+  dump.slot = channel.index % 3;
+  dump.engine = channel.index / 3;
+  dump.gen = channel.gen;
+  dump.sample = n;
+  std::copy(std::begin(channel.acc), std::end(channel.acc), dump.acc);
+  dump.blanked = channel.blanked;
+  dump.saturated = channel.saturated;
+  dump.overrun = channel.overrun;
+  dump.stale_write = channel.stale_write;
+  dump.carr_inc = channel.words.carr_inc;
+  dump.code_inc = channel.words.code_inc;
+  dump.primary = channel.primary;
+  dump.secondary = channel.secondary;
+  dump.prompt_chips = prompt_chips;
+  add_dump(dump);
+  dumps_made++;
+  std::fill(std::begin(channel.acc), std::end(channel.acc), 0);
+  channel.blanked = 0;
+  channel.saturated = false;
+  channel.overrun = false;
+  channel.stale_write = false;
+
+  // 5. commit, else the pending slew moves
+  bool commit = false;
+  if (channel.armed) {
+    const bool due = channel.guard >= kCommitGuard;
+    const bool due_lo = channel.guard_lo >= kCommitGuard;
+    if (due != due_lo)
+      fail("commit of channel " + std::to_string(channel.index) +
+           ": the guard ends at this epoch for one end of the arm window only (ambiguous test timing)");
+    commit = due;
+  }
+  channel.epochs.push_back({n, commit});
+  if (channel.epochs.size() > 8) channel.epochs.pop_front();
+  if (commit) {
+    channel.armed = false;
+    channel.words = channel.commit_words;
+    channel.loops = channel.commit_loops;
+    channel.code = channel.commit_code;
+    channel.length = channel.code->length;
+    channel.modulus1 = channel.commit_modulus1;
+    channel.modulus2 = channel.commit_modulus2;
+    channel.remainder = 0;
+    channel.pending = 0;
+    channel.behind = true;
+    channel.commit_sample = n;
+    channel.bank_carr = channel.words.carr_inc;
+    channel.bank_code = channel.words.code_inc;
+    set_gen(channel, channel.gen + 1, n);
+    add_reseed(channel.index, channel.gen, false, channel.loops, 3 * n + channel.index % 3 + 3);
+  } else {
+    channel.remainder = saturate(channel.remainder + channel.pending, 44);
+    channel.pending = 0;
+  }
+}
+
+// TIC
+void Model::take_tic(int64_t n) {
+  if (!tic_enabled_) return;
+  if (!tic_.resolved) {
+    // Until the first measurement record shows the first TIC, every candidate is kept.
+    const int64_t period = std::max<uint32_t>(tic_period_, 1);
+    const int64_t k = n >= tic_.first_lo ? (n - tic_.first_lo) / period : -1;
+    if (k < 0 || n - k * period > tic_.first_hi) return;
+    std::vector<Snapshot> snaps(channel_count_);
+    for (int c = 0; c < channel_count_; c++) snaps[c] = snapshot(channels_[c]);
+    tic_candidates_.push_back({n, snaps});
+    return;
+  }
+  if (n < tic_.first || (n - tic_.first) % tic_period_ != 0) return;
+  const int64_t seq = tic_.seq_base + (n - tic_.first) / tic_period_;
+  for (int c = 0; c < channel_count_; c++)
+    if ((c < 32 ? meas_enable_[0] >> c : meas_enable_[1] >> (c - 32)) & 1)
+      make_measurement(c, n, snapshot(channels_[c]), seq);
+}
+
+void Model::resolve_tic(int64_t sample, int64_t seq) {
+  if (sample < tic_.first_lo || sample > tic_.first_hi)
+    fail("first TIC at sample " + std::to_string(sample) + ", expected within samples " +
+         std::to_string(tic_.first_lo) + " to " + std::to_string(tic_.first_hi));
+  if (seq != 1) fail("first TIC after the enable carries sequence " + std::to_string(seq) + ", expected 1");
+  tic_.resolved = true;
+  tic_.first = sample;
+  tic_.seq_base = seq;
+  for (const auto& [n, snaps] : tic_candidates_) {
+    if (n < sample || (n - sample) % tic_period_ != 0) continue;
+    for (int c = 0; c < channel_count_; c++)
+      if ((c < 32 ? meas_enable_[0] >> c : meas_enable_[1] >> (c - 32)) & 1)
+        make_measurement(c, n, snaps[c], seq + (n - sample) / tic_period_);
+  }
+  tic_candidates_.clear();
+}
+
+void Model::make_measurement(int channel, int64_t n, const Snapshot& snap, int64_t seq) {
+  Record record;
+  record.ring = 1;
+  record.channel = channel;
+  record.sample = n;
+  record.words_used = 16;
+  uint32_t* w = record.words;
+  w[0] = 2 | (uint32_t(channel) << 4) | (uint32_t(snap.gen) << 12) | (uint32_t(snap.running) << 20);
+  w[1] = uint32_t(seq & 0xFFFF) << 16;
+  w[2] = uint32_t(n);
+  w[3] = uint32_t((n >> 32) & 0xFFFF) | (uint32_t(snap.primary & 0xFF) << 16) |
+         (uint32_t(snap.secondary & 0xFF) << 24);
+  w[4] = snap.chip;
+  w[5] = snap.frac;
+  w[6] = snap.phase;
+  w[7] = snap.cycles;
+  w[8] = snap.carr_inc;
+  w[9] = snap.code_inc;
+  w[10] = uint32_t(seq);
+  for (int i = 0; i < 16; i++) record.mask[i] = 0xFFFFFFFF;
+  record.mask[1] = 0xFFFF0000;
+  emit(record);
+}
+
+// LOOP QUEUE
+void Model::add_reseed(int channel, int gen, bool stop, const LoopConfig& loops, int64_t clock) {
+  QueueEntry entry;
+  entry.reseed = true;
+  entry.entry_clock = clock;
+  entry.channel = channel;
+  entry.gen = gen;
+  entry.stop = stop;
+  entry.loops = loops;
+  gen_marks_[channel].push_back({clock, gen});
+  auto place = queue_.end();
+  while (place != queue_.begin() && std::prev(place)->entry_clock > clock) --place;
+  queue_.insert(place, entry);
+}
+
+void Model::add_dump(const Dump& dump) {
+  QueueEntry entry;
+  entry.dump = dump;
+  entry.channel = dump.channel;
+  entry.gen = dump.gen;
+  entry.entry_clock = 3 * dump.sample + dump.slot + 2;
+  auto place = queue_.end();
+  while (place != queue_.begin() && std::prev(place)->entry_clock > entry.entry_clock) --place;
+  queue_.insert(place, entry);
+}
+
+int Model::gen_at(int channel, int64_t clock) const {
+  int gen = 0;
+  for (const auto& mark : gen_marks_[channel])
+    if (mark.clock <= clock) gen = mark.gen;
+  return gen;
+}
+
+void Model::serve_queue(int64_t clock, bool drain) {
+  constexpr int64_t kWriteBack = 48;
+  constexpr int64_t kMargin = 30;
+  while (!queue_.empty()) {
+    QueueEntry& entry = queue_.front();
+    const int64_t issue = std::max(entry.entry_clock + 1, last_issue_ + 8);
+    if (!drain && issue + kWriteBack + kMargin > clock) return;
+    entry.issue_clock = issue;
+    last_issue_ = issue;
+    const int c = entry.channel;
+
+    if (entry.reseed) {
+      lock_reseed(entry);
+      LoopControl& control = loop_[c];
+      control = LoopControl();
+      control.hardware = entry.loops.hardware;
+      control.coef_set = entry.loops.coef_set;
+      control.lock_set = entry.loops.lock_set;
+      control.stopped = entry.stop;
+      queue_.pop_front();
+      continue;
+    }
+
+    // A dump is live when no reseed of its channel reached the loop between its arrival
+    // and its write-back and its generation is the newest one there.
+    const int64_t write_back = issue + kWriteBack;
+    bool reseed_after = false;
+    for (const auto& mark : gen_marks_[c]) {
+      if (mark.clock > entry.entry_clock && mark.clock <= write_back) reseed_after = true;
+      if (std::llabs(mark.clock - write_back) < 12 && mark.clock > entry.entry_clock + 12)
+        fail("channel " + std::to_string(c) + " reseed within 12 clocks of the write-back of the dump of sample " +
+             std::to_string(entry.dump.sample) + " (ambiguous test timing)");
+    }
+    const bool live = !reseed_after && entry.dump.gen == gen_at(c, write_back);
+    const LockResult lock = lock_dump(entry.dump);
+    make_dump_record(entry, lock, live);
+    queue_.pop_front();
+  }
+}
+
+// LOCK DETECTORS
+static const int kLogTable[64] = {0,   23,  45,  68,  90,  111, 132, 153, 174, 194, 214, 234, 254,
+                                  273, 292, 311, 330, 348, 366, 384, 402, 419, 436, 454, 470, 487,
+                                  504, 520, 536, 552, 568, 584, 599, 614, 629, 644, 659, 674, 689,
+                                  703, 717, 731, 745, 759, 773, 787, 800, 813, 827, 840, 853, 866,
+                                  879, 891, 904, 916, 929, 941, 953, 965, 977, 989, 1001, 1012};
+
+int lock_log2(uint64_t x) {
+  if (x == 0) return 0;
+  const int e = bit_length(x) - 1;
+  const int64_t m = (e >= 6 ? int64_t(x >> (e - 6)) : int64_t(x << (6 - e))) - 64;
+  return 1024 * e + kLogTable[m];
+}
+
+void Model::lock_reseed(const QueueEntry& entry) {
+  LockState& state = lock_[entry.channel];
+  state = LockState();
+  state.gen = entry.gen;
+  state.reseeded = true;
+  state.active = !entry.stop;
+  state.set = entry.loops.lock_set;
+}
+
+LockResult Model::lock_dump(const Dump& dump) {
+  LockState& state = lock_[dump.channel];
+  LockResult result;
+  if (!state.reseeded || !state.active || state.gen != dump.gen) return result;
+  const LockSet& set = lock_sets_[state.set];
+
+  const int64_t ip = dump.acc[4], qp = dump.acc[5];
+  const int64_t in = dump.acc[12], qn = dump.acc[13];
+  const int64_t pow_p = ip * ip + qp * qp;
+  const int64_t pow_n = in * in + qn * qn;
+  const int64_t nbd = ip * ip - qp * qp;
+  const int phase_shift = (set.phase >> 16) & 0xF;
+  const int power_shift = (set.code >> 16) & 0xF;
+  if (state.count == 0) {
+    state.fd = nbd;
+    state.fw = pow_p;
+    state.fp = pow_p;
+    state.fn = pow_n;
+  } else {
+    state.fd += (nbd - state.fd) >> phase_shift;
+    state.fw += (pow_p - state.fw) >> phase_shift;
+    state.fp += (pow_p - state.fp) >> power_shift;
+    state.fn += (pow_n - state.fn) >> power_shift;
+  }
+  state.count = std::min(state.count + 1, 255);
+  const int lock_min = set.misc & 0xFF;
+  const __int128 pl_on = set.phase & 0xFF, pl_off = (set.phase >> 8) & 0xFF;
+  const __int128 cl_on = set.code & 0xFF, cl_off = (set.code >> 8) & 0xFF;
+  if (state.count < lock_min) {
+    state.pl = false;
+    state.cl = false;
+  } else {
+    state.pl = state.pl ? __int128(256) * state.fd >= pl_off * state.fw
+                        : __int128(256) * state.fd > pl_on * state.fw;
+    state.cl = state.cl ? __int128(16) * state.fp >= cl_off * state.fn
+                        : __int128(16) * state.fp > cl_on * state.fn;
+  }
+
+  const int64_t d = state.fp - state.fn;
+  int64_t cn0 = 0;
+  if (d > 0) {
+    const int64_t delta = lock_log2(uint64_t(d)) - lock_log2(uint64_t(state.fn));
+    cn0 = ((771 * delta) >> 10) + int64_t(set.cn0 & 0xFFFF);
+    cn0 = std::clamp<int64_t>(cn0, 0, 65535);
+  }
+  result.phase_lock = state.pl;
+  result.code_lock = state.cl;
+  result.cn0 = int(cn0);
+  return result;
+}
+
+// DISCRIMINATORS
+static const int kAtanTable[16] = {131072, 77376, 40884, 20753, 10417, 5213, 2607, 1304,
+                                   652,    326,   163,   81,    41,    20,    10,   5};
+
+int atan2q(int64_t x, int64_t y, bool four) {
+  if (x == 0 && y == 0) return 0;
+  int64_t z = 0;
+  if (x < 0) {
+    x = -x;
+    y = -y;
+    z = four ? (int64_t(1) << 19) : 0;
+  }
+  int64_t big_x = 8 * x, big_y = 8 * y;
+  for (int k = 0; k < 16; k++) {
+    const int64_t old_x = big_x;
+    if (big_y >= 0) {
+      big_x += big_y >> k;
+      big_y -= old_x >> k;
+      z += kAtanTable[k];
+    } else {
+      big_x -= big_y >> k;
+      big_y += old_x >> k;
+      z -= kAtanTable[k];
+    }
+    big_x = sign_extend(uint64_t(big_x), 24);
+    big_y = sign_extend(uint64_t(big_y), 24);
+    z &= 0xFFFFF;
+  }
+  return int(sign_extend(uint64_t(((z + 8) & 0xFFFFF) >> 4), 16));
+}
+
+int normalize_shift(const int64_t* values, int count) {
+  uint64_t merged = 0;
+  for (int i = 0; i < count; i++) merged |= uint64_t(values[i] >= 0 ? values[i] : -values[i] - 1);
+  return std::max(0, bit_length(merged) - 17);
+}
+
+void Model::make_dump_record(const QueueEntry& entry, const LockResult& lock, bool live) {
+  const Dump& dump = entry.dump;
+  LoopControl& control = loop_[dump.channel];
+  const uint32_t loop_ctrl = loop_sets_[control.coef_set][0];
+  const bool four = (loop_ctrl & 2) && lock.sec_sync;
+
+  // Normalized arms E, P and L
+  int64_t values[6];
+  for (int i = 0; i < 6; i++) values[i] = dump.acc[2 + i];
+  const int shift = normalize_shift(values, 6);
+  int64_t norm[6];
+  for (int i = 0; i < 6; i++) norm[i] = values[i] >> shift;
+  const int64_t ei = norm[0], eq = norm[1], pi = norm[2], pq = norm[3], li = norm[4], lq = norm[5];
+
+  const int e_p = atan2q(pi, pq, four);
+  int e_f = 0;
+  if (control.prev_valid) {
+    int64_t pair[2] = {control.prev_i * pi + control.prev_q * pq, control.prev_i * pq - control.prev_q * pi};
+    const int fll_shift = normalize_shift(pair, 2);
+    e_f = atan2q(pair[0] >> fll_shift, pair[1] >> fll_shift, four);
+  }
+  int64_t num, den;
+  if (loop_ctrl & 1) {
+    const int64_t early = ei * ei + eq * eq, late = li * li + lq * lq;
+    num = early - late;
+    den = early + late;
+  } else {
+    num = (ei - li) * pi + (eq - lq) * pq;
+    den = pi * pi + pq * pq;
+  }
+  int64_t e_d = 0;
+  if (den != 0) {
+    const int64_t magnitude = std::min<int64_t>((std::llabs(num) << 12) / den, 32767);
+    e_d = num < 0 ? -magnitude : magnitude;
+  }
+
+  const bool held = control.prev_valid;
+  if (live) {
+    control.count = std::min(control.count + 1, 0xFFFF);
+    control.prev_valid = true;
+    control.prev_i = int32_t(pi);
+    control.prev_q = int32_t(pq);
+  }
+  const int count = control.count;
+
+  Record record;
+  record.ring = 0;
+  record.channel = dump.channel;
+  record.sample = dump.sample;
+  record.prompt_chips = dump.prompt_chips;
+  record.stale = !live;
+  uint32_t* w = record.words;
+  w[0] = 1 | (uint32_t(dump.channel) << 4) | (uint32_t(dump.gen) << 12);
+  w[0] |= 1u << 20;  // no update: software loops or stale
+  w[0] |= uint32_t(dump.saturated) << 21;
+  w[0] |= uint32_t(dump.overrun) << 22;
+  w[0] |= uint32_t(!control.hardware) << 23;
+  w[0] |= uint32_t(lock.phase_lock) << 24 | uint32_t(lock.code_lock) << 25;
+  w[0] |= uint32_t(lock.bit_sync) << 26 | uint32_t(lock.sec_sync) << 27;
+  w[0] |= uint32_t(dump.stale_write) << 28;
+  w[1] = uint32_t(count & 0xFFFF) << 16;
+  w[2] = uint32_t(dump.sample);
+  w[3] = uint32_t((dump.sample >> 32) & 0xFFFF) | (uint32_t(dump.primary & 0xFF) << 16) |
+         (uint32_t(dump.secondary & 0xFF) << 24);
+  w[4] = uint32_t(dump.blanked);
+  for (int i = 0; i < kNumAccs; i++) w[5 + i] = uint32_t(dump.acc[i]);
+  w[19] = dump.carr_inc;
+  w[20] = dump.code_inc;
+  w[21] = (uint32_t(e_p) & 0xFFFF) | (uint32_t(e_f) << 16);
+  w[22] = (uint32_t(e_d) & 0xFFFF) | (uint32_t(shift) << 16) | (uint32_t(four) << 21) | (uint32_t(held) << 22) |
+          (uint32_t(lock.block_end) << 24) | (uint32_t(lock.sec_chip) << 25) | (uint32_t(lock.jumped) << 26) |
+          (uint32_t(!live) << 27) | (uint32_t(control.coef_set) << 28) | (uint32_t(control.stopped) << 30);
+  w[26] = uint32_t(lock.cn0) << 16;
+  w[27] = uint32_t(lock.epoch_index & 0xFF) | (1u << 8);
+  w[28] = uint32_t(values[2]);
+  w[29] = uint32_t(values[3]);
+  for (int i = 0; i < kRecordWords; i++) record.mask[i] = 0xFFFFFFFF;
+  record.mask[1] = 0xFFFF0000;
+  if (!expect_loop_fields)
+    for (int i = 21; i < kRecordWords; i++) record.mask[i] = 0;
+  if (control.hardware) {
+    // Hardware loops are outside this model: only the correlator words are compared.
+    record.mask[0] &= ~((1u << 20) | (1u << 29));
+    for (int i = 21; i < kRecordWords; i++) record.mask[i] = 0;
+  }
+  emit(record);
+}
+
+// RECORD CHECKS
+void Model::emit(Record& record) {
+  for (int i = 0; i < kRecordWords; i++) record.mask[i] &= ~masks_[record.ring][i];
+  expected_[record.ring].push_back(record);
+  produced_[record.ring]++;
+  outbox_.push_back(record);
+  while (outbox_.size() > 4096) outbox_.pop_front();
+}
+
+bool Model::next_expected(Record& record) {
+  if (outbox_.empty()) return false;
+  record = outbox_.front();
+  outbox_.pop_front();
+  return true;
+}
+
+static const char* field_name(int type, int word) {
+  static const char* dump_names[kRecordWords] = {
+      "header", "lost and count", "sample low", "sample high and epochs", "blanked", "VE I", "VE Q", "E I",
+      "E Q", "P I", "P Q", "L I", "L Q", "VL I", "VL Q", "DP I", "DP Q", "N I", "N Q", "carrier increment",
+      "code increment", "e_p and e_f", "e_d and loop flags", "Wc", "Wd", "update sample low",
+      "update sample high and C/N0", "epoch index and n", "S of P I", "S of P Q", "F'", "C'"};
+  static const char* meas_names[16] = {"header", "lost and TIC sequence", "TIC sample low",
+                                       "TIC sample high and epochs", "code chip", "code fraction",
+                                       "carrier phase", "carrier cycles", "carrier increment", "code increment",
+                                       "TIC sequence", "zero", "zero", "zero", "zero", "zero"};
+  if (type == 2 && word < 16) return meas_names[word];
+  return dump_names[word];
+}
+
+bool Model::check_record(int ring, uint32_t index, const uint32_t words[kRecordWords]) {
+  const int type = words[0] & 0xF;
+  const int channel = (words[0] >> 4) & 0xFF;
+  const int64_t sample = int64_t(words[2]) | (int64_t(words[3] & 0xFFFF) << 32);
+  if (type == 2 && ring == 1 && tic_enabled_ && !tic_.resolved) resolve_tic(sample, words[10]);
+  records_checked++;
+
+  auto& queue = expected_[ring];
+  size_t position = 0;
+  while (position < queue.size() && !(queue[position].channel == channel && queue[position].sample == sample &&
+                                      int(queue[position].words[0] & 0xF) == type))
+    position++;
+  if (position == queue.size()) {
+    char text[200];
+    std::snprintf(text, sizeof text, "ring %d index %u: unexpected record type %d channel %d sample %lld", ring,
+                  index, type, channel, (long long)sample);
+    fail(text);
+    return false;
+  }
+  skipped_[ring] += position;
+  const Record expected = queue[position];
+  queue.erase(queue.begin(), queue.begin() + position + 1);
+  matched_[ring]++;
+
+  bool same = true;
+  for (int i = 0; i < expected.words_used; i++) {
+    const uint32_t mask = expected.mask[i];
+    if (((words[i] ^ expected.words[i]) & mask) == 0) continue;
+    same = false;
+    char text[240];
+    std::snprintf(text, sizeof text,
+                  "ring %d index %u channel %d sample %lld word %d (%s): seen %08x, expected %08x, differing bits %08x",
+                  ring, index, channel, (long long)sample, i, field_name(type, i), words[i], expected.words[i],
+                  (words[i] ^ expected.words[i]) & mask);
+    fail(text);
+  }
+  return same;
+}
+
+int Model::final_check(int ring, uint32_t published, uint32_t lost, int64_t cutoff) {
+  uint64_t missing = skipped_[ring];
+  for (const Record& record : expected_[ring])
+    if (record.sample < cutoff) missing++;
+  std::printf("model ring %d: %llu produced, %llu matched, %llu skipped, %zu not yet due; WR_INDEX %u LOST %u\n",
+              ring, (unsigned long long)produced_[ring], (unsigned long long)matched_[ring],
+              (unsigned long long)skipped_[ring], expected_[ring].size(), published, lost);
+  if (missing > lost) {
+    char text[200];
+    std::snprintf(text, sizeof text, "ring %d: %llu records neither seen nor counted in LOST %u", ring,
+                  (unsigned long long)missing, lost);
+    fail(text);
+  }
+  return errors;
+}
+
+uint64_t Model::skipped(int ring) const { return skipped_[ring]; }
+
+// PLANNING HELPERS
+int64_t Model::next_epoch(int index, int64_t after) const {
+  const Channel& channel = channels_[index];
+  if (channel.mode != Mode::Tracking && channel.mode != Mode::DryRun) return -1;
+  int64_t chip = channel.chip, remainder = channel.remainder, pending = channel.pending;
+  uint32_t frac = channel.frac;
+  bool dry = channel.mode == Mode::DryRun;
+  for (int64_t n = next_sample_; n < next_sample_ + (int64_t(1) << 24); n++) {
+    const int64_t step = std::clamp<int64_t>(remainder, -int64_t(channel.words.code_inc), kMaxSlewStep);
+    remainder -= step;
+    const int64_t total = int64_t(frac) + int64_t(channel.words.code_inc) + step;
+    frac = uint32_t(total);
+    chip += total >> 32;
+    if (chip < channel.length) continue;
+    chip -= channel.length;
+    if (n >= after) return n;
+    if (!dry) {
+      remainder = saturate(remainder + pending, 44);
+      pending = 0;
+    }
+    dry = false;
+  }
+  return -1;
+}
+
+double Model::prompt_chips(int index) const {
+  const Channel& channel = channels_[index];
+  return channel.chip + channel.frac / 4294967296.0;
+}
+
+}  // namespace svr

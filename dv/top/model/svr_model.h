@@ -1,0 +1,376 @@
+#pragma once
+
+#include <array>
+#include <cstdint>
+#include <deque>
+#include <memory>
+#include <string>
+#include <vector>
+
+namespace svr {
+
+// FIXED NUMBERS
+constexpr int kMaxChannels = 48;
+constexpr int kMaxBands = 2;
+constexpr int kNumAccs = 14;
+constexpr int kRecordWords = 32;
+constexpr int kDfeLatency = 4;
+constexpr int kStartLead = 64;
+constexpr int kCommitGuard = 64;
+constexpr int64_t kMaxSlewStep = int64_t(1) << 28;
+
+int64_t saturate(int64_t value, int bits);
+
+// SAMPLE FRONT END
+struct BusSample {
+  bool blank = true;
+  int i = 0;  // 3-bit codes, level 2c+1
+  int q = 0;
+};
+
+struct DfeRegs {
+  uint32_t dc_ctrl = 0x0000'0C01;
+  uint32_t blank_ctrl = 0;
+  uint32_t blank_thresh = 192;
+  uint32_t notch_ctrl[2] = {0x0004'0600, 0x0004'0600};
+  uint32_t quant_scale = 384;
+  uint32_t agc_ctrl = 0x0003'2000;
+  uint32_t agc_window = 4096;
+  uint32_t agc_low = 512;
+  uint32_t agc_high = 768;
+};
+
+struct Notch {
+  int64_t zr = 0, zi = 0;  // zero, 2^-14
+  int64_t fr = 0, fi = 0;  // pole state of the previous sample
+  int64_t gr = 0, gi = 0;  // gradient of the previous sample
+};
+
+class Dfe {
+ public:
+  DfeRegs regs;
+  int64_t acc[2] = {0, 0};  // DC accumulators, 2^-20 LSB
+  int hold = 0;
+  Notch notch[2];
+  uint32_t agc_count = 0;
+  uint32_t agc_samples = 0;
+  int gain = 32;
+  bool seen_strobe = false;
+  uint32_t blank_count = 0;
+  uint32_t missing = 0;
+  uint32_t dropped = 0;
+  uint64_t slips = 0;
+
+  // One sample period: strobes seen and the values of the first.
+  BusSample step(int strobes, int xi, int xq);
+};
+
+// CODES
+struct CodeImage {
+  int length = 0;
+  std::vector<uint8_t> pilot;  // 1 means -1
+  std::vector<uint8_t> data;
+};
+
+class CodeStore {
+ public:
+  std::vector<uint32_t> memory = std::vector<uint32_t>(16384, 0);
+  uint32_t slots[64][16] = {};
+
+  std::shared_ptr<const CodeImage> image(int slot) const;
+
+ private:
+  std::vector<uint8_t> component(int slot, int first_word, int length) const;
+};
+
+// CHANNELS
+struct Words {
+  int slot = 0;
+  int modulation = 0;
+  int band = 0;
+  bool sinboc = false;
+  uint32_t carr_inc = 0;
+  uint32_t code_inc = 0;
+  int early_late = 0;  // 2^-12 chip
+  int very = 0;
+};
+
+struct LoopConfig {
+  bool hardware = false;
+  int coef_set = 0;
+  int lock_set = 0;
+};
+
+struct StageRegs {
+  uint32_t code = 0, carr = 0, rate = 0, arms = 0, loop = 0, epoch = 0;
+  uint32_t start_lo = 0, start_hi = 0, start_chip = 0, start_frac = 0;
+  uint32_t cmd_gen = 0;
+};
+
+enum class Mode { Idle, Waiting, DryRun, Tracking };
+
+struct Snapshot {
+  uint32_t chip = 0, frac = 0, phase = 0, cycles = 0;
+  uint32_t carr_inc = 0, code_inc = 0;
+  int gen = 0;
+  bool running = false;
+  int primary = 0, secondary = 0;
+};
+
+struct Channel {
+  int index = 0;
+  Mode mode = Mode::Idle;
+  int gen = 0;
+  Words words;
+  LoopConfig loops;
+  std::shared_ptr<const CodeImage> code;
+  int length = 1;
+  uint32_t phase = 0;
+  int32_t cycles = 0;
+  int chip = 0;
+  uint32_t frac = 0;
+  int64_t remainder = 0;
+  int64_t pending = 0;
+  uint16_t noise = 1;
+  bool behind = false;  // after a dry-run or commit epoch, until the next epoch
+  int modulus1 = 1, modulus2 = 1;
+  int primary = 0, secondary = 0;
+  uint32_t bank_carr = 0, bank_code = 0;  // increments of the bank in force, for TIC records
+
+  // pending start
+  int64_t start_sample = 0;
+  int start_chip = 0;
+  uint32_t start_frac = 0;
+  Words start_words;
+  LoopConfig start_loops;
+  std::shared_ptr<const CodeImage> start_code;
+  int start_modulus1 = 1, start_modulus2 = 1;
+
+  // armed commit
+  bool armed = false;
+  int guard = 0;     // chip crossings since the end of the write window
+  int guard_lo = 0;  // the same from its start, to find ambiguous commits
+  Words commit_words;
+  LoopConfig commit_loops;
+  std::shared_ptr<const CodeImage> commit_code;
+  int commit_modulus1 = 1, commit_modulus2 = 1;
+  int64_t commit_sample = -1;  // sample of the last commit epoch
+
+  // integration
+  int32_t acc[kNumAccs] = {};
+  int blanked = 0;
+  bool saturated = false;
+  bool stale_write = false;
+  bool overrun = false;
+  uint32_t flags = 0;  // FLAGS register view
+  StageRegs stage;
+
+  // recent history, to judge commands whose arrival is known only within a window
+  std::deque<std::pair<int64_t, bool>> epochs;  // sample, commit
+  std::vector<std::pair<int64_t, int>> gens;     // sample after which the generation holds
+  int64_t crossings = 0;
+  int64_t crossing_at[1024] = {};
+};
+
+// LOOP AND LOCK
+struct LockSet {
+  uint32_t ctrl = 0, bump = 0x0201'0810, phase = 0x0004'4D80, code = 0x0006'2028;
+  uint32_t misc = 0x0000'0108, cn0 = 0x0000'1E00, bit = 0x0040'0306, sec = 0x0014'0000;
+};
+
+struct LockState {
+  int gen = 0;
+  bool reseeded = false;
+  bool active = false;
+  int set = 0;
+  int64_t fd = 0, fw = 0, fp = 0, fn = 0;
+  int count = 0;
+  bool pl = false, cl = false;
+};
+
+struct LockResult {
+  bool phase_lock = false, code_lock = false, bit_sync = false, sec_sync = false;
+  int cn0 = 0;
+  int epoch_index = 0;
+  bool sec_chip = false;
+  bool block_end = true;
+  bool jumped = false;
+};
+
+struct LoopControl {
+  bool hardware = false;
+  bool stopped = false;
+  int coef_set = 0;
+  int lock_set = 0;
+  bool prev_valid = false;
+  int32_t prev_i = 0, prev_q = 0;
+  int count = 0;
+};
+
+struct Dump {
+  int channel = 0;
+  int slot = 0;
+  int engine = 0;
+  int gen = 0;
+  int64_t sample = 0;
+  int32_t acc[kNumAccs] = {};
+  int blanked = 0;
+  bool saturated = false;
+  bool overrun = false;
+  bool stale_write = false;
+  uint32_t carr_inc = 0, code_inc = 0;
+  int primary = 0, secondary = 0;
+  double prompt_chips = 0;  // prompt phase used for the epoch sample
+};
+
+struct QueueEntry {
+  bool reseed = false;
+  int64_t entry_clock = 0;
+  int64_t issue_clock = 0;
+  Dump dump;
+  int channel = 0;
+  int gen = 0;
+  bool stop = false;
+  LoopConfig loops;
+};
+
+// RECORDS
+struct Record {
+  int ring = 0;
+  uint32_t words[kRecordWords] = {};
+  uint32_t mask[kRecordWords] = {};  // set bits are compared
+  int words_used = 32;
+  int channel = 0;
+  int64_t sample = 0;
+  double prompt_chips = 0;
+  bool stale = false;
+};
+
+struct PendingWrite {
+  uint32_t addr = 0, data = 0, strb = 0xF;
+  int resp = 0;
+  int64_t lo = 0, hi = 0;  // samples
+};
+
+struct TicWindow {
+  int64_t first_lo = 0, first_hi = 0;
+  bool resolved = false;
+  int64_t first = 0;
+  int64_t seq_base = -1;
+};
+
+class Model {
+ public:
+  Model(int engines, int bands);
+
+  void reset();
+  void set_origin(int64_t cycle) { origin_ = cycle; }
+  int64_t sample_of(int64_t cycle) const;
+
+  // One sample period of the ports, bands in order, then the step.
+  void port(int band, int strobes, int xi, int xq) { port_[band] = {strobes, xi, xq}; }
+  void step(const int agc_seen[kMaxBands]);
+  int64_t now() const { return next_sample_; }
+
+  void write(uint32_t addr, uint32_t data, uint32_t strb, int resp, int64_t lo_cycle, int64_t hi_cycle);
+
+  bool next_expected(Record& record);
+  bool check_record(int ring, uint32_t index, const uint32_t words[kRecordWords]);
+  void resolve_tic(int64_t sample, int64_t seq);
+  int final_check(int ring, uint32_t published, uint32_t lost, int64_t cutoff);
+  uint64_t skipped(int ring) const;
+
+  int64_t next_epoch(int channel, int64_t after) const;
+  double prompt_chips(int channel) const;
+  int generation(int channel) const { return channels_[channel].gen; }
+  int agc(int band) const { return dfe_[band].gain; }
+  uint32_t dfe_counter(int band, int which) const;
+
+  void mask_word(int ring, int word, uint32_t bits) { masks_[ring][word] |= bits; }
+  void unmask_all();
+  bool expect_loop_fields = true;
+
+  int errors = 0;
+  int records_checked = 0;
+  int dumps_made = 0;
+  int fail(const std::string& text);
+
+ private:
+  int engines_;
+  int bands_;
+  int channel_count_;
+  int64_t origin_ = 0;
+  int64_t next_sample_ = 0;
+
+  struct PortPeriod {
+    int strobes = 0, xi = 0, xq = 0;
+  };
+  PortPeriod port_[kMaxBands];
+  Dfe dfe_[kMaxBands];
+  std::deque<BusSample> bus_[kMaxBands];
+  std::deque<int> agc_due_[kMaxBands];
+
+  CodeStore code_;
+  Channel channels_[kMaxChannels];
+  std::deque<PendingWrite> writes_;
+
+  LockSet lock_sets_[4];
+  uint32_t loop_sets_[4][9] = {};
+  LockState lock_[kMaxChannels];
+  LoopControl loop_[kMaxChannels];
+  std::deque<QueueEntry> queue_;
+  int64_t last_issue_ = -1000;
+  struct GenMark {
+    int64_t clock;
+    int gen;
+  };
+  std::vector<GenMark> gen_marks_[kMaxChannels];
+
+  uint32_t tic_period_ = 32736;
+  bool tic_enabled_ = false;
+  uint32_t meas_enable_[2] = {0, 0};
+  TicWindow tic_;
+  int64_t tic_count_ = 0;
+  std::deque<std::pair<int64_t, std::vector<Snapshot>>> tic_candidates_;
+
+  std::deque<Record> expected_[3];
+  std::deque<Record> outbox_;
+  uint32_t masks_[3][kRecordWords] = {};
+  uint64_t skipped_[3] = {0, 0, 0};
+  uint64_t produced_[3] = {0, 0, 0};
+  uint64_t matched_[3] = {0, 0, 0};
+
+  void apply_write(const PendingWrite& write);
+  void channel_write(Channel& channel, uint32_t offset, uint32_t value, uint32_t strb,
+                     const PendingWrite& write);
+  void command_start(Channel& channel, const PendingWrite& write);
+  void command_arm(Channel& channel, const PendingWrite& write);
+  void command_stop(Channel& channel, const PendingWrite& write);
+  void command_slew(Channel& channel, const PendingWrite& write);
+  void command_immediate(Channel& channel, const PendingWrite& write, bool carrier);
+  bool epoch_between(const Channel& channel, int64_t lo, int64_t hi, bool commits_too) const;
+  int gen_at_sample(const Channel& channel, int64_t sample) const;
+  void set_gen(Channel& channel, int gen, int64_t sample);
+
+  void run_channel(Channel& channel, int64_t n, const BusSample& sample);
+  void correlate(Channel& channel, const BusSample& sample);
+  Snapshot snapshot(const Channel& channel) const;
+  void take_tic(int64_t n);
+
+  void add_reseed(int channel, int gen, bool stop, const LoopConfig& loops, int64_t clock);
+  void add_dump(const Dump& dump);
+  void serve_queue(int64_t clock, bool drain);
+  LockResult lock_dump(const Dump& dump);
+  void lock_reseed(const QueueEntry& entry);
+  int gen_at(int channel, int64_t clock) const;
+  void make_dump_record(const QueueEntry& entry, const LockResult& lock, bool live);
+  void make_measurement(int channel, int64_t n, const Snapshot& snap, int64_t seq);
+  void emit(Record& record);
+};
+
+// Loop arithmetic shared with the unit rules
+int atan2q(int64_t x, int64_t y, bool four);
+int normalize_shift(const int64_t* values, int count);
+int lock_log2(uint64_t x);
+
+}  // namespace svr

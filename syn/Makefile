@@ -1,0 +1,79 @@
+SHELL := bash
+.SHELLFLAGS := -eu -o pipefail -c
+export TMPDIR := /tmp
+
+ROOT := $(abspath ..)
+SYN := $(abspath .)
+BUILD := $(ROOT)/build/syn
+UNITS := dfe code corr ctx loop lock rsmp fft acq host
+FULL ?= 0
+PERIOD_PS := 10182
+JOBS ?= $(shell nproc)
+ABC_SCRIPT ?= $(FLOW_HOME)/scripts/abc_speed.script
+
+TOPS := $(addprefix svr_,$(UNITS))
+ifeq ($(FULL),1)
+TOPS += svr_top
+endif
+
+RTL := $(shell find $(ROOT)/rtl -name '*.sv' -o -name '*.f')
+SCRIPTS := synth.tcl
+
+.PHONY: synth pnr check-env
+.DELETE_ON_ERROR:
+.SECONDARY:
+
+synth: check-env
+	@rm -f $(BUILD)/slack.txt
+	@$(MAKE) --no-print-directory -k -j$(JOBS) \
+	  $(foreach top,$(TOPS),$(BUILD)/$(top)/summary.tsv $(BUILD)/$(top)/repaired.tsv) || true
+	@printf '%-10s %10s %10s %8s %10s %10s  %s\n' unit "wns" "reg2reg" failing "repaired" cells \
+	  "worst register path (plain)" | tee $(BUILD)/slack.txt
+	@for top in $(TOPS); do \
+	  if [ ! -s $(BUILD)/$$top/summary.tsv ]; then \
+	    printf '%-10s %12s\n' $${top#svr_} failed; continue; \
+	  fi; \
+	  cells=$$(awk '/cells$$/ && $$1 ~ /^[0-9]+$$/ {print $$1; exit} /Number of cells/ {print $$NF; exit}' \
+	    $(BUILD)/$$top/area.rpt); \
+	  repaired=$$(cut -f2 $(BUILD)/$$top/repaired.tsv 2> /dev/null || echo failed); \
+	  awk -F'\t' -v cells="$$cells" -v repaired="$$repaired" \
+	    '{printf "%-10s %10s %10s %8s %10s %10s  %s -> %s\n", $$1, $$2, $$3, $$4, repaired, cells, $$5, $$6}' \
+	    $(BUILD)/$$top/summary.tsv; \
+	done | tee -a $(BUILD)/slack.txt
+	@awk 'NR > 1 && ($$2 !~ /^-?[0-9.]+$$/ || $$2 + 0 < 0) {bad = 1} END {exit bad}' $(BUILD)/slack.txt \
+	  || { echo "synth: setup slack is negative at 98.208 MHz (slow corner)"; exit 1; }
+
+check-env:
+	@test -n "$${PDK_ROOT:-}" -a -d "$${PDK_ROOT:-}/ihp-sg13g2" || { echo "synth: PDK_ROOT does not hold ihp-sg13g2"; exit 1; }
+	@test -f "$(ABC_SCRIPT)" || { echo "synth: ABC script $(ABC_SCRIPT) not found (set FLOW_HOME)"; exit 1; }
+	@command -v yosys > /dev/null || { echo "synth: yosys not found"; exit 1; }
+	@command -v sta > /dev/null || { echo "synth: sta not found"; exit 1; }
+
+# SYNTHESIS
+$(BUILD)/%/netlist.v: $(RTL) $(SCRIPTS)
+	@mkdir -p $(@D)
+	@cd $(ROOT) && SYNTH_TOP=$* SYNTH_OUT=$@ SYNTH_DIR=$(@D) SYNTH_PERIOD_PS=$(PERIOD_PS) \
+	  SYNTH_RTL_F=$(ROOT)/rtl/svr.f SYNTH_ABC_SCRIPT=$(ABC_SCRIPT) \
+	  timeout 4h yosys -q -l $(@D)/yosys.log -c $(SYN)/synth.tcl > /dev/null \
+	  || { echo "synth $*: yosys failed, see $(@D)/yosys.log"; tail -20 $(@D)/yosys.log; exit 1; }
+	@echo "synth $*: netlist written"
+
+# TIMING
+$(BUILD)/%/summary.tsv: $(BUILD)/%/netlist.v sta.tcl svr.sdc
+	@SYNTH_TOP=$* SYNTH_OUT=$< STA_UNIT=$(patsubst svr_%,%,$*) STA_SDC=svr.sdc STA_SUMMARY=$@ \
+	  timeout 2h sta -no_init -no_splash -exit sta.tcl > $(@D)/sta.log 2>&1 \
+	  || { echo "sta $*: failed, see $(@D)/sta.log"; tail -20 $(@D)/sta.log; exit 1; }
+	@grep -q '^Error' $(@D)/sta.log && { echo "sta $*: errors in $(@D)/sta.log"; rm -f $@; exit 1; } || true
+	@test -s $@ || { echo "sta $*: no summary"; exit 1; }
+
+# TIMING AFTER FANOUT REPAIR
+$(BUILD)/%/repaired.tsv: $(BUILD)/%/netlist.v sta.tcl svr.sdc
+	@SYNTH_TOP=$* SYNTH_OUT=$< STA_UNIT=$(patsubst svr_%,%,$*) STA_SDC=svr.sdc STA_SUMMARY=$@ STA_REPAIR=1 \
+	  timeout 2h openroad -no_init -no_splash -exit sta.tcl > $(@D)/repaired.log 2>&1 \
+	  || { echo "openroad $*: failed, see $(@D)/repaired.log"; tail -20 $(@D)/repaired.log; exit 1; }
+	@grep -q '^\[ERROR' $(@D)/repaired.log && { echo "openroad $*: errors in $(@D)/repaired.log"; rm -f $@; exit 1; } || true
+	@test -s $@ || { echo "openroad $*: no summary"; exit 1; }
+
+pnr:
+	@echo "pnr: not implemented"
+	@exit 1
