@@ -38,13 +38,9 @@ module svr_tb_top #(
                                              output int channel, output real prompt, output int stale);
   import "DPI-C" function int svr_model_errors();
   import "DPI-C" function int svr_model_final(int ring, int published, int lost, longint cutoff);
-  import "DPI-C" function longint svr_model_skipped(int ring);
   import "DPI-C" function longint svr_model_next_epoch(int channel, longint after);
-  import "DPI-C" function real svr_model_prompt(int channel);
   import "DPI-C" function int svr_model_gen(int channel);
   import "DPI-C" function void svr_model_mask(int ring, int word, int bits);
-  import "DPI-C" function void svr_model_unmask();
-  import "DPI-C" function void svr_model_loop_fields(int on);
   import "DPI-C" function int svr_model_counter(int band, int which);
   import "DPI-C" function int svr_model_checked();
   import "DPI-C" function int svr_model_dumps();

@@ -90,7 +90,6 @@ BusSample Dfe::step(int strobes, int xi, int xq) {
   const bool absent = strobes == 0;
   if (absent && seen_strobe) missing++;
   if (strobes > 1) dropped += strobes - 1;
-  if ((absent && seen_strobe) || strobes > 1) slips++;
   if (strobes > 0) seen_strobe = true;
   const int64_t x[2] = {absent ? 0 : xi, absent ? 0 : xq};
 
@@ -238,18 +237,12 @@ void Model::reset() {
   tic_enabled_ = false;
   meas_enable_[0] = meas_enable_[1] = 0;
   tic_ = TicWindow();
-  tic_count_ = 0;
   tic_candidates_.clear();
   for (int r = 0; r < 3; r++) {
     expected_[r].clear();
     skipped_[r] = produced_[r] = matched_[r] = 0;
   }
   outbox_.clear();
-}
-
-void Model::unmask_all() {
-  for (auto& ring : masks_)
-    for (auto& word : ring) word = 0;
 }
 
 int64_t Model::sample_of(int64_t cycle) const {
@@ -323,8 +316,7 @@ void Model::apply_write(const PendingWrite& write) {
           tic_ = TicWindow();
           tic_.first_lo = write.lo + tic_period_;
           tic_.first_hi = write.hi + tic_period_;
-          tic_count_ = 0;
-          tic_candidates_.clear();
+                  tic_candidates_.clear();
         }
         tic_enabled_ = enable;
         break;
@@ -1103,8 +1095,6 @@ void Model::make_dump_record(const QueueEntry& entry, const LockResult& lock, bo
   w[29] = uint32_t(values[3]);
   for (int i = 0; i < kRecordWords; i++) record.mask[i] = 0xFFFFFFFF;
   record.mask[1] = 0xFFFF0000;
-  if (!expect_loop_fields)
-    for (int i = 21; i < kRecordWords; i++) record.mask[i] = 0;
   if (control.hardware) {
     // Hardware loops are outside this model: only the correlator words are compared.
     record.mask[0] &= ~((1u << 20) | (1u << 29));
@@ -1198,8 +1188,6 @@ int Model::final_check(int ring, uint32_t published, uint32_t lost, int64_t cuto
   return errors;
 }
 
-uint64_t Model::skipped(int ring) const { return skipped_[ring]; }
-
 // PLANNING HELPERS
 int64_t Model::next_epoch(int index, int64_t after) const {
   const Channel& channel = channels_[index];
@@ -1223,11 +1211,6 @@ int64_t Model::next_epoch(int index, int64_t after) const {
     dry = false;
   }
   return -1;
-}
-
-double Model::prompt_chips(int index) const {
-  const Channel& channel = channels_[index];
-  return channel.chip + channel.frac / 4294967296.0;
 }
 
 }  // namespace svr

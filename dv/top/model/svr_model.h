@@ -59,7 +59,6 @@ class Dfe {
   uint32_t blank_count = 0;
   uint32_t missing = 0;
   uint32_t dropped = 0;
-  uint64_t slips = 0;
 
   // One sample period: strobes seen and the values of the first.
   BusSample step(int strobes, int xi, int xq);
@@ -278,17 +277,13 @@ class Model {
   bool check_record(int ring, uint32_t index, const uint32_t words[kRecordWords]);
   void resolve_tic(int64_t sample, int64_t seq);
   int final_check(int ring, uint32_t published, uint32_t lost, int64_t cutoff);
-  uint64_t skipped(int ring) const;
 
   int64_t next_epoch(int channel, int64_t after) const;
-  double prompt_chips(int channel) const;
   int generation(int channel) const { return channels_[channel].gen; }
   int agc(int band) const { return dfe_[band].gain; }
   uint32_t dfe_counter(int band, int which) const;
 
   void mask_word(int ring, int word, uint32_t bits) { masks_[ring][word] |= bits; }
-  void unmask_all();
-  bool expect_loop_fields = true;
 
   int errors = 0;
   int records_checked = 0;
@@ -330,7 +325,6 @@ class Model {
   bool tic_enabled_ = false;
   uint32_t meas_enable_[2] = {0, 0};
   TicWindow tic_;
-  int64_t tic_count_ = 0;
   std::deque<std::pair<int64_t, std::vector<Snapshot>>> tic_candidates_;
 
   std::deque<Record> expected_[3];

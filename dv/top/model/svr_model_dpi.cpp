@@ -5,15 +5,11 @@
 
 namespace {
 std::unique_ptr<svr::Model> model;
-int engines_seen = 1;
-int bands_seen = 1;
 }  // namespace
 
 extern "C" {
 
 void svr_model_init(int engines, int bands) {
-  engines_seen = engines;
-  bands_seen = bands;
   model = std::make_unique<svr::Model>(engines, bands);
 }
 
@@ -58,19 +54,11 @@ int svr_model_final(int ring, int published, int lost, long long cutoff) {
   return model->final_check(ring, uint32_t(published), uint32_t(lost), cutoff);
 }
 
-long long svr_model_skipped(int ring) { return (long long)model->skipped(ring); }
-
 long long svr_model_next_epoch(int channel, long long after) { return model->next_epoch(channel, after); }
-
-double svr_model_prompt(int channel) { return model->prompt_chips(channel); }
 
 int svr_model_gen(int channel) { return model->generation(channel); }
 
 void svr_model_mask(int ring, int word, int bits) { model->mask_word(ring, word, uint32_t(bits)); }
-
-void svr_model_unmask() { model->unmask_all(); }
-
-void svr_model_loop_fields(int on) { model->expect_loop_fields = on != 0; }
 
 int svr_model_counter(int band, int which) { return int(model->dfe_counter(band, which)); }
 
