@@ -27,9 +27,7 @@ RUNS := \
 #   small:dump_epoch_counts  the dump record carries zero epoch counts (loop unit limitation)
 #   small:stale_write_flag   the dump record never sets the stale host write flag (loop unit limitation)
 #   small:stop               a stop of a tracking channel fires the window-word assertion
-#   small:dfe_requant        port values 0 and 4 requantize unlike the front-end arithmetic
-KNOWN_FAIL := small:dump_epoch_counts small:stale_write_flag small:stop \
-  small:dfe_requant
+KNOWN_FAIL := small:dump_epoch_counts small:stale_write_flag small:stop
 
 RTL_LIST ?= -F rtl/svr.f
 SOURCES := $(shell cat $(ROOT)/dv/tb/svr_tb_bus.f $(ROOT)/dv/tb/svr_tb_rf.f) dv/top/svr_tb_top.sv
@@ -78,6 +76,7 @@ $(MODEL_LIB): $(MODEL_SOURCES) $(ROOT)/dv/top/model/svr_model.h
 
 $(BUILD)/%/svr_tb_top: $(DEPS)
 	@mkdir -p $(BUILD)/$*
+	@rm -f $@
 	cd $(ROOT) && verilator $(VFLAGS) $($*_PARAMS) $(RTL_LIST) $(SOURCES) $(MODEL_LIB) -Mdir $(BUILD)/$* \
 	  -o svr_tb_top > $(BUILD)/$*/build.log 2>&1 || { tail -30 $(BUILD)/$*/build.log; exit 1; }
 

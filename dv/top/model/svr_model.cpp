@@ -86,6 +86,16 @@ static void run_notch(Notch& notch, bool enable, int step, int pole, bool blanke
   notch.fi = fi;
 }
 
+// A product on a decision boundary goes to the level nearer zero, and a zero
+// product takes the two inner levels in turn
+int Dfe::requantize(int64_t product, int& zero_code) {
+  if (product > 0) return int(std::min<int64_t>(3, (product - 1) >> 13));
+  if (product < 0) return int(std::max<int64_t>(-4, product >> 13));
+  const int code = zero_code;
+  zero_code = zero_code == 0 ? -1 : 0;
+  return code;
+}
+
 BusSample Dfe::step(int strobes, int xi, int xq) {
   const bool absent = strobes == 0;
   if (absent && seen_strobe) missing++;
@@ -138,8 +148,8 @@ BusSample Dfe::step(int strobes, int xi, int xq) {
   BusSample out;
   out.blank = blanked;
   if (!blanked) {
-    out.i = int(std::clamp<int64_t>((ur * scale) >> 13, -4, 3));
-    out.q = int(std::clamp<int64_t>((ui * scale) >> 13, -4, 3));
+    out.i = requantize(ur * scale, zero_code[0]);
+    out.q = requantize(ui * scale, zero_code[1]);
   }
 
   // Gain control

@@ -53,6 +53,7 @@ class Dfe {
   int hold = 0;
   Notch notch[2];
   uint32_t agc_count = 0;
+  int zero_code[2] = {0, 0};  // inner level of the next zero product, per rail
   uint32_t agc_samples = 0;
   int gain = 32;
   bool seen_strobe = false;
@@ -62,6 +63,9 @@ class Dfe {
 
   // One sample period: strobes seen and the values of the first.
   BusSample step(int strobes, int xi, int xq);
+
+ private:
+  static int requantize(int64_t product, int& zero_code);
 };
 
 // CODES
