@@ -163,3 +163,24 @@ from ``make synth``.
    * - A second start of a channel while an earlier start still waits for its sample.
      - ``svr_ctx``, ``svr_corr``
      - ``svr_code`` replaces the pending code, but neither ``svr_ctx`` nor ``svr_corr`` states the outcome.
+   * - A stop of a tracking channel fires the correlator's window-word assertion about 12 clocks later in 9 of 16 cases, although the records are right.
+     - ``svr_corr``, ``svr_code``
+     - Top-level test ``stop`` (``make test``), listed as a known failure.
+   * - The loop and queue proofs and the host record-path proofs time out.
+     - formal
+     - ``make formal``: 2 passed, 4 failed, every failure a 900 s time-out on a shared machine, none a counterexample. The loop bounds are checked in simulation only.
+   * - Hardware loops, bump-jumping, bit and secondary sync, searches and handoffs are not yet run at the top level.
+     - top-level tests
+     - The unit tests cover them. The end-to-end runs (pull-in, Doppler ramp, 48 dumps into a full ring, search and handoff on the RF model) are not written.
+   * - The code-noise and side-peak targets are not measured on the block.
+     - targets
+     - The lock unit test shows 75 of 75 side-peak starts jumping to the main peak at 40 dB-Hz and no false jump in 6,000 main-peak dumps, on synthetic correlations only.
+   * - The search-time target is measured at the unit level only.
+     - ``svr_acq``
+     - ``make -C dv/unit/acq default``: 3,015,163 clocks (30.70 ms) from the end of the capture to the last record beat at 32,768 points. The AXI write response is not included.
+   * - ``make pnr`` and the coverage target are not implemented.
+     - ``syn``, ``dv``
+     - The layout of the layout build and the 90 % line and branch coverage run are not built yet.
+   * - ``make lint elab test`` takes longer than the ten minutes aimed at.
+     - CI
+     - The unit tests take about an hour of machine time in all, most of it the 16-engine builds of the code and correlator tests.
