@@ -22,8 +22,17 @@ from ``make synth``.
    * - The plain netlist misses 98.208 MHz.
      - ``svr_dfe``
      - ``make synth``: -17.297 ns plain, +0.472 ns after ``repair_design``. No layout was run.
+   * - The unit misses 98.208 MHz.
+     - ``svr_fft``
+     - ``make synth``: -3.048 ns plain, -1.622 ns after ``repair_design``.
+   * - The unit misses 98.208 MHz.
+     - ``svr_loop``
+     - ``make synth``: -21.589 ns plain, -15.719 ns after ``repair_design``.
+   * - The unit misses 98.208 MHz.
+     - ``svr_lock``
+     - ``make synth``: -10.311 ns plain, -7.777 ns after ``repair_design``.
    * - No timing figure.
-     - ``svr_code``, ``svr_corr``, ``svr_fft``, ``svr_lock``, ``svr_loop``
+     - ``svr_code``, ``svr_corr``
      - ``make synth`` had not finished these units when the figures were taken.
    * - The record path proof is not decided.
      - ``svr_host``
