@@ -54,10 +54,10 @@ unit       wns        reg2reg    failing    repaired
 ``rsmp``   -0.393     -0.393     8          -0.393
 ``code``   pending    pending    pending    pending
 ``corr``   pending    pending    pending    pending
-``ctx``    -11.535    -9.931     5,052      pending
-``fft``    pending    pending    pending    pending
-``lock``   pending    pending    pending    pending
-``loop``   pending    pending    pending    pending
+``ctx``    -11.535    -9.931     5,052      -0.133
+``fft``    -3.048     -3.048     545        -1.622
+``lock``   -10.311    -10.311    2,754      -7.777
+``loop``   -21.589    -21.589    9,075      -15.719
 =========  =========  =========  =========  ==========
 
 After the fixes (only ``rsmp`` changed, the other rows stand as above):
@@ -99,8 +99,13 @@ Worst paths
 
 ``ctx``
   The plain figure starts at the TIC flop, which fans out into the
-  per-channel state (``chan_state``) of all 48 channels. The fanout repair
-  had not finished when these figures were taken.
+  per-channel state (``chan_state``) of all 48 channels. After fanout
+  repair the unit misses by 0.13 ns.
+
+``fft``, ``lock``, ``loop``
+  These figures came from a later run of ``make synth`` for these units
+  alone. Their worst paths have not been analysed yet, and the code and
+  correlator runs had not finished.
 
 ``host``
   Meets timing. The worst path is the record buffer read (two-port macro)
@@ -137,8 +142,13 @@ SRAM_``dfe``
 
 ``ctx``
   The plain figure starts at the TIC flop, which fans out into the
-  per-channel state (``chan_state``) of all 48 channels. The fanout repair
-  had not finished when these figures were taken.
+  per-channel state (``chan_state``) of all 48 channels. After fanout
+  repair the unit misses by 0.13 ns.
+
+``fft``, ``lock``, ``loop``
+  These figures came from a later run of ``make synth`` for these units
+  alone. Their worst paths have not been analysed yet, and the code and
+  correlator runs had not finished.
 
 ``host``
   Meets timing. The worst path is the record buffer read (two-port macro)
