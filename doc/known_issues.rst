@@ -18,7 +18,7 @@ from ``make synth``.
      - ``make synth``: -9.953 ns plain, -2.771 ns after ``repair_design``, in the operand select of the handoff multiplier.
    * - The unit misses 98.208 MHz.
      - ``svr_ctx``
-     - ``make synth``: -11.535 ns plain, from the TIC flop into all 48 channels. The fanout repair had not finished.
+     - ``make synth``: -11.535 ns plain, from the TIC flop into all 48 channels, and -0.133 ns after ``repair_design``.
    * - The plain netlist misses 98.208 MHz.
      - ``svr_dfe``
      - ``make synth``: -17.297 ns plain, +0.472 ns after ``repair_design``. No layout was run.
