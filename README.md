@@ -101,8 +101,39 @@ use NumPy and SciPy.
 
 ## Measured results
 
-Results are filled in from the targets that measured them.
+Each figure names the target that measured it. Targets are the
+requirements' figures.
+
+| what | target | measured | by |
+|---|---|---|---|
+| loop update after a lone dump | 64 clocks | 51 clocks | `make -C dv/unit/loop test` |
+| last update of 48 dumps in one sample | 512 clocks | 426 clocks | `make -C dv/unit/loop test` |
+| E1 search, 4 ms, 81 rows, 32,768 points | 33 ms from the last captured sample | 30.70 ms to the last record beat, without the AXI write response | `make -C dv/unit/acq default` |
+| side peaks, 40 dB-Hz | 19 of 20 reach the main peak in 100 ms | 75 of 75 on synthetic correlations, unit level | `make -C dv/unit/lock test` |
+| code noise at 40 and 45 dB-Hz | within 30 % of the formulas | not measured | |
+| top-level tests | | 26 passed, 3 known failures | `make test` (`dv/top`) |
+| mutants | 30, at most 2 waived | 26 killed, 3 equivalent, 1 waived | `make mutants` |
+| formal | | 2 passed, 4 timed out | `make formal` |
+
+Worst setup slack at the slow corner, per unit of the default build, from
+`make synth` (plain netlist, and after fanout repair without placement):
+
+| unit | plain (ns) | repaired (ns) |
+|---|---|---|
+| svr_host | +1.056 | +0.830 |
+| svr_rsmp | +0.216 | +0.216 |
+| svr_ctx | -11.535 | -0.133 |
+| svr_dfe | -17.297 | +0.472 |
+| svr_fft | -3.048 | -1.622 |
+| svr_acq | -9.953 | -2.771 |
+| svr_lock | -10.311 | -7.777 |
+| svr_loop | -21.589 | -15.719 |
+| svr_code, svr_corr | not finished | not finished |
+
+The block does not yet close timing at 98.208 MHz, and `make pnr` is not
+implemented. The details are in `doc/timing.rst` and `doc/known_issues.rst`.
 
 ## Known issues
 
-See `doc/known_issues.rst`.
+`doc/known_issues.rst` lists every missed target, failing or unrun check and
+open point of the specification, one line each.
