@@ -140,8 +140,21 @@ module svr_rsmp_filter
   // QUAD SUMS
   // The rounding half rides in the first quad so the last stage is one add.
   logic valid_s4;
+  sum_t re_quad [Quads];
+  sum_t im_quad [Quads];
   sum_t re_s4   [Quads];
   sum_t im_s4   [Quads];
+
+  always_comb begin
+    for (int unsigned quad = 0; quad < Quads; quad++) begin
+      re_quad[quad] = (quad == 0) ? RoundHalf : '0;
+      im_quad[quad] = (quad == 0) ? RoundHalf : '0;
+      for (int unsigned pair = 0; pair < PairsPerQuad; pair++) begin
+        re_quad[quad] += re_s3[quad*PairsPerQuad+pair];
+        im_quad[quad] += im_s3[quad*PairsPerQuad+pair];
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -151,18 +164,8 @@ module svr_rsmp_filter
     end else begin
       valid_s4 <= valid_s3;
       if (valid_s3) begin
-        for (int unsigned quad = 0; quad < Quads; quad++) begin
-          sum_t re_total;
-          sum_t im_total;
-          re_total = (quad == 0) ? RoundHalf : '0;
-          im_total = (quad == 0) ? RoundHalf : '0;
-          for (int unsigned pair = 0; pair < PairsPerQuad; pair++) begin
-            re_total += re_s3[quad*PairsPerQuad+pair];
-            im_total += im_s3[quad*PairsPerQuad+pair];
-          end
-          re_s4[quad] <= re_total;
-          im_s4[quad] <= im_total;
-        end
+        re_s4 <= re_quad;
+        im_s4 <= im_quad;
       end
     end
   end
