@@ -68,7 +68,7 @@ search records into rings in system memory. It runs on one clock of
 The test command is:
 
 ```
-make lint elab test
+make lint elab test mutants
 ```
 
 `.ci/run` installs the Python packages it uses and runs exactly that.
