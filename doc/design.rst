@@ -99,6 +99,40 @@ lock state                     4 x 48 words         2P        ``svr_lock``
 record buffer                  1,024 x 128          2P        ``svr_host``
 =============================  ===================  ========  ==============================
 
+Departures from the plan
+------------------------
+
+We follow the architecture plan and its review fixes, with these
+departures. Each was taken because the plan's text could not be built as
+written or left a case open.
+
+* The search captures one code period more than the search needs, and the
+  revisit replays one code period from the found code boundary and takes
+  the Doppler from five rows. A sign flip inside the block otherwise hands
+  the channel off one bin wrong, and the neighbours of a wrong row cannot
+  correct it.
+* A reseed from ``svr_ctx`` travels through the loop's dump queue behind the
+  channel's outstanding dumps, and state writes are checked against the
+  generation at write-back. The plan blocked only the old NCO write, which
+  let an old dump overwrite freshly seeded filter and lock state.
+* An arm while a commit or start is pending answers SLVERR, and a late start
+  answers SLVERR (or is returned to the search engine for a new start
+  sample). The plan did not say what such requests do.
+* The pending slew moves into the remainder at every epoch of the channel,
+  not at every dump, so a dry run or a dropped dump does not hold a slew
+  back.
+* Each Gold register has its own short-cycle length. One length reloading
+  both registers cannot describe the L5 codes, where only the first register
+  restarts at 8,190 chips.
+* The capture ratio field holds only the fraction above one at
+  32.768 Msps, because that output rate is above the input rate.
+* The handoff multiply in ``svr_acq`` is a sequential shift-and-add. The
+  two-stage pipelined 49 x 33 multiply the plan names missed the clock on
+  its own, and the handoff runs once per search.
+* Each lock settings set names one secondary-code slot, because no shared
+  type carries a channel's code slot to ``svr_lock``. That is enough for the
+  E1-C and L5 pilots, whose secondary codes are the same on every satellite.
+
 .. include:: design/dfe.rst
 
 .. include:: design/corr.rst
