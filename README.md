@@ -111,7 +111,7 @@ requirements' figures.
 | E1 search, 4 ms, 81 rows, 32,768 points | 33 ms from the last captured sample | 30.70 ms to the last record beat, without the AXI write response | `make -C dv/unit/acq default` |
 | side peaks, 40 dB-Hz | 19 of 20 reach the main peak in 100 ms | 75 of 75 on synthetic correlations, unit level | `make -C dv/unit/lock test` |
 | code noise at 40 and 45 dB-Hz | within 30 % of the formulas | not measured | |
-| top-level tests | | 26 passed, 3 known failures | `make test` (`dv/top`) |
+| top-level tests | | 27 passed, 3 known failures | `make test` (`dv/top`) |
 | mutants | 30, at most 2 waived | 26 killed, 3 equivalent, 1 waived | `make mutants` |
 | formal | | 2 passed, 4 timed out | `make formal` |
 
