@@ -31,9 +31,12 @@ from ``make synth``.
    * - The unit misses 98.208 MHz.
      - ``svr_lock``
      - ``make synth``: -10.311 ns plain, -7.777 ns after ``repair_design``.
-   * - No timing figure.
-     - ``svr_code``, ``svr_corr``
-     - ``make synth`` had not finished these units when the figures were taken.
+   * - The unit misses 98.208 MHz by far.
+     - ``svr_code``
+     - ``make synth``: -778.290 ns plain (a channel descriptor flop driving the window fetch of every channel), -51.979 ns register to register, -29.949 ns after ``repair_design``.
+   * - The unit misses 98.208 MHz by far.
+     - ``svr_corr``
+     - ``make synth``: -859.656 ns plain (an engine event output fanning into the engines), -42.457 ns after ``repair_design``.
    * - The record path proof is not decided.
      - ``svr_host``
      - ``prove`` with ``abc pdr`` left 37 of 75 assertions open after 30 minutes. ``bmc`` passes to depth 17 only.

@@ -52,8 +52,8 @@ unit       wns        reg2reg    failing    repaired
 ``dfe``    -17.297    -17.297    1,033      0.472
 ``host``   1.056      1.833      0          0.830
 ``rsmp``   -0.393     -0.393     8          -0.393
-``code``   pending    pending    pending    pending
-``corr``   pending    pending    pending    pending
+``code``   -778.290   -51.979    42,058     -29.949
+``corr``   -859.656   -859.656   83,657     -42.457
 ``ctx``    -11.535    -9.931     5,052      -0.133
 ``fft``    -3.048     -3.048     545        -1.622
 ``lock``   -10.311    -10.311    2,754      -7.777
@@ -104,8 +104,14 @@ Worst paths
 
 ``fft``, ``lock``, ``loop``
   These figures came from a later run of ``make synth`` for these units
-  alone. Their worst paths have not been analysed yet, and the code and
-  correlator runs had not finished.
+  alone. Their worst paths have not been analysed yet.
+
+``code``, ``corr``
+  The plain figures are set by flops that drive hundreds of loads through
+  unbuffered nets (a channel descriptor into the window fetch of every
+  channel, and an engine event into the engines). After fanout repair both
+  units still miss by tens of nanoseconds, so their per-channel selection
+  logic needs pipelining in the RTL, not only buffering.
 
 ``host``
   Meets timing. The worst path is the record buffer read (two-port macro)
@@ -147,8 +153,14 @@ SRAM_``dfe``
 
 ``fft``, ``lock``, ``loop``
   These figures came from a later run of ``make synth`` for these units
-  alone. Their worst paths have not been analysed yet, and the code and
-  correlator runs had not finished.
+  alone. Their worst paths have not been analysed yet.
+
+``code``, ``corr``
+  The plain figures are set by flops that drive hundreds of loads through
+  unbuffered nets (a channel descriptor into the window fetch of every
+  channel, and an engine event into the engines). After fanout repair both
+  units still miss by tens of nanoseconds, so their per-channel selection
+  logic needs pipelining in the RTL, not only buffering.
 
 ``host``
   Meets timing. The worst path is the record buffer read (two-port macro)

@@ -128,7 +128,8 @@ Worst setup slack at the slow corner, per unit of the default build, from
 | svr_acq | -9.953 | -2.771 |
 | svr_lock | -10.311 | -7.777 |
 | svr_loop | -21.589 | -15.719 |
-| svr_code, svr_corr | not finished | not finished |
+| svr_code | -778.290 | -29.949 |
+| svr_corr | -859.656 | -42.457 |
 
 The block does not yet close timing at 98.208 MHz, and `make pnr` is not
 implemented. The details are in `doc/timing.rst` and `doc/known_issues.rst`.
