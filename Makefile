@@ -6,8 +6,9 @@ export TMPDIR := /tmp
 BUILD := build
 RTL_F := rtl/svr.f
 MACRO_F := dv/macros/svr_macros.f
-BUILD_TOPS := svr_top svr_top_small svr_top_layout
-BUILD_FILES := syn/svr_top_small.sv syn/svr_top_layout.sv
+BUILD_FILES := syn/svr_top_build.sv
+# Shipped builds as name:top:Build parameter (none for the default)
+BUILDS := default:svr_top: small:svr_top_build:1 layout:svr_top_build:2
 UNITS := common bus rf fft corr code ctx dfe host loop lock rsmp acq
 JOBS ?= $(shell nproc)
 
@@ -18,17 +19,18 @@ all: lint elab test
 # LINT
 lint:
 	@mkdir -p $(BUILD)/lint
-	@for top in $(BUILD_TOPS); do \
-	  verilator --lint-only -Wall -F $(RTL_F) $(BUILD_FILES) --top-module $$top \
-	    > $(BUILD)/lint/verilator_$$top.log 2>&1 || { cat $(BUILD)/lint/verilator_$$top.log; exit 1; }; \
-	  slang --quiet -F $(RTL_F) $(BUILD_FILES) --top $$top \
-	    > $(BUILD)/lint/slang_$$top.log 2>&1 || { cat $(BUILD)/lint/slang_$$top.log; exit 1; }; \
-	  echo "lint $$top: verilator -Wall and slang clean"; \
+	@for entry in $(BUILDS); do \
+	  IFS=: read build top param <<< "$$entry"; \
+	  verilator --lint-only -Wall -F $(RTL_F) $(BUILD_FILES) --top-module $$top $${param:+-GBuild=$$param} \
+	    > $(BUILD)/lint/verilator_$$build.log 2>&1 || { cat $(BUILD)/lint/verilator_$$build.log; exit 1; }; \
+	  slang --quiet -F $(RTL_F) $(BUILD_FILES) --top $$top $${param:+-G Build=$$param} \
+	    > $(BUILD)/lint/slang_$$build.log 2>&1 || { cat $(BUILD)/lint/slang_$$build.log; exit 1; }; \
+	  echo "lint $$build build: verilator -Wall and slang clean"; \
 	done
 	@verilator --lint-only -Wall -F $(RTL_F) -F $(MACRO_F) +define+SVR_SRAM_MACROS $(BUILD_FILES) \
-	  --top-module svr_top_layout > $(BUILD)/lint/verilator_macros.log 2>&1 \
+	  --top-module svr_top_build -GBuild=2 > $(BUILD)/lint/verilator_macros.log 2>&1 \
 	  || { cat $(BUILD)/lint/verilator_macros.log; exit 1; }
-	@echo "lint svr_top_layout with SRAM macros: verilator -Wall clean"
+	@echo "lint layout build with SRAM macros: verilator -Wall clean"
 
 # ELABORATION
 elab:

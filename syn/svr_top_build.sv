@@ -1,54 +1,59 @@
-// Smallest build: one engine, one band, 8,192 points.
-module svr_top_small
+// Reduced build of the block: 1 is the smallest build, 2 the layout build.
+module svr_top_build
   import svr_pkg::*;
 #(
-    localparam svr_cfg_t Cfg = SvrCfgSmall
+    parameter  int unsigned Build = 1,
+    localparam svr_cfg_t    Cfg   = (Build == 2) ? SvrCfgLayout : SvrCfgSmall
 ) (
     input  logic                                clk,
     input  logic                                rst_n,
-    input  logic [   Cfg.Bands-1:0]             smp_valid_i,
-    input  logic [   Cfg.Bands-1:0][  RawW-1:0] smp_i_i,
-    input  logic [   Cfg.Bands-1:0][  RawW-1:0] smp_q_i,
-    output logic [   Cfg.Bands-1:0][  AgcW-1:0] agc_gain_o,
+    input  logic [     Cfg.Bands-1:0]           smp_valid_i,
+    input  logic [     Cfg.Bands-1:0][RawW-1:0] smp_i_i,
+    input  logic [     Cfg.Bands-1:0][RawW-1:0] smp_q_i,
+    output logic [     Cfg.Bands-1:0][AgcW-1:0] agc_gain_o,
     input  logic                                s_axil_awvalid,
     output logic                                s_axil_awready,
-    input  logic [Cfg.AxilAddrW-1:0]            s_axil_awaddr,
-    input  logic [             2:0]             s_axil_awprot,
+    input  logic [ Cfg.AxilAddrW-1:0]           s_axil_awaddr,
+    input  logic [               2:0]           s_axil_awprot,
     input  logic                                s_axil_wvalid,
     output logic                                s_axil_wready,
-    input  logic [    RegDataW-1:0]             s_axil_wdata,
-    input  logic [  RegDataW/8-1:0]             s_axil_wstrb,
+    input  logic [      RegDataW-1:0]           s_axil_wdata,
+    input  logic [    RegDataW/8-1:0]           s_axil_wstrb,
     output logic                                s_axil_bvalid,
     input  logic                                s_axil_bready,
-    output logic [             1:0]             s_axil_bresp,
+    output logic [               1:0]           s_axil_bresp,
     input  logic                                s_axil_arvalid,
     output logic                                s_axil_arready,
-    input  logic [Cfg.AxilAddrW-1:0]            s_axil_araddr,
-    input  logic [             2:0]             s_axil_arprot,
+    input  logic [ Cfg.AxilAddrW-1:0]           s_axil_araddr,
+    input  logic [               2:0]           s_axil_arprot,
     output logic                                s_axil_rvalid,
     input  logic                                s_axil_rready,
-    output logic [    RegDataW-1:0]             s_axil_rdata,
-    output logic [             1:0]             s_axil_rresp,
+    output logic [      RegDataW-1:0]           s_axil_rdata,
+    output logic [               1:0]           s_axil_rresp,
     output logic                                m_axi_awvalid,
     input  logic                                m_axi_awready,
-    output logic [  Cfg.AxiIdW-1:0]             m_axi_awid,
-    output logic [Cfg.AxiAddrW-1:0]             m_axi_awaddr,
-    output logic [             7:0]             m_axi_awlen,
-    output logic [             2:0]             m_axi_awsize,
-    output logic [             1:0]             m_axi_awburst,
-    output logic [             3:0]             m_axi_awcache,
-    output logic [             2:0]             m_axi_awprot,
+    output logic [    Cfg.AxiIdW-1:0]           m_axi_awid,
+    output logic [  Cfg.AxiAddrW-1:0]           m_axi_awaddr,
+    output logic [               7:0]           m_axi_awlen,
+    output logic [               2:0]           m_axi_awsize,
+    output logic [               1:0]           m_axi_awburst,
+    output logic [               3:0]           m_axi_awcache,
+    output logic [               2:0]           m_axi_awprot,
     output logic                                m_axi_wvalid,
     input  logic                                m_axi_wready,
-    output logic [Cfg.AxiDataW-1:0]             m_axi_wdata,
+    output logic [  Cfg.AxiDataW-1:0]           m_axi_wdata,
     output logic [Cfg.AxiDataW/8-1:0]           m_axi_wstrb,
     output logic                                m_axi_wlast,
     input  logic                                m_axi_bvalid,
     output logic                                m_axi_bready,
-    input  logic [  Cfg.AxiIdW-1:0]             m_axi_bid,
-    input  logic [             1:0]             m_axi_bresp,
+    input  logic [    Cfg.AxiIdW-1:0]           m_axi_bid,
+    input  logic [               1:0]           m_axi_bresp,
     output logic                                irq_o
 );
+
+  if (Build != 1 && Build != 2) begin : g_build_check
+    $error("Build must be 1 (smallest) or 2 (layout)");
+  end
 
   svr_top #(
       .Cfg(Cfg)
