@@ -126,6 +126,7 @@ package svr_pkg;
   localparam int unsigned DumpRecBeats = 8;  // 128 bytes
   localparam int unsigned MeasRecBeats = 4;  // 64 bytes
   localparam int unsigned AcqRecBeats = 4;  // 64 bytes
+  localparam int unsigned RecDropW = 7;  // records dropped upstream in one clock
 
   typedef enum logic [1:0] {
     RingDump = 2'd0,
@@ -240,6 +241,8 @@ package svr_pkg;
     logic [CodeFracW-1:0]  frac;
     logic [CarrPhaseW-1:0] carr_phase;
     logic [CarrCycleW-1:0] carr_cycles;
+    logic [CarrPhaseW-1:0] carr_inc;  // words in force after the TIC sample
+    logic [CodeFracW-1:0]  code_inc;
     logic [GenW-1:0]       gen;
     logic                  running;
   } svr_snapshot_t;
@@ -251,9 +254,19 @@ package svr_pkg;
     logic                epoch;      // prompt epoch in this sample
     logic                dump;       // a dump was written to the holding register
     logic                committed;  // a commit or start took effect at this epoch
+    logic                overrun;    // a dump was dropped on a full holding register
+    logic                saturated;  // the dump written in this sample saturated
     logic [ChipW-1:0]    chip;       // prompt chip after the sample
     logic [SampleW-1:0]  sample;
   } svr_eng_event_t;
+
+  // What svr_ctx held for a channel at its last dump written to the holding
+  // register, read beside the holding register.
+  typedef struct packed {
+    logic [7:0] primary;      // epoch counts after the dump's epoch
+    logic [7:0] secondary;
+    logic       stale_write;  // a stale host write was refused since the dump before
+  } svr_dump_info_t;
 
   // CODE WINDOWS
   typedef struct packed {
@@ -318,6 +331,7 @@ package svr_pkg;
   // One dump or reseed as svr_loop passes it to svr_lock, in service order.
   typedef struct packed {
     logic                         reseed;
+    logic                         live;  // a dump of the channel's current generation
     logic [ChannelW-1:0]          channel;
     logic [GenW-1:0]              gen;
     logic [1:0]                   lock_set;

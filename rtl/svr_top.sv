@@ -99,6 +99,7 @@ module svr_top
   logic                                  rec_valid        [NumRings];
   logic                                  rec_ready        [NumRings];
   svr_rec_beat_t                         rec_beat         [NumRings];
+  logic         [RecDropW-1:0]           rec_drop         [NumRings];
 
   logic                                  corr_cmd_valid;
   logic                                  corr_cmd_ready;
@@ -119,6 +120,7 @@ module svr_top
   logic                                  dump_rd_valid;
   logic         [ChannelW-1:0]           dump_rd_channel;
   svr_dump_t                             dump_rd_data;
+  svr_dump_info_t                        dump_info;
   logic                                  snap_rd_valid;
   logic         [ChannelW-1:0]           snap_rd_channel;
   svr_snapshot_t                         snap_rd_data;
@@ -221,6 +223,10 @@ module svr_top
       .rec_valid_o      (rec_valid[RingMeas]),
       .rec_ready_i      (rec_ready[RingMeas]),
       .rec_beat_o       (rec_beat[RingMeas]),
+      .rec_drop_o       (rec_drop[RingMeas]),
+      .dump_rd_valid_i  (dump_rd_valid),
+      .dump_rd_channel_i(dump_rd_channel),
+      .dump_info_o      (dump_info),
       .stale_write_o    (stale_write),
       .tic_o            (tic)
   );
@@ -320,6 +326,7 @@ module svr_top
       .dump_rd_valid_o  (dump_rd_valid),
       .dump_rd_channel_o(dump_rd_channel),
       .dump_rd_data_i   (dump_rd_data),
+      .dump_info_i      (dump_info),
       .reseed_valid_i   (reseed_valid),
       .reseed_ready_o   (reseed_ready),
       .reseed_i         (reseed),
@@ -337,6 +344,7 @@ module svr_top
       .rec_valid_o      (rec_valid[RingDump]),
       .rec_ready_i      (rec_ready[RingDump]),
       .rec_beat_o       (rec_beat[RingDump]),
+      .rec_drop_o       (rec_drop[RingDump]),
       .reg_req_valid_i  (unit_req_valid[UnitLoop]),
       .reg_req_ready_o  (unit_req_ready[UnitLoop]),
       .reg_req_i        (unit_req[UnitLoop]),
@@ -452,6 +460,9 @@ module svr_top
   );
 
   // HOST PORT AND RECORD WRITER
+  // The search engine has no record buffer of its own, so it drops nothing.
+  assign rec_drop[RingAcq] = '0;
+
   always_comb begin
     events                = '0;
     events.slip[Bands-1:0] = slips;
@@ -515,6 +526,7 @@ module svr_top
       .rec_valid_i     (rec_valid),
       .rec_ready_o     (rec_ready),
       .rec_beat_i      (rec_beat),
+      .rec_drop_i      (rec_drop),
       .event_i         (events)
   );
 

@@ -1,4 +1,5 @@
 svr_sync_rst.sv
+svr_mul.sv
 svr_fifo.sv
 svr_rr_arb.sv
 svr_ram_1p.sv

@@ -13,6 +13,7 @@ module svr_ctx #(
     parameter type start_rsp_t = svr_pkg::svr_start_rsp_t,
     parameter type snapshot_t = svr_pkg::svr_snapshot_t,
     parameter type rec_beat_t = svr_pkg::svr_rec_beat_t,
+    parameter type dump_info_t = svr_pkg::svr_dump_info_t,
     parameter int unsigned SnapDelay = 48,  // clocks from a TIC to its first snapshot read
     localparam int unsigned Channels = svr_pkg::SlotsPerSample * Cfg.Engines,
     localparam int unsigned MaxChannels = svr_pkg::MaxChannels,
@@ -55,6 +56,12 @@ module svr_ctx #(
     output logic                              rec_valid_o,
     input  logic                              rec_ready_i,
     output rec_beat_t                         rec_beat_o,
+    output logic       [svr_pkg::RecDropW-1:0] rec_drop_o,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic                              dump_rd_valid_i,
+    input  logic       [   ChannelW-1:0]      dump_rd_channel_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output dump_info_t                        dump_info_o,
     output logic                              stale_write_o,
     output logic                              tic_o
 );
@@ -433,5 +440,9 @@ module svr_ctx #(
   else $error("sync for a channel the build lacks");
   /* verilator lint_on SYNCASYNCNET */
 `endif
+
+  // DUMP INFO
+  assign dump_info_o = '0;
+  assign rec_drop_o  = '0;
 
 endmodule

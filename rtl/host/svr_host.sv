@@ -71,6 +71,9 @@ module svr_host #(
     input  logic      rec_valid_i[NumRings],
     output logic      rec_ready_o[NumRings],
     input  rec_beat_t rec_beat_i [NumRings],
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic [svr_pkg::RecDropW-1:0] rec_drop_i [NumRings],
+    /* verilator lint_on UNUSEDSIGNAL */
 
     input event_t event_i
 );

@@ -15,6 +15,7 @@ module svr_loop
     parameter type      sec_req_t   = svr_sec_req_t,
     parameter type      sec_rsp_t   = svr_sec_rsp_t,
     parameter type      rec_beat_t  = svr_rec_beat_t,
+    parameter type      dump_info_t = svr_dump_info_t,
     parameter type      reg_req_t   = svr_reg_req_t,
     parameter type      reg_rsp_t   = svr_reg_rsp_t
 ) (
@@ -31,6 +32,9 @@ module svr_loop
     output logic                      dump_rd_valid_o,
     output logic       [ChannelW-1:0] dump_rd_channel_o,
     input  dump_t                     dump_rd_data_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  dump_info_t                dump_info_i,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // RESEEDS
     input  logic    reseed_valid_i,
@@ -62,6 +66,7 @@ module svr_loop
     output logic      rec_valid_o,
     input  logic      rec_ready_i,
     output rec_beat_t rec_beat_o,
+    output logic [RecDropW-1:0] rec_drop_o,
 
     // REGISTERS
     input  logic     reg_req_valid_i,
@@ -841,5 +846,7 @@ module svr_loop
   else $error("update response without an update of that channel");
   /* verilator lint_on SYNCASYNCNET */
 `endif
+
+  assign rec_drop_o = '0;
 
 endmodule
