@@ -33,7 +33,7 @@ RTL_LIST ?= -F rtl/svr.f
 SOURCES := $(shell cat $(ROOT)/dv/tb/svr_tb_bus.f $(ROOT)/dv/tb/svr_tb_rf.f) dv/top/svr_tb_top.sv
 MODEL_SOURCES := $(ROOT)/dv/top/model/svr_model.cpp $(ROOT)/dv/top/model/svr_model_dpi.cpp
 MODEL_LIB := $(BUILD)/model/libsvr_model.a
-DEPS := $(addprefix $(ROOT)/,$(SOURCES) dv/top/svr_tb_tests.svh) $(MODEL_LIB) \
+DEPS := $(addprefix $(ROOT)/,$(SOURCES)) $(wildcard $(ROOT)/dv/top/*.svh) $(MODEL_LIB) \
   $(wildcard $(ROOT)/rtl/*.sv $(ROOT)/rtl/*/*.sv $(ROOT)/rtl/*.f $(ROOT)/rtl/*/*.f)
 
 # The model is built on its own at -O2. The generated design code is compiled at -O1,

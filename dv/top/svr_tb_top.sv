@@ -756,5 +756,7 @@ module svr_tb_top #(
   end
 
 `include "svr_tb_tests.svh"
+`include "svr_tb_tests_track.svh"
+`include "svr_tb_tests_search.svh"
 
 endmodule
