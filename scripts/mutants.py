@@ -215,8 +215,8 @@ def run_one(row, build, timeout, threads, keep):
     if row.get("file"):
         target = work / row["file"]
         lines = target.read_text().splitlines(keepends=True)
-        index = int(row["line"]) - 1
-        if index >= len(lines) or lines[index].strip() != row["old"]:
+        index = locate(lines, row)
+        if index is None:
             shutil.rmtree(work)
             return row, "line gone", "", "", 0.0
         indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
@@ -236,6 +236,14 @@ def run_one(row, build, timeout, threads, keep):
     if not keep:
         shutil.rmtree(work)
     return row, verdict, test, line, elapsed
+
+
+def locate(lines, row):
+    # A row follows its line when edits above it only moved it. The nearest
+    # line with the same text is taken, and None means the line is gone.
+    wanted = int(row["line"]) - 1
+    matches = [index for index, text in enumerate(lines) if text.strip() == row["old"]]
+    return min(matches, key=lambda index: abs(index - wanted)) if matches else None
 
 
 def read_reasons(path):
@@ -326,8 +334,8 @@ def equiv(args):
     for row in rows:
         source = (ROOT / row["file"]).read_text()
         lines = source.splitlines(keepends=True)
-        index = int(row["line"]) - 1
-        if lines[index].strip() != row["old"]:
+        index = locate(lines, row)
+        if index is None:
             print(f"mutant {row['id']}: line gone")
             failed += 1
             continue
