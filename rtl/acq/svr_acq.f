@@ -1,6 +1,5 @@
 svr_acq_pkg.sv
-svr_acq_mul.sv
-svr_acq_shiftmul.sv
+svr_acq_ram.sv
 svr_acq_divide.sv
 svr_acq_regs.sv
 svr_acq_replica.sv

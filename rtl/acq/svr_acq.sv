@@ -73,6 +73,7 @@ module svr_acq
   localparam int unsigned Log2Max = Cfg.FftLog2Max;
   localparam int unsigned FifoDepth = 16;
   localparam int unsigned LevelW = $clog2(FifoDepth + 1);
+  localparam int unsigned MacroDepth = 4096;  // deepest 16-bit SRAM macro
 
   // QUEUE AND REGISTERS
   logic        queue_valid;
@@ -223,32 +224,30 @@ module svr_acq
       : (Log2Max + 1)'(sig_rd_addr);
   assign sig_wdata = chip_wr ? chip_data : spec_data;
 
-  svr_ram_1p #(
-      .Depth   (1 << (Log2Max + 1)),
-      .Width   (16),
-      .MaskGran(16)
+  svr_acq_ram #(
+      .Depth    (1 << (Log2Max + 1)),
+      .Width    (16),
+      .BankDepth(MacroDepth)
   ) u_signal_ram (
       .clk    (clk),
       .rst_n  (rst_n),
       .req_i  (sig_we || sig_rd),
       .we_i   (sig_we),
       .addr_i (sig_addr),
-      .wmask_i('1),
       .wdata_i(sig_wdata),
       .rdata_o(sig_rdata)
   );
 
-  svr_ram_1p #(
-      .Depth   (1 << Log2Max),
-      .Width   (16),
-      .MaskGran(16)
+  svr_acq_ram #(
+      .Depth    (1 << Log2Max),
+      .Width    (16),
+      .BankDepth(MacroDepth)
   ) u_replica_ram (
       .clk    (clk),
       .rst_n  (rst_n),
       .req_i  (rep_wr || rep_rd),
       .we_i   (rep_wr),
       .addr_i (rep_wr ? Log2Max'(rep_wr_addr) : Log2Max'(rep_rd_addr)),
-      .wmask_i('1),
       .wdata_i(rep_wr_data),
       .rdata_o(rep_rdata)
   );

@@ -40,7 +40,8 @@ module svr_acq_feed
     input  logic [         15:0] rep_rdata_i
 );
 
-  localparam int unsigned Latency = 5;  // issue to FIFO push
+  localparam int unsigned ReadLatency = 2;  // issue to RAM data
+  localparam int unsigned Latency = 6;  // issue to FIFO push
   localparam int unsigned FlightW = $clog2(Latency + 2);
   localparam int unsigned PhaseW = LagW + CodeLenW;
 
@@ -263,19 +264,23 @@ module svr_acq_feed
   end
 
   // Replica level of the sample, one clock after the chip word arrived
+  /* verilator lint_off UNUSEDSIGNAL */  // only the chip and subcarrier fields are needed here
+  ctrl_t              read_ctrl;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic               chip_minus;
   logic signed [15:0] level;
 
-  assign chip_minus = sig_rdata_i[ctrl_q[0].bit_index];
+  assign read_ctrl  = ctrl_q[ReadLatency-1];
+  assign chip_minus = sig_rdata_i[read_ctrl.bit_index];
 
   always_comb begin
     level = 16'sd1 <<< RepShiftBpsk;
     if (search_i.modulation == ModSinBoc || (search_i.modulation == ModCboc && search_i.sinboc)) begin
-      level = ctrl_q[0].sub_one ? -(16'sd1 <<< RepShiftBpsk) : (16'sd1 <<< RepShiftBpsk);
+      level = read_ctrl.sub_one ? -(16'sd1 <<< RepShiftBpsk) : (16'sd1 <<< RepShiftBpsk);
     end else if (search_i.modulation == ModCboc) begin
       // CBOC(+) on the data component, CBOC(-) on the pilot
       unique case ({
-        ctrl_q[0].sub_one, ctrl_q[0].sub_six ^ (search_i.comp == CompPilot)
+        read_ctrl.sub_one, read_ctrl.sub_six ^ (search_i.comp == CompPilot)
       })
         2'b00:   level = 16'sd25 <<< RepShiftCboc;
         2'b01:   level = 16'sd13 <<< RepShiftCboc;
@@ -296,9 +301,11 @@ module svr_acq_feed
   end
 
   // Product with the stored conjugate replica
-  svr_acq_mul #(
-      .AW(8),
-      .BW(8)
+  svr_mul #(
+      .AW    (8),
+      .BW    (8),
+      .Signed(1'b1),
+      .Slices(1)
   ) u_mul_rr (
       .clk(clk),
       .a_i(sig_re_q),
@@ -306,9 +313,11 @@ module svr_acq_feed
       .p_o(prod_rr)
   );
 
-  svr_acq_mul #(
-      .AW(8),
-      .BW(8)
+  svr_mul #(
+      .AW    (8),
+      .BW    (8),
+      .Signed(1'b1),
+      .Slices(1)
   ) u_mul_ii (
       .clk(clk),
       .a_i(sig_im_q),
@@ -316,9 +325,11 @@ module svr_acq_feed
       .p_o(prod_ii)
   );
 
-  svr_acq_mul #(
-      .AW(8),
-      .BW(8)
+  svr_mul #(
+      .AW    (8),
+      .BW    (8),
+      .Signed(1'b1),
+      .Slices(1)
   ) u_mul_ri (
       .clk(clk),
       .a_i(sig_re_q),
@@ -326,9 +337,11 @@ module svr_acq_feed
       .p_o(prod_ri)
   );
 
-  svr_acq_mul #(
-      .AW(8),
-      .BW(8)
+  svr_mul #(
+      .AW    (8),
+      .BW    (8),
+      .Signed(1'b1),
+      .Slices(1)
   ) u_mul_ir (
       .clk(clk),
       .a_i(sig_im_q),
@@ -338,7 +351,7 @@ module svr_acq_feed
 
   // Both rails stay within 2 x 127^2, so the sums need no clip.
   always_ff @(posedge clk) begin
-    if (ctrl_q[3].replica) begin
+    if (ctrl_q[Latency-2].replica) begin
       out_re_q <= replica_delay_q[1];
       out_im_q <= '0;
     end else begin

@@ -45,9 +45,11 @@ module svr_acq_handoff
     output logic [ CodeFracW-1:0] code_inc_o
 );
 
-  localparam int unsigned MulAW = 49;
-  localparam int unsigned MulBW = 32;
+  localparam int unsigned MulAW = 49;  // signed
+  localparam int unsigned MulBW = 32;  // unsigned
   localparam int unsigned MulPW = MulAW + MulBW;
+  localparam int unsigned MulSlices = 3;
+  localparam int unsigned MulLatency = 3;  // operand register and the two multiplier stages
   localparam int unsigned ElapsedW = 48;  // 2^-16 sample
   localparam int unsigned PhaseW = 65;  // 2^-32 chip
   localparam int unsigned HighW = PhaseW - CodeFracW;
@@ -58,6 +60,7 @@ module svr_acq_handoff
     HandCode,
     HandOffset,
     HandTime,
+    HandSince,
     HandElapsed,
     HandChip,
     HandRemainder,
@@ -68,21 +71,28 @@ module svr_acq_handoff
 
   hand_state_e                  state_q;
   logic                         alive_q;
-  logic                         wait_q;  // a product is being formed
   logic signed [CarrPhaseW-1:0] carr_dopp_q;
   logic        [ CodeFracW-1:0] rate_q;
   logic        [    PhaseW-1:0] offset_q;  // -tau L / N modulo L, 2^-32 chip
   logic        [    PhaseW-1:0] phase_q;
   logic        [   SampleW-1:0] now_q;
+  logic        [   SampleW-1:0] start_sample_q;
   logic        [  ElapsedW-1:0] elapsed_q;
 
   // SHARED MULTIPLIER
-  // The products are needed once per search, so one shift-and-add
-  // multiplier serves them all, a bit of b per clock.
+  // The products are needed once per search, so one pipelined multiplier
+  // serves them all in turn. Its operands are selected by state and
+  // registered, and the product is taken MulLatency clocks into the state.
   logic signed [     MulAW-1:0] mul_a;
   logic        [     MulBW-1:0] mul_b;
+  logic signed [     MulAW-1:0] mul_a_q;
+  logic        [     MulBW-1:0] mul_b_q;
+  /* verilator lint_off UNUSEDSIGNAL */  // the product fits one bit fewer than the multiplier gives
+  logic        [       MulPW:0] mul_p;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic signed [     MulPW-1:0] product;
-  logic                         mul_start;
+  logic                         mul_state;
+  logic        [           1:0] mul_step_q;
   logic                         product_ready;
 
   always_comb begin
@@ -109,20 +119,35 @@ module svr_acq_handoff
     endcase
   end
 
-  assign mul_start = !wait_q && state_q inside {HandCarr, HandCode, HandOffset, HandElapsed};
+  always_ff @(posedge clk) begin
+    mul_a_q <= mul_a;
+    mul_b_q <= mul_b;
+  end
 
-  svr_acq_shiftmul #(
-      .AW(MulAW),
-      .BW(MulBW)
+  // The second operand is unsigned, so it goes in with a zero sign bit.
+  svr_mul #(
+      .AW    (MulAW),
+      .BW    (MulBW + 1),
+      .Signed(1'b1),
+      .Slices(MulSlices)
   ) u_mul (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .start_i(mul_start),
-      .a_i    (mul_a),
-      .b_i    (mul_b),
-      .done_o (product_ready),
-      .p_o    (product)
+      .clk(clk),
+      .a_i(mul_a_q),
+      .b_i({1'b0, mul_b_q}),
+      .p_o(mul_p)
   );
+
+  assign product = $signed(mul_p[MulPW-1:0]);
+  assign mul_state = state_q inside {HandCarr, HandCode, HandOffset, HandElapsed};
+  assign product_ready = mul_state && mul_step_q == 2'(MulLatency);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mul_step_q <= '0;
+    end else begin
+      mul_step_q <= (mul_state && !product_ready) ? mul_step_q + 1'b1 : '0;
+    end
+  end
 
   // WORDS
   // carr = (f x 2^40 / 32,736 + 2^(19 + c)) >> (20 + c) with f in 2^-12 bin
@@ -130,14 +155,12 @@ module svr_acq_handoff
   // code Doppler is carr x aid >> 32, floored.
   logic        [        4:0] carr_shift;
   logic signed [  MulPW-1:0] carr_half;
-  logic        [SampleW-1:0] start_sample;
   logic        [SampleW-1:0] since_capture;
   logic        [  HighW-1:0] phase_high;
 
   assign carr_shift    = 5'd19 + 5'(search_i.coh_log2);
   assign carr_half     = product >>> carr_shift;
-  assign start_sample  = now_q + SampleW'(search_i.margin);
-  assign since_capture = start_sample - t_cap_i;
+  assign since_capture = start_sample_q - t_cap_i;
   assign phase_high    = HighW'(phase_q >> CodeFracW);
 
   // REMAINDER
@@ -171,12 +194,12 @@ module svr_acq_handoff
     if (!rst_n) begin
       state_q        <= HandIdle;
       alive_q        <= 1'b0;
-      wait_q         <= '0;
       carr_dopp_q    <= '0;
       rate_q         <= '0;
       offset_q       <= '0;
       phase_q        <= '0;
       now_q          <= '0;
+      start_sample_q <= '0;
       elapsed_q      <= '0;
       done_o         <= 1'b0;
       accepted_o     <= 1'b0;
@@ -191,12 +214,6 @@ module svr_acq_handoff
     end else begin
       alive_q <= 1'b1;
       done_o  <= 1'b0;
-      if (mul_start) begin
-        wait_q <= 1'b1;
-      end
-      if (product_ready) begin
-        wait_q <= 1'b0;
-      end
       unique case (state_q)
         HandIdle: begin
           if (start_i) begin
@@ -227,6 +244,10 @@ module svr_acq_handoff
           end
         end
         HandTime: begin
+          start_sample_q <= now_q + SampleW'(search_i.margin);
+          state_q        <= HandSince;
+        end
+        HandSince: begin
           elapsed_q <= {since_capture[31:0], 16'd0} - ElapsedW'(t_cap_frac_i);
           state_q   <= HandElapsed;
         end
@@ -241,7 +262,7 @@ module svr_acq_handoff
         end
         HandRemainder: begin
           if (divide_done) begin
-            start_sample_o <= start_sample;
+            start_sample_o <= start_sample_q;
             start_chip_o   <= ChipW'(remainder);
             start_frac_o   <= phase_q[CodeFracW-1:0];
             carr_inc_o     <= search_i.carr_base + carr_dopp_q;
@@ -312,7 +333,7 @@ module svr_acq_handoff
   ))
   else $error("handoff start withdrawn before it was taken");
   assert property (@(posedge clk) disable iff (!rst_n)
-      state_q == HandTime |-> since_capture < (SampleW'(1) << 32) && since_capture != '0)
+      state_q == HandSince |-> since_capture < (SampleW'(1) << 32) && since_capture != '0)
   else $error("handoff more than 2^32 samples after the capture");
   assert property (@(posedge clk) disable iff (!rst_n) start_i |-> length_i != '0)
   else $error("handoff without a code length");

@@ -23,6 +23,7 @@ module svr_acq_interp
   typedef enum logic [2:0] {
     InterpIdle,
     InterpSearch,
+    InterpNeighbour,
     InterpRoot,
     InterpDivide,
     InterpWait,
@@ -30,26 +31,24 @@ module svr_acq_interp
   } interp_state_e;
 
   interp_state_e              state_q;
+  logic          [ValueW-1:0] five_q                                   [5];
   logic          [       2:0] index_q;
   logic          [       2:0] best_q;
+  logic          [ValueW-1:0] best_value_q;
+  logic          [ValueW-1:0] upper_q;  // row above the best, zero above the top
+  logic          [ValueW-1:0] lower_q;  // row below the best, zero below the bottom
   logic                       up_q;  // the larger neighbour is the next row up
-  logic          [ValueW-1:0] radicand_q                                       [2];
-  logic          [ RootW-1:0] root_q                                           [2];
-  logic          [ RestW-1:0] rest_q                                           [2];
+  logic          [ValueW-1:0] radicand_q                               [2];
+  logic          [ RootW-1:0] root_q                                   [2];
+  logic          [ RestW-1:0] rest_q                                   [2];
   logic          [       3:0] step_q;
 
   // NEIGHBOUR
+  // The five values are copied at the start, so the search and the neighbour
+  // selects run on local registers, one compare or one select per clock.
   logic                       up;
 
-  always_comb begin
-    if (best_q == 3'd0) begin
-      up = 1'b1;
-    end else if (best_q == 3'd4) begin
-      up = 1'b0;
-    end else begin
-      up = five_i[best_q+1] >= five_i[best_q-1];
-    end
-  end
+  assign up = best_q == 3'd0 || (best_q != 3'd4 && upper_q >= lower_q);
 
   // SQUARE ROOTS
   // Restoring square root, two radicand bits per clock, floor of the root.
@@ -103,6 +102,7 @@ module svr_acq_interp
   // ESTIMATE
   // f = d + pass / 2 + (row - 2) +- fraction, in units of 2^-12 bin.
   logic signed [FreqW-1:0] centre;
+  logic signed [FreqW-1:0] centre_q;
   logic signed [FreqW-1:0] fraction;
 
   assign centre = (FreqW'(peak_dopp_i) <<< FreqFracW) + (FreqW'(peak_pass_i) <<< (FreqFracW - 1))
@@ -110,14 +110,21 @@ module svr_acq_interp
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q  <= InterpIdle;
-      index_q  <= '0;
-      best_q   <= '0;
-      up_q     <= 1'b0;
-      step_q   <= '0;
-      fraction <= '0;
-      done_o   <= 1'b0;
-      freq_o   <= '0;
+      state_q      <= InterpIdle;
+      index_q      <= '0;
+      best_q       <= '0;
+      best_value_q <= '0;
+      upper_q      <= '0;
+      lower_q      <= '0;
+      up_q         <= 1'b0;
+      step_q       <= '0;
+      centre_q     <= '0;
+      fraction     <= '0;
+      done_o       <= 1'b0;
+      freq_o       <= '0;
+      for (int row = 0; row < 5; row++) begin
+        five_q[row] <= '0;
+      end
       for (int lane = 0; lane < 2; lane++) begin
         radicand_q[lane] <= '0;
         root_q[lane]     <= '0;
@@ -128,26 +135,37 @@ module svr_acq_interp
       unique case (state_q)
         InterpIdle: begin
           if (start_i) begin
-            index_q <= 3'd1;
-            best_q  <= '0;
-            state_q <= InterpSearch;
+            for (int row = 0; row < 5; row++) begin
+              five_q[row] <= five_i[row];
+            end
+            best_value_q <= five_i[0];
+            index_q      <= 3'd1;
+            best_q       <= '0;
+            state_q      <= InterpSearch;
           end
         end
         InterpSearch: begin
-          if (five_i[index_q] > five_i[best_q]) begin
-            best_q <= index_q;
+          if (five_q[index_q] > best_value_q) begin
+            best_q       <= index_q;
+            best_value_q <= five_q[index_q];
           end
           index_q <= index_q + 1'b1;
           if (index_q == 3'd4) begin
-            state_q <= InterpRoot;
-            step_q  <= '0;
+            state_q <= InterpNeighbour;
           end
+        end
+        InterpNeighbour: begin
+          upper_q <= (best_q == 3'd4) ? '0 : five_q[best_q+1];
+          lower_q <= (best_q == 3'd0) ? '0 : five_q[best_q-1];
+          state_q <= InterpRoot;
+          step_q  <= '0;
         end
         InterpRoot: begin
           if (step_q == '0) begin
             up_q          <= up;
-            radicand_q[0] <= five_i[best_q];
-            radicand_q[1] <= up ? five_i[best_q+1] : five_i[best_q-1];
+            centre_q      <= centre;
+            radicand_q[0] <= best_value_q;
+            radicand_q[1] <= up ? upper_q : lower_q;
             root_q[0]     <= '0;
             root_q[1]     <= '0;
             rest_q[0]     <= '0;
@@ -176,7 +194,7 @@ module svr_acq_interp
           end
         end
         InterpDone: begin
-          freq_o  <= centre + fraction;
+          freq_o  <= centre_q + fraction;
           done_o  <= 1'b1;
           state_q <= InterpIdle;
         end

@@ -243,9 +243,11 @@ module svr_acq_ncoh
   logic        [   ValueW-1:0] power_q;
   logic        [          3:0] power_shift;
 
-  svr_acq_mul #(
-      .AW(FftSampleW),
-      .BW(FftSampleW)
+  svr_mul #(
+      .AW    (FftSampleW),
+      .BW    (FftSampleW),
+      .Signed(1'b1),
+      .Slices(2)
   ) u_square_re (
       .clk(clk),
       .a_i(re_q),
@@ -253,9 +255,11 @@ module svr_acq_ncoh
       .p_o(square_re)
   );
 
-  svr_acq_mul #(
-      .AW(FftSampleW),
-      .BW(FftSampleW)
+  svr_mul #(
+      .AW    (FftSampleW),
+      .BW    (FftSampleW),
+      .Signed(1'b1),
+      .Slices(2)
   ) u_square_im (
       .clk(clk),
       .a_i(im_q),
@@ -274,14 +278,16 @@ module svr_acq_ncoh
   // NONCOHERENT BUFFER
   // Two banks split by the lowest bit of the output position. The read at
   // stage 3 and the write of the sum at stage 6 are three clocks apart, so
-  // in every clock one bank reads and the other writes.
+  // in every clock one bank reads and the other writes. The read data come
+  // back registered at stage 5, where the sum is formed.
+  localparam int unsigned MacroDepth = 8192;  // deepest macro of a whole 24-bit word
+
   logic              row3;
   logic              row6;
   logic              read3;
   logic              write6;
-  logic [ValueW-1:0] bank_rdata   [2];
-  logic              read_bank_q;
-  logic [ValueW-1:0] prior_q;
+  logic [ValueW-1:0] bank_rdata  [2];
+  logic [ValueW-1:0] prior;
   logic [ValueW-1:0] power_hold_q;
   logic [  ValueW:0] sum;
   logic [ValueW-1:0] sum_q;
@@ -300,17 +306,16 @@ module svr_acq_ncoh
     assign write = write6 && flow_q[6].pos[0] == 1'(bank);
     assign addr  = write ? BankAddrW'(flow_q[6].pos >> 1) : BankAddrW'(flow_q[3].pos >> 1);
 
-    svr_ram_1p #(
-        .Depth   (BankDepth),
-        .Width   (ValueW),
-        .MaskGran(ValueW)
+    svr_acq_ram #(
+        .Depth    (BankDepth),
+        .Width    (ValueW),
+        .BankDepth(MacroDepth)
     ) u_ram (
         .clk    (clk),
         .rst_n  (rst_n),
         .req_i  (read || write),
         .we_i   (write),
         .addr_i (addr),
-        .wmask_i('1),
         .wdata_i(sum_q),
         .rdata_o(bank_rdata[bank])
     );
@@ -321,14 +326,13 @@ module svr_acq_ncoh
 `endif
   end
 
+  assign prior = flow_q[5].tag.first_block ? '0 : bank_rdata[flow_q[5].pos[0]];
+  assign sum   = {1'b0, power_hold_q} + {1'b0, prior};
+
   always_ff @(posedge clk) begin
-    read_bank_q  <= flow_q[3].pos[0];
-    prior_q      <= flow_q[4].tag.first_block ? '0 : bank_rdata[read_bank_q];
     power_hold_q <= power_q;
     sum_q        <= ValueW'(sum);
   end
-
-  assign sum         = {1'b0, power_hold_q} + {1'b0, prior_q};
 
   // VALUES
   assign val_valid_o = flow_q[Stages].valid && row6;

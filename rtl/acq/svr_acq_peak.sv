@@ -171,37 +171,53 @@ module svr_acq_peak
 
   // VERDICT
   // ratio: 16 P >= ratio x U with P above zero, so an empty capture never
-  // passes. clean: 256 max(left, right) < fraction x P.
-  stats_t                   chosen_q;
-  logic        [       2:0] verdict_step_q;
-  logic        [ValueW-1:0] side_max;
-  logic signed [ValueW+9:0] ratio_product;
-  logic signed [ValueW+9:0] side_product;
+  // passes. clean: 256 max(left, right) < fraction x P. The chosen set is
+  // decoded to one-hot first and selected a clock later, because the row
+  // comes straight from the interpolator and the select is 135 bits wide.
+  logic        [FullStats:0] pick_q;
+  stats_t                    chosen_q;
+  stats_t                    picked;
+  logic        [        2:0] verdict_step_q;
+  logic        [ ValueW-1:0] side_max;
+  logic        [ ValueW+9:0] ratio_product;
+  logic        [ ValueW+9:0] side_product;
+
+  always_comb begin
+    picked = '0;
+    for (int set = 0; set <= FullStats; set++) begin
+      picked |= pick_q[set] ? sets_q[set] : '0;
+    end
+  end
 
   assign side_max = (chosen_q.left > chosen_q.right) ? chosen_q.left : chosen_q.right;
 
-  svr_acq_mul #(
-      .AW(ValueW + 1),
-      .BW(9)
+  svr_mul #(
+      .AW    (ValueW + 1),
+      .BW    (9),
+      .Signed(1'b0),
+      .Slices(1)
   ) u_ratio (
       .clk(clk),
-      .a_i($signed({1'b0, chosen_q.runner})),
-      .b_i($signed({1'b0, search_i.ratio})),
+      .a_i({1'b0, chosen_q.runner}),
+      .b_i({1'b0, search_i.ratio}),
       .p_o(ratio_product)
   );
 
-  svr_acq_mul #(
-      .AW(ValueW + 1),
-      .BW(9)
+  svr_mul #(
+      .AW    (ValueW + 1),
+      .BW    (9),
+      .Signed(1'b0),
+      .Slices(1)
   ) u_side (
       .clk(clk),
-      .a_i($signed({1'b0, chosen_q.peak})),
-      .b_i($signed({1'b0, search_i.fraction})),
+      .a_i({1'b0, chosen_q.peak}),
+      .b_i({1'b0, search_i.fraction}),
       .p_o(side_product)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      pick_q         <= '0;
       chosen_q       <= '0;
       verdict_step_q <= '0;
       verdict_done_o <= 1'b0;
@@ -210,17 +226,23 @@ module svr_acq_peak
     end else begin
       verdict_done_o <= 1'b0;
       if (verdict_start_i) begin
-        chosen_q       <= (search_i.ncoh == NcohW'(1)) ? sets_q[verdict_row_i] : sets_q[FullStats];
+        pick_q <= '0;
+        if (search_i.ncoh == NcohW'(1)) begin
+          pick_q[verdict_row_i] <= 1'b1;
+        end else begin
+          pick_q[FullStats] <= 1'b1;
+        end
         verdict_step_q <= 3'd1;
       end else if (verdict_step_q != '0) begin
         verdict_step_q <= verdict_step_q + 1'b1;
-        if (verdict_step_q == 3'd3) begin
+        if (verdict_step_q == 3'd1) begin
+          chosen_q <= picked;
+        end
+        if (verdict_step_q == 3'd4) begin
           verdict_step_q <= '0;
           verdict_done_o <= 1'b1;
-          ratio_pass_o <= chosen_q.peak != '0 && (ValueW + 10)'({chosen_q.peak, 4'd0}) >= $unsigned(
-              ratio_product
-          );
-          clean_o <= (ValueW + 10)'({side_max, 8'd0}) < $unsigned(side_product);
+          ratio_pass_o <= chosen_q.peak != '0 && (ValueW + 10)'({chosen_q.peak, 4'd0}) >= ratio_product;
+          clean_o <= (ValueW + 10)'({side_max, 8'd0}) < side_product;
         end
       end
     end

@@ -2,12 +2,11 @@
 module svr_fft_cmul #(
     parameter int unsigned AWidth = 16,
     parameter int unsigned BWidth = 18,
-    parameter int unsigned LowW = 9,  // low slice of b, multiplied apart from the high slice
     parameter int unsigned Shift = 16,  // fraction bits dropped by rounding
     parameter int unsigned OutWidth = 16
 ) (
     input  logic                       clk,
-    input  logic signed [  AWidth-1:0] a_re_i,
+    input  logic signed [  AWidth-1:0] a_re_i,  // registered by the caller
     input  logic signed [  AWidth-1:0] a_im_i,
     input  logic signed [  BWidth-1:0] b_re_i,
     input  logic signed [  BWidth-1:0] b_im_i,
@@ -16,68 +15,79 @@ module svr_fft_cmul #(
     output logic                       clip_o
 );
 
-  localparam int unsigned HighW = BWidth - LowW;
-  localparam int unsigned LowProductW = AWidth + LowW + 1;
-  localparam int unsigned HighProductW = AWidth + HighW;
-  localparam int unsigned SumW = AWidth + BWidth + 1;
+  localparam int unsigned ProductW = AWidth + BWidth;
+  localparam int unsigned SumW = ProductW + 1;
   localparam int unsigned RoundedW = SumW - Shift;
   localparam logic signed [SumW-1:0] Half = SumW'(1) <<< (Shift - 1);
   localparam logic signed [RoundedW-1:0] Limit = RoundedW'((1 << (OutWidth - 1)) - 1);
 
-  typedef struct packed {
-    logic signed [LowProductW-1:0]  low;
-    logic signed [HighProductW-1:0] high;
-  } partial_t;
+  // PRODUCTS
+  logic [ProductW-1:0] re_re;
+  logic [ProductW-1:0] im_im;
+  logic [ProductW-1:0] re_im;
+  logic [ProductW-1:0] im_re;
 
-  // SPLIT OPERANDS
-  logic signed [LowW:0]    b_re_low;
-  logic signed [LowW:0]    b_im_low;
-  logic signed [HighW-1:0] b_re_high;
-  logic signed [HighW-1:0] b_im_high;
+  svr_mul #(
+      .AW    (AWidth),
+      .BW    (BWidth),
+      .Signed(1'b1),
+      .Slices(2)
+  ) u_re_re (
+      .clk(clk),
+      .a_i(a_re_i),
+      .b_i(b_re_i),
+      .p_o(re_re)
+  );
 
-  assign b_re_low  = $signed({1'b0, b_re_i[LowW-1:0]});
-  assign b_im_low  = $signed({1'b0, b_im_i[LowW-1:0]});
-  assign b_re_high = b_re_i[BWidth-1:LowW];
-  assign b_im_high = b_im_i[BWidth-1:LowW];
+  svr_mul #(
+      .AW    (AWidth),
+      .BW    (BWidth),
+      .Signed(1'b1),
+      .Slices(2)
+  ) u_im_im (
+      .clk(clk),
+      .a_i(a_im_i),
+      .b_i(b_im_i),
+      .p_o(im_im)
+  );
 
-  // PARTIAL PRODUCTS
-  partial_t re_re_q;
-  partial_t im_im_q;
-  partial_t re_im_q;
-  partial_t im_re_q;
+  svr_mul #(
+      .AW    (AWidth),
+      .BW    (BWidth),
+      .Signed(1'b1),
+      .Slices(2)
+  ) u_re_im (
+      .clk(clk),
+      .a_i(a_re_i),
+      .b_i(b_im_i),
+      .p_o(re_im)
+  );
 
-  always_ff @(posedge clk) begin
-    re_re_q.low  <= a_re_i * b_re_low;
-    re_re_q.high <= a_re_i * b_re_high;
-    im_im_q.low  <= a_im_i * b_im_low;
-    im_im_q.high <= a_im_i * b_im_high;
-    re_im_q.low  <= a_re_i * b_im_low;
-    re_im_q.high <= a_re_i * b_im_high;
-    im_re_q.low  <= a_im_i * b_re_low;
-    im_re_q.high <= a_im_i * b_re_high;
-  end
-
-  // FULL PRODUCTS
-  logic signed [SumW-1:0] re_sum_q;
-  logic signed [SumW-1:0] im_sum_q;
-
-  function automatic logic signed [SumW-1:0] join_partial(partial_t value);
-    return (SumW'(value.high) <<< LowW) + SumW'(value.low);
-  endfunction
-
-  always_ff @(posedge clk) begin
-    re_sum_q <= join_partial(re_re_q) - join_partial(im_im_q);
-    im_sum_q <= join_partial(re_im_q) + join_partial(im_re_q);
-  end
+  svr_mul #(
+      .AW    (AWidth),
+      .BW    (BWidth),
+      .Signed(1'b1),
+      .Slices(2)
+  ) u_im_re (
+      .clk(clk),
+      .a_i(a_im_i),
+      .b_i(b_re_i),
+      .p_o(im_re)
+  );
 
   // ROUND AND SATURATE
+  // The rounding constant goes into the same sum as the two products.
+  logic signed [    SumW-1:0] re_sum;
+  logic signed [    SumW-1:0] im_sum;
   logic signed [RoundedW-1:0] re_rounded;
   logic signed [RoundedW-1:0] im_rounded;
   logic                       re_clip;
   logic                       im_clip;
 
-  assign re_rounded = RoundedW'((re_sum_q + Half) >>> Shift);
-  assign im_rounded = RoundedW'((im_sum_q + Half) >>> Shift);
+  assign re_sum     = SumW'($signed(re_re)) - SumW'($signed(im_im)) + Half;
+  assign im_sum     = SumW'($signed(re_im)) + SumW'($signed(im_re)) + Half;
+  assign re_rounded = RoundedW'(re_sum >>> Shift);
+  assign im_rounded = RoundedW'(im_sum >>> Shift);
   assign re_clip    = re_rounded > Limit || re_rounded < -Limit;
   assign im_clip    = im_rounded > Limit || im_rounded < -Limit;
 
@@ -88,7 +98,7 @@ module svr_fft_cmul #(
   end
 
   // PARAMETER CHECKS
-  if (LowW == 0 || LowW >= BWidth || Shift == 0 || RoundedW < OutWidth) begin : g_bad_widths
+  if (Shift == 0 || RoundedW < OutWidth) begin : g_bad_widths
     $error("svr_fft_cmul widths do not fit");
   end
 

@@ -51,9 +51,10 @@ module svr_fft_delay #(
     logic  [AddrW-1:0] word_q;
     logic  [AddrW-1:0] next_word;
     logic  [Width-1:0] early_q;
+    logic  [Width-1:0] late_q;
     pair_t             write_pair;
     pair_t             read_pair;
-    pair_t             pair_q;
+    pair_t             read_pair_q;
 
     // PHASE AND ADDRESS
     assign next_word = (word_q == LastWord) ? '0 : word_q + 1'b1;
@@ -71,18 +72,21 @@ module svr_fft_delay #(
     end
 
     // PAIRING
+    // The macro output goes straight into read_pair_q on every clock, because
+    // its slow-corner access leaves no room for an enable mux. It holds the
+    // pair read on the last even clock while the early sample is sent, and
+    // late_q keeps the late sample for the clock after.
     assign write_pair = '{late: data_i, early: early_q};
 
     always_ff @(posedge clk) begin
       if (!write_phase_q) begin
         early_q <= data_i;
       end
-      if (write_phase_q) begin
-        pair_q <= read_pair;
-      end
+      read_pair_q <= read_pair;
+      late_q      <= read_pair_q.late;
     end
 
-    assign data_o = write_phase_q ? pair_q.late : pair_q.early;
+    assign data_o = write_phase_q ? late_q : read_pair_q.early;
 
     // STORAGE
     svr_ram_1p #(

@@ -113,7 +113,6 @@ module svr_fft_rotator #(
     svr_fft_cmul #(
         .AWidth  (TwiddleW),
         .BWidth  (TwiddleW),
-        .LowW    (TwiddleW / 2),
         .Shift   (16),
         .OutWidth(TwiddleW)
     ) u_combine (
@@ -176,7 +175,6 @@ module svr_fft_rotator #(
   svr_fft_cmul #(
       .AWidth  (SampleW),
       .BWidth  (TwiddleW),
-      .LowW    (TwiddleW / 2),
       .Shift   (16),
       .OutWidth(SampleW)
   ) u_rotate (

@@ -29,6 +29,7 @@ REG = {
     "carr": 0x028, "rate": 0x02C, "aid": 0x030, "margin": 0x034, "submit": 0x040,
     "refusals": 0x044, "status": 0x048, "reason": 0x04C, "records": 0x050,
 }
+READ_ONLY = ("refusals", "status", "reason", "records")
 RESET = {
     "code": 0x0010_0000, "coh": 0x0000_0101, "start": 0, "stop": 0, "step": 1,
     "sig": 0x0006_03FF, "inv": 0x0000_7F80, "test": 0x0000_8020, "handoff": 0, "arms": 0,
@@ -532,12 +533,15 @@ def gen(run_dir, log2_max, set_name, seed, only=None):
         read("records")
         read("status")
     else:
-        # Reset values, an unmapped word and a write to a read-only register
+        # Reset values, an unmapped word and writes to the read-only registers
         for name in RESET:
             read(name)
         read("refusals")
         plan.append(f"read {BASE + 0x0FC:05x}")
-        plan.append(f"write {BASE + REG['status']:05x} 00000000")
+        for name in READ_ONLY:
+            plan.append(f"write {BASE + REG[name]:05x} ffffffff")
+        for name in READ_ONLY:
+            read(name)
         plan.append(f"read {BASE + 0x100:05x}")
 
         # Refused submits, one limit at a time
@@ -874,7 +878,11 @@ def check(run_dir):
         data, error = regs.next("rd", BASE + REG["refusals"])
         fails.check(data == 0 and error == 0, "refusal counters after reset")
         fails.check(regs.next("rd", BASE + 0x0FC)[1] == 1, "unmapped word answered OKAY")
-        fails.check(regs.next("wr", BASE + REG["status"])[1] == 1, "write to STATUS answered OKAY")
+        for name in READ_ONLY:
+            fails.check(regs.next("wr", BASE + REG[name])[1] == 0, f"write to {name} answered SLVERR")
+        for name in READ_ONLY:
+            data, error = regs.next("rd", BASE + REG[name])
+            fails.check(data == 0 and error == 0, f"{name} after a write {data:08x}")
         fails.check(regs.next("rd", BASE + 0x100)[1] == 1, "word past the map answered OKAY")
         illegal = 0
         for refusal in meta["refusals"][:-1]:
