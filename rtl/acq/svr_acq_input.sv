@@ -114,6 +114,8 @@ module svr_acq_input
   // The transform needs every frame on consecutive clocks. A source that
   // falls behind inside a frame gets zeros in its place, and its late
   // samples are dropped up to the next first sample. Both are flagged.
+  // The transform holds off only after a first sample that changes its
+  // mode, and no zero is offered then, so a held sample never changes.
   logic            in_frame_q;
   logic [LagW-1:0] fed_q;
   logic [LagW-1:0] frame_last_q;
@@ -121,7 +123,7 @@ module svr_acq_input
   logic            drop;
   logic            accept;
 
-  assign fill        = in_frame_q && (!head_valid || head.first);
+  assign fill        = in_frame_q && fft_ready_i && (!head_valid || head.first);
   assign drop        = !in_frame_q && head_valid && !head.first;
   assign fft_valid_o = fill || (head_valid && !drop);
   assign accept      = fft_valid_o && fft_ready_i;
@@ -169,8 +171,9 @@ module svr_acq_input
   assert property (@(posedge clk) disable iff (!rst_n)
       beat_take |-> beat_i.last == (beat_count_q == play_last))
   else $error("playback last flag does not close the frame");
-  assert property (@(posedge clk) disable iff (!rst_n) in_frame_q && fft_valid_o |-> fft_ready_i)
-  else $error("transform refused a sample inside a frame");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_frame_q && fed_q != LagW'(1) && fft_valid_o |-> fft_ready_i)
+  else $error("transform refused a sample inside a frame past its first");
   assert property (@(posedge clk) disable iff (!rst_n)
       fft_valid_o && !fft_ready_i |=> fft_valid_o && $stable(
       fft_o

@@ -70,31 +70,48 @@ module svr_fft #(
   endfunction
 
   // MODE AND ADMISSION
+  // A first sample that asks for another mode is taken and held, and the
+  // input stays not ready until the pipeline has drained, the mode has
+  // switched and the held sample has entered. The ready output therefore
+  // comes from registers only.
   logic                  alive_q;
   mode_t                 mode_q;
   mode_t                 request;
+  mode_t                 held_request;
   pos_t                  mode_last;
   logic  [InFlightW-1:0] in_flight_q;
   logic                  in_active_q;
   pos_t                  in_pos_q;
   pos_t                  in_pos;
   logic                  frame_parity_q;
-  logic                  mismatch;
+  logic                  hold_q;  // a first sample of another mode is held
+  logic                  switched_q;  // the held sample's mode is in force
+  in_t                   held_q;
   logic                  idle;
   logic                  in_fire;
+  logic                  offered_start;
+  logic                  mismatch;
+  logic                  release_held;
   logic                  start;
   logic                  take;
   logic                  frame_done;
+  /* verilator lint_off UNUSEDSIGNAL */  // the frame settings were read with the first sample
+  in_t                   entry;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  assign mode_last = last_pos(mode_q.size_log2);
-  assign request = '{size_log2: clamp_size(in_i.log2_size), inverse: in_i.inverse};
-  assign mismatch = in_valid_i && in_i.first && !in_active_q && request != mode_q;
-  assign idle = !in_active_q && in_flight_q == '0;
-  assign in_ready_o = alive_q && !mismatch;
-  assign in_fire = in_valid_i && in_ready_o;
-  assign start = in_fire && in_i.first && !in_active_q;
-  assign take = start || (in_fire && in_active_q);
-  assign in_pos = start ? '0 : in_pos_q;
+  assign mode_last     = last_pos(mode_q.size_log2);
+  assign request       = '{size_log2: clamp_size(in_i.log2_size), inverse: in_i.inverse};
+  assign held_request  = '{size_log2: clamp_size(held_q.log2_size), inverse: held_q.inverse};
+  assign idle          = !in_active_q && in_flight_q == '0;
+  assign in_ready_o    = alive_q && !hold_q;
+  assign in_fire       = in_valid_i && in_ready_o;
+  assign offered_start = in_fire && in_i.first && !in_active_q;
+  assign mismatch      = request != mode_q;
+  assign release_held  = hold_q && switched_q;
+  assign start         = (offered_start && !mismatch) || release_held;
+  assign take          = start || (in_fire && in_active_q);
+  assign in_pos        = start ? '0 : in_pos_q;
+  assign entry         = release_held ? held_q : in_i;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -104,10 +121,20 @@ module svr_fft #(
       in_active_q    <= 1'b0;
       in_pos_q       <= '0;
       frame_parity_q <= 1'b0;
+      hold_q         <= 1'b0;
+      switched_q     <= 1'b0;
     end else begin
       alive_q <= 1'b1;
-      if (mismatch && idle && alive_q) begin
-        mode_q <= request;
+      if (offered_start && mismatch) begin
+        hold_q <= 1'b1;
+      end
+      if (hold_q && !switched_q && idle) begin
+        mode_q     <= held_request;
+        switched_q <= 1'b1;
+      end
+      if (release_held) begin
+        hold_q     <= 1'b0;
+        switched_q <= 1'b0;
       end
       if (take) begin
         in_pos_q    <= in_pos + 1'b1;
@@ -117,6 +144,12 @@ module svr_fft #(
         frame_parity_q <= !frame_parity_q;
       end
       in_flight_q <= in_flight_q + InFlightW'(start) - InFlightW'(frame_done);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (offered_start) begin
+      held_q <= in_i;
     end
   end
 
@@ -137,15 +170,15 @@ module svr_fft #(
     end else begin
       feed_first_q <= start;
       if (start) begin
-        feed_scale_q  <= map_scale(in_i.scale, mode_q.size_log2);
+        feed_scale_q  <= map_scale(entry.scale, mode_q.size_log2);
         feed_parity_q <= !frame_parity_q;
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    feed_re_q <= mode_q.inverse ? in_i.im : in_i.re;
-    feed_im_q <= mode_q.inverse ? in_i.re : in_i.im;
+    feed_re_q <= mode_q.inverse ? entry.im : entry.re;
+    feed_im_q <= mode_q.inverse ? entry.re : entry.im;
   end
 
   // STAGES
@@ -417,6 +450,12 @@ module svr_fft #(
 
   assert property (@(posedge clk) disable iff (!rst_n) in_active_q |-> in_valid_i)
   else $error("gap inside an input frame");
+
+  assert property (@(posedge clk) disable iff (!rst_n) hold_q |-> !in_active_q && !in_ready_o)
+  else $error("input taken while a first sample is held");
+
+  assert property (@(posedge clk) disable iff (!rst_n) release_held |=> in_ready_o)
+  else $error("held sample released without taking the next one");
 
   assert property (@(posedge clk) disable iff (!rst_n) in_fire |-> in_i.first == !in_active_q)
   else $error("first flag does not match the frame boundary");

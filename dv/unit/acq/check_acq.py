@@ -840,9 +840,9 @@ def check_search(entry, record, record_cycle, run, log, rows, fails, run_dir):
         fails.check(abs(model.best_dopp + model.best_pass / 2 - true_bin) >= 0.75,
                     f"{name}: the sweep peak was not moved by the flip")
 
-    # Frames back to back in the sweep
+    # Frames back to back in the sweep, by the clock each enters the transform
     frame_len = 1 << model.n
-    inverse = [event for event in log["frame"]
+    inverse = [event for event in log["entry"]
                if int(cap_done[1]) < int(event[1]) < record_cycle and event[2] == "1"]
     sweep = inverse[:len(model.surface) * model.ncoh]
     gaps = sum(int(second[1]) - int(first[1]) - frame_len for first, second in zip(sweep, sweep[1:]))
@@ -866,7 +866,7 @@ def check(run_dir):
     rows = []
     regs = RegisterLog(events, fails)
     log = {}
-    for kind in ("capreq", "capdone", "start", "answer", "frame", "rec"):
+    for kind in ("capreq", "capdone", "start", "answer", "frame", "entry", "rec"):
         log[kind] = [event for event in events if event[0] == kind]
     fails.check(not any(event[0] == "timeout" for event in events), "the run timed out")
     fails.check(any(event[0] == "end" for event in events), "the run did not reach its end")

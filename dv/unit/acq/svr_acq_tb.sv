@@ -198,11 +198,13 @@ module svr_acq_tb;
   int          rec_beats;
   int          records_seen;
   logic        surface_on;
+  int          frame_taken;  // samples of the current transform frame taken so far
 
   initial begin
     rec_beats    = 0;
     records_seen = 0;
     surface_on   = 1'b1;
+    frame_taken  = 0;
   end
 
   // Record beats are collected by a task of their own, away from the clocked log.
@@ -245,6 +247,14 @@ module svr_acq_tb;
     if (rst_n && fft_in_valid && fft_in_ready && fft_in.first) begin
       $fwrite(log_file, "frame %0d %0d %0d %0d\n", cycle, fft_in.inverse, fft_in.log2_size,
               fft_in.scale);
+    end
+    // A frame enters the transform the clock before its second sample is
+    // taken, which is later than its first sample when it changes the mode.
+    if (rst_n && fft_in_valid && fft_in_ready) begin
+      frame_taken = fft_in.first ? 1 : frame_taken + 1;
+      if (frame_taken == 2) begin
+        $fwrite(log_file, "entry %0d %0d\n", cycle - 1, fft_in.inverse);
+      end
     end
     if (rst_n && start_valid && start_ready) begin
       $fwrite(log_file, "start %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d\n", cycle,

@@ -76,6 +76,10 @@ module svr_fft_tb #(
   int unsigned            expected_size                                                  [$];
   int unsigned            out_count;
   int unsigned            out_size;
+  logic                   held;  // a first sample of another mode was taken and is held
+  int unsigned            held_cycle;
+  int unsigned            held_frame;
+  int unsigned            held_log2;
 
   // INPUT RECORDS
   // F log2 inverse scale count, then count lines of re im; G clocks of idle
@@ -199,6 +203,10 @@ module svr_fft_tb #(
     mode_inverse  = 1'b0;
     out_count     = 0;
     out_size      = 0;
+    held          = 1'b0;
+    held_cycle    = 0;
+    held_frame    = 0;
+    held_log2     = 0;
 
     forever begin
       @(posedge clk);
@@ -212,17 +220,30 @@ module svr_fft_tb #(
         $error("in_ready high during reset");
         errors++;
       end
+      // A frame of another mode enters the pipeline the clock before its
+      // second sample is taken, so its latency counts from there.
       if (rst_n && in_valid && in_ready && in_data.first) begin
-        $fwrite(fd_out, "I %0d %0d\n", cycle, frame_id);
-        expected_first.push_back(int'(cycle) + latency(32'(in_data.log2_size)));
-        expected_size.push_back(32'(in_data.log2_size));
+        if (32'(in_data.log2_size) != mode_log2 || in_data.inverse != mode_inverse) begin
+          held       = 1'b1;
+          held_cycle = 32'(cycle);
+          held_frame = frame_id;
+          held_log2  = 32'(in_data.log2_size);
+        end else begin
+          $fwrite(fd_out, "I %0d %0d\n", cycle, frame_id);
+          expected_first.push_back(int'(cycle) + latency(32'(in_data.log2_size)));
+          expected_size.push_back(32'(in_data.log2_size));
+        end
         mode_log2    = 32'(in_data.log2_size);
         mode_inverse = in_data.inverse;
+      end else if (rst_n && in_valid && in_ready && held) begin
+        held = 1'b0;
+        $fwrite(fd_out, "I %0d %0d\n", cycle - 1, held_frame);
+        expected_first.push_back(int'(cycle) - 1 + latency(held_log2));
+        expected_size.push_back(held_log2);
       end
       if (rst_n && in_valid && !in_ready) begin
-        if (!after_reset && !(in_data.first &&
-            (32'(in_data.log2_size) != mode_log2 || in_data.inverse != mode_inverse))) begin
-          $error("input stalled at clock %0d without a mode change", cycle);
+        if (!after_reset && !held) begin
+          $error("input stalled at clock %0d without a held mode change", cycle);
           errors++;
         end
         stalls++;
@@ -232,6 +253,10 @@ module svr_fft_tb #(
       end
 
       // output
+      if (!rst_n && held) begin
+        held = 1'b0;
+        $fwrite(fd_out, "I %0d %0d\n", held_cycle, held_frame);
+      end
       if (!rst_n) begin
         if (expected_first.size() != 0 || out_count != 0) begin
           $fwrite(fd_out, "R %0d\n", cycle);
