@@ -1,5 +1,6 @@
 svr_acq_pkg.sv
 svr_acq_ram.sv
+svr_acq_mac.sv
 svr_acq_divide.sv
 svr_acq_regs.sv
 svr_acq_replica.sv

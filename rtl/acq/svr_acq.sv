@@ -356,8 +356,11 @@ module svr_acq
   logic                  row_sat;
   logic                  rep_sat;
   logic                  clip;
+  logic                  ncoh_idle;
+  logic                  peak_idle;
 
   assign tag_valid = feed_tag_valid || play_first;
+  assign results_idle = ncoh_idle && peak_idle;
   assign tag       = feed_tag_valid ? feed_tag : play_tag;
 
   svr_acq_ncoh #(
@@ -391,7 +394,7 @@ module svr_acq
       .row_sat_o    (row_sat),
       .rep_sat_o    (rep_sat),
       .clip_o       (clip),
-      .idle_o       (results_idle)
+      .idle_o       (ncoh_idle)
   );
 
   // PEAK, STATISTICS AND DOPPLER
@@ -428,7 +431,8 @@ module svr_acq
       .verdict_done_o (verdict_done),
       .verdict_stats_o(stats),
       .ratio_pass_o   (ratio_pass),
-      .clean_o        (clean)
+      .clean_o        (clean),
+      .idle_o         (peak_idle)
   );
 
   svr_acq_interp u_interp (

@@ -45,11 +45,9 @@ module svr_acq_handoff
     output logic [ CodeFracW-1:0] code_inc_o
 );
 
-  localparam int unsigned MulAW = 49;  // signed
-  localparam int unsigned MulBW = 32;  // unsigned
-  localparam int unsigned MulPW = MulAW + MulBW;
-  localparam int unsigned MulSlices = 3;
-  localparam int unsigned MulLatency = 3;  // operand register and the two multiplier stages
+  localparam int unsigned MacAW = 49;
+  localparam int unsigned MacBW = 32;
+  localparam int unsigned MacRW = 96;
   localparam int unsigned ElapsedW = 48;  // 2^-16 sample
   localparam int unsigned PhaseW = 65;  // 2^-32 chip
   localparam int unsigned HighW = PhaseW - CodeFracW;
@@ -57,11 +55,13 @@ module svr_acq_handoff
   typedef enum logic [3:0] {
     HandIdle,
     HandCarr,
+    HandBase,
     HandCode,
     HandOffset,
     HandTime,
     HandSince,
     HandElapsed,
+    HandPhase,
     HandChip,
     HandRemainder,
     HandSend,
@@ -72,96 +72,101 @@ module svr_acq_handoff
   hand_state_e                  state_q;
   logic                         alive_q;
   logic signed [CarrPhaseW-1:0] carr_dopp_q;
+  logic        [CarrPhaseW-1:0] carr_inc_q;
   logic        [ CodeFracW-1:0] rate_q;
   logic        [    PhaseW-1:0] offset_q;  // -tau L / N modulo L, 2^-32 chip
   logic        [    PhaseW-1:0] phase_q;
   logic        [   SampleW-1:0] now_q;
   logic        [   SampleW-1:0] start_sample_q;
+  logic        [          31:0] since_q;  // samples from T_cap to the start, minus one
   logic        [  ElapsedW-1:0] elapsed_q;
 
-  // SHARED MULTIPLIER
-  // The products are needed once per search, so one pipelined multiplier
-  // serves them all in turn. Its operands are selected by state and
-  // registered, and the product is taken MulLatency clocks into the state.
-  logic signed [     MulAW-1:0] mul_a;
-  logic        [     MulBW-1:0] mul_b;
-  logic signed [     MulAW-1:0] mul_a_q;
-  logic        [     MulBW-1:0] mul_b_q;
-  /* verilator lint_off UNUSEDSIGNAL */  // the product fits one bit fewer than the multiplier gives
-  logic        [       MulPW:0] mul_p;
+  // MULTIPLY-ADD
+  // Every wide step is one a x b + c on the shared digit multiplier, with
+  // its operands chosen by state. Sums and differences use b = 1.
+  //   carr     (f x 2^40 / 32,736 + 2^(19 + c)) >> (20 + c), f in 2^-12 bin
+  //   carr_inc carr + carrier base
+  //   rate     (carr x aid + base x 2^32) >> 32
+  //   offset   (2^n - tau) x L << (32 - n)
+  //   start    now + margin
+  //   since    start - T_cap - 1
+  //   elapsed  since x 2^16 + 2^16 - T_cap fraction
+  //   phase    (elapsed x rate + offset x 2^16) >> 16
+  logic signed [     MacAW-1:0] mac_a;
+  logic        [     MacBW-1:0] mac_b;
+  logic signed [     MacRW-1:0] mac_c;
+  logic                         mac_state;
+  logic                         mac_issued_q;
+  logic                         mac_start;
+  /* verilator lint_off UNUSEDSIGNAL */  // each step keeps only the bits it needs
+  logic                         mac_busy;
+  logic        [     MacRW-1:0] mac_result;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic signed [     MulPW-1:0] product;
-  logic                         mul_state;
-  logic        [           1:0] mul_step_q;
-  logic                         product_ready;
+  logic                         mac_done;
+  logic        [           4:0] carr_shift;
+
+  assign carr_shift = 5'd20 + 5'(search_i.coh_log2);
 
   always_comb begin
-    mul_a = '0;
-    mul_b = '0;
+    mac_a = '0;
+    mac_b = 32'd1;
+    mac_c = '0;
     unique case (state_q)
       HandCarr: begin
-        mul_a = MulAW'(freq_i);
-        mul_b = MulBW'(CarrPerBin);
+        mac_a = MacAW'(freq_i);
+        mac_b = MacBW'(CarrPerBin);
+        mac_c = MacRW'(1) << (carr_shift - 1'b1);
+      end
+      HandBase: begin
+        mac_a = MacAW'(carr_dopp_q);
+        mac_c = MacRW'(search_i.carr_base);
       end
       HandCode: begin
-        mul_a = MulAW'(carr_dopp_q);
-        mul_b = search_i.aid;
+        mac_a = MacAW'(carr_dopp_q);
+        mac_b = search_i.aid;
+        mac_c = MacRW'(search_i.rate_base) << 32;
       end
       HandOffset: begin
-        mul_a = $signed(MulAW'((LagW + 1)'(1 << geom_i.code_log2) - (LagW + 1)'(lag_i)));
-        mul_b = MulBW'(length_i);
+        mac_a = $signed(MacAW'((LagW + 1)'(1 << geom_i.code_log2) - (LagW + 1)'(lag_i)));
+        mac_b = MacBW'(length_i);
+      end
+      HandTime: begin
+        mac_a = $signed({1'b0, now_q});
+        mac_c = MacRW'(search_i.margin);
+      end
+      HandSince: begin
+        mac_a = $signed({1'b0, start_sample_q});
+        mac_c = ~MacRW'(t_cap_i);
       end
       HandElapsed: begin
-        mul_a = $signed({1'b0, elapsed_q});
-        mul_b = rate_q;
+        mac_a = MacAW'(since_q);
+        mac_b = 32'd1 << 16;
+        mac_c = MacRW'(17'h10000 - 17'(t_cap_frac_i));
+      end
+      HandPhase: begin
+        mac_a = $signed({1'b0, elapsed_q});
+        mac_b = rate_q;
+        mac_c = MacRW'(offset_q) << 16;
       end
       default: ;
     endcase
   end
 
-  always_ff @(posedge clk) begin
-    mul_a_q <= mul_a;
-    mul_b_q <= mul_b;
-  end
+  assign mac_state = state_q inside {HandCarr, HandBase, HandCode, HandOffset, HandTime, HandSince,
+      HandElapsed, HandPhase};
+  assign mac_start = mac_state && !mac_issued_q;
 
-  // The second operand is unsigned, so it goes in with a zero sign bit.
-  svr_mul #(
-      .AW    (MulAW),
-      .BW    (MulBW + 1),
-      .Signed(1'b1),
-      .Slices(MulSlices)
-  ) u_mul (
-      .clk(clk),
-      .a_i(mul_a_q),
-      .b_i({1'b0, mul_b_q}),
-      .p_o(mul_p)
+  svr_acq_mac u_mac (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .start_i (mac_start),
+      .a_i     (mac_a),
+      .b_i     (mac_b),
+      .c_i     (mac_c),
+      .busy_o  (mac_busy),
+      .done_o  (mac_done),
+      .result_o(mac_result)
   );
-
-  assign product = $signed(mul_p[MulPW-1:0]);
-  assign mul_state = state_q inside {HandCarr, HandCode, HandOffset, HandElapsed};
-  assign product_ready = mul_state && mul_step_q == 2'(MulLatency);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      mul_step_q <= '0;
-    end else begin
-      mul_step_q <= (mul_state && !product_ready) ? mul_step_q + 1'b1 : '0;
-    end
-  end
-
-  // WORDS
-  // carr = (f x 2^40 / 32,736 + 2^(19 + c)) >> (20 + c) with f in 2^-12 bin
-  // and 2^c ms blocks, rounded by an increment after the first shift. The
-  // code Doppler is carr x aid >> 32, floored.
-  logic        [        4:0] carr_shift;
-  logic signed [  MulPW-1:0] carr_half;
-  logic        [SampleW-1:0] since_capture;
-  logic        [  HighW-1:0] phase_high;
-
-  assign carr_shift    = 5'd19 + 5'(search_i.coh_log2);
-  assign carr_half     = product >>> carr_shift;
-  assign since_capture = start_sample_q - t_cap_i;
-  assign phase_high    = HighW'(phase_q >> CodeFracW);
 
   // REMAINDER
   logic             divide_start;
@@ -181,7 +186,7 @@ module svr_acq_handoff
       .clk        (clk),
       .rst_n      (rst_n),
       .start_i    (divide_start),
-      .dividend_i (phase_high),
+      .dividend_i (HighW'(phase_q >> CodeFracW)),
       .divisor_i  (length_i),
       .busy_o     (divide_busy),
       .done_o     (divide_done),
@@ -194,12 +199,15 @@ module svr_acq_handoff
     if (!rst_n) begin
       state_q        <= HandIdle;
       alive_q        <= 1'b0;
+      mac_issued_q   <= 1'b0;
       carr_dopp_q    <= '0;
+      carr_inc_q     <= '0;
       rate_q         <= '0;
       offset_q       <= '0;
       phase_q        <= '0;
       now_q          <= '0;
       start_sample_q <= '0;
+      since_q        <= '0;
       elapsed_q      <= '0;
       done_o         <= 1'b0;
       accepted_o     <= 1'b0;
@@ -214,6 +222,12 @@ module svr_acq_handoff
     end else begin
       alive_q <= 1'b1;
       done_o  <= 1'b0;
+      if (mac_start) begin
+        mac_issued_q <= 1'b1;
+      end
+      if (mac_done) begin
+        mac_issued_q <= 1'b0;
+      end
       unique case (state_q)
         HandIdle: begin
           if (start_i) begin
@@ -226,34 +240,50 @@ module svr_acq_handoff
           end
         end
         HandCarr: begin
-          if (product_ready) begin
-            carr_dopp_q <= CarrPhaseW'((carr_half + MulPW'(signed'(1))) >>> 1);
-            state_q     <= HandCode;
+          if (mac_done) begin
+            carr_dopp_q <= CarrPhaseW'(mac_result >> carr_shift);
+            state_q     <= HandBase;
+          end
+        end
+        HandBase: begin
+          if (mac_done) begin
+            carr_inc_q <= mac_result[CarrPhaseW-1:0];
+            state_q    <= HandCode;
           end
         end
         HandCode: begin
-          if (product_ready) begin
-            rate_q  <= search_i.rate_base + CodeFracW'(product >>> 32);
+          if (mac_done) begin
+            rate_q  <= mac_result[32+:CodeFracW];
             state_q <= HandOffset;
           end
         end
         HandOffset: begin
-          if (product_ready) begin
-            offset_q <= PhaseW'(product) << (CodeFracW - 32'(geom_i.code_log2));
+          if (mac_done) begin
+            offset_q <= PhaseW'(mac_result) << (CodeFracW - 32'(geom_i.code_log2));
             state_q  <= HandTime;
           end
         end
         HandTime: begin
-          start_sample_q <= now_q + SampleW'(search_i.margin);
-          state_q        <= HandSince;
+          if (mac_done) begin
+            start_sample_q <= mac_result[SampleW-1:0];
+            state_q        <= HandSince;
+          end
         end
         HandSince: begin
-          elapsed_q <= {since_capture[31:0], 16'd0} - ElapsedW'(t_cap_frac_i);
-          state_q   <= HandElapsed;
+          if (mac_done) begin
+            since_q <= mac_result[31:0];
+            state_q <= HandElapsed;
+          end
         end
         HandElapsed: begin
-          if (product_ready) begin
-            phase_q <= PhaseW'(product >> 16) + offset_q;
+          if (mac_done) begin
+            elapsed_q <= mac_result[ElapsedW-1:0];
+            state_q   <= HandPhase;
+          end
+        end
+        HandPhase: begin
+          if (mac_done) begin
+            phase_q <= mac_result[16+:PhaseW];
             state_q <= HandChip;
           end
         end
@@ -265,7 +295,7 @@ module svr_acq_handoff
             start_sample_o <= start_sample_q;
             start_chip_o   <= ChipW'(remainder);
             start_frac_o   <= phase_q[CodeFracW-1:0];
-            carr_inc_o     <= search_i.carr_base + carr_dopp_q;
+            carr_inc_o     <= carr_inc_q;
             code_inc_o     <= rate_q;
             state_q        <= attempt_i ? HandSend : HandDone;
           end
@@ -333,8 +363,8 @@ module svr_acq_handoff
   ))
   else $error("handoff start withdrawn before it was taken");
   assert property (@(posedge clk) disable iff (!rst_n)
-      state_q == HandSince |-> since_capture < (SampleW'(1) << 32) && since_capture != '0)
-  else $error("handoff more than 2^32 samples after the capture");
+      state_q == HandSince && mac_done |-> mac_result[MacRW-1:32] == '0 && mac_result[31:0] != '1)
+  else $error("handoff start not within 2^32 samples after the capture");
   assert property (@(posedge clk) disable iff (!rst_n) start_i |-> length_i != '0)
   else $error("handoff without a code length");
   /* verilator lint_on SYNCASYNCNET */

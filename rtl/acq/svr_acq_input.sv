@@ -113,28 +113,36 @@ module svr_acq_input
   // FRAME GUARD
   // The transform needs every frame on consecutive clocks. A source that
   // falls behind inside a frame gets zeros in its place, and its late
-  // samples are dropped up to the next first sample. Both are flagged.
-  // The transform holds off only after a first sample that changes its
-  // mode, and no zero is offered then, so a held sample never changes.
+  // samples are dropped up to the next first sample. Both are flagged. The
+  // guard feeds an output register, which is free in every clock except
+  // while the transform holds a first sample that changes its mode. No
+  // zero is filled then, because the register still holds a real sample.
   logic            in_frame_q;
   logic [LagW-1:0] fed_q;
   logic [LagW-1:0] frame_last_q;
+  logic            load_ok;
   logic            fill;
   logic            drop;
+  logic            guard_valid;
   logic            accept;
+  fft_in_t         guard_smp;
+  logic            out_valid_q;
+  logic            out_second_q;  // the register holds a frame's second sample
+  fft_in_t         out_q;
 
-  assign fill        = in_frame_q && fft_ready_i && (!head_valid || head.first);
+  assign load_ok     = !out_valid_q || fft_ready_i;
+  assign fill        = in_frame_q && load_ok && (!head_valid || head.first);
   assign drop        = !in_frame_q && head_valid && !head.first;
-  assign fft_valid_o = fill || (head_valid && !drop);
-  assign accept      = fft_valid_o && fft_ready_i;
+  assign guard_valid = fill || (head_valid && !drop);
+  assign accept      = guard_valid && load_ok;
   assign head_ready  = drop || (accept && !fill);
 
   always_comb begin
-    fft_o = head;
+    guard_smp = head;
     if (fill) begin
-      fft_o.first = 1'b0;
-      fft_o.re    = '0;
-      fft_o.im    = '0;
+      guard_smp.first = 1'b0;
+      guard_smp.re    = '0;
+      guard_smp.im    = '0;
     end
   end
 
@@ -144,8 +152,14 @@ module svr_acq_input
       fed_q        <= '0;
       frame_last_q <= '0;
       gap_o        <= 1'b0;
+      out_valid_q  <= 1'b0;
+      out_second_q <= 1'b0;
     end else begin
       gap_o <= fill || drop;
+      if (load_ok) begin
+        out_valid_q  <= guard_valid;
+        out_second_q <= accept && in_frame_q && fed_q == LagW'(1);
+      end
       if (accept) begin
         if (!in_frame_q) begin
           in_frame_q   <= 1'b1;
@@ -161,6 +175,15 @@ module svr_acq_input
     end
   end
 
+  always_ff @(posedge clk) begin
+    if (load_ok) begin
+      out_q <= guard_smp;
+    end
+  end
+
+  assign fft_valid_o = out_valid_q;
+  assign fft_o       = out_q;
+
   // ASSERTIONS
 `ifndef SYNTHESIS
   /* verilator lint_off SYNCASYNCNET */  // checks sample rst_n only to disable themselves
@@ -171,9 +194,8 @@ module svr_acq_input
   assert property (@(posedge clk) disable iff (!rst_n)
       beat_take |-> beat_i.last == (beat_count_q == play_last))
   else $error("playback last flag does not close the frame");
-  assert property (@(posedge clk) disable iff (!rst_n)
-      in_frame_q && fed_q != LagW'(1) && fft_valid_o |-> fft_ready_i)
-  else $error("transform refused a sample inside a frame past its first");
+  assert property (@(posedge clk) disable iff (!rst_n) fft_valid_o && !fft_ready_i |-> out_second_q)
+  else $error("transform refused a sample other than a frame's second");
   assert property (@(posedge clk) disable iff (!rst_n)
       fft_valid_o && !fft_ready_i |=> fft_valid_o && $stable(
       fft_o

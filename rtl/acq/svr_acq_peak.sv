@@ -40,7 +40,8 @@ module svr_acq_peak
     output logic         verdict_done_o,
     output stats_t       verdict_stats_o,
     output logic         ratio_pass_o,
-    output logic         clean_o
+    output logic         clean_o,
+    output logic         idle_o      // no row value is still on its way into the sets
 );
 
   localparam int unsigned FullStats = 5;  // set of the recomputed row
@@ -115,14 +116,12 @@ module svr_acq_peak
     offset_q     <= (val_lag_i - centre) & code_mask;
   end
 
+  // Position flags, one clock after the offset
   logic              in_zone;
   logic              is_left;
   logic              is_right;
   logic              is_peak;
   logic   [LagW-1:0] mirror;
-  stats_t            running_q;
-  stats_t            running;
-  stats_t            sets_q    [FullStats+1];
 
   assign mirror   = (code_mask - offset_q + 1'b1) & code_mask;
   assign in_zone  = offset_q <= zone || mirror <= zone;
@@ -130,26 +129,81 @@ module svr_acq_peak
   assign is_right = offset_q == side_i;
   assign is_peak  = offset_q == '0;
 
-  always_comb begin
-    running = stat_first_q ? '0 : running_q;
-    running.sum = running.sum + SumW'(stat_value_q);
-    if (!in_zone && stat_value_q > running.runner) begin
-      running.runner = stat_value_q;
+  typedef struct packed {
+    logic              valid;
+    logic              first;
+    logic              last;
+    logic [2:0]        set;
+    logic              zone;
+    logic              left;
+    logic              right;
+    logic              peak;
+    logic [ValueW-1:0] value;
+  } flagged_t;
+
+  flagged_t flagged_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flagged_q <= '0;
+    end else begin
+      flagged_q <= '{
+          valid: stat_valid_q,
+          first: stat_first_q,
+          last: stat_last_q,
+          set: stat_set_q,
+          zone: in_zone,
+          left: is_left,
+          right: is_right,
+          peak: is_peak,
+          value: stat_value_q
+      };
     end
-    if (is_left) begin
-      running.left = stat_value_q;
-    end
-    if (is_right) begin
-      running.right = stat_value_q;
-    end
-    if (is_peak) begin
-      running.peak = stat_value_q;
+  end
+
+  // Running statistics. The first value of a row loads every field, so
+  // no clear sits in front of the adder and the compare.
+  stats_t       running_q;
+  stats_t       sets_q       [FullStats+1];
+  logic         store_q;
+  logic   [2:0] store_set_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      running_q   <= '0;
+      store_q     <= 1'b0;
+      store_set_q <= '0;
+    end else begin
+      store_q     <= flagged_q.valid && flagged_q.last;
+      store_set_q <= flagged_q.set;
+      if (flagged_q.valid) begin
+        if (flagged_q.first) begin
+          running_q.sum    <= SumW'(flagged_q.value);
+          running_q.runner <= flagged_q.zone ? '0 : flagged_q.value;
+          running_q.left   <= flagged_q.left ? flagged_q.value : '0;
+          running_q.right  <= flagged_q.right ? flagged_q.value : '0;
+          running_q.peak   <= flagged_q.peak ? flagged_q.value : '0;
+        end else begin
+          running_q.sum <= running_q.sum + SumW'(flagged_q.value);
+          if (!flagged_q.zone && flagged_q.value > running_q.runner) begin
+            running_q.runner <= flagged_q.value;
+          end
+          if (flagged_q.left) begin
+            running_q.left <= flagged_q.value;
+          end
+          if (flagged_q.right) begin
+            running_q.right <= flagged_q.value;
+          end
+          if (flagged_q.peak) begin
+            running_q.peak <= flagged_q.value;
+          end
+        end
+      end
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      running_q <= '0;
       for (int set = 0; set <= FullStats; set++) begin
         sets_q[set] <= '0;
       end
@@ -157,13 +211,12 @@ module svr_acq_peak
       for (int set = 0; set <= FullStats; set++) begin
         sets_q[set] <= '0;
       end
-    end else if (stat_valid_q) begin
-      running_q <= running;
-      if (stat_last_q) begin
-        sets_q[stat_set_q] <= running;
-      end
+    end else if (store_q) begin
+      sets_q[store_set_q] <= running_q;
     end
   end
+
+  assign idle_o = !(stat_valid_q || flagged_q.valid || store_q);
 
   for (genvar row = 0; row < 5; row++) begin : g_five
     assign five_peak_o[row] = sets_q[row].peak;
@@ -195,7 +248,7 @@ module svr_acq_peak
       .AW    (ValueW + 1),
       .BW    (9),
       .Signed(1'b0),
-      .Slices(1)
+      .Slices(2)
   ) u_ratio (
       .clk(clk),
       .a_i({1'b0, chosen_q.runner}),
@@ -207,7 +260,7 @@ module svr_acq_peak
       .AW    (ValueW + 1),
       .BW    (9),
       .Signed(1'b0),
-      .Slices(1)
+      .Slices(2)
   ) u_side (
       .clk(clk),
       .a_i({1'b0, chosen_q.peak}),

@@ -251,8 +251,8 @@ module svr_acq_tb;
     // A frame enters the transform the clock before its second sample is
     // taken, which is later than its first sample when it changes the mode.
     if (rst_n && fft_in_valid && fft_in_ready) begin
-      frame_taken = fft_in.first ? 1 : frame_taken + 1;
-      if (frame_taken == 2) begin
+      frame_taken <= fft_in.first ? 1 : frame_taken + 1;
+      if (!fft_in.first && frame_taken == 1) begin
         $fwrite(log_file, "entry %0d %0d\n", cycle - 1, fft_in.inverse);
       end
     end
