@@ -11,9 +11,11 @@ Stages from ``b = 1`` up keep the classic feedback loop. A delay line of
 ``2^b - 2`` samples and the two pipeline registers of the butterfly together
 hold one span. The ``b = 0`` stage cannot fit two registers into a
 one-sample loop, so it holds the first sample of each pair and the pending
-difference in registers of its own. Every butterfly has two pipeline stages,
-and every multiply in a rotator has two stages of partial products and sums
-ahead of its rounding stage.
+difference in registers of its own. Every butterfly has two pipeline stages.
+The complex multiply of a rotator (``svr_fft_cmul``) takes its four products
+from the shared two-stage ``svr_mul``, fed by registered samples and
+twiddles, and adds the pair, the rounding constant and the clip in a third
+stage.
 
 ===============  ============================================  ============================
 stage span       delay line                                    rotator behind it
@@ -29,16 +31,20 @@ A RAM delay line of ``2^b - 2`` samples uses ``2^(b-1) - 1`` of its words. For
 lines 240 samples. The RAM delay lines read on even clocks and write on odd
 clocks. Each 64-bit word holds the two samples of one pair and is read back
 one lap later, so the one-port RAM keeps up with one sample per clock. The
-delay lines count clocks, not samples, which is why a frame may not stall.
+macro output goes into a register on every clock with no enable in front,
+and a second register keeps the late sample for its clock. The delay lines
+count clocks, not samples, which is why a frame may not stall.
+
+The input takes a first sample of another mode at once and holds it in a
+register while the pipeline drains. ``in_ready_o`` is then low until the
+mode has switched and the held sample has gone in, so it comes from
+registers only. The held sample enters through the same input register as
+every other sample, behind a two-way select.
 
 The twiddle table is the one generated file of the unit. ``make -C
 dv/unit/fft twiddle`` checks that the committed module matches
 ``scripts/gen_fft_twiddle.py``.
 
-Logic depth was estimated with Yosys on generic gates and Kogge-Stone adders.
-The deepest path is 28 levels, in the partial products of the coarse and fine
-twiddle product, and every butterfly stage is 25. ``make synth`` has no
-figure for the unit yet.
 
 Ports
 ~~~~~
@@ -96,7 +102,9 @@ of the specified arithmetic. Every output frame must:
 
 The testbench also asserts the latency, the frame length, that no output
 frame has a gap, that ``in_ready_o`` is low in reset, and that it is low only
-in the first clock after reset or for a first sample of another mode.
+in the first clock after reset or while a first sample of another mode is
+held. A held frame's latency is counted from the clock before its second
+sample is accepted.
 
 The default set runs random 12-bit and 4-bit noise, tones on and between
 bins, and impulses with a -32768 rail, at every size the build has, forward

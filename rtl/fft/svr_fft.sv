@@ -100,6 +100,18 @@ module svr_fft #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign mode_last     = last_pos(mode_q.size_log2);
+
+  // The stages and the output count against a registered copy of the frame
+  // length, which is current before any sample of a new mode enters.
+  pos_t stage_last_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_last_q <= last_pos(log2_t'(Log2Max));
+    end else begin
+      stage_last_q <= mode_last;
+    end
+  end
   assign request       = '{size_log2: clamp_size(in_i.log2_size), inverse: in_i.inverse};
   assign held_request  = '{size_log2: clamp_size(held_q.log2_size), inverse: held_q.inverse};
   assign idle          = !in_active_q && in_flight_q == '0;
@@ -211,8 +223,20 @@ module svr_fft #(
     logic signed [SampleW-1:0] out_im;
     logic                      lead;
 
+    // Entry and heading follow the mode a clock late, which is early
+    // enough because the mode only changes with the pipeline empty.
     if (b + 1 >= Log2Min) begin : g_entry
-      assign enter = 32'(mode_q.size_log2) == b + 1;
+      logic enter_q;
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          enter_q <= b + 1 == Log2Max;
+        end else begin
+          enter_q <= 32'(mode_q.size_log2) == b + 1;
+        end
+      end
+
+      assign enter = enter_q;
     end else begin : g_inner
       assign enter = 1'b0;
     end
@@ -233,7 +257,21 @@ module svr_fft #(
       assign im     = enter ? feed_im_q : chain_im[b+1];
     end
 
-    assign headed = 32'(mode_q.size_log2) > b + 1;
+    if (b + 1 < FrameW) begin : g_headed
+      logic headed_q;
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          headed_q <= 1'b1;
+        end else begin
+          headed_q <= 32'(mode_q.size_log2) > b + 1;
+        end
+      end
+
+      assign headed = headed_q;
+    end else begin : g_top
+      assign headed = 1'b0;
+    end
 
     svr_fft_stage #(
         .Log2Span (b),
@@ -243,7 +281,7 @@ module svr_fft #(
     ) u_stage (
         .clk          (clk),
         .rst_n        (rst_n),
-        .last_pos_i   (mode_last),
+        .last_pos_i   (stage_last_q),
         .headed_i     (headed),
         .first_i      (first),
         .scale_i      (scale),
@@ -270,7 +308,7 @@ module svr_fft #(
       ) u_rotator (
           .clk          (clk),
           .rst_n        (rst_n),
-          .last_pos_i   (mode_last),
+          .last_pos_i   (stage_last_q),
           .headed_i     (headed),
           .lead_i       (lead),
           .first_i      (out_first),
@@ -377,14 +415,14 @@ module svr_fft #(
       if (out_active) begin
         out_pos_q <= out_pos + 1'b1;
       end
-      out_active_q <= out_active && out_pos != mode_last;
+      out_active_q <= out_active && out_pos != stage_last_q;
       if (chain_first[0]) begin
         out_parity_q   <= chain_parity[0];
         out_exponent_q <= ExponentW'($countones(chain_scale[0]));
       end
       staged_valid_q  <= out_active;
       staged_first_q  <= chain_first[0];
-      staged_last_q   <= out_active && out_pos == mode_last;
+      staged_last_q   <= out_active && out_pos == stage_last_q;
       staged_pos_q    <= out_pos;
       staged_parity_q <= chain_first[0] ? chain_parity[0] : out_parity_q;
     end

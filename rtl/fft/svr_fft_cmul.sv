@@ -16,6 +16,7 @@ module svr_fft_cmul #(
 );
 
   localparam int unsigned ProductW = AWidth + BWidth;
+  localparam int unsigned Slices = 3;  // two slices of an 18-bit operand miss the clock
   localparam int unsigned SumW = ProductW + 1;
   localparam int unsigned RoundedW = SumW - Shift;
   localparam logic signed [SumW-1:0] Half = SumW'(1) <<< (Shift - 1);
@@ -31,7 +32,7 @@ module svr_fft_cmul #(
       .AW    (AWidth),
       .BW    (BWidth),
       .Signed(1'b1),
-      .Slices(2)
+      .Slices(Slices)
   ) u_re_re (
       .clk(clk),
       .a_i(a_re_i),
@@ -43,7 +44,7 @@ module svr_fft_cmul #(
       .AW    (AWidth),
       .BW    (BWidth),
       .Signed(1'b1),
-      .Slices(2)
+      .Slices(Slices)
   ) u_im_im (
       .clk(clk),
       .a_i(a_im_i),
@@ -55,7 +56,7 @@ module svr_fft_cmul #(
       .AW    (AWidth),
       .BW    (BWidth),
       .Signed(1'b1),
-      .Slices(2)
+      .Slices(Slices)
   ) u_re_im (
       .clk(clk),
       .a_i(a_re_i),
@@ -67,7 +68,7 @@ module svr_fft_cmul #(
       .AW    (AWidth),
       .BW    (BWidth),
       .Signed(1'b1),
-      .Slices(2)
+      .Slices(Slices)
   ) u_im_re (
       .clk(clk),
       .a_i(a_im_i),

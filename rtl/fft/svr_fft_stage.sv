@@ -124,14 +124,24 @@ module svr_fft_stage #(
   assign stored.im = RawW'(feedback.im);
 
   // The -j factor of the second butterfly of a radix-2^2 pair is applied to
-  // the incoming sample, which never enters the delay line.
-  assign incoming.re = rotate_j ? RawW'(im_i) : RawW'(re_i);
-  assign incoming.im = rotate_j ? -RawW'(re_i) : RawW'(im_i);
+  // the incoming sample, which never enters the delay line. Both forms of
+  // the sum and difference are formed and one is selected, so no negation
+  // sits in front of the adders.
+  raw_t sum_j;
+  raw_t difference_j;
 
-  assign sum.re = stored.re + incoming.re;
-  assign sum.im = stored.im + incoming.im;
-  assign difference.re = stored.re - incoming.re;
-  assign difference.im = stored.im - incoming.im;
+  assign incoming.re = RawW'(re_i);
+  assign incoming.im = RawW'(im_i);
+
+  assign sum_j.re = stored.re + incoming.im;
+  assign sum_j.im = stored.im - incoming.re;
+  assign difference_j.re = stored.re - incoming.im;
+  assign difference_j.im = stored.im + incoming.re;
+
+  assign sum.re = rotate_j ? sum_j.re : stored.re + incoming.re;
+  assign sum.im = rotate_j ? sum_j.im : stored.im + incoming.im;
+  assign difference.re = rotate_j ? difference_j.re : stored.re - incoming.re;
+  assign difference.im = rotate_j ? difference_j.im : stored.im - incoming.im;
 
   // OPERAND STORAGE
   sample_t lower_q;
