@@ -105,9 +105,9 @@ SLVERR and changes nothing. Registers of channels and bands that the build
 lacks read as zero, and a write to them answers SLVERR. Addresses outside the
 blocks and absent channels and bands are answered by the host port without
 reaching a unit. A write to a read-only register is ignored with OKAY in the
-host page (except ``WR_INDEX``), the timebase block and channel offsets up to
-``0xBF``. It answers SLVERR in the front-end, search and lock registers,
-channel offsets ``0xC0`` and up included.
+host page (except ``WR_INDEX``), the timebase block, the search block and
+channel offsets up to ``0xBF``. It answers SLVERR in the front-end and lock
+registers, channel offsets ``0xC0`` and up included.
 
 .. include:: interface/host.rst
 

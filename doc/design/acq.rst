@@ -24,8 +24,8 @@ A search runs through these phases:
    peak's code phase and transformed, and five single-block rows around the
    peak row are correlated from it.
 #. Doppler, verdict, handoff and record. Sequential square roots, a
-   restoring divider and one shift-and-add multiplier form the estimate and
-   the start words, and four record beats leave on the record port.
+   restoring divider and one shared two-stage multiplier form the estimate
+   and the start words, and four record beats leave on the record port.
 
 The noncoherent buffer is two one-port banks split by the lowest bit of the
 output position. A value is read three clocks before its sum is written, so
@@ -47,25 +47,79 @@ file                     contents
 ``svr_acq_interp.sv``    Doppler interpolation
 ``svr_acq_handoff.sv``   handoff words and the start handshake
 ``svr_acq_record.sv``    record beats
-``svr_acq_mul.sv``       multiplier split over two pipeline stages
-``svr_acq_shiftmul.sv``  shift-and-add multiplier of the handoff
+``svr_acq_ram.sv``       deep RAM of one-macro banks with registered reads
+``svr_acq_mac.sv``       wide multiply-add on one digit multiplier
 ``svr_acq_divide.sv``    sequential restoring divider
 ``svr_acq_pkg.sv``       types and constants of the unit
 =======================  ==========================================================
 
 Every RAM scales with ``Cfg.FftLog2Max``: the signal RAM has
 ``2^(FftLog2Max+1)`` words, the replica RAM ``2^FftLog2Max`` and each bank of
-the noncoherent buffer ``2^(FftLog2Max-1)``.
+the noncoherent buffer ``2^(FftLog2Max-1)``. Each is an ``svr_acq_ram``, a
+set of ``svr_ram_1p`` banks no deeper than one macro (4,096 x 16 for the
+spectra, 8,192 x 32 for the noncoherent words). The read data of every bank
+go into a register, and the bank select follows a clock later, so a read
+takes two clocks. The feed therefore has six stages from issue to the input
+FIFO, and the noncoherent read at stage 3 returns at stage 5, where the sum
+is formed, so the write at stage 6 keeps the odd distance.
 
-Multipliers
-~~~~~~~~~~~
+Plain multiplies use the shared ``svr_mul``: the four 8 x 8 products of the
+feed, the two 16 x 16 squares of the power and the two 25 x 9 verdict
+products, with two slices where the operand is wider than 8 bits. The
+handoff forms every wide step, products and sums alike, as ``a x b + c`` in
+``svr_acq_mac``. Its six 17 x 17 digit products run on one ``svr_mul`` with
+registered operands and are added column by column into a 37-bit
+accumulator, which gives one 16-bit digit of the 96-bit result per column.
+A step takes 17 clocks and a handoff eight steps, plus the remainder.
 
-The multipliers were synthesized alone with Yosys and timed by OpenSTA at the
-slow corner and 10.18 ns: the 16 x 16 squares had 3.6 ns of slack and the
-25 x 9 verdict products 2.5 ns. A 49 x 33 product in two stages missed by
-5.4 ns, so the handoff uses the shift-and-add multiplier, 32 clocks per
-product. In ``make synth`` the whole unit misses the clock (see the known
-issues).
+Timing
+~~~~~~
+
+We timed the unit with ``make -C syn synth UNITS=acq`` (slow corner,
+10.182 ns). The ``plain`` figure has no buffering, and ``repaired`` is the
+same netlist after ``repair_design``. The SRAM macros dominate the read
+paths, because their clock-to-output at the slow corner is 8.9 ns (4,096 x
+16) and 9.4 ns (8,192 x 32), which leaves no room for a mux behind them. The
+mapped adders and multipliers are slow as well. A 48-bit add with a 16-bit
+operand took 10.5 ns, and a 26 x 10 product 11.5 ns.
+
+==========================  ========  =========  ====================================================
+netlist                     plain     repaired   worst paths
+==========================  ========  =========  ====================================================
+before                      -6.747    -1.243     plain: the interpolator's row register (358 loads)
+                                                 into ``radicand_q``, ``freq`` and the verdict set.
+                                                 repaired: the signal RAM read through the wrapper's
+                                                 16-way row mux and the chip-bit select into
+                                                 ``u_feed.replica_q``, and the noncoherent read through
+                                                 its row mux into ``prior_q``, 29 endpoints
+first change                -6.977    -3.192     repaired: the 49 x 33 handoff product (50 x 12
+                                                 slices), the 26 x 10 verdict products, the row
+                                                 statistics, the FIFO read into ``fft_o`` and the
+                                                 48-bit start-sample add
+second change               -5.569    +0.222     plain and repaired: the input FIFO's read slot
+                                                 (210 loads) into the frame guard's ``fed_q``, then
+                                                 each noncoherent macro into its bank register (+0.358)
+==========================  ========  =========  ====================================================
+
+The changes that closed the unit:
+
+- Every deep RAM is an ``svr_acq_ram`` of one-macro banks whose outputs are
+  registered before the bank select. This adds one clock to the feed and to
+  the noncoherent read.
+- The handoff's products and its 48-bit and 65-bit sums run in
+  ``svr_acq_mac`` on 17 x 17 digits with a 37-bit accumulator.
+- The interpolator copies the five rows and takes the best row, its
+  neighbours and the root operands in separate clocks. The verdict selects
+  its set through a one-hot register.
+- The row statistics register the position flags a clock ahead of the sums,
+  load the first value of a row instead of clearing in front of the adder,
+  and store the set a clock later.
+- The verdict products use two slices, and the frame guard drives a register
+  in front of the transform port.
+
+The plain figure still misses by 5.6 ns on unbuffered fanout from the read
+pointer of the input FIFO (``svr_fifo``). The second change grew the unit
+from 84,977 to 87,824 cells.
 
 Search time
 ~~~~~~~~~~~
@@ -133,11 +187,13 @@ transform of the ``svr_fft`` check. For every modelled search it checks:
   start samples;
 * against the synthesized signal: the lag within 1.5 samples, the Doppler
   within 0.15 bin and the handoff code phase at ``Ts`` within 0.2 chip;
-* that the sweep frames run back to back.
+* that the sweep frames enter the transform back to back, each counted from
+  the clock before its second sample is taken.
 
 The unit set runs on the 8,192-point build:
 
-* reset values, an unmapped address and a write to a read-only register;
+* reset values, an unmapped address, and a write to each of the four
+  read-only registers, which must answer OKAY and leave them unchanged;
 * one refused submit at each rule of the legal set, and a full queue;
 * BPSK(1), SinBOC(1,1) with ``require clean`` under record backpressure,
   ncoh of 2, half-bin rows, and CBOC(-);
@@ -161,19 +217,20 @@ last record beat taken by the record port.
 ====================  ==========  ==================================================
 build and set         clocks      result
 ====================  ==========  ==================================================
-13, unit, seed 1      3,227,022   all checks pass, Doppler errors below 0.1 bin,
+13, unit, seed 1      3,391,713   all checks pass, Doppler errors below 0.1 bin,
                                   handoff phases within 0.07 chip
-15, default, seed 1   3,801,662   all checks pass, search time 3,015,163 clocks
+15, default, seed 1   3,801,671   all checks pass, search time 3,015,172 clocks
                                   (30.70 ms), Doppler error 0.02 bin
 ====================  ==========  ==================================================
 
 In the flip cases the sweep peak sat one row off the true Doppler, and the
 aligned rows brought the estimate back within 0.06 bin of it. The measured
-search time is 295 clocks above the formula. The record writer's AXI write
+search time is 304 clocks above the formula. The record writer's AXI write
 and its response come on top and are not in the unit bench.
 
 Ten faults were planted in copies of the RTL and run against the unit set,
-and eight were caught. The zone edge, the side-offset rounding and the peak
+and eight were caught. They were run on the RTL before the timing changes
+and have not been repeated since. The zone edge, the side-offset rounding and the peak
 tie rule were caught only after the second path, the 1,100-chip code and the
 empty capture were added for them. Two survived: the write enable of the
 noncoherent buffer taken one stage early, which changes only a write that no

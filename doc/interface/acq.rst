@@ -20,8 +20,9 @@ The search block sits at ``0x03000``, and offsets are from there. The
 staging registers hold the next search. A write of ``SUBMIT`` checks them
 against the legal set and either copies them into the queue (four entries)
 with the next tag or answers SLVERR. The staged values may be changed at
-once for the next submit. Writes to read-only registers and accesses
-outside the table answer SLVERR and change nothing. Byte strobes apply to
+once for the next submit. A write to a read-only register answers OKAY
+and changes nothing, and an access outside the table answers SLVERR and
+changes nothing. Byte strobes apply to
 the read-write registers, and bits not listed read as zero. A reset drops
 the search in progress, the queue and the staged values.
 

@@ -19,13 +19,21 @@ on each sample, the exponent on every sample and the saturation count on the
 last one.
 
 The size and direction in force are the mode. A first sample that asks for
-another mode waits until every frame in flight has left and one further
-clock, so a mode change costs one pipeline drain. The mask may change on
-every frame without a drain. After reset the mode is ``FftLog2Max`` forward.
+another mode is accepted and held, and ``in_ready_o`` is low from the next
+clock until the held sample has entered the pipeline. It enters in the
+second clock after it was accepted or in the clock after the last output
+sample of the frames in flight, whichever is later, and the frame's second
+sample can be accepted in the clock after that. A mode change therefore
+costs one pipeline drain. The mask may change on every frame without a
+drain. After reset the mode is ``FftLog2Max`` forward. ``in_ready_o`` is
+driven from registers and never depends on ``in_valid_i`` or ``in_i`` in
+the same clock.
 
-The latency, from the clock the first input sample is accepted to the clock
-the first output sample is valid, depends on the frame size only. It is
-``2^m - 1 + 2m + 3R + 3`` clocks, with ``R = floor((m - 1) / 2)``:
+A frame enters the pipeline in the clock its first sample is accepted, or,
+for a held first sample, in the clock before its second sample is accepted.
+The latency, from that clock to the clock the first output sample is valid,
+depends on the frame size only. It is ``2^m - 1 + 2m + 3R + 3`` clocks, with
+``R = floor((m - 1) / 2)``:
 
 ======  ========  ==============
 ``m``   points    latency

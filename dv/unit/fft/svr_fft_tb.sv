@@ -80,6 +80,7 @@ module svr_fft_tb #(
   int unsigned            held_cycle;
   int unsigned            held_frame;
   int unsigned            held_log2;
+  longint unsigned        last_out_cycle;  // clock of the last output sample of a frame
 
   // INPUT RECORDS
   // F log2 inverse scale count, then count lines of re im; G clocks of idle
@@ -158,6 +159,7 @@ module svr_fft_tb #(
             out_data.index, re, im, out_data.exponent, out_data.saturations);
     out_count++;
     if (out_data.last) begin
+      last_out_cycle = cycle;
       if (out_count != 1 << out_size) begin
         $error("output frame of %0d samples, expected %0d", out_count, 1 << out_size);
         errors++;
@@ -207,6 +209,7 @@ module svr_fft_tb #(
     held_cycle    = 0;
     held_frame    = 0;
     held_log2     = 0;
+    last_out_cycle = 0;
 
     forever begin
       @(posedge clk);
@@ -237,6 +240,12 @@ module svr_fft_tb #(
         mode_inverse = in_data.inverse;
       end else if (rst_n && in_valid && in_ready && held) begin
         held = 1'b0;
+        if (cycle - 1 != ((longint'(held_cycle) + 2 > last_out_cycle + 1) ?
+                          longint'(held_cycle) + 2 : last_out_cycle + 1)) begin
+          $error("held frame entered at clock %0d, first sample taken at %0d, last output at %0d",
+                 cycle - 1, held_cycle, last_out_cycle);
+          errors++;
+        end
         $fwrite(fd_out, "I %0d %0d\n", cycle - 1, held_frame);
         expected_first.push_back(int'(cycle) - 1 + latency(held_log2));
         expected_size.push_back(held_log2);
