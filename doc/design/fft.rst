@@ -119,10 +119,10 @@ each kind.
 =================  ===============  ======  =========  ======================
 ``FftLog2Max``     set              frames  clocks     result
 =================  ===============  ======  =========  ======================
-15, flops          default, seed 1  25      717,998    bit-exact, within bound
-15, SRAM macros    default, seed 1  25      717,998    bit-exact, within bound
-15, flops          long, seed 2     64      1,580,744  bit-exact, within bound
-14, flops          default, seed 1  19      343,404    bit-exact, within bound
+15, flops          default, seed 1  25      718,000    bit-exact, within bound
+15, SRAM macros    default, seed 1  25      718,000    bit-exact, within bound
+15, flops          long, seed 2     64      1,580,746  bit-exact, within bound
+14, flops          default, seed 1  19      343,406    bit-exact, within bound
 13, flops          default, seed 1  13      148,149    bit-exact, within bound
 =================  ===============  ======  =========  ======================
 
@@ -132,7 +132,8 @@ build. In every frame without saturation the measured error stayed below
 the RTL were each caught: truncation in place of round-half-up, a wrong
 quadrant, a lost rotator clip, a rotator rounding constant of 2\ :sup:`14`,
 and a saturation count read one clock early. Only the tone with a clip in its
-last sample catches the last one.
+last sample catches the last one. These faults were planted in the RTL before
+the timing changes and have not been repeated since.
 
 The smaller builds run with ``make -C dv/unit/fft run LOG2MAX=13`` (or 14),
 the macro models with ``MACROS=1`` and the longer set with ``SET=long
