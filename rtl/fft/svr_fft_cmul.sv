@@ -16,7 +16,7 @@ module svr_fft_cmul #(
 );
 
   localparam int unsigned ProductW = AWidth + BWidth;
-  localparam int unsigned Slices = 3;  // two slices of an 18-bit operand miss the clock
+  localparam int unsigned Slices = 4;  // wider slices of an 18-bit operand miss the clock
   localparam int unsigned SumW = ProductW + 1;
   localparam int unsigned RoundedW = SumW - Shift;
   localparam logic signed [SumW-1:0] Half = SumW'(1) <<< (Shift - 1);

@@ -56,24 +56,42 @@ module svr_fft_stage #(
   } control_t;
 
   // FRAME POSITION
+  // The half and -j flags of the next position are registered, so the
+  // butterfly selects wait only for first_i, which puts a sample at
+  // position 0 and so in the first half.
   logic [FrameW-1:0] count_q;
   logic [FrameW-1:0] pos;
+  logic [FrameW-1:0] next_count;
   logic              active_q;
   logic              active;
+  logic              next_active;
   logic              pending_q;
   logic              pending;
   logic [FrameW-1:0] scale_q;
   logic              parity_q;
+  logic              half_q;
   logic              second_half;
   logic              rotate_j;
 
   assign pos         = first_i ? '0 : count_q;
   assign active      = first_i || active_q;
   assign pending     = first_i || pending_q;
-  assign second_half = active && pos[Log2Span];
+  assign next_count  = active ? pos + 1'b1 : count_q;
+  assign next_active = active && pos != last_pos_i;
+  assign second_half = !first_i && half_q;
 
   if (HasRotateJ) begin : g_rotate_j
-    assign rotate_j = headed_i && second_half && pos[Log2Span+1];
+    logic rotate_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        rotate_q <= 1'b0;
+      end else begin
+        rotate_q <= headed_i && next_active && next_count[Log2Span] && next_count[Log2Span+1];
+      end
+    end
+
+    assign rotate_j = !first_i && rotate_q;
   end else begin : g_no_rotate_j
     logic unused_headed;
     assign unused_headed = headed_i;
@@ -84,14 +102,14 @@ module svr_fft_stage #(
     if (!rst_n) begin
       count_q   <= '0;
       active_q  <= 1'b0;
+      half_q    <= 1'b0;
       pending_q <= 1'b0;
       scale_q   <= '0;
       parity_q  <= 1'b0;
     end else begin
-      if (active) begin
-        count_q <= pos + 1'b1;
-      end
-      active_q  <= active && pos != last_pos_i;
+      count_q   <= next_count;
+      active_q  <= next_active;
+      half_q    <= next_active && next_count[Log2Span];
       pending_q <= pending && pos != FirstOutPos;
       if (first_i) begin
         scale_q  <= scale_i;
@@ -282,6 +300,10 @@ module svr_fft_stage #(
   /* verilator lint_off SYNCASYNCNET */  // checks sample rst_n only to disable themselves
   assert property (@(posedge clk) disable iff (!rst_n) first_i |-> !active_q)
   else $error("frame started before the previous one ended");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      second_half == (active && pos[Log2Span]))
+  else $error("registered half flag disagrees with the position");
 
   assert property (@(posedge clk) disable iff (!rst_n) lead_o |-> active)
   else $error("lead outside a frame");
