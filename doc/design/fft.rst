@@ -46,6 +46,43 @@ dv/unit/fft twiddle`` checks that the committed module matches
 ``scripts/gen_fft_twiddle.py``.
 
 
+Timing
+~~~~~~
+
+We timed the unit with ``make -C syn synth UNITS=fft`` (slow corner,
+10.182 ns). ``plain`` has no buffering, and ``repaired`` is the same
+netlist after ``repair_design``.
+
+==============  ========  =========  =====================================================
+netlist         plain     repaired   worst paths
+==============  ========  =========  =====================================================
+before          -3.048    -1.622     plain: the fine twiddle product's 18 x 9 slices, the
+                                     delay-line read select into the butterfly, and
+                                     ``mode_q`` through the stage-entry select. repaired:
+                                     only the rotator products (16 x 9 and 18 x 9 slices),
+                                     136 endpoints
+first change    -4.361    -1.086     the ``first`` flag of span 1 through the position and
+                                     the -j select into that butterfly's adders (-1.086),
+                                     and the top 17 x 7 slice of the rotator product
+                                     (-0.630), 28 endpoints
+second change   SECOND_PLAIN  SECOND_REPAIRED  SECOND_PATHS
+==============  ========  =========  =====================================================
+
+The changes:
+
+- The complex multiplier takes its four products from ``svr_mul`` with four
+  slices of the 18-bit operand, and adds the pair, the rounding constant and
+  the clip in its third stage, so its latency stays at three clocks.
+- The RAM delay lines register the macro output on every clock.
+- The stage-entry and heading flags and the frame length are registered
+  copies of the mode.
+- A stage registers its half and -j flags for the next position, so only
+  ``first_i`` gates them, and the -j butterfly selects between two
+  precomputed sums instead of negating in front of the adders.
+- ``in_ready_o`` comes from registers (the held mode change above).
+
+None of these changes the latency of a frame.
+
 Ports
 ~~~~~
 
