@@ -359,9 +359,9 @@ module svr_acq
   logic                  ncoh_idle;
   logic                  peak_idle;
 
-  assign tag_valid = feed_tag_valid || play_first;
+  assign tag_valid    = feed_tag_valid || play_first;
   assign results_idle = ncoh_idle && peak_idle;
-  assign tag       = feed_tag_valid ? feed_tag : play_tag;
+  assign tag          = feed_tag_valid ? feed_tag : play_tag;
 
   svr_acq_ncoh #(
       .Cfg      (Cfg),

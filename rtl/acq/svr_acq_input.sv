@@ -117,18 +117,18 @@ module svr_acq_input
   // guard feeds an output register, which is free in every clock except
   // while the transform holds a first sample that changes its mode. No
   // zero is filled then, because the register still holds a real sample.
-  logic            in_frame_q;
-  logic [LagW-1:0] fed_q;
-  logic [LagW-1:0] frame_last_q;
-  logic            load_ok;
-  logic            fill;
-  logic            drop;
-  logic            guard_valid;
-  logic            accept;
-  fft_in_t         guard_smp;
-  logic            out_valid_q;
-  logic            out_second_q;  // the register holds a frame's second sample
-  fft_in_t         out_q;
+  logic               in_frame_q;
+  logic    [LagW-1:0] fed_q;
+  logic    [LagW-1:0] frame_last_q;
+  logic               load_ok;
+  logic               fill;
+  logic               drop;
+  logic               guard_valid;
+  logic               accept;
+  fft_in_t            guard_smp;
+  logic               out_valid_q;
+  logic               out_second_q;  // the register holds a frame's second sample
+  fft_in_t            out_q;
 
   assign load_ok     = !out_valid_q || fft_ready_i;
   assign fill        = in_frame_q && load_ok && (!head_valid || head.first);

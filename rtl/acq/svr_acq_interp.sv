@@ -31,16 +31,16 @@ module svr_acq_interp
   } interp_state_e;
 
   interp_state_e              state_q;
-  logic          [ValueW-1:0] five_q                                   [5];
+  logic          [ValueW-1:0] five_q                                                [5];
   logic          [       2:0] index_q;
   logic          [       2:0] best_q;
   logic          [ValueW-1:0] best_value_q;
   logic          [ValueW-1:0] upper_q;  // row above the best, zero above the top
   logic          [ValueW-1:0] lower_q;  // row below the best, zero below the bottom
   logic                       up_q;  // the larger neighbour is the next row up
-  logic          [ValueW-1:0] radicand_q                               [2];
-  logic          [ RootW-1:0] root_q                                   [2];
-  logic          [ RestW-1:0] rest_q                                   [2];
+  logic          [ValueW-1:0] radicand_q                                            [2];
+  logic          [ RootW-1:0] root_q                                                [2];
+  logic          [ RestW-1:0] rest_q                                                [2];
   logic          [       3:0] step_q;
 
   // NEIGHBOUR

@@ -22,12 +22,12 @@ module svr_acq_mac #(
   localparam int unsigned StepW = 4;
   localparam int unsigned LastStep = 14;
 
-  logic                         busy_q;
-  logic        [    StepW-1:0] step_q;
-  logic signed [       AW-1:0] a_q;
-  logic        [       BW-1:0] b_q;
-  logic signed [       RW-1:0] c_q;
-  logic signed [     AccW-1:0] acc_q;
+  logic                    busy_q;
+  logic        [StepW-1:0] step_q;
+  logic signed [   AW-1:0] a_q;
+  logic        [   BW-1:0] b_q;
+  logic signed [   RW-1:0] c_q;
+  logic signed [ AccW-1:0] acc_q;
 
   // SCHEDULE
   // The six digit products go in three clocks before they are added, column
@@ -49,12 +49,12 @@ module svr_acq_mac #(
   //   12             digit 3, carry + c4
   //   13             digit 4, carry + c5
   //   14             digit 5
-  logic                         issue;
-  logic        [          1:0] a_digit;
-  logic                         b_digit;
-  logic                         add_product;
-  logic                         emit;
-  logic        [          2:0] digit;
+  logic                    issue;
+  logic        [      1:0] a_digit;
+  logic                    b_digit;
+  logic                    add_product;
+  logic                    emit;
+  logic        [      2:0] digit;
 
   always_comb begin
     issue       = 1'b0;
@@ -101,7 +101,7 @@ module svr_acq_mac #(
         b_digit     = 1'b1;
         add_product = 1'b1;
       end
-      4'd9:  add_product = 1'b1;
+      4'd9: add_product = 1'b1;
       4'd10: begin
         emit  = 1'b1;
         digit = 3'd2;

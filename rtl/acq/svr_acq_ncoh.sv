@@ -286,7 +286,7 @@ module svr_acq_ncoh
   logic              row6;
   logic              read3;
   logic              write6;
-  logic [ValueW-1:0] bank_rdata  [2];
+  logic [ValueW-1:0] bank_rdata   [2];
   logic [ValueW-1:0] prior;
   logic [ValueW-1:0] power_hold_q;
   logic [  ValueW:0] sum;

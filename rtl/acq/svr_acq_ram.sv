@@ -2,7 +2,7 @@
 module svr_acq_ram #(
     parameter  int unsigned Depth     = 65536,
     parameter  int unsigned Width     = 16,
-    parameter  int unsigned BankDepth = 4096,  // depth of the largest macro of this width
+    parameter  int unsigned BankDepth = 4096,          // depth of the largest macro of this width
     localparam int unsigned AddrW     = $clog2(Depth)
 ) (
     input  logic             clk,
@@ -11,7 +11,7 @@ module svr_acq_ram #(
     input  logic             we_i,
     input  logic [AddrW-1:0] addr_i,
     input  logic [Width-1:0] wdata_i,
-    output logic [Width-1:0] rdata_o  // two clocks after the read
+    output logic [Width-1:0] rdata_o   // two clocks after the read
 );
 
   localparam int unsigned Banks = (Depth > BankDepth) ? Depth / BankDepth : 1;

@@ -325,9 +325,9 @@ module svr_acq_regs
                 end
                 // Read-only words ignore writes and answer OKAY.
                 OffRefusals: rdata_q <= {full_count_q, illegal_count_q};
-                OffStatus:   rdata_q <= {8'd0, tag_q, 7'd0, busy_i, 5'd0, 3'(queue_level)};
-                OffReason:   rdata_q <= {16'd0, reason_q};
-                OffRecords:  rdata_q <= {16'd0, record_count_q};
+                OffStatus: rdata_q <= {8'd0, tag_q, 7'd0, busy_i, 5'd0, 3'(queue_level)};
+                OffReason: rdata_q <= {16'd0, reason_q};
+                OffRecords: rdata_q <= {16'd0, record_count_q};
                 default: error_q <= 1'b1;
               endcase
             end

@@ -99,7 +99,7 @@ module svr_fft #(
   in_t                   entry;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign mode_last     = last_pos(mode_q.size_log2);
+  assign mode_last = last_pos(mode_q.size_log2);
 
   // The stages and the output count against a registered copy of the frame
   // length, which is current before any sample of a new mode enters.

@@ -301,8 +301,7 @@ module svr_fft_stage #(
   assert property (@(posedge clk) disable iff (!rst_n) first_i |-> !active_q)
   else $error("frame started before the previous one ended");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-      second_half == (active && pos[Log2Span]))
+  assert property (@(posedge clk) disable iff (!rst_n) second_half == (active && pos[Log2Span]))
   else $error("registered half flag disagrees with the position");
 
   assert property (@(posedge clk) disable iff (!rst_n) lead_o |-> active)

@@ -194,7 +194,7 @@ module svr_acq_tb;
   // LOG
   int          log_file;
   int          surface_file;
-  logic [31:0] rec_words    [16];
+  logic [31:0] rec_words                                                           [16];
   int          rec_beats;
   int          records_seen;
   logic        surface_on;

@@ -185,30 +185,30 @@ module svr_fft_tb #(
       $fatal(1, "cannot open %s or %s", in_name, out_name);
     end
 
-    rst_n         = 1'b0;
-    in_valid      = 1'b0;
-    in_data       = '0;
-    cycle         = 0;
-    errors        = 0;
-    stalls        = 0;
-    samples_left  = 0;
-    frame_sent    = 0;
-    idle_left     = 0;
-    reset_left    = PowerUpReset;
-    ending        = 1'b0;
-    after_reset   = 1'b0;
-    frame_log2    = '0;
-    frame_inverse = 1'b0;
-    frame_scale   = '0;
-    frame_id      = 0;
-    mode_log2     = Log2Max;
-    mode_inverse  = 1'b0;
-    out_count     = 0;
-    out_size      = 0;
-    held          = 1'b0;
-    held_cycle    = 0;
-    held_frame    = 0;
-    held_log2     = 0;
+    rst_n          = 1'b0;
+    in_valid       = 1'b0;
+    in_data        = '0;
+    cycle          = 0;
+    errors         = 0;
+    stalls         = 0;
+    samples_left   = 0;
+    frame_sent     = 0;
+    idle_left      = 0;
+    reset_left     = PowerUpReset;
+    ending         = 1'b0;
+    after_reset    = 1'b0;
+    frame_log2     = '0;
+    frame_inverse  = 1'b0;
+    frame_scale    = '0;
+    frame_id       = 0;
+    mode_log2      = Log2Max;
+    mode_inverse   = 1'b0;
+    out_count      = 0;
+    out_size       = 0;
+    held           = 1'b0;
+    held_cycle     = 0;
+    held_frame     = 0;
+    held_log2      = 0;
     last_out_cycle = 0;
 
     forever begin
