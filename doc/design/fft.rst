@@ -11,9 +11,11 @@ Stages from ``b = 1`` up keep the classic feedback loop. A delay line of
 ``2^b - 2`` samples and the two pipeline registers of the butterfly together
 hold one span. The ``b = 0`` stage cannot fit two registers into a
 one-sample loop, so it holds the first sample of each pair and the pending
-difference in registers of its own. Every butterfly has two pipeline stages,
-and every multiply in a rotator has two stages of partial products and sums
-ahead of its rounding stage.
+difference in registers of its own. Every butterfly has two pipeline stages.
+The complex multiply of a rotator (``svr_fft_cmul``) takes its four products
+from the shared two-stage ``svr_mul``, fed by registered samples and
+twiddles, and adds the pair, the rounding constant and the clip in a third
+stage.
 
 ===============  ============================================  ============================
 stage span       delay line                                    rotator behind it
@@ -29,16 +31,57 @@ A RAM delay line of ``2^b - 2`` samples uses ``2^(b-1) - 1`` of its words. For
 lines 240 samples. The RAM delay lines read on even clocks and write on odd
 clocks. Each 64-bit word holds the two samples of one pair and is read back
 one lap later, so the one-port RAM keeps up with one sample per clock. The
-delay lines count clocks, not samples, which is why a frame may not stall.
+macro output goes into a register on every clock with no enable in front,
+and a second register keeps the late sample for its clock. The delay lines
+count clocks, not samples, which is why a frame may not stall.
+
+The input takes a first sample of another mode at once and holds it in a
+register while the pipeline drains. ``in_ready_o`` is then low until the
+mode has switched and the held sample has gone in, so it comes from
+registers only. The held sample enters through the same input register as
+every other sample, behind a two-way select.
 
 The twiddle table is the one generated file of the unit. ``make -C
 dv/unit/fft twiddle`` checks that the committed module matches
 ``scripts/gen_fft_twiddle.py``.
 
-Logic depth was estimated with Yosys on generic gates and Kogge-Stone adders.
-The deepest path is 28 levels, in the partial products of the coarse and fine
-twiddle product, and every butterfly stage is 25. ``make synth`` has no
-figure for the unit yet.
+
+Timing
+~~~~~~
+
+We timed the unit with ``make -C syn synth UNITS=fft`` (slow corner,
+10.182 ns). ``plain`` has no buffering, and ``repaired`` is the same
+netlist after ``repair_design``.
+
+==============  ========  =========  =====================================================
+netlist         plain     repaired   worst paths
+==============  ========  =========  =====================================================
+before          -3.048    -1.622     plain: the fine twiddle product's 18 x 9 slices, the
+                                     delay-line read select into the butterfly, and
+                                     ``mode_q`` through the stage-entry select. repaired:
+                                     only the rotator products (16 x 9 and 18 x 9 slices),
+                                     136 endpoints
+first change    -4.361    -1.086     the ``first`` flag of span 1 through the position and
+                                     the -j select into that butterfly's adders (-1.086),
+                                     and the top 17 x 7 slice of the rotator product
+                                     (-0.630), 28 endpoints
+second change   SECOND_PLAIN  SECOND_REPAIRED  SECOND_PATHS
+==============  ========  =========  =====================================================
+
+The changes:
+
+- The complex multiplier takes its four products from ``svr_mul`` with four
+  slices of the 18-bit operand, and adds the pair, the rounding constant and
+  the clip in its third stage, so its latency stays at three clocks.
+- The RAM delay lines register the macro output on every clock.
+- The stage-entry and heading flags and the frame length are registered
+  copies of the mode.
+- A stage registers its half and -j flags for the next position, so only
+  ``first_i`` gates them, and the -j butterfly selects between two
+  precomputed sums instead of negating in front of the adders.
+- ``in_ready_o`` comes from registers (the held mode change above).
+
+None of these changes the latency of a frame.
 
 Ports
 ~~~~~
@@ -96,7 +139,9 @@ of the specified arithmetic. Every output frame must:
 
 The testbench also asserts the latency, the frame length, that no output
 frame has a gap, that ``in_ready_o`` is low in reset, and that it is low only
-in the first clock after reset or for a first sample of another mode.
+in the first clock after reset or while a first sample of another mode is
+held. A held frame's latency is counted from the clock before its second
+sample is accepted.
 
 The default set runs random 12-bit and 4-bit noise, tones on and between
 bins, and impulses with a -32768 rail, at every size the build has, forward
@@ -111,10 +156,10 @@ each kind.
 =================  ===============  ======  =========  ======================
 ``FftLog2Max``     set              frames  clocks     result
 =================  ===============  ======  =========  ======================
-15, flops          default, seed 1  25      717,998    bit-exact, within bound
-15, SRAM macros    default, seed 1  25      717,998    bit-exact, within bound
-15, flops          long, seed 2     64      1,580,744  bit-exact, within bound
-14, flops          default, seed 1  19      343,404    bit-exact, within bound
+15, flops          default, seed 1  25      718,000    bit-exact, within bound
+15, SRAM macros    default, seed 1  25      718,000    bit-exact, within bound
+15, flops          long, seed 2     64      1,580,746  bit-exact, within bound
+14, flops          default, seed 1  19      343,406    bit-exact, within bound
 13, flops          default, seed 1  13      148,149    bit-exact, within bound
 =================  ===============  ======  =========  ======================
 
@@ -124,7 +169,8 @@ build. In every frame without saturation the measured error stayed below
 the RTL were each caught: truncation in place of round-half-up, a wrong
 quadrant, a lost rotator clip, a rotator rounding constant of 2\ :sup:`14`,
 and a saturation count read one clock early. Only the tone with a clip in its
-last sample catches the last one.
+last sample catches the last one. These faults were planted in the RTL before
+the timing changes and have not been repeated since.
 
 The smaller builds run with ``make -C dv/unit/fft run LOG2MAX=13`` (or 14),
 the macro models with ``MACROS=1`` and the longer set with ``SET=long

@@ -73,6 +73,7 @@ module svr_acq
   localparam int unsigned Log2Max = Cfg.FftLog2Max;
   localparam int unsigned FifoDepth = 16;
   localparam int unsigned LevelW = $clog2(FifoDepth + 1);
+  localparam int unsigned MacroDepth = 4096;  // deepest 16-bit SRAM macro
 
   // QUEUE AND REGISTERS
   logic        queue_valid;
@@ -223,32 +224,30 @@ module svr_acq
       : (Log2Max + 1)'(sig_rd_addr);
   assign sig_wdata = chip_wr ? chip_data : spec_data;
 
-  svr_ram_1p #(
-      .Depth   (1 << (Log2Max + 1)),
-      .Width   (16),
-      .MaskGran(16)
+  svr_acq_ram #(
+      .Depth    (1 << (Log2Max + 1)),
+      .Width    (16),
+      .BankDepth(MacroDepth)
   ) u_signal_ram (
       .clk    (clk),
       .rst_n  (rst_n),
       .req_i  (sig_we || sig_rd),
       .we_i   (sig_we),
       .addr_i (sig_addr),
-      .wmask_i('1),
       .wdata_i(sig_wdata),
       .rdata_o(sig_rdata)
   );
 
-  svr_ram_1p #(
-      .Depth   (1 << Log2Max),
-      .Width   (16),
-      .MaskGran(16)
+  svr_acq_ram #(
+      .Depth    (1 << Log2Max),
+      .Width    (16),
+      .BankDepth(MacroDepth)
   ) u_replica_ram (
       .clk    (clk),
       .rst_n  (rst_n),
       .req_i  (rep_wr || rep_rd),
       .we_i   (rep_wr),
       .addr_i (rep_wr ? Log2Max'(rep_wr_addr) : Log2Max'(rep_rd_addr)),
-      .wmask_i('1),
       .wdata_i(rep_wr_data),
       .rdata_o(rep_rdata)
   );
@@ -357,9 +356,12 @@ module svr_acq
   logic                  row_sat;
   logic                  rep_sat;
   logic                  clip;
+  logic                  ncoh_idle;
+  logic                  peak_idle;
 
-  assign tag_valid = feed_tag_valid || play_first;
-  assign tag       = feed_tag_valid ? feed_tag : play_tag;
+  assign tag_valid    = feed_tag_valid || play_first;
+  assign results_idle = ncoh_idle && peak_idle;
+  assign tag          = feed_tag_valid ? feed_tag : play_tag;
 
   svr_acq_ncoh #(
       .Cfg      (Cfg),
@@ -392,7 +394,7 @@ module svr_acq
       .row_sat_o    (row_sat),
       .rep_sat_o    (rep_sat),
       .clip_o       (clip),
-      .idle_o       (results_idle)
+      .idle_o       (ncoh_idle)
   );
 
   // PEAK, STATISTICS AND DOPPLER
@@ -429,7 +431,8 @@ module svr_acq
       .verdict_done_o (verdict_done),
       .verdict_stats_o(stats),
       .ratio_pass_o   (ratio_pass),
-      .clean_o        (clean)
+      .clean_o        (clean),
+      .idle_o         (peak_idle)
   );
 
   svr_acq_interp u_interp (

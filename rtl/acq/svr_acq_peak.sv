@@ -40,7 +40,8 @@ module svr_acq_peak
     output logic         verdict_done_o,
     output stats_t       verdict_stats_o,
     output logic         ratio_pass_o,
-    output logic         clean_o
+    output logic         clean_o,
+    output logic         idle_o      // no row value is still on its way into the sets
 );
 
   localparam int unsigned FullStats = 5;  // set of the recomputed row
@@ -115,14 +116,12 @@ module svr_acq_peak
     offset_q     <= (val_lag_i - centre) & code_mask;
   end
 
+  // Position flags, one clock after the offset
   logic              in_zone;
   logic              is_left;
   logic              is_right;
   logic              is_peak;
   logic   [LagW-1:0] mirror;
-  stats_t            running_q;
-  stats_t            running;
-  stats_t            sets_q    [FullStats+1];
 
   assign mirror   = (code_mask - offset_q + 1'b1) & code_mask;
   assign in_zone  = offset_q <= zone || mirror <= zone;
@@ -130,26 +129,81 @@ module svr_acq_peak
   assign is_right = offset_q == side_i;
   assign is_peak  = offset_q == '0;
 
-  always_comb begin
-    running = stat_first_q ? '0 : running_q;
-    running.sum = running.sum + SumW'(stat_value_q);
-    if (!in_zone && stat_value_q > running.runner) begin
-      running.runner = stat_value_q;
+  typedef struct packed {
+    logic              valid;
+    logic              first;
+    logic              last;
+    logic [2:0]        set;
+    logic              zone;
+    logic              left;
+    logic              right;
+    logic              peak;
+    logic [ValueW-1:0] value;
+  } flagged_t;
+
+  flagged_t flagged_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flagged_q <= '0;
+    end else begin
+      flagged_q <= '{
+          valid: stat_valid_q,
+          first: stat_first_q,
+          last: stat_last_q,
+          set: stat_set_q,
+          zone: in_zone,
+          left: is_left,
+          right: is_right,
+          peak: is_peak,
+          value: stat_value_q
+      };
     end
-    if (is_left) begin
-      running.left = stat_value_q;
-    end
-    if (is_right) begin
-      running.right = stat_value_q;
-    end
-    if (is_peak) begin
-      running.peak = stat_value_q;
+  end
+
+  // Running statistics. The first value of a row loads every field, so
+  // no clear sits in front of the adder and the compare.
+  stats_t       running_q;
+  stats_t       sets_q       [FullStats+1];
+  logic         store_q;
+  logic   [2:0] store_set_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      running_q   <= '0;
+      store_q     <= 1'b0;
+      store_set_q <= '0;
+    end else begin
+      store_q     <= flagged_q.valid && flagged_q.last;
+      store_set_q <= flagged_q.set;
+      if (flagged_q.valid) begin
+        if (flagged_q.first) begin
+          running_q.sum    <= SumW'(flagged_q.value);
+          running_q.runner <= flagged_q.zone ? '0 : flagged_q.value;
+          running_q.left   <= flagged_q.left ? flagged_q.value : '0;
+          running_q.right  <= flagged_q.right ? flagged_q.value : '0;
+          running_q.peak   <= flagged_q.peak ? flagged_q.value : '0;
+        end else begin
+          running_q.sum <= running_q.sum + SumW'(flagged_q.value);
+          if (!flagged_q.zone && flagged_q.value > running_q.runner) begin
+            running_q.runner <= flagged_q.value;
+          end
+          if (flagged_q.left) begin
+            running_q.left <= flagged_q.value;
+          end
+          if (flagged_q.right) begin
+            running_q.right <= flagged_q.value;
+          end
+          if (flagged_q.peak) begin
+            running_q.peak <= flagged_q.value;
+          end
+        end
+      end
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      running_q <= '0;
       for (int set = 0; set <= FullStats; set++) begin
         sets_q[set] <= '0;
       end
@@ -157,13 +211,12 @@ module svr_acq_peak
       for (int set = 0; set <= FullStats; set++) begin
         sets_q[set] <= '0;
       end
-    end else if (stat_valid_q) begin
-      running_q <= running;
-      if (stat_last_q) begin
-        sets_q[stat_set_q] <= running;
-      end
+    end else if (store_q) begin
+      sets_q[store_set_q] <= running_q;
     end
   end
+
+  assign idle_o = !(stat_valid_q || flagged_q.valid || store_q);
 
   for (genvar row = 0; row < 5; row++) begin : g_five
     assign five_peak_o[row] = sets_q[row].peak;
@@ -171,37 +224,53 @@ module svr_acq_peak
 
   // VERDICT
   // ratio: 16 P >= ratio x U with P above zero, so an empty capture never
-  // passes. clean: 256 max(left, right) < fraction x P.
-  stats_t                   chosen_q;
-  logic        [       2:0] verdict_step_q;
-  logic        [ValueW-1:0] side_max;
-  logic signed [ValueW+9:0] ratio_product;
-  logic signed [ValueW+9:0] side_product;
+  // passes. clean: 256 max(left, right) < fraction x P. The chosen set is
+  // decoded to one-hot first and selected a clock later, because the row
+  // comes straight from the interpolator and the select is 135 bits wide.
+  logic        [FullStats:0] pick_q;
+  stats_t                    chosen_q;
+  stats_t                    picked;
+  logic        [        2:0] verdict_step_q;
+  logic        [ ValueW-1:0] side_max;
+  logic        [ ValueW+9:0] ratio_product;
+  logic        [ ValueW+9:0] side_product;
+
+  always_comb begin
+    picked = '0;
+    for (int set = 0; set <= FullStats; set++) begin
+      picked |= pick_q[set] ? sets_q[set] : '0;
+    end
+  end
 
   assign side_max = (chosen_q.left > chosen_q.right) ? chosen_q.left : chosen_q.right;
 
-  svr_acq_mul #(
-      .AW(ValueW + 1),
-      .BW(9)
+  svr_mul #(
+      .AW    (ValueW + 1),
+      .BW    (9),
+      .Signed(1'b0),
+      .Slices(2)
   ) u_ratio (
       .clk(clk),
-      .a_i($signed({1'b0, chosen_q.runner})),
-      .b_i($signed({1'b0, search_i.ratio})),
+      .a_i({1'b0, chosen_q.runner}),
+      .b_i({1'b0, search_i.ratio}),
       .p_o(ratio_product)
   );
 
-  svr_acq_mul #(
-      .AW(ValueW + 1),
-      .BW(9)
+  svr_mul #(
+      .AW    (ValueW + 1),
+      .BW    (9),
+      .Signed(1'b0),
+      .Slices(2)
   ) u_side (
       .clk(clk),
-      .a_i($signed({1'b0, chosen_q.peak})),
-      .b_i($signed({1'b0, search_i.fraction})),
+      .a_i({1'b0, chosen_q.peak}),
+      .b_i({1'b0, search_i.fraction}),
       .p_o(side_product)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      pick_q         <= '0;
       chosen_q       <= '0;
       verdict_step_q <= '0;
       verdict_done_o <= 1'b0;
@@ -210,17 +279,23 @@ module svr_acq_peak
     end else begin
       verdict_done_o <= 1'b0;
       if (verdict_start_i) begin
-        chosen_q       <= (search_i.ncoh == NcohW'(1)) ? sets_q[verdict_row_i] : sets_q[FullStats];
+        pick_q <= '0;
+        if (search_i.ncoh == NcohW'(1)) begin
+          pick_q[verdict_row_i] <= 1'b1;
+        end else begin
+          pick_q[FullStats] <= 1'b1;
+        end
         verdict_step_q <= 3'd1;
       end else if (verdict_step_q != '0) begin
         verdict_step_q <= verdict_step_q + 1'b1;
-        if (verdict_step_q == 3'd3) begin
+        if (verdict_step_q == 3'd1) begin
+          chosen_q <= picked;
+        end
+        if (verdict_step_q == 3'd4) begin
           verdict_step_q <= '0;
           verdict_done_o <= 1'b1;
-          ratio_pass_o <= chosen_q.peak != '0 && (ValueW + 10)'({chosen_q.peak, 4'd0}) >= $unsigned(
-              ratio_product
-          );
-          clean_o <= (ValueW + 10)'({side_max, 8'd0}) < $unsigned(side_product);
+          ratio_pass_o <= chosen_q.peak != '0 && (ValueW + 10)'({chosen_q.peak, 4'd0}) >= ratio_product;
+          clean_o <= (ValueW + 10)'({side_max, 8'd0}) < side_product;
         end
       end
     end

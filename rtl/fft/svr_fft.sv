@@ -70,31 +70,60 @@ module svr_fft #(
   endfunction
 
   // MODE AND ADMISSION
+  // A first sample that asks for another mode is taken and held, and the
+  // input stays not ready until the pipeline has drained, the mode has
+  // switched and the held sample has entered. The ready output therefore
+  // comes from registers only.
   logic                  alive_q;
   mode_t                 mode_q;
   mode_t                 request;
+  mode_t                 held_request;
   pos_t                  mode_last;
   logic  [InFlightW-1:0] in_flight_q;
   logic                  in_active_q;
   pos_t                  in_pos_q;
   pos_t                  in_pos;
   logic                  frame_parity_q;
-  logic                  mismatch;
+  logic                  hold_q;  // a first sample of another mode is held
+  logic                  switched_q;  // the held sample's mode is in force
+  in_t                   held_q;
   logic                  idle;
   logic                  in_fire;
+  logic                  offered_start;
+  logic                  mismatch;
+  logic                  release_held;
   logic                  start;
   logic                  take;
   logic                  frame_done;
+  /* verilator lint_off UNUSEDSIGNAL */  // the frame settings were read with the first sample
+  in_t                   entry;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign mode_last = last_pos(mode_q.size_log2);
-  assign request = '{size_log2: clamp_size(in_i.log2_size), inverse: in_i.inverse};
-  assign mismatch = in_valid_i && in_i.first && !in_active_q && request != mode_q;
-  assign idle = !in_active_q && in_flight_q == '0;
-  assign in_ready_o = alive_q && !mismatch;
-  assign in_fire = in_valid_i && in_ready_o;
-  assign start = in_fire && in_i.first && !in_active_q;
-  assign take = start || (in_fire && in_active_q);
-  assign in_pos = start ? '0 : in_pos_q;
+
+  // The stages and the output count against a registered copy of the frame
+  // length, which is current before any sample of a new mode enters.
+  pos_t stage_last_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_last_q <= last_pos(log2_t'(Log2Max));
+    end else begin
+      stage_last_q <= mode_last;
+    end
+  end
+  assign request       = '{size_log2: clamp_size(in_i.log2_size), inverse: in_i.inverse};
+  assign held_request  = '{size_log2: clamp_size(held_q.log2_size), inverse: held_q.inverse};
+  assign idle          = !in_active_q && in_flight_q == '0;
+  assign in_ready_o    = alive_q && !hold_q;
+  assign in_fire       = in_valid_i && in_ready_o;
+  assign offered_start = in_fire && in_i.first && !in_active_q;
+  assign mismatch      = request != mode_q;
+  assign release_held  = hold_q && switched_q;
+  assign start         = (offered_start && !mismatch) || release_held;
+  assign take          = start || (in_fire && in_active_q);
+  assign in_pos        = start ? '0 : in_pos_q;
+  assign entry         = release_held ? held_q : in_i;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -104,10 +133,20 @@ module svr_fft #(
       in_active_q    <= 1'b0;
       in_pos_q       <= '0;
       frame_parity_q <= 1'b0;
+      hold_q         <= 1'b0;
+      switched_q     <= 1'b0;
     end else begin
       alive_q <= 1'b1;
-      if (mismatch && idle && alive_q) begin
-        mode_q <= request;
+      if (offered_start && mismatch) begin
+        hold_q <= 1'b1;
+      end
+      if (hold_q && !switched_q && idle) begin
+        mode_q     <= held_request;
+        switched_q <= 1'b1;
+      end
+      if (release_held) begin
+        hold_q     <= 1'b0;
+        switched_q <= 1'b0;
       end
       if (take) begin
         in_pos_q    <= in_pos + 1'b1;
@@ -117,6 +156,12 @@ module svr_fft #(
         frame_parity_q <= !frame_parity_q;
       end
       in_flight_q <= in_flight_q + InFlightW'(start) - InFlightW'(frame_done);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (offered_start) begin
+      held_q <= in_i;
     end
   end
 
@@ -137,15 +182,15 @@ module svr_fft #(
     end else begin
       feed_first_q <= start;
       if (start) begin
-        feed_scale_q  <= map_scale(in_i.scale, mode_q.size_log2);
+        feed_scale_q  <= map_scale(entry.scale, mode_q.size_log2);
         feed_parity_q <= !frame_parity_q;
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    feed_re_q <= mode_q.inverse ? in_i.im : in_i.re;
-    feed_im_q <= mode_q.inverse ? in_i.re : in_i.im;
+    feed_re_q <= mode_q.inverse ? entry.im : entry.re;
+    feed_im_q <= mode_q.inverse ? entry.re : entry.im;
   end
 
   // STAGES
@@ -178,8 +223,20 @@ module svr_fft #(
     logic signed [SampleW-1:0] out_im;
     logic                      lead;
 
+    // Entry and heading follow the mode a clock late, which is early
+    // enough because the mode only changes with the pipeline empty.
     if (b + 1 >= Log2Min) begin : g_entry
-      assign enter = 32'(mode_q.size_log2) == b + 1;
+      logic enter_q;
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          enter_q <= b + 1 == Log2Max;
+        end else begin
+          enter_q <= 32'(mode_q.size_log2) == b + 1;
+        end
+      end
+
+      assign enter = enter_q;
     end else begin : g_inner
       assign enter = 1'b0;
     end
@@ -200,7 +257,21 @@ module svr_fft #(
       assign im     = enter ? feed_im_q : chain_im[b+1];
     end
 
-    assign headed = 32'(mode_q.size_log2) > b + 1;
+    if (b + 1 < FrameW) begin : g_headed
+      logic headed_q;
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          headed_q <= 1'b1;
+        end else begin
+          headed_q <= 32'(mode_q.size_log2) > b + 1;
+        end
+      end
+
+      assign headed = headed_q;
+    end else begin : g_top
+      assign headed = 1'b0;
+    end
 
     svr_fft_stage #(
         .Log2Span (b),
@@ -210,7 +281,7 @@ module svr_fft #(
     ) u_stage (
         .clk          (clk),
         .rst_n        (rst_n),
-        .last_pos_i   (mode_last),
+        .last_pos_i   (stage_last_q),
         .headed_i     (headed),
         .first_i      (first),
         .scale_i      (scale),
@@ -237,7 +308,7 @@ module svr_fft #(
       ) u_rotator (
           .clk          (clk),
           .rst_n        (rst_n),
-          .last_pos_i   (mode_last),
+          .last_pos_i   (stage_last_q),
           .headed_i     (headed),
           .lead_i       (lead),
           .first_i      (out_first),
@@ -344,14 +415,14 @@ module svr_fft #(
       if (out_active) begin
         out_pos_q <= out_pos + 1'b1;
       end
-      out_active_q <= out_active && out_pos != mode_last;
+      out_active_q <= out_active && out_pos != stage_last_q;
       if (chain_first[0]) begin
         out_parity_q   <= chain_parity[0];
         out_exponent_q <= ExponentW'($countones(chain_scale[0]));
       end
       staged_valid_q  <= out_active;
       staged_first_q  <= chain_first[0];
-      staged_last_q   <= out_active && out_pos == mode_last;
+      staged_last_q   <= out_active && out_pos == stage_last_q;
       staged_pos_q    <= out_pos;
       staged_parity_q <= chain_first[0] ? chain_parity[0] : out_parity_q;
     end
@@ -417,6 +488,12 @@ module svr_fft #(
 
   assert property (@(posedge clk) disable iff (!rst_n) in_active_q |-> in_valid_i)
   else $error("gap inside an input frame");
+
+  assert property (@(posedge clk) disable iff (!rst_n) hold_q |-> !in_active_q && !in_ready_o)
+  else $error("input taken while a first sample is held");
+
+  assert property (@(posedge clk) disable iff (!rst_n) release_held |=> in_ready_o)
+  else $error("held sample released without taking the next one");
 
   assert property (@(posedge clk) disable iff (!rst_n) in_fire |-> in_i.first == !in_active_q)
   else $error("first flag does not match the frame boundary");

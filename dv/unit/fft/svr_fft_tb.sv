@@ -76,6 +76,11 @@ module svr_fft_tb #(
   int unsigned            expected_size                                                  [$];
   int unsigned            out_count;
   int unsigned            out_size;
+  logic                   held;  // a first sample of another mode was taken and is held
+  int unsigned            held_cycle;
+  int unsigned            held_frame;
+  int unsigned            held_log2;
+  longint unsigned        last_out_cycle;  // clock of the last output sample of a frame
 
   // INPUT RECORDS
   // F log2 inverse scale count, then count lines of re im; G clocks of idle
@@ -154,6 +159,7 @@ module svr_fft_tb #(
             out_data.index, re, im, out_data.exponent, out_data.saturations);
     out_count++;
     if (out_data.last) begin
+      last_out_cycle = cycle;
       if (out_count != 1 << out_size) begin
         $error("output frame of %0d samples, expected %0d", out_count, 1 << out_size);
         errors++;
@@ -179,26 +185,31 @@ module svr_fft_tb #(
       $fatal(1, "cannot open %s or %s", in_name, out_name);
     end
 
-    rst_n         = 1'b0;
-    in_valid      = 1'b0;
-    in_data       = '0;
-    cycle         = 0;
-    errors        = 0;
-    stalls        = 0;
-    samples_left  = 0;
-    frame_sent    = 0;
-    idle_left     = 0;
-    reset_left    = PowerUpReset;
-    ending        = 1'b0;
-    after_reset   = 1'b0;
-    frame_log2    = '0;
-    frame_inverse = 1'b0;
-    frame_scale   = '0;
-    frame_id      = 0;
-    mode_log2     = Log2Max;
-    mode_inverse  = 1'b0;
-    out_count     = 0;
-    out_size      = 0;
+    rst_n          = 1'b0;
+    in_valid       = 1'b0;
+    in_data        = '0;
+    cycle          = 0;
+    errors         = 0;
+    stalls         = 0;
+    samples_left   = 0;
+    frame_sent     = 0;
+    idle_left      = 0;
+    reset_left     = PowerUpReset;
+    ending         = 1'b0;
+    after_reset    = 1'b0;
+    frame_log2     = '0;
+    frame_inverse  = 1'b0;
+    frame_scale    = '0;
+    frame_id       = 0;
+    mode_log2      = Log2Max;
+    mode_inverse   = 1'b0;
+    out_count      = 0;
+    out_size       = 0;
+    held           = 1'b0;
+    held_cycle     = 0;
+    held_frame     = 0;
+    held_log2      = 0;
+    last_out_cycle = 0;
 
     forever begin
       @(posedge clk);
@@ -212,17 +223,36 @@ module svr_fft_tb #(
         $error("in_ready high during reset");
         errors++;
       end
+      // A frame of another mode enters the pipeline the clock before its
+      // second sample is taken, so its latency counts from there.
       if (rst_n && in_valid && in_ready && in_data.first) begin
-        $fwrite(fd_out, "I %0d %0d\n", cycle, frame_id);
-        expected_first.push_back(int'(cycle) + latency(32'(in_data.log2_size)));
-        expected_size.push_back(32'(in_data.log2_size));
+        if (32'(in_data.log2_size) != mode_log2 || in_data.inverse != mode_inverse) begin
+          held       = 1'b1;
+          held_cycle = 32'(cycle);
+          held_frame = frame_id;
+          held_log2  = 32'(in_data.log2_size);
+        end else begin
+          $fwrite(fd_out, "I %0d %0d\n", cycle, frame_id);
+          expected_first.push_back(int'(cycle) + latency(32'(in_data.log2_size)));
+          expected_size.push_back(32'(in_data.log2_size));
+        end
         mode_log2    = 32'(in_data.log2_size);
         mode_inverse = in_data.inverse;
+      end else if (rst_n && in_valid && in_ready && held) begin
+        held = 1'b0;
+        if (cycle - 1 != ((longint'(held_cycle) + 2 > last_out_cycle + 1) ?
+                          longint'(held_cycle) + 2 : last_out_cycle + 1)) begin
+          $error("held frame entered at clock %0d, first sample taken at %0d, last output at %0d",
+                 cycle - 1, held_cycle, last_out_cycle);
+          errors++;
+        end
+        $fwrite(fd_out, "I %0d %0d\n", cycle - 1, held_frame);
+        expected_first.push_back(int'(cycle) - 1 + latency(held_log2));
+        expected_size.push_back(held_log2);
       end
       if (rst_n && in_valid && !in_ready) begin
-        if (!after_reset && !(in_data.first &&
-            (32'(in_data.log2_size) != mode_log2 || in_data.inverse != mode_inverse))) begin
-          $error("input stalled at clock %0d without a mode change", cycle);
+        if (!after_reset && !held) begin
+          $error("input stalled at clock %0d without a held mode change", cycle);
           errors++;
         end
         stalls++;
@@ -232,6 +262,10 @@ module svr_fft_tb #(
       end
 
       // output
+      if (!rst_n && held) begin
+        held = 1'b0;
+        $fwrite(fd_out, "I %0d %0d\n", held_cycle, held_frame);
+      end
       if (!rst_n) begin
         if (expected_first.size() != 0 || out_count != 0) begin
           $fwrite(fd_out, "R %0d\n", cycle);
