@@ -45,7 +45,6 @@ The twiddle table is the one generated file of the unit. ``make -C
 dv/unit/fft twiddle`` checks that the committed module matches
 ``scripts/gen_fft_twiddle.py``.
 
-
 Timing
 ~~~~~~
 
@@ -61,11 +60,16 @@ before          -3.048    -1.622     plain: the fine twiddle product's 18 x 9 sl
                                      ``mode_q`` through the stage-entry select. repaired:
                                      only the rotator products (16 x 9 and 18 x 9 slices),
                                      136 endpoints
-first change    -4.361    -1.086     the ``first`` flag of span 1 through the position and
-                                     the -j select into that butterfly's adders (-1.086),
-                                     and the top 17 x 7 slice of the rotator product
-                                     (-0.630), 28 endpoints
-second change   SECOND_PLAIN  SECOND_REPAIRED  SECOND_PATHS
+first change    -4.361    -1.086     plain and repaired: the ``first`` flag of span 1
+                                     through the position and the -j select into that
+                                     butterfly's adders (-1.086), and the top 17 x 7
+                                     slice of the rotator product (-0.630), 28 endpoints
+second change   -2.277    -0.192     plain: the fine table register into the slices of the
+                                     twiddle product. repaired: a twiddle register (125
+                                     loads) into a 17 x 6 slice of the rotator product
+                                     behind span 2^8 (-0.192), and the registered entry
+                                     flag of span 2^12 through the input select into its
+                                     butterfly (-0.150), 4 endpoints
 ==============  ========  =========  =====================================================
 
 The changes:
@@ -81,7 +85,11 @@ The changes:
   precomputed sums instead of negating in front of the adders.
 - ``in_ready_o`` comes from registers (the held mode change above).
 
-None of these changes the latency of a frame.
+None of these changes the latency of a frame. The unit still misses the
+clock by 0.192 ns after repair. We stopped after two synthesis runs. The
+remaining paths want the twiddle registers duplicated per product and the
+stage-entry select moved in front of the stage register. The second change
+grew the unit from 234,243 to 251,673 cells.
 
 Ports
 ~~~~~
