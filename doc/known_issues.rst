@@ -13,9 +13,9 @@ from ``make synth``.
    * - Issue
      - Where
      - Reason or figure
-   * - The unit misses 98.208 MHz.
+   * - The plain netlist misses 98.208 MHz.
      - ``svr_acq``
-     - ``make synth``: -9.953 ns plain, -2.771 ns after ``repair_design``, in the operand select of the handoff multiplier.
+     - ``make synth``: -5.569 ns plain (the read pointer of the input FIFO, 210 loads), +0.222 ns after ``repair_design``. No layout was run.
    * - The unit misses 98.208 MHz.
      - ``svr_ctx``
      - ``make synth``: -11.535 ns plain, from the TIC flop into all 48 channels, and -0.133 ns after ``repair_design``.
@@ -24,7 +24,7 @@ from ``make synth``.
      - ``make synth``: -17.297 ns plain, +0.472 ns after ``repair_design``. No layout was run.
    * - The unit misses 98.208 MHz.
      - ``svr_fft``
-     - ``make synth``: -3.048 ns plain, -1.622 ns after ``repair_design``.
+     - ``make synth``: -2.277 ns plain, -0.192 ns after ``repair_design`` (a rotator twiddle register into a product slice, and the entry select of span 2^12).
    * - The unit misses 98.208 MHz.
      - ``svr_loop``
      - ``make synth``: -21.589 ns plain, -15.719 ns after ``repair_design``.
@@ -42,7 +42,7 @@ from ``make synth``.
      - ``prove`` with ``abc pdr`` left 37 of 75 assertions open after 30 minutes. ``bmc`` passes to depth 17 only.
    * - The search time is not measured to the record's write response.
      - ``svr_acq``
-     - 30.70 ms (3,015,163 clocks) from the end of the capture to the last record beat in the unit bench. The AXI write is not included and no top-level run measures it.
+     - 30.70 ms (3,015,172 clocks) from the end of the capture to the last record beat in the unit bench. The AXI write is not included and no top-level run measures it.
    * - The peak's code phase is a whole sample.
      - ``svr_acq``
      - Up to 1/16 chip off at 8.192 Msps on 1.023 Mchip/s codes.
@@ -76,9 +76,6 @@ from ``make synth``.
    * - The holding-register race is tested with reads one and two clocks after the slot clock only, and every correlator test runs with seed 1 only.
      - ``svr_corr``
      - Not yet run.
-   * - ``in_ready_o`` depends on ``in_valid_i`` and ``in_i`` in the same clock.
-     - ``svr_fft``
-     - A mode change is detected on the offered first sample.
    * - The 4,096-word delay line of span 2^13 maps to four 4096 x 16 macros.
      - ``svr_fft``
      - Shape rule of the RAM wrapper.
@@ -124,7 +121,7 @@ from ``make synth``.
    * - A channel in an extended block gets one loop update per block, not one per dump.
      - ``svr_loop``
      - Extended coherent integration runs the filters at block ends only. Every dump still gives one record.
-   * - A write to a read-only register answers OKAY in the host, timebase, channel and loop blocks and SLVERR in the front-end, search and lock blocks.
+   * - A write to a read-only register answers OKAY in the host, timebase, channel, loop and search blocks and SLVERR in the front-end and lock blocks.
      - several
      - Each unit settled its own rule.
    * - A reseed issued in the write-back clock ``i + 48`` of an earlier dump: stale or live.
