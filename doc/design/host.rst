@@ -92,6 +92,12 @@ doomed records still queued are discarded from the head of the list at one
 per clock, each counted lost, without a burst. The issue index returns to
 ``WR_INDEX``. The writer does not wait for bursts in flight before a reset.
 
+Records that a producer drops before the writer arrive as a count per ring
+and clock on ``rec_drop_i``. The count is registered on entry and added to
+``LOST`` together with the writer's own drops, flushes and failed bursts of
+that clock, so ``LOST`` rises by up to 49 at once and raises the lost
+interrupt like any other loss.
+
 ``make synth`` meets the clock on the unit. The worst path is the record
 buffer read into the W data register, with 1.06 ns of plain slack.
 
@@ -120,12 +126,15 @@ interrupts         every source, masking, clear in the cycle of a fire
 reset_burst        reset inside a W burst with the memory port reset, access in
                    the first clock after reset
 reset_quiesced     rings disabled and idle, then the block reset alone
+upstream_drops     records dropped upstream in bursts of up to 48 (measurement) or 4,
+                   alone, with traffic, with full rings and on a disabled ring
 =================  ==================================================================
 
 The formal check ``svr_rec.sby`` runs ``svr_rec_writer`` with ``svr_rec_axi``
 at 4 slots, 2 outstanding bursts, records of 2, 1 and 1 beats, 10-bit indices
 and 4 KB rings, with the record buffer stubbed, against free record streams
-and a free AXI slave that only keep their protocols. Software is modelled by
+and a free AXI slave that only keep their protocols, and with a free upstream
+drop of zero or one record per ring and clock. Software is modelled by
 a read index that lags the write index by zero entries or by two, one or no
 entries short of the ring size, and by free ``CTRL`` writes. The properties
 are the assertions of the writer, the burst side and ``svr_rec_ring``:
@@ -134,7 +143,7 @@ are the assertions of the writer, the burst side and ``svr_rec_ring``:
 * records of a ring are published in production order, none twice and none
   skipped unless an error doomed it,
 * accepted records equal published plus lost plus held records, and ``LOST``
-  equals dropped plus lost held records,
+  equals dropped (in the writer and upstream) plus lost held records,
 * ``WR_INDEX`` moves only on an OKAY response, by one,
 * the AXI and stream handshake and burst rules.
 

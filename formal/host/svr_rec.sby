@@ -59,6 +59,7 @@ module svr_rec_formal (
     input logic [1:0] lag_0,
     input logic [1:0] lag_1,
     input logic [1:0] lag_2,
+    input logic [2:0] upstream_drop,  // one record dropped before the writer, per ring
 
     input logic       awready,
     input logic       wready,
@@ -86,6 +87,7 @@ module svr_rec_formal (
   logic                      rec_valid [NumRings];
   logic                      rec_ready [NumRings];
   svr_pkg::svr_rec_beat_t    rec_beat  [NumRings];
+  logic [svr_pkg::RecDropW-1:0] rec_drop [NumRings];
   logic                      ring_ctrl_write [NumRings];
   logic                      ring_ctrl_enable[NumRings];
   logic [31:0]               ring_base [NumRings];
@@ -134,6 +136,7 @@ module svr_rec_formal (
     localparam int unsigned Entries = 1 << (SizeLog2 - $clog2(Beats[ring]) - 4);
     assign ring_rd_index[ring] = ring_wr_index[ring] -
         ((lag[ring] == 2'd0) ? '0 : IndexW'(Entries - 3 + lag[ring]));
+    assign rec_drop[ring]         = svr_pkg::RecDropW'(upstream_drop[ring]);
     assign rec_beat[ring].data    = '0;
     assign rec_beat[ring].last    = 32'(beat_count[ring]) == Beats[ring] - 1;
 
@@ -205,6 +208,7 @@ module svr_rec_formal (
       .rec_valid_i       (rec_valid),
       .rec_ready_o       (rec_ready),
       .rec_beat_i        (rec_beat),
+      .rec_drop_i        (rec_drop),
       .ring_ctrl_write_i (ring_ctrl_write),
       .ring_ctrl_enable_i(ring_ctrl_enable),
       .ring_base_i       (ring_base),

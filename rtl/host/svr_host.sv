@@ -71,9 +71,7 @@ module svr_host #(
     input  logic      rec_valid_i[NumRings],
     output logic      rec_ready_o[NumRings],
     input  rec_beat_t rec_beat_i [NumRings],
-    /* verilator lint_off UNUSEDSIGNAL */
     input  logic [svr_pkg::RecDropW-1:0] rec_drop_i [NumRings],
-    /* verilator lint_on UNUSEDSIGNAL */
 
     input event_t event_i
 );
@@ -355,6 +353,7 @@ module svr_host #(
       .rec_valid_i       (rec_valid_i),
       .rec_ready_o       (rec_ready_o),
       .rec_beat_i        (rec_beat_i),
+      .rec_drop_i        (rec_drop_i),
       .ring_ctrl_write_i (ring_ctrl_write),
       .ring_ctrl_enable_i(ring_ctrl_enable),
       .ring_base_i       (ring_base),

@@ -3,6 +3,7 @@ module svr_rec_ring #(
     parameter int unsigned Slots = 128,
     parameter int unsigned RecLog2 = 7,  // log2 of the record size in bytes
     parameter int unsigned IndexW = 32,
+    parameter int unsigned DropW = 7,
     localparam int unsigned SizeW = 5,
     localparam int unsigned CountW = $clog2(Slots + 1)
 ) (
@@ -16,6 +17,7 @@ module svr_rec_ring #(
 
     input logic accept_i,
     input logic drop_i,
+    input logic [DropW-1:0] upstream_i,  // records dropped before the writer
     input logic issue_i,
     input logic flush_i,
     input logic retire_i,
@@ -35,7 +37,7 @@ module svr_rec_ring #(
     output logic              error_event_o
 );
 
-  localparam int unsigned LostIncW = 2;
+  localparam int unsigned LostIncW = DropW + 1;
   localparam int unsigned Lookback = 2;  // cycles the room check runs behind
 
   logic                enable_q;
@@ -124,7 +126,8 @@ module svr_rec_ring #(
   end
 
   // LOST COUNTER
-  assign lost_inc = LostIncW'(drop_i) + LostIncW'(flush_i) + LostIncW'(retire_doomed || retire_error);
+  assign lost_inc = LostIncW'(upstream_i) + LostIncW'(drop_i) + LostIncW'(flush_i) +
+                    LostIncW'(retire_doomed || retire_error);
   assign {lost_carry, lost_sum} = {1'b0, lost_q} + (IndexW + 1)'(lost_inc);
 
   always_ff @(posedge clk or negedge rst_n) begin

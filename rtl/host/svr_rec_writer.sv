@@ -13,7 +13,8 @@ module svr_rec_writer #(
     localparam int unsigned CountW = $clog2(Slots + 1),
     localparam int unsigned AddrW = Cfg.AxiAddrW,
     localparam int unsigned DataW = Cfg.AxiDataW,
-    localparam int unsigned IdW = Cfg.AxiIdW
+    localparam int unsigned IdW = Cfg.AxiIdW,
+    localparam int unsigned DropW = svr_pkg::RecDropW
 ) (
     input logic clk,
     input logic rst_n,
@@ -23,6 +24,7 @@ module svr_rec_writer #(
     input  logic      rec_valid_i[NumRings],
     output logic      rec_ready_o[NumRings],
     input  rec_beat_t rec_beat_i [NumRings],
+    input  logic [DropW-1:0] rec_drop_i [NumRings],  // records dropped upstream
 
     // RING CONTROL
     input logic              ring_ctrl_write_i [NumRings],
@@ -131,6 +133,9 @@ module svr_rec_writer #(
   slot_t                   slot_now;
   logic   [  BeatIdxW-1:0] beat_now;
   logic                    last_now;
+
+  // upstream drops, registered on entry
+  logic   [     DropW-1:0] upstream_drop_q[NumRings];
 
   // free slots
   logic   [     Slots-1:0] free_q;
@@ -351,6 +356,18 @@ module svr_rec_writer #(
   end
 
   // RING STATE
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned ring = 0; ring < NumRings; ring++) begin
+        upstream_drop_q[ring] <= '0;
+      end
+    end else begin
+      for (int unsigned ring = 0; ring < NumRings; ring++) begin
+        upstream_drop_q[ring] <= rec_drop_i[ring];
+      end
+    end
+  end
+
   for (genvar ring = 0; ring < NumRings; ring++) begin : g_ring
     logic mine;
 
@@ -360,7 +377,8 @@ module svr_rec_writer #(
     svr_rec_ring #(
         .Slots  (Slots),
         .RecLog2(rec_log2(RingBeats[ring])),
-        .IndexW (IndexW)
+        .IndexW (IndexW),
+        .DropW  (DropW)
     ) u_ring (
         .clk          (clk),
         .rst_n        (rst_n),
@@ -370,6 +388,7 @@ module svr_rec_writer #(
         .rd_index_i   (ring_rd_index_i[ring]),
         .accept_i     (allocate && mine),
         .drop_i       (fire && first && !keep && mine),
+        .upstream_i   (upstream_drop_q[ring]),
         .issue_i      (pop_valid && !pop_flush && pop_ring == ring_t'(ring)),
         .flush_i      (pop_valid && pop_flush && pop_ring == ring_t'(ring)),
         .retire_i     (retire_valid && retire_ring == ring_t'(ring)),
@@ -504,7 +523,8 @@ module svr_rec_writer #(
         accepted_q[ring] <= accepted_q[ring] + SeqW'(allocate && stream == ring_t'(ring));
         published_q[ring] <= published_q[ring] + SeqW'(ring_publish_o[ring]);
         lost_held_q[ring] <= lost_held_q[ring] + SeqW'(retire_lost[ring]) + SeqW'(flush_lost[ring]);
-        dropped_q[ring] <= dropped_q[ring] + SeqW'(fire && first && !keep && stream == ring_t'(ring));
+        dropped_q[ring] <= dropped_q[ring] + SeqW'(fire && first && !keep && stream == ring_t'(ring))
+            + SeqW'(upstream_drop_q[ring]);
         // After an error every held record is doomed, so the next live one
         // is the next to be accepted.
         if (ring_publish_o[ring]) begin

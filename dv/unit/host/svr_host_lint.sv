@@ -16,6 +16,7 @@ module svr_host_lint #(
   logic                   unit_valid    [NumUnits];
   logic                   rec_valid     [NumRings];
   svr_pkg::svr_rec_beat_t rec_beat      [NumRings];
+  logic [svr_pkg::RecDropW-1:0] rec_drop [NumRings];
 
   // Inputs are tied off and outputs are left open, so only elaboration is checked.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -34,6 +35,7 @@ module svr_host_lint #(
   for (genvar ring = 0; ring < NumRings; ring++) begin : g_ring
     assign rec_valid[ring] = 1'b0;
     assign rec_beat[ring]  = '0;
+    assign rec_drop[ring]  = '0;
   end
 
   /* verilator lint_off PINCONNECTEMPTY */  // outputs are not looked at
@@ -89,6 +91,7 @@ module svr_host_lint #(
       .rec_valid_i     (rec_valid),
       .rec_ready_o     (rec_ready),
       .rec_beat_i      (rec_beat),
+      .rec_drop_i      (rec_drop),
       .event_i         ('0)
   );
   /* verilator lint_on PINCONNECTEMPTY */

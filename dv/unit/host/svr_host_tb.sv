@@ -79,6 +79,7 @@ module svr_host_tb;
   logic             rec_valid      [NumRings];
   logic             rec_ready      [NumRings];
   rec_beat_t        rec_beat       [NumRings];
+  logic      [ 6:0] rec_drop       [NumRings];
   event_t           events;
 
   // DESIGN
@@ -134,6 +135,7 @@ module svr_host_tb;
       .rec_valid_i     (rec_valid),
       .rec_ready_o     (rec_ready),
       .rec_beat_i      (rec_beat),
+      .rec_drop_i      (rec_drop),
       .event_i         (events)
   );
 
@@ -253,6 +255,8 @@ module svr_host_tb;
   int unsigned longest_wait       [NumRings];  // clocks a first beat waited for ready
   int          gap_max            [NumRings] = '{8, 8, 8};
   int          bubble_pct = 0;
+  int          drop_pct = 0;  // records a source drops upstream instead of sending
+  int unsigned dropped_upstream[NumRings];
   bit          sources_run = 1'b0;
   int unsigned sources_busy = 0;
 
@@ -297,9 +301,24 @@ module svr_host_tb;
     if (waited > int'(longest_wait[ring])) longest_wait[ring] = waited;
   endtask
 
+  // Drops a few records upstream in one clock. They count as produced and
+  // must show up in the ring's LOST.
+  task automatic drop_records(int ring);
+    int count = $urandom_range(1, (ring == 1) ? 48 : 4);
+    for (int k = 0; k < count; k++) begin
+      sb.expect_record(ring, make_record(ring), RingBeats[ring] * 16);
+      produced[ring]++;
+    end
+    dropped_upstream[ring] += count;
+    rec_drop[ring] <= 7'(count);
+    @(posedge clk);
+    rec_drop[ring] <= '0;
+  endtask
+
   task automatic source(int ring, int count);
     sources_busy++;
     for (int index = 0; index < count && rst_n; index++) begin
+      if ($urandom_range(99) < drop_pct) drop_records(ring);
       send_record(ring);
       if (gap_max[ring] > 0) repeat ($urandom_range(gap_max[ring])) @(posedge clk);
     end
@@ -445,7 +464,10 @@ module svr_host_tb;
     @(posedge clk);
     rst_n <= 1'b0;
     if (with_memory) mem_rst_n <= 1'b0;
-    for (int ring = 0; ring < NumRings; ring++) rec_valid[ring] <= 1'b0;
+    for (int ring = 0; ring < NumRings; ring++) begin
+      rec_valid[ring] <= 1'b0;
+      rec_drop[ring]  <= '0;
+    end
     events <= '0;
     clocks(5);
     rst_n     <= 1'b1;
@@ -803,6 +825,52 @@ module svr_host_tb;
     auto_resume = 1'b1;
   endtask
 
+  // Records dropped by their producers count in LOST and raise IRQ_STATUS[7],
+  // alone and together with drops of a full ring and a disabled ring.
+  task automatic test_upstream_drops();
+    logic [31:0] lost;
+    logic [31:0] lost_start;
+    logic [31:0] data;
+    for (int ring = 0; ring < NumRings; ring++) setup_ring(ring, 12);
+    write_reg(RegIrqStatus, 32'hFFF);
+
+    // One drop on an idle ring
+    read_reg(ring_reg(1, RingLost), lost_start);
+    drop_records(1);
+    clocks(4);
+    read_reg(ring_reg(1, RingLost), lost);
+    if (lost - lost_start != dropped_upstream[1])
+      fail($sformatf("upstream drop of %0d records raised LOST by %0d", dropped_upstream[1],
+                     lost - lost_start));
+    expect_reg(RegIrqStatus, 32'(1) << IrqLost, 32'(1) << IrqLost);
+    write_reg(RegIrqStatus, 32'hFFF);
+
+    // Traffic with drops, first with the consumer running, then with full rings
+    drop_pct = 20;
+    gap_max = '{10, 10, 10};
+    start_consumer();
+    sources(60, 60, 60);
+    stop_consumer();
+    gap_max = '{0, 0, 0};
+    sources(40, 80, 80);
+    write_reg(ring_reg(2, RingCtrl), 32'h0);
+    sources(5, 5, 10);
+    write_reg(ring_reg(2, RingCtrl), 32'h1);
+    drop_pct = 0;
+    wait_idle();
+    final_drain();
+    start_consumer();
+    sources(10, 10, 10);
+    wait_idle();
+    stop_consumer();
+    final_drain();
+    check_accounting("upstream drops");
+    $display("records dropped upstream: %0d %0d %0d", dropped_upstream[0], dropped_upstream[1],
+             dropped_upstream[2]);
+    read_reg(RegIrqStatus, data);
+    write_reg(RegIrqStatus, 32'hFFF);
+  endtask
+
   task automatic pulse_event(int which);
     @(posedge clk);
     unique case (which)
@@ -1070,7 +1138,9 @@ module svr_host_tb;
     foreach (rec_valid[ring]) begin
       rec_valid[ring] = 1'b0;
       rec_beat[ring]  = '0;
+      rec_drop[ring]  = '0;
       produced[ring]  = 0;
+      dropped_upstream[ring] = 0;
     end
     u_host.timeout = 100000;
 
@@ -1089,6 +1159,7 @@ module svr_host_tb;
     if (test_name inside {"all", "axi_errors"}) test_axi_errors();
     if (test_name inside {"all", "error_stop"}) test_error_stop();
     if (test_name inside {"all", "interrupts"}) test_interrupts();
+    if (test_name inside {"all", "upstream_drops"}) test_upstream_drops();
     if (test_name inside {"all", "reset_burst"}) test_reset_burst();
     if (test_name inside {"all", "reset_quiesced"}) test_reset_quiesced();
 
