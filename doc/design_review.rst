@@ -3,7 +3,8 @@ Design review
 
 The plan was reviewed before design work by working concrete cases through
 it. Each row gives the failing case, its severity, the fix taken, and the
-test or run that covers it. A row whose test is not written yet says so.
+test or run that covers it. A row whose test is not written yet names the
+test it needs and says so.
 
 .. list-table::
    :header-rows: 1
@@ -22,21 +23,23 @@ test or run that covers it. A row whose test is not written yet says so.
        clears accumulators, slew remainder, pending slew and pending commit,
        and reseeds loop and lock state. Old-generation updates are not
        written. The first epoch after a start gives no dump.
-     - not yet written (top-level start onto a live channel)
+     - top-level test ``start_live`` (default and two-engine builds),
+       context unit test, starts onto a live channel
    * - A bump-jump slew or an immediate write aimed at the old configuration
        lands on the sample where a commit restarts the code.
      - high
      - Slews and immediate writes carry a generation. A commit clears the
        remainder and drops older ones. A stale immediate write answers
        SLVERR and is flagged. Order at the epoch is dump, commit, new slews.
-     - not yet written (commit, slew and dump in one sample)
+     - top-level tests ``commit_slew_dump`` and ``refusals`` (stale
+       immediate writes)
    * - A search with coh_ms = 8, a non-power-of-two coh_ms, or a capture
        larger than the buffer.
      - medium
      - The legal set is whole code periods of 1, 2 or 4 ms with
        coh_ms x fs_out <= N_max and coh_ms x ncoh x fs_out <= 2 x N_max.
        Everything else answers SLVERR and is counted.
-     - not yet written (refused submits)
+     - search unit test, refused submits at each limit of the legal set
    * - An AXI error response for one record while later records of the ring
        complete loses them without a count.
      - medium
@@ -56,7 +59,9 @@ test or run that covers it. A row whose test is not written yet says so.
      - high
      - The revisit recomputes the peak row and its neighbours and
        interpolates the Doppler.
-     - not yet written (handoff across a bin)
+     - search unit test, interpolated Doppler of off-bin signals against its
+       model. Not yet written: handoffs across a bin with pull-in and
+       secondary sync
    * - Secondary-code reads behind window refills on one SRAM port break the
        loop bound, and straddled words double the refill demand.
      - high
@@ -67,29 +72,31 @@ test or run that covers it. A row whose test is not written yet says so.
      - medium
      - B_L = 2 Hz, at least 5 s after settling, three satellites per run,
        and non-commensurate code Doppler.
-     - not yet written (code-noise target run)
+     - not yet written: the code-noise target run
    * - Bit-reversed inverse FFT output meets a noncoherent buffer banked by
        parity.
      - medium
      - The buffer is addressed by the output index and banked by its lowest
        bit, with an odd read-modify-write latency.
-     - not yet written (ncoh = 2 search)
+     - search unit test, case ``ncoh2``
    * - The four-quadrant FLL discriminator breaks on data and secondary-code
        sign flips.
      - high
      - atan2(cross x sgn(dot), abs(dot)) until bit or secondary sync.
-     - not yet written (pull-in with sign flips)
+     - not yet written: pull-in with data and secondary-code sign flips
    * - The group-delay correction of the handoff had the wrong sign.
      - high
      - T_cap is the input time that stored sample 0 shows, and the code
        phase at T_s is -tau x L / N_code + (T_s - T_cap) x r.
-     - not yet written (handoff against the RF model's truth)
+     - not yet written: a handoff checked against the RF model's true code
+       phase
    * - A TIC record could pair a code phase with epoch counters of another
        sample.
      - medium
      - Epoch counters advance on the engine's epoch event in the same
        sample and are latched at the TIC sample.
-     - not yet written (TIC around an epoch)
+     - top-level test ``tic_epoch``, context unit test, TICs on and around
+       epochs
    * - An E1 search block of 4 ms is not aligned to the data and
        secondary-code sign flips. A flip inside the block cancels the true
        row, the neighbour rows win with (2/pi)^2 of the power, and the

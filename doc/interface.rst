@@ -104,10 +104,9 @@ An address outside these blocks, or an offset a block does not list, answers
 SLVERR and changes nothing. Registers of channels and bands that the build
 lacks read as zero, and a write to them answers SLVERR. Addresses outside the
 blocks and absent channels and bands are answered by the host port without
-reaching a unit. A write to a read-only register is ignored with OKAY in the
-host page (except ``WR_INDEX``), the timebase block and channel offsets up to
-``0xBF``. It answers SLVERR in the front-end, search and lock registers,
-channel offsets ``0xC0`` and up included.
+reaching a unit. A write to a read-only register is ignored and answers
+OKAY, in every block. ``WR_INDEX`` of the rings is the one exception and
+answers SLVERR.
 
 .. include:: interface/host.rst
 
@@ -176,6 +175,13 @@ of the code that starts there. From such an epoch until the next one, an arm
 whose phase (prompt minus offset) falls below chip 0 has a zero replica and
 reads no window word. In the sample of a commit epoch the early arms still
 read the old code, modulo its length.
+
+A start that is accepted while an earlier start of the channel still waits
+for its ``START_SAMPLE`` replaces it. The earlier start never loads the
+channel, each of the two starts increments the generation, and ``STATUS[2]``
+stays set until the first epoch of the later start. If the earlier start
+sample comes before the engine takes the later start, the earlier start
+loads the channel and the later start is a start onto a live channel.
 
 Engine events of the channel are ignored by ``svr_ctx`` for 32 samples after a
 start is applied, because they belong to the previous use. A dump of the
@@ -370,12 +376,14 @@ word   bits       field
 0      [25]       code lock
 0      [26]       bit sync
 0      [27]       secondary sync
-0      [28]       0
+0      [28]       a stale host slew or immediate write of the channel was
+                  refused since the previous dump
 0      [29]       the dump was live and ran the loop filters
 1      [31:16]    dump count of the channel since its last reseed
 2      [31:0]     sample of the epoch, bits 31:0
 3      [15:0]     sample of the epoch, bits 47:32
-3      [31:16]    0
+3      [23:16]    primary epoch count after the dump's epoch
+3      [31:24]    secondary epoch count after the dump's epoch
 4      [15:0]     blanked samples
 5-18              accumulators VE I, VE Q, E I, E Q, P I, P Q, L I, L Q,
                   VL I, VL Q, DP I, DP Q, N I, N Q, sign extended
@@ -384,7 +392,8 @@ word   bits       field
 
 Bits 24 to 27 are the lock result of this dump. The channel generation is
 the generation of the dump, which is the old one for a dump of a commit
-epoch.
+epoch. Bit 28 and word 3 come from ``svr_ctx`` as given in its dump
+information rules.
 
 Measurement record, 64 bytes
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -406,14 +415,16 @@ word   bits       field
 5      [31:0]     code fraction
 6      [31:0]     carrier phase
 7      [31:0]     carrier cycles
-8      [31:0]     carrier increment of the bank in force at the TIC
-9      [31:0]     code increment of the bank in force at the TIC
+8      [31:0]     carrier increment in force after the TIC sample
+9      [31:0]     code increment in force after the TIC sample
 10     [31:0]     TIC sequence
 11-15             zero
 =====  =========  ===========================================================
 
-The bank in force holds the increments of the last start, commit or immediate
-write. Updates of the hardware loops are not shown in words 8 and 9.
+Words 8 and 9 are the NCO words that the channel runs with from the sample
+after the TIC sample, with every start, commit, immediate write and loop
+update that the engine took up to the TIC sample. A stopped channel shows
+the words it last ran with.
 
 Record writer
 -------------
@@ -440,11 +451,15 @@ record writer, which stores them in an on-chip buffer of 128 record slots of
   Writing ``CTRL[0]`` with 1 clears ``STATUS[0]`` and resumes at
   ``WR_INDEX``, so the next record is written into the failed slot.
 
-Every record that reaches the record writer is therefore either published
-once or counted once in ``LOST``. Records can also be lost before they reach
-it: a dump record that finds the loop unit's record buffer full is counted
-in ``LOOP_DROPPED``, and the measurement records of a TIC cut short by the
-next TIC are not counted.
+* A producer that drops records before they reach the record writer reports
+  their number in that clock. It is added to the ring's ``LOST``, which shows
+  it two clocks later, and sets ``IRQ_STATUS[7]`` like a drop in the record
+  writer. The
+  loop unit reports the dump records that find its record buffer full, and
+  ``svr_ctx`` the measurement records of a TIC cut short by the next TIC.
+
+Every record of a ring is therefore either published once or counted once in
+that ring's ``LOST``.
 
 Reset
 -----
@@ -486,15 +501,20 @@ busy, any write of ``WR_INDEX``
 refused search submit                   SLVERR, ``REFUSALS``, ``REASON``, ``ERROR[3]``
 full ring or record buffer              record dropped, ``LOST`` incremented, interrupt
 AXI error response                      ring stopped at the failed slot, records counted lost
-full loop record buffer                 record dropped, ``LOOP_DROPPED``, assertion
-TIC while measurement records of the    rest of the old TIC not sent, assertion
-last one are still being sent
+full loop record buffer                 record dropped, ``LOOP_DROPPED``, ``LOST`` of the dump
+                                        ring, assertion
+TIC while measurement records of the    rest of the old TIC not sent, counted in ``LOST`` of
+last one are still being sent           the measurement ring, ``IRQ_STATUS[7]``
 full slew or sync FIFO of the lock      entry dropped, ``LOCK_LOST``, assertion
 unit
 stale loop slew                         dropped, ``SLEW_DROPS``
 sample slip                             ``SLIP_COUNT``, blanked zero or dropped sample, interrupt
-accumulator saturation                  saturated value, flag in the dump record, ``ERROR[4]``,
-                                        channel error interrupt
+accumulator saturation                  saturated value, flag in the dump record, ``FLAGS[1]``,
+                                        ``ERROR[4]``, channel error interrupt
 holding register overrun                newer dump dropped, flag in the next dump record,
-                                        ``ERROR[1]``, channel error interrupt
+                                        ``FLAGS[0]``, ``OVERRUNS``, ``ERROR[1]``, channel error
+                                        interrupt
+second start while a start waits for    the later start replaces the earlier one
+its sample
+write to a read-only register           ignored, OKAY (``WR_INDEX``: SLVERR)
 ======================================  ========================================================

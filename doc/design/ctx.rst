@@ -14,12 +14,13 @@ block                   contents
 ``svr_ctx_regs``        register and handoff port, one request at a time: starts,
                         arms, stops, host slews and immediate writes
 ``svr_ctx_chan``        one per channel: generation, pending start and commit, loop
-                        settings and epoch moduli in force, epoch counters and their
-                        TIC copy
+                        settings and epoch moduli in force, epoch counters, their
+                        TIC copy and dump latch, ``FLAGS``
 ``svr_ctx_cmd``         order of commands to ``svr_code`` and the engines, loop
                         slew queue
 ``svr_ctx_meas``        snapshot reads after a TIC and the measurement records
-``svr_ctx``             staging RAM and reseed arbiter
+``svr_ctx``             staging RAM, engine event registers, reseed arbiter, dump
+                        information reads and the overrun count
 ======================  ============================================================
 
 TIC generator
@@ -42,9 +43,9 @@ reads six words, and host slews and immediate writes read ``CMD_GEN`` first.
 
 The stage registers live in one ``svr_ram_1p`` of 32-bit words, 16 words per
 channel at address ``16 x channel + word``. After reset the RAM is written
-with zeros, one word per clock. The collector reads the RAM in the clocks the
-register block leaves free. The slew and sync ports are ready from the third
-clock after reset, and the register and handoff ports when the clear ends.
+with zeros, one word per clock. The register block is the RAM's only user.
+The slew and sync ports are ready from the third clock after reset, and the
+register and handoff ports when the clear ends.
 
 =====  ========================  =========================================
 word   contents                  written by
@@ -52,16 +53,19 @@ word   contents                  written by
 0-9    ``STAGE_CODE`` to         host, with the field masks of the
        ``START_FRAC``            register map
 10     ``CMD_GEN``               host
-12-13  carrier and code          start and arm (bank not in force),
-       increment, bank 0         immediate writes (bank in force)
-14-15  the same, bank 1          as above
+11-15  not used
 =====  ========================  =========================================
 
 Channel blocks
 ~~~~~~~~~~~~~~
 
 A channel block applies, in one clock, the engine event of its slot, then a
-reseed handshake, then the operation from the register block. Each channel
+reseed handshake, then the operation from the register block. The engine
+events are registered once in ``svr_ctx`` with their compare against the TIC
+sample, so a channel sees an event one clock after the engine reports it.
+The register block selects a channel's state by one-hot registers and names
+the channel of an operation the same way, so no address flop drives the
+select of all 48 states. Each channel
 holds one reseed request. A start, a commit epoch or a stop sets it, and a
 round-robin arbiter moves one request per clock into the output register.
 The message carries the state at that moment (channel, generation, loop
@@ -74,7 +78,9 @@ Commands
 Starts, arms and stops go to ``svr_code`` first, and the engine command is
 loaded only after ``svr_code`` has taken it, so the code unit holds the
 pending code at least one clock before the engine can use it. Commands from
-the register block go ahead of queued loop slews. The engine output holds one
+the register block go ahead of queued loop slews. Loop slews enter the queue
+unchecked and are checked against the generation at its head, which keeps
+the generation select out of the path from the slew port to the queue. The engine output holds one
 command until the engine takes it in the channel's slot.
 
 Measurement collector
@@ -82,24 +88,71 @@ Measurement collector
 
 The collector latches ``MEAS_EN``, the TIC sample and the sequence at the
 TIC, waits ``SnapDelay`` clocks and takes the enabled channels in ascending
-order. For each it reads the snapshot, the two increments of the bank in
-force at the TIC and the TIC copy of the counters, and builds the record. The
-next channel is fetched while the current record is sent. The TIC copy of
-the counters also takes events that arrive after the TIC but carry a sample
-at or before it, so the copy does not depend on the engine's event latency
-as long as the events arrive within ``SnapDelay`` clocks.
+order. For each it reads the snapshot, which carries the NCO words, and the
+TIC copy of the counters, and builds the record. The next channel is fetched
+while the current record is sent. The TIC copy of the counters also takes
+events that arrive after the TIC but carry a sample at or before it, so the
+copy does not depend on the engine's event latency as long as the events
+arrive within ``SnapDelay`` clocks.
+
+A TIC that finds channels still to be sent counts them, with the channel
+being fetched, and reports the count on ``rec_drop_o`` in the next clock.
+
+Dump information
+~~~~~~~~~~~~~~~~
+
+Each channel latches its epoch counts and its stale write flag at every dump
+event. A dump read registers the channel one-hot, the latch is selected in
+the next clock and the answer is registered, so it comes two clocks after
+the read. The read frees the engine's holding register, so the next dump of
+the channel can be written in the clock of the read at the earliest. Its
+event reaches the channel two clocks later, after the latch has been read.
+An assertion checks that no read comes in the clock of its own dump event.
+
+Overruns of all engines in one clock are summed in a register and added a
+clock later into the saturating ``OVERRUNS`` count.
 
 Timing
 ~~~~~~
 
 Wide sums and compares sit directly between flops. The TIC generator uses a
 countdown, the start lead check is registered a clock before it is used, the
-reseed arbiter picks a channel one clock before its state is read, and the
-slew drop count runs a clock behind the drops. Mapped by Yosys to two-input
-gates with a Kogge-Stone carry tree, the deepest path of the default build is
-30 gate levels (the TIC countdown). ``make synth`` finds the plain worst path
-at the TIC flop, which fans out into the per-channel state of all 48
-channels.
+reseed arbiter picks a channel one clock before its state is read, the slew
+drop count runs a clock behind the drops, and the overruns of a clock are
+summed a clock before they are counted.
+
+High fanout was the problem, because the channel state is 48 times wide.
+Three changes remove it. Engine events are registered once per engine with
+their TIC compare, instead of every channel comparing its engine's 48-bit
+sample with the TIC sample. Channel state is selected by one-hot registers in
+the register block, the reseed arbiter, the collector and the dump
+information read, instead of a 48-way select driven by a channel number. The
+TIC copy and the fence count take their strobes from small shift registers,
+each strobe driving a quarter or a third of the channels. Synthesis merges
+identical flops, so plain copies of one strobe would not survive. The loop
+slew check moved to the queue head, out of the path from the slew port to
+the queue's write enable.
+
+``make -C syn synth UNITS=ctx JOBS=1`` on the default build, slow corner,
+98.208 MHz with 3 ns of every cycle given to the neighbouring unit on each
+port:
+
+==============  ======  ==========  =============================================
+version         plain   repaired    worst path
+==============  ======  ==========  =============================================
+before          -15.52  -0.021      plain: register address flop of the register
+                                    block (fanout 567) into the response data,
+                                    through the 48-way channel state select.
+                                    Repaired: ``slew_i`` through the generation
+                                    select into the slew queue's write enable
+after           +1.249  +1.249      ``rec_ready_i`` through the collector's
+                                    completion into the dropped record count
+==============  ======  ==========  =============================================
+
+Register to register, the worst path after the changes is the slew queue's
+read pointer into the engine command register, with 1.630 ns of plain slack
+and 1.986 ns after repair (the staging RAM output into the start sample).
+The unit has 115,119 cells.
 
 Ports
 ~~~~~
@@ -121,6 +174,9 @@ port                                     dir  use
 ``start_*``, ``start_rsp_*``             --   handoff starts from ``svr_acq``
 ``snap_rd_*``                            --   snapshot reads, data two clocks after the request
 ``rec_*``                                out  measurement records, four 128-bit beats each
+``rec_drop_o``                           out  measurement records dropped in this clock
+``dump_rd_*``, ``dump_info_o``           --   dump information reads, answer two clocks after the
+                                              read
 ``stale_write_o``, ``tic_o``             out  one-clock event pulses to the host
 =======================================  ===  ====================================================
 
@@ -130,14 +186,18 @@ first clock of a TIC sample to the first snapshot read.
 Verification
 ~~~~~~~~~~~~
 
-``make -C dv/unit/ctx test`` drives the register, handoff, slew, sync and
-lock ports and runs ``svr_ctx`` against behavioral engines. Each stub channel
-runs a code of a fixed number of samples taken from the low 16 bits of the
-code increment, reports epochs with a settable latency, commits an arm at the
-first epoch at least eight samples after the arm, and takes a snapshot at the
-TIC sample. The stub also keeps the counts, increments and generation that
-the specification predicts, and the testbench compares every record with
-them. It checks:
+``make -C dv/unit/ctx test`` drives the register, handoff, slew, sync, lock
+and dump read ports and runs ``svr_ctx`` against behavioral engines. Each
+stub channel runs a code of a fixed number of samples taken from the low 16
+bits of the code increment, reports epochs with a settable latency, commits
+an arm at the first epoch at least eight samples after the arm, and takes a
+snapshot at the TIC sample. Each dump moves the stub's NCO words, as a loop
+update would. The stub also plays the loop unit's side of the holding
+register: it reads every dump at a random time after its event, makes an
+overrun when a dump finds the last one unread, and checks every dump
+information answer. It keeps the counts, NCO words and generation that the
+specification predicts, and the testbench compares every record with them.
+It checks:
 
 * register access with field masks, byte strobes, read-only and write-only
   registers, and unmapped addresses;
@@ -146,8 +206,8 @@ them. It checks:
   and ``STATUS[1]`` held until the reseed is taken;
 * generation and ``STATUS`` through start, commit, stop and handoff, with the
   reseed messages and the code-before-engine order;
-* loop slew forwarding and stale drops (on entry and in the queue), host
-  slews, immediate writes and their refusals, and ``FLAGS``;
+* loop slew forwarding and stale drops at the queue head, host slews,
+  immediate writes and their refusals, and ``FLAGS[2]``;
 * sync and lock status bits;
 * the first TIC after an enable written in each of the three slots;
 * 6 TICs with all channels running, channels with epochs on the TIC sample
@@ -155,32 +215,45 @@ them. It checks:
   commit and immediate writes between TICs, and a change of ``MEAS_EN``;
 * starts onto a live channel with an old epoch just after acceptance, and
   with a commit that the engine makes after acceptance;
+* the counts and stale flag of every dump read, including reads followed by
+  the channel's next dump in the clocks before the answer;
+* overruns and saturations in ``FLAGS[1:0]`` of every channel, ``OVERRUNS``,
+  and the write-one-to-clear rules of ``FLAGS``;
+* the record port held from the second TIC to past the third at the shortest
+  period, with every record of each TIC sent or reported on ``rec_drop_o``;
 * a reset in the middle of a record drain, then an access in the first clock
   the port is ready.
 
 The target lints the unit (Verilator ``-Wall``, slang and Yosys) and runs
 eight seeds on 16, 1 and 2 engines with event latencies from 1 to 8 clocks.
 
-=====================  =======  ===========  =========
-build                  seeds    checks/run   result
-=====================  =======  ===========  =========
-16 engines             1 to 4   about 6,010  pass
-1 engine               5, 6     about 1,075  pass
-2 engines              7, 8     about 1,470  pass
-=====================  =======  ===========  =========
+=====================  =======  ===========  ============  ========  =========
+build                  seeds    checks/run   dump answers  overruns  result
+=====================  =======  ===========  ============  ========  =========
+16 engines             1 to 4   about 7,775  about 15,500  251-290   pass
+1 engine               5, 6     about 1,255  about 2,290   157-164   pass
+2 engines              7, 8     about 1,760  about 4,020   193-203   pass
+=====================  =======  ===========  ============  ========  =========
 
-With random record-port stalls the longest drain of a TIC was 353 clocks.
-Faults planted in copies of the RTL were all caught: the TIC copy taking
-events of the TIC sample as late, the live count instead of the count after
-the event at the TIC clock, no generation step at a commit, the lead boundary
-off by one (host and handoff), the arm generation, a modulus off by one, the
-wrong increment word or bank, swapped counts in the record, no stale drop at
-the queue head, no start fence, the engine command ahead of ``svr_code``,
-``STATUS[1]`` cleared too early, a reseed without its stop flag, a sync
-without its generation check, an immediate write accepted in hardware mode,
-an immediate write into the bank not in force, the TIC period off by one, the
-enable reload ignoring the slot, and a port ready during the RAM clear.
+Across the runs, 3 to 16 dumps per run were made in the clocks between a
+read of the same channel and its answer. The stalled TIC lost 45 or 46
+records on 16 engines, 2 on 1 engine and 4 on 2 engines, each reported. With
+random record-port stalls the longest drain of a TIC was 421 clocks.
 
-The testbench does not cover a TIC that finds the collector busy, and it has
-no reference model: the expected values come from the stub's own reading of
-the specification.
+Faults planted in copies of the RTL before the increment banks were removed
+were all caught: the TIC copy taking events of the TIC sample as late, the
+live count instead of the count after the event at the TIC clock, no
+generation step at a commit, the lead boundary off by one (host and
+handoff), the arm generation, a modulus off by one, swapped counts in the
+record, no stale drop at the queue head, no start fence, the engine command
+ahead of ``svr_code``, ``STATUS[1]`` cleared too early, a reseed without its
+stop flag, a sync without its generation check, an immediate write accepted
+in hardware mode, the TIC period off by one, the enable reload ignoring the
+slot, and a port ready during the RAM clear.
+
+On this revision, faults planted for the new features were caught: record
+word 8 forced to zero.
+
+The testbench has no reference model: the expected values come from the
+stub's own reading of the specification. Its cases have not been checked
+against the top-level reference model.

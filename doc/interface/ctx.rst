@@ -29,7 +29,11 @@ offset      name                acc   reset     fields
 ``0x014``   ``MEAS_EN_LO``      RW    0         measurement records of channels 0 to 31
 ``0x018``   ``MEAS_EN_HI``      RW    0         [15:0] channels 32 to 47
 ``0x01C``   ``SLEW_DROPS``      RO    0         loop slews dropped as stale, wrapping
+``0x028``   ``OVERRUNS``        RO    0         holding register overruns of all channels,
+                                                saturating
 ==========  ==================  ====  ========  ===========================================
+
+Offsets ``0x020``, ``0x024`` and ``0x02C`` to ``0xFFC`` answer SLVERR.
 
 The slot counter runs 0, 1, 2 and the sample counter advances when slot 2
 ends. Both are zero in the first clock after reset.
@@ -77,7 +81,8 @@ offset      name                  acc   fields
 ``0x38``    ``IMM_CARR``          WO    immediate carrier increment
 ``0x3C``    ``IMM_RATE``          WO    immediate code increment
 ``0x40``    ``EPOCH``             RO    [7:0] primary count, [15:8] secondary count
-``0x44``    ``FLAGS``             W1C   [2] stale host write
+``0x44``    ``FLAGS``             W1C   [0] holding register overrun, [1] accumulator
+                                        saturation, [2] stale host write
 ==========  ====================  ====  =============================================
 
 Modulation codes are 0 BPSK(1), 1 BPSK(10), 2 SinBOC(1,1) and 3
@@ -114,8 +119,7 @@ Register access
   sent only after the resulting command has left for the engines, so a
   later read sees its effect. A start is applied to the channel 14 clocks
   after the request is taken, and a handoff start 4 clocks after.
-* Write-only registers ignore the byte strobes and read as zero. Writes to
-  read-only registers are ignored. Both answer OKAY.
+* Write-only registers ignore the byte strobes and read as zero.
 * ``SLEW`` is converted to the 2^-32 chip units of the slew by a left shift
   of 12 bits, keeping the sign in 44 bits.
 * A host slew or immediate write whose ``CMD_GEN`` differs from the
@@ -123,9 +127,12 @@ Register access
   ``ERROR[2]`` and ``IRQ_STATUS[10]``. An immediate write with a current
   generation on a channel with hardware loops answers SLVERR and sets no
   flag.
-* ``FLAGS[2]`` is cleared by a write with bit 2 and byte strobe 0 set.
-  ``FLAGS[1:0]`` read as zero. Holding register overruns and saturations are
-  reported in the dump record and in ``ERROR``.
+* ``FLAGS[0]`` is set by every holding register overrun of the channel, and
+  ``FLAGS[1]`` by every dump of the channel that saturated an accumulator.
+  Each overrun also adds one to ``OVERRUNS``. These are counted whatever the
+  channel's generation, also in the 32 samples after a start.
+* A ``FLAGS`` bit is cleared by a write with that bit and byte strobe 0 set.
+  An event in the clock of the clearing write keeps its bit set.
 
 Search handoff
 ~~~~~~~~~~~~~~
@@ -137,16 +144,6 @@ was accepted, and the new generation (or the current one when the start was
 refused). The handoff takes its epoch moduli from the channel's
 ``STAGE_EPOCH`` and its loop settings from the search registers. It does not
 change the stage registers.
-
-Increment banks
-~~~~~~~~~~~~~~~
-
-Each channel keeps two banks of carrier and code increments. A start or arm
-writes the staged increments into the bank not in force, and the channel
-flips banks at the start's first epoch and at a commit epoch. An immediate
-write changes the bank in force. The bank in force therefore holds the
-increments of the last start or commit that has taken effect, updated by
-immediate writes. Loop updates of the hardware loops do not reach it.
 
 Epoch counters
 ~~~~~~~~~~~~~~
@@ -179,15 +176,35 @@ ascending order, one record every four clocks while the ring stream does not
 stall, so the 48 records of a TIC leave about 250 clocks after it.
 
 If a TIC arrives while the records of the last one are still being sent, the
-record in progress is completed, the remaining records of the old TIC are
-not sent, and the new TIC is drained. An assertion fires, because with the
-shortest period this takes more than 2,800 clocks of stall on the record
-stream.
+record in progress is completed and the new TIC is drained. The records of
+the old TIC that are not sent are counted in the measurement ring's
+``LOST`` and raise ``IRQ_STATUS[7]``, in the clocks just after the new TIC.
+With the shortest period this takes more than 2,800 clocks of stall on the
+record stream, which the record writer does not cause.
 
 Loop slews
 ~~~~~~~~~~
 
-Slews from the lock unit are checked against the channel's generation on
-entry and again at the head of a four-entry queue, and a stale one is
-dropped and counted in ``SLEW_DROPS``. Commands from the register port go
-ahead of queued loop slews.
+Slews from the lock unit wait in a four-entry queue. At its head each is
+checked against the channel's generation, and a stale one is dropped and
+counted in ``SLEW_DROPS``. Commands from the register port go ahead of
+queued loop slews.
+
+Dump information
+~~~~~~~~~~~~~~~~
+
+For every dump that the engine writes into a channel's holding register,
+``svr_ctx`` keeps the epoch counts after the dump's epoch and a stale write
+flag, and ``svr_loop`` reads them beside the holding register for the dump
+record.
+
+* The stale write flag of a dump is set when a stale host slew or immediate
+  write of the channel was refused after the previous dump and before this
+  one. A refusal in the clock in which ``svr_ctx`` takes the dump's engine
+  event counts for the next dump.
+* ``svr_ctx`` takes an engine event one clock after it appears on
+  ``event_i``, and a dump read must come at least one clock after its dump's
+  event. The answer comes two clocks after the read, like the holding
+  register, and a later dump of the channel cannot change it.
+* The counts of a dump made by the previous use of a channel within the 32
+  samples after a start are those the start left, which are zero.

@@ -57,10 +57,8 @@ module svr_ctx #(
     input  logic                              rec_ready_i,
     output rec_beat_t                         rec_beat_o,
     output logic       [svr_pkg::RecDropW-1:0] rec_drop_o,
-    /* verilator lint_off UNUSEDSIGNAL */
     input  logic                              dump_rd_valid_i,
     input  logic       [   ChannelW-1:0]      dump_rd_channel_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     output dump_info_t                        dump_info_o,
     output logic                              stale_write_o,
     output logic                              tic_o
@@ -72,15 +70,23 @@ module svr_ctx #(
   localparam int unsigned RamDepth = Channels * WordsPerChannel;
   localparam int unsigned RamAddrW = $clog2(RamDepth);
   localparam int unsigned DataW = RegDataW;
-  localparam logic [SlotW-1:0] LastSlot = SlotW'(SlotsPerSample - 1);
-  localparam int unsigned ChanIndexW = (Channels > 1) ? $clog2(Channels) : 1;
+  localparam int unsigned TicSpread = 4;
+
+  function automatic logic [EngineW+1:0] overrun_count(eng_event_t events[Cfg.Engines]);
+    logic [EngineW+1:0] count;
+    count = '0;
+    for (int engine = 0; engine < Cfg.Engines; engine++) begin
+      count = count + (EngineW + 2)'(events[engine].valid && events[engine].overrun);
+    end
+    return count;
+  endfunction
 
   // Ports stay closed for the first two clocks after reset
   logic            [         1:0]           wake_q;
   logic                                     alive;
 
   time_t                                    now;
-  logic                                     sample_end;
+  logic                                     tic_next;
   logic                                     tic_start;
   logic            [ SampleW-1:0]           tic_sample;
   logic            [   DataW-1:0]           tic_seq;
@@ -88,32 +94,41 @@ module svr_ctx #(
 
   logic                                     timebase_access;
   logic                                     timebase_write;
-  logic            [         2:0]           timebase_index;
+  logic            [         3:0]           timebase_index;
   logic            [   DataW-1:0]           timebase_wdata;
   logic            [ DataW/8-1:0]           timebase_strb;
   logic            [ SampleW-1:0]           timebase_sample;
   logic            [   DataW-1:0]           timebase_rdata;
   logic                                     timebase_error;
   logic            [   DataW-1:0]           slew_drops;
+  logic            [   DataW-1:0]           overruns_q;
+  logic            [ EngineW+1:0]           new_overruns_q;
+  logic            [     DataW:0]           overruns_sum;
 
   logic                                     regs_ram_req;
   logic                                     regs_ram_we;
   logic            [RamAddrW-1:0]           regs_ram_addr;
   logic            [   DataW-1:0]           regs_ram_wmask;
   logic            [   DataW-1:0]           regs_ram_wdata;
-  logic                                     meas_ram_req;
-  logic            [RamAddrW-1:0]           meas_ram_addr;
-  logic                                     ram_req;
-  logic                                     ram_we;
-  logic            [RamAddrW-1:0]           ram_addr;
   logic            [   DataW-1:0]           ram_rdata;
+
+  // Engine events registered once per engine, and the channel strobes
+  eng_event_t                               event_q        [Cfg.Engines];
+  logic            [Cfg.Engines-1:0]        before_tic_q;
+  logic            [   TicSpread-1:0]       tic_copy_q;     // TIC start, delayed by the index
+  logic            [SlotsPerSample-1:0]     slot_strobe_q;  // high in the slot of the index
+
+  logic                                     info_valid_q;
+  logic            [Channels-1:0]           info_select_q;
+  dump_info_t                               info_q;
+  dump_info_t                               info_picked;
 
   svr_chan_state_t [Channels-1:0]           chan_state;
   svr_chan_op_t                             op;
   logic                                     op_valid;
+  logic            [Channels-1:0]           op_select;
   logic            [Channels-1:0][GenW-1:0] chan_gen;
   svr_epoch_t      [Channels-1:0]           tic_epoch;
-  logic            [Channels-1:0]           tic_bank;
 
   logic                                     ctl_valid;
   logic                                     ctl_ready;
@@ -125,6 +140,7 @@ module svr_ctx #(
   logic                                     reseed_load;
   logic                                     pick_valid_q;
   logic            [ChannelW-1:0]           pick_channel_q;
+  logic            [Channels-1:0]           pick_grant_q;
   logic                                     reseed_sent;
   logic            [ChannelW-1:0]           reseed_channel;
   logic                                     reseed_valid_q;
@@ -151,6 +167,7 @@ module svr_ctx #(
       .clk         (clk),
       .rst_n       (rst_n),
       .time_o      (now),
+      .tic_next_o  (tic_next),
       .tic_start_o (tic_start),
       .tic_sample_o(tic_sample),
       .tic_seq_o   (tic_seq),
@@ -162,13 +179,51 @@ module svr_ctx #(
       .strb_i      (timebase_strb),
       .sample_i    (timebase_sample),
       .slew_drops_i(slew_drops),
+      .overruns_i  (overruns_q),
       .rdata_o     (timebase_rdata),
       .error_o     (timebase_error)
   );
 
-  assign time_o     = now;
-  assign sample_end = now.slot == LastSlot;
-  assign tic_o      = tic_start;
+  assign time_o = now;
+  assign tic_o  = tic_start;
+
+  // ENGINE EVENTS AND STROBES
+  // Each engine's event is registered here together with its compare
+  // against the TIC sample, so no compare fans out to all channels. The
+  // compare of the event seen in a TIC's first clock is made against the
+  // previous TIC, but no channel uses it in that clock.
+  //
+  // Channels take their TIC copy of the epoch counts in one of the first
+  // four clocks of the TIC sample, by engine, so each TIC strobe drives a
+  // quarter of the channels. Copies of one strobe would be merged by
+  // synthesis, the delayed strobes are not. An event of a sample after the
+  // TIC cannot reach a channel before the sixth clock of the TIC sample,
+  // because the engine reports a sample a clock after serving it and the
+  // event is registered here. The fence counts each channel's own slot for
+  // the same reason.
+  for (genvar engine = 0; engine < Cfg.Engines; engine++) begin : g_engine
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        event_q[engine]      <= '0;
+        before_tic_q[engine] <= 1'b0;
+      end else begin
+        event_q[engine]      <= event_i[engine];
+        before_tic_q[engine] <= event_i[engine].sample <= tic_sample;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tic_copy_q    <= '0;
+      slot_strobe_q <= '0;
+    end else begin
+      tic_copy_q <= {tic_copy_q[TicSpread-2:0], tic_next};
+      for (int slot = 0; slot < SlotsPerSample; slot++) begin
+        slot_strobe_q[slot] <= now.slot == SlotW'((slot + SlotsPerSample - 1) % SlotsPerSample);
+      end
+    end
+  end
 
   // REGISTERS AND CONTROL
   svr_ctx_regs #(
@@ -211,6 +266,7 @@ module svr_ctx #(
       .chan_state_i     (chan_state),
       .op_valid_o       (op_valid),
       .op_o             (op),
+      .op_select_o      (op_select),
       .cmd_valid_o      (ctl_valid),
       .cmd_ready_i      (ctl_ready),
       .cmd_o            (ctl_cmd),
@@ -218,12 +274,6 @@ module svr_ctx #(
   );
 
   // STAGING RAM
-  // The register block owns the port whenever it asks. The collector reads
-  // in the other clocks and holds its request until it is served.
-  assign ram_req  = regs_ram_req || meas_ram_req;
-  assign ram_we   = regs_ram_req && regs_ram_we;
-  assign ram_addr = regs_ram_req ? regs_ram_addr : meas_ram_addr;
-
   svr_ram_1p #(
       .Depth   (RamDepth),
       .Width   (DataW),
@@ -232,9 +282,9 @@ module svr_ctx #(
   ) u_stage_ram (
       .clk    (clk),
       .rst_n  (rst_n),
-      .req_i  (ram_req),
-      .we_i   (ram_we),
-      .addr_i (ram_addr),
+      .req_i  (regs_ram_req),
+      .we_i   (regs_ram_we),
+      .addr_i (regs_ram_addr),
       .wmask_i(regs_ram_wmask),
       .wdata_i(regs_ram_wdata),
       .rdata_o(ram_rdata)
@@ -249,7 +299,7 @@ module svr_ctx #(
     logic sync_hit;
     logic reseed_hit;
 
-    assign op_hit     = op_valid && op.channel == ChannelW'(channel);
+    assign op_hit     = op_valid && op_select[channel];
     assign sync_hit   = sync_valid_i && sync_ready_o && sync_i.channel == ChannelW'(channel);
     assign reseed_hit = reseed_sent && reseed_q.channel == ChannelW'(channel);
 
@@ -259,10 +309,10 @@ module svr_ctx #(
     ) u_chan (
         .clk             (clk),
         .rst_n           (rst_n),
-        .sample_end_i    (sample_end),
-        .tic_start_i     (tic_start),
-        .tic_sample_i    (tic_sample),
-        .event_i         (event_i[Engine]),
+        .sample_tick_i     (slot_strobe_q[Slot]),
+        .tic_start_i       (tic_copy_q[Engine%TicSpread]),
+        .event_i           (event_q[Engine]),
+        .event_before_tic_i(before_tic_q[Engine]),
         .op_valid_i      (op_hit),
         .op_i            (op),
         .sync_valid_i    (sync_hit),
@@ -280,7 +330,6 @@ module svr_ctx #(
 
     assign chan_gen[channel]  = chan_state[channel].gen;
     assign tic_epoch[channel] = chan_state[channel].tic_epoch;
-    assign tic_bank[channel]  = chan_state[channel].tic_force_bank;
   end
 
   assign sync_ready_o = alive;
@@ -313,18 +362,26 @@ module svr_ctx #(
     end
   end
 
-  assign reseed_state = chan_state[ChanIndexW'(pick_channel_q)];
+  always_comb begin
+    reseed_state = '0;
+    for (int channel = 0; channel < Channels; channel++) begin
+      reseed_state = reseed_state |
+          (chan_state[channel] & {$bits(svr_chan_state_t){pick_grant_q[channel]}});
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pick_valid_q   <= 1'b0;
       pick_channel_q <= '0;
+      pick_grant_q   <= '0;
       reseed_valid_q <= 1'b0;
       reseed_q       <= '0;
     end else begin
       if (reseed_pick) begin
         pick_valid_q   <= 1'b1;
         pick_channel_q <= reseed_channel;
+        pick_grant_q   <= reseed_grant;
       end else if (reseed_load) begin
         pick_valid_q <= 1'b0;
       end
@@ -386,18 +443,65 @@ module svr_ctx #(
       .tic_seq_i        (tic_seq),
       .meas_en_i        (meas_en),
       .tic_epoch_i      (tic_epoch),
-      .force_bank_i     (tic_bank),
-      .ram_req_o        (meas_ram_req),
-      .ram_addr_o       (meas_ram_addr),
-      .ram_grant_i      (!regs_ram_req),
-      .ram_rdata_i      (ram_rdata),
       .snap_rd_valid_o  (snap_rd_valid_o),
       .snap_rd_channel_o(snap_rd_channel_o),
       .snap_rd_data_i   (snap_rd_data_i),
       .rec_valid_o      (rec_valid_o),
       .rec_ready_i      (rec_ready_i),
-      .rec_beat_o       (rec_beat_o)
+      .rec_beat_o       (rec_beat_o),
+      .rec_drop_o       (rec_drop_o)
   );
+
+  // OVERRUN COUNT
+  // The overruns of a clock are summed first and added a clock later, off
+  // the event path. The count saturates.
+  assign overruns_sum = {1'b0, overruns_q} + (DataW + 1)'(new_overruns_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      new_overruns_q <= '0;
+      overruns_q     <= '0;
+    end else begin
+      new_overruns_q <= overrun_count(event_q);
+      overruns_q     <= overruns_sum[DataW] ? '1 : overruns_sum[DataW-1:0];
+    end
+  end
+
+  // DUMP INFO
+  // The channel of a dump read is registered, its latch is read in the next
+  // clock and the answer is held in a register, so it comes two clocks after
+  // the request like the holding register. A later dump of the channel can
+  // reach the latch no earlier than two clocks after the read, because the
+  // read frees the holding register and the engine's event is registered
+  // here first.
+  always_comb begin
+    info_picked = '0;
+    for (int channel = 0; channel < Channels; channel++) begin
+      if (info_select_q[channel]) begin
+        info_picked.primary     = info_picked.primary | chan_state[channel].dump_epoch.primary;
+        info_picked.secondary   = info_picked.secondary | chan_state[channel].dump_epoch.secondary;
+        info_picked.stale_write = info_picked.stale_write | chan_state[channel].dump_stale;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      info_valid_q  <= 1'b0;
+      info_select_q <= '0;
+      info_q        <= '0;
+    end else begin
+      info_valid_q <= dump_rd_valid_i;
+      for (int channel = 0; channel < Channels; channel++) begin
+        info_select_q[channel] <= dump_rd_channel_i == ChannelW'(channel);
+      end
+      if (info_valid_q) begin
+        info_q <= info_picked;
+      end
+    end
+  end
+
+  assign dump_info_o = info_q;
 
   // Lock status of channels the build lacks
   if (Channels < MaxChannels) begin : g_unused_lock
@@ -438,11 +542,23 @@ module svr_ctx #(
   assert property (@(posedge clk) disable iff (!rst_n)
       sync_valid_i |-> 32'(sync_i.channel) < Channels)
   else $error("sync for a channel the build lacks");
+
+  // The dump info of a read is taken a clock after it, so the dump's own
+  // event must have arrived at least a clock before the read.
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dump_rd_valid_i |-> 32'(dump_rd_channel_i) < Channels &&
+      !(event_i[32'(dump_rd_channel_i) / SlotsPerSample].dump &&
+        32'(event_i[32'(dump_rd_channel_i) / SlotsPerSample].slot) ==
+        32'(dump_rd_channel_i) % SlotsPerSample))
+  else $error("dump read in the clock of its own dump event");
+
+  for (genvar engine = 0; engine < Cfg.Engines; engine++) begin : g_engine_checks
+    assert property (@(posedge clk) disable iff (!rst_n)
+        tic_copy_q[engine%TicSpread] && event_q[engine].valid |->
+        event_q[engine].sample <= tic_sample)
+    else $error("engine %0d event ahead of the TIC sample at the TIC", engine);
+  end
   /* verilator lint_on SYNCASYNCNET */
 `endif
-
-  // DUMP INFO
-  assign dump_info_o = '0;
-  assign rec_drop_o  = '0;
 
 endmodule

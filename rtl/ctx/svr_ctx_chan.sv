@@ -2,15 +2,14 @@
 module svr_ctx_chan #(
     parameter type event_t = svr_pkg::svr_eng_event_t,
     parameter int unsigned Slot = 0,
-    localparam int unsigned SampleW = svr_pkg::SampleW,
     localparam int unsigned GenW = svr_pkg::GenW
 ) (
     input logic clk,
     input logic rst_n,
-    input logic sample_end_i,  // last clock of a sample period
+    input logic sample_tick_i,  // one clock in every sample period
     input logic tic_start_i,
-    input logic [SampleW-1:0] tic_sample_i,
-    input event_t event_i,  // from the channel's engine
+    input event_t event_i,  // from the channel's engine, a clock late
+    input logic event_before_tic_i,  // the event's sample is at or before the last TIC
     input logic op_valid_i,
     /* verilator lint_off UNUSEDSIGNAL */  // the channel field is decoded outside
     input svr_ctx_pkg::svr_chan_op_t op_i,
@@ -50,10 +49,11 @@ module svr_ctx_chan #(
   svr_epoch_t                 tic_epoch_q;
   logic                       bit_sync_q;
   logic                       secondary_sync_q;
-  logic                       stale_q;
-  logic                       force_bank_q;
-  logic                       tic_force_bank_q;
-  logic                       bank_flip;
+  svr_chan_flags_t            flags_q;
+  svr_chan_flags_t            flags_set;
+  logic                       stale_since_dump_q;  // refused since the last dump
+  svr_epoch_t                 dump_epoch_q;
+  logic                       dump_stale_q;
 
   logic                       event_hit;
   logic                       event_live;
@@ -62,9 +62,12 @@ module svr_ctx_chan #(
   logic                       commit_now;
   logic                       event_advance;
   logic                       event_before_tic;
+  logic                       event_dump;
   logic                       op_start;
   logic                       op_arm;
   logic                       op_stop;
+  logic                       op_stale;
+  logic                       op_clear;
   logic                       gen_change;
   logic                       sync_apply;
 
@@ -111,14 +114,16 @@ module svr_ctx_chan #(
   assign start_first       = event_committed && start_pending_q;
   assign commit_now        = event_committed && !start_pending_q && commit_armed_q;
   assign event_advance     = event_live && event_i.epoch;
-  assign event_before_tic  = event_live && event_i.sample <= tic_sample_i;
+  assign event_before_tic  = event_live && event_before_tic_i;
+  assign event_dump        = event_hit && event_i.dump;
   assign epoch_after_event = apply_event(epoch_q, start_first, event_advance, moduli_q);
-  assign bank_flip         = start_first || commit_now;
 
   // HOST OPERATIONS
   assign op_start          = op_valid_i && op_i.op == OpStart;
   assign op_arm            = op_valid_i && op_i.op == OpArm;
   assign op_stop           = op_valid_i && op_i.op == OpStop;
+  assign op_stale          = op_valid_i && op_i.op == OpStale;
+  assign op_clear          = op_valid_i && op_i.op == OpClearFlags;
 
   assign gen_after_event   = commit_now ? gen_q + 1'b1 : gen_q;
   assign gen_next          = (op_start || op_stop) ? gen_after_event + 1'b1 : gen_after_event;
@@ -143,18 +148,13 @@ module svr_ctx_chan #(
       moduli_pending_q <= '0;
       bit_sync_q       <= 1'b0;
       secondary_sync_q <= 1'b0;
-      stale_q          <= 1'b0;
-      force_bank_q     <= 1'b0;
     end else begin
       gen_q <= gen_next;
 
-      if (sample_end_i && fence_q != '0) begin
+      if (sample_tick_i && fence_q != '0) begin
         fence_q <= fence_q - 1'b1;
       end
 
-      if (bank_flip) begin
-        force_bank_q <= !force_bank_q;
-      end
       if (start_first) begin
         start_pending_q <= 1'b0;
       end
@@ -204,11 +204,39 @@ module svr_ctx_chan #(
         commit_wait_q   <= 1'b0;
         reseed_req_q    <= 1'b1;
       end
-      if (op_valid_i && op_i.op == OpStale) begin
-        stale_q <= 1'b1;
+    end
+  end
+
+  // FLAGS AND DUMP INFO
+  // A flag raised in the clock of its clearing write stays set. The dump
+  // info is taken at every dump the engine writes, also inside the fence,
+  // and a stale write refused in the clock of a dump counts for the next.
+  always_comb begin
+    flags_set           = '0;
+    flags_set.overrun   = event_hit && event_i.overrun;
+    flags_set.saturated = event_hit && event_i.saturated;
+    flags_set.stale     = op_stale;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flags_q            <= '0;
+      stale_since_dump_q <= 1'b0;
+      dump_epoch_q       <= '0;
+      dump_stale_q       <= 1'b0;
+    end else begin
+      if (op_clear) begin
+        flags_q <= (flags_q & ~op_i.clear) | flags_set;
+      end else begin
+        flags_q <= flags_q | flags_set;
       end
-      if (op_valid_i && op_i.op == OpClearStale) begin
-        stale_q <= 1'b0;
+
+      if (event_dump) begin
+        dump_epoch_q       <= epoch_after_event;
+        dump_stale_q       <= stale_since_dump_q;
+        stale_since_dump_q <= op_stale;
+      end else if (op_stale) begin
+        stale_since_dump_q <= 1'b1;
       end
     end
   end
@@ -219,9 +247,8 @@ module svr_ctx_chan #(
   // still delivers. Starts and syncs after the TIC leave them alone.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      epoch_q          <= '0;
-      tic_epoch_q      <= '0;
-      tic_force_bank_q <= 1'b0;
+      epoch_q     <= '0;
+      tic_epoch_q <= '0;
     end else begin
       if (op_start) begin
         epoch_q <= '0;
@@ -232,11 +259,9 @@ module svr_ctx_chan #(
       end
 
       if (tic_start_i) begin
-        tic_epoch_q      <= epoch_after_event;
-        tic_force_bank_q <= force_bank_q ^ bank_flip;
+        tic_epoch_q <= epoch_after_event;
       end else if (event_before_tic) begin
-        tic_epoch_q      <= apply_event(tic_epoch_q, start_first, event_advance, moduli_q);
-        tic_force_bank_q <= tic_force_bank_q ^ bank_flip;
+        tic_epoch_q <= apply_event(tic_epoch_q, start_first, event_advance, moduli_q);
       end
     end
   end
@@ -254,17 +279,17 @@ module svr_ctx_chan #(
     state_o.lock = {
       lock_status_i[3] || secondary_sync_q, lock_status_i[2] || bit_sync_q, lock_status_i[1:0]
     };
-    state_o.stale = stale_q;
+    state_o.flags = flags_q;
     state_o.epoch = epoch_q;
     state_o.tic_epoch = tic_epoch_q;
-    state_o.force_bank = force_bank_q;
-    state_o.tic_force_bank = tic_force_bank_q;
+    state_o.dump_epoch = dump_epoch_q;
+    state_o.dump_stale = dump_stale_q;
   end
 
   // Only the timing and kind of an event matter here
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_event;
-  assign unused_event = ^{event_i.dump, event_i.chip};
+  assign unused_event = ^{event_i.chip, event_i.sample};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ASSERTIONS
@@ -277,12 +302,12 @@ module svr_ctx_chan #(
                    !commit_wait_q && !start_pending_q)
   else $error("arm applied to a channel that cannot take it");
 
-  assert property (@(posedge clk) disable iff (!rst_n) tic_start_i && event_hit |->
-                   event_i.sample <= tic_sample_i)
-  else $error("engine event ahead of the TIC sample at the TIC");
-
   assert property (@(posedge clk) disable iff (!rst_n) start_pending_q |-> running_q)
   else $error("start pending on a stopped channel");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      event_hit |-> !(event_i.dump && event_i.overrun) && (event_i.dump || !event_i.saturated))
+  else $error("engine event with a dump and an overrun, or a saturation without a dump");
 
   /* verilator lint_on SYNCASYNCNET */
 `endif

@@ -37,9 +37,7 @@ module svr_ctx_cmd #(
   logic                   fifo_valid;
   logic                   fifo_pop;
   slew_req_t              fifo_head;
-  logic                   input_stale;
   logic                   head_stale;
-  logic                   drop_input;
   logic                   drop_head;
 
   logic                   ctl_needs_code;
@@ -51,17 +49,16 @@ module svr_ctx_cmd #(
   logic                   corr_valid_q;
   chcmd_t                 corr_cmd_q;
   logic      [ DataW-1:0] drops_q;
-  logic      [       1:0] new_drops_q;
+  logic                   new_drop_q;
 
   // LOOP SLEWS
-  // A slew whose generation is not the channel's current one is dropped and
-  // counted, once on entry and again at the head of the queue, because a
-  // start or commit may fall between the two. The ready follows the fill
-  // level alone, so it never waits on the engine's ready.
-  assign input_stale  = slew_i.gen != gen_i[ChanIndexW'(slew_i.channel)];
+  // Every slew enters the queue, and one whose generation is not the
+  // channel's current one is dropped and counted at the head. The check is
+  // not made on entry, where the generation select would sit behind the
+  // input port and in front of the queue's write enable. The ready follows
+  // the fill level alone, so it never waits on the engine's ready.
   assign slew_ready_o = alive_i && fifo_level < LevelW'(SlewDepth);
-  assign fifo_push    = slew_valid_i && slew_ready_o && !input_stale;
-  assign drop_input   = slew_valid_i && slew_ready_o && input_stale;
+  assign fifo_push    = slew_valid_i && slew_ready_o;
 
   svr_fifo #(
       .data_t     (slew_req_t),
@@ -105,7 +102,7 @@ module svr_ctx_cmd #(
       corr_valid_q <= 1'b0;
       corr_cmd_q   <= '0;
       drops_q      <= '0;
-      new_drops_q  <= '0;
+      new_drop_q   <= 1'b0;
     end else begin
       if (load_ctl) begin
         code_done_q <= 1'b0;
@@ -128,8 +125,8 @@ module svr_ctx_cmd #(
       end
 
       // The count runs a clock behind the drops, off the compare path
-      new_drops_q <= 2'(drop_input) + 2'(drop_head);
-      drops_q     <= drops_q + DataW'(new_drops_q);
+      new_drop_q <= drop_head;
+      drops_q    <= drops_q + DataW'(new_drop_q);
     end
   end
 

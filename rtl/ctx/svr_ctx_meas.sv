@@ -4,10 +4,10 @@ module svr_ctx_meas #(
     parameter type rec_beat_t = svr_pkg::svr_rec_beat_t,
     parameter int unsigned Channels = svr_pkg::MaxChannels,
     parameter int unsigned SnapDelay = 48,
-    localparam int unsigned RamAddrW = $clog2(Channels * svr_ctx_pkg::WordsPerChannel),
     localparam int unsigned DataW = svr_pkg::RegDataW,
     localparam int unsigned SampleW = svr_pkg::SampleW,
-    localparam int unsigned ChannelW = svr_pkg::ChannelW
+    localparam int unsigned ChannelW = svr_pkg::ChannelW,
+    localparam int unsigned DropW = svr_pkg::RecDropW
 ) (
     input  logic                                   clk,
     input  logic                                   rst_n,
@@ -16,17 +16,13 @@ module svr_ctx_meas #(
     input  logic                    [   DataW-1:0] tic_seq_i,
     input  logic                    [Channels-1:0] meas_en_i,
     input  svr_ctx_pkg::svr_epoch_t [Channels-1:0] tic_epoch_i,
-    input  logic                    [Channels-1:0] force_bank_i,
-    output logic                                   ram_req_o,
-    output logic                    [RamAddrW-1:0] ram_addr_o,
-    input  logic                                   ram_grant_i,
-    input  logic                    [   DataW-1:0] ram_rdata_i,
     output logic                                   snap_rd_valid_o,
     output logic                    [ChannelW-1:0] snap_rd_channel_o,
     input  snapshot_t                              snap_rd_data_i,
     output logic                                   rec_valid_o,
     input  logic                                   rec_ready_i,
-    output rec_beat_t                              rec_beat_o
+    output rec_beat_t                              rec_beat_o,
+    output logic                    [   DropW-1:0] rec_drop_o
 );
 
   import svr_pkg::*;
@@ -46,44 +42,44 @@ module svr_ctx_meas #(
 
   logic                                        fetch_q;  // a channel is being fetched
   logic       [    ChannelW-1:0]               channel_q;
-  logic                                        need_carr_q;
-  logic                                        need_rate_q;
+  logic       [    Channels-1:0]               channel_sel_q;  // channel_q, one-hot
   logic       [             1:0]               snap_pipe_q;
-  logic                                        carr_pipe_q;
-  logic                                        rate_pipe_q;
   logic                                        have_snap_q;
-  logic                                        have_carr_q;
-  logic                                        have_rate_q;
   snapshot_t                                   snap_q;
-  logic       [       DataW-1:0]               carr_q;
-  logic       [       DataW-1:0]               rate_q;
 
   logic                                        rec_valid_q;
   logic       [  BeatIndexW-1:0]               beat_q;
   logic       [MeasRecBeats-1:0][RecBeatW-1:0] rec_q;
+  logic       [       DropW-1:0]               drop_q;
 
   logic                                        select;
   logic                                        complete;
   logic                                        last_taken;
   logic       [    ChannelW-1:0]               next_channel;
+  logic       [    Channels-1:0]               next_select;
+  logic       [       DropW-1:0]               cut_short;
   logic       [       DataW-1:0]               words                                  [RecWords];
   logic       [MeasRecBeats-1:0][RecBeatW-1:0] record;
   svr_epoch_t                                  epoch;
-  logic                                        bank;
-  logic                                        busy;
 
-  // Index of the lowest set bit, from its one-hot isolation x & -x
-  function automatic logic [ChannelW-1:0] lowest_set(logic [Channels-1:0] bits);
-    logic [Channels-1:0] lowest;
+  function automatic logic [ChannelW-1:0] index_of(logic [Channels-1:0] one_hot);
     logic [ChannelW-1:0] index;
-    lowest = bits & (~bits + 1'b1);
-    index  = '0;
+    index = '0;
     for (int channel = 0; channel < Channels; channel++) begin
-      if (lowest[channel]) begin
+      if (one_hot[channel]) begin
         index = index | ChannelW'(channel);
       end
     end
     return index;
+  endfunction
+
+  function automatic logic [DropW-1:0] count_ones(logic [Channels-1:0] bits);
+    logic [DropW-1:0] count;
+    count = '0;
+    for (int channel = 0; channel < Channels; channel++) begin
+      count = count + DropW'(bits[channel]);
+    end
+    return count;
   endfunction
 
   // SCHEDULE
@@ -92,20 +88,18 @@ module svr_ctx_meas #(
   // TIC sample. The next channel is selected in the clock the previous one
   // completes.
   assign last_taken = rec_valid_q && rec_ready_i && beat_q == LastBeat;
-  assign complete     = fetch_q && have_snap_q && have_carr_q && have_rate_q &&
-                        (!rec_valid_q || last_taken);
+  assign complete = fetch_q && have_snap_q && (!rec_valid_q || last_taken);
   assign select = !tic_start_i && wait_q == '0 && |todo_q && (!fetch_q || complete);
-  assign next_channel = lowest_set(todo_q);
+  assign next_select = todo_q & (~todo_q + 1'b1);
+  assign next_channel = index_of(next_select);
 
   assign snap_rd_valid_o = select;
   assign snap_rd_channel_o = next_channel;
 
-  // RAM READS
-  assign bank = force_bank_i[ChanIndexW'(channel_q)];
-  assign ram_req_o = fetch_q && (need_carr_q || need_rate_q);
-  assign ram_addr_o = RamAddrW'({
-    channel_q, (need_carr_q ? WordForceCarr : WordForceRate) + WordIndexW'({bank, 1'b0})
-  });
+  // A TIC that finds the collector busy restarts it. The record on the port
+  // is finished, and the channels still to be sent, with the one being
+  // fetched, are reported as dropped.
+  assign cut_short = count_ones(todo_q) + DropW'(fetch_q && !complete);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -115,35 +109,16 @@ module svr_ctx_meas #(
       seq_q       <= '0;
       fetch_q     <= 1'b0;
       channel_q   <= '0;
-      need_carr_q <= 1'b0;
-      need_rate_q <= 1'b0;
+      channel_sel_q <= '0;
       snap_pipe_q <= '0;
-      carr_pipe_q <= 1'b0;
-      rate_pipe_q <= 1'b0;
       have_snap_q <= 1'b0;
-      have_carr_q <= 1'b0;
-      have_rate_q <= 1'b0;
+      drop_q      <= '0;
     end else begin
       snap_pipe_q <= {snap_pipe_q[0], select};
-      carr_pipe_q <= ram_req_o && ram_grant_i && need_carr_q;
-      rate_pipe_q <= ram_req_o && ram_grant_i && !need_carr_q;
+      drop_q      <= tic_start_i ? cut_short : '0;
 
       if (snap_pipe_q[1]) begin
         have_snap_q <= 1'b1;
-      end
-      if (carr_pipe_q) begin
-        have_carr_q <= 1'b1;
-      end
-      if (rate_pipe_q) begin
-        have_rate_q <= 1'b1;
-      end
-
-      if (ram_req_o && ram_grant_i) begin
-        if (need_carr_q) begin
-          need_carr_q <= 1'b0;
-        end else begin
-          need_rate_q <= 1'b0;
-        end
       end
 
       if (wait_q != '0) begin
@@ -155,18 +130,13 @@ module svr_ctx_meas #(
       end
 
       if (select) begin
-        fetch_q                           <= 1'b1;
-        channel_q                         <= next_channel;
-        todo_q[ChanIndexW'(next_channel)] <= 1'b0;
-        need_carr_q                       <= 1'b1;
-        need_rate_q                       <= 1'b1;
-        have_snap_q                       <= 1'b0;
-        have_carr_q                       <= 1'b0;
-        have_rate_q                       <= 1'b0;
+        fetch_q       <= 1'b1;
+        channel_q     <= next_channel;
+        channel_sel_q <= next_select;
+        todo_q        <= todo_q & ~next_select;
+        have_snap_q   <= 1'b0;
       end
 
-      // A TIC that finds the collector busy restarts it. The record on the
-      // port is finished, and the rest of the old TIC is not sent.
       if (tic_start_i) begin
         todo_q   <= meas_en_i;
         wait_q   <= WaitW'(SnapDelay);
@@ -177,21 +147,20 @@ module svr_ctx_meas #(
     end
   end
 
-  // Fetched data, valid with the have flags
+  // Fetched snapshot, valid with have_snap_q
   always_ff @(posedge clk) begin
     if (snap_pipe_q[1]) begin
       snap_q <= snap_rd_data_i;
     end
-    if (carr_pipe_q) begin
-      carr_q <= ram_rdata_i;
-    end
-    if (rate_pipe_q) begin
-      rate_q <= ram_rdata_i;
-    end
   end
 
   // RECORD
-  assign epoch = tic_epoch_i[ChanIndexW'(channel_q)];
+  always_comb begin
+    epoch = '0;
+    for (int channel = 0; channel < Channels; channel++) begin
+      epoch = epoch | (tic_epoch_i[channel] & {$bits(svr_epoch_t){channel_sel_q[channel]}});
+    end
+  end
 
   always_comb begin
     for (int word = 0; word < RecWords; word++) begin
@@ -205,8 +174,8 @@ module svr_ctx_meas #(
     words[5]  = snap_q.frac;
     words[6]  = snap_q.carr_phase;
     words[7]  = snap_q.carr_cycles;
-    words[8]  = carr_q;
-    words[9]  = rate_q;
+    words[8]  = snap_q.carr_inc;
+    words[9]  = snap_q.code_inc;
     words[10] = seq_q;
     for (int beat = 0; beat < MeasRecBeats; beat++) begin
       for (int lane = 0; lane < WordsPerBeat; lane++) begin
@@ -245,25 +214,16 @@ module svr_ctx_meas #(
     rec_beat_o.last = beat_q == LastBeat;
   end
   assign rec_valid_o = rec_valid_q;
-  assign busy        = |todo_q || wait_q != '0 || fetch_q || rec_valid_q;
+  assign rec_drop_o  = drop_q;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
   /* verilator lint_off SYNCASYNCNET */  // checks sample rst_n only to disable themselves
-  assert property (@(posedge clk) disable iff (!rst_n) tic_start_i |-> !busy)
-  else $error("TIC while the previous TIC was still being drained");
-
   assert property (@(posedge clk) disable iff (!rst_n)
       rec_valid_o && !rec_ready_i |=> rec_valid_o && $stable(
       rec_beat_o
   ))
   else $error("measurement beat changed before it was taken");
-
-  assert property (@(posedge clk) disable iff (!rst_n)
-      ram_req_o && !ram_grant_i |=> ram_req_o && $stable(
-      ram_addr_o
-  ))
-  else $error("staging RAM read withdrawn");
 
   assert property (@(posedge clk) disable iff (!rst_n) select |-> todo_q[ChanIndexW'(next_channel)])
   else $error("collector selected a channel with nothing to send");
@@ -272,6 +232,9 @@ module svr_ctx_meas #(
 
   if (SnapDelay < 3) begin : g_bad_delay
     $error("svr_ctx_meas needs a snapshot delay of at least three clocks");
+  end
+  if (Channels + 1 >= (1 << DropW)) begin : g_bad_drop
+    $error("svr_ctx_meas drop count too narrow for the channels");
   end
 
 endmodule

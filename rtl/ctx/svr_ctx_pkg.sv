@@ -2,8 +2,8 @@
 package svr_ctx_pkg;
 
   // STAGING RAM LAYOUT
-  // Each channel owns 16 words: its stage registers by register index, the
-  // command generation, and two banks of the increments in force.
+  // Each channel owns 16 words: its stage registers by register index and
+  // the command generation. Words 11 to 15 are not used.
   localparam int unsigned WordsPerChannel = 16;
   localparam int unsigned WordIndexW = 4;
   localparam logic [WordIndexW-1:0] WordCode = 4'd0;
@@ -17,8 +17,6 @@ package svr_ctx_pkg;
   localparam logic [WordIndexW-1:0] WordChip = 4'd8;
   localparam logic [WordIndexW-1:0] WordFrac = 4'd9;
   localparam logic [WordIndexW-1:0] WordCmdGen = 4'd10;
-  localparam logic [WordIndexW-1:0] WordForceCarr = 4'd12;  // bank b at 12 + 2b
-  localparam logic [WordIndexW-1:0] WordForceRate = 4'd13;  // bank b at 13 + 2b
   localparam int unsigned LoadWords = 11;
 
   // TIMING RULES
@@ -30,8 +28,15 @@ package svr_ctx_pkg;
     OpArm        = 3'd1,
     OpStop       = 3'd2,
     OpStale      = 3'd3,  // a stale host slew or immediate write
-    OpClearStale = 3'd4
+    OpClearFlags = 3'd4
   } svr_ctx_op_e;
+
+  // Channel FLAGS register
+  typedef struct packed {
+    logic stale;      // a stale host slew or immediate write was refused
+    logic saturated;  // a dump saturated
+    logic overrun;    // a dump was dropped on a full holding register
+  } svr_chan_flags_t;
 
   typedef struct packed {
     logic [1:0] lock_set;
@@ -50,6 +55,7 @@ package svr_ctx_pkg;
     logic [svr_pkg::ChannelW-1:0] channel;
     svr_loop_cfg_t                loops;
     svr_epoch_t                   moduli;
+    svr_chan_flags_t              clear;  // FLAGS bits a clear operation resets
   } svr_chan_op_t;
 
   typedef struct packed {
@@ -58,12 +64,12 @@ package svr_ctx_pkg;
     logic                     start_pending;
     logic [svr_pkg::GenW-1:0] gen;
     svr_loop_cfg_t            loops;
-    logic [3:0]               lock;            // phase lock, code lock, bit sync, secondary sync
-    logic                     stale;
+    logic [3:0]               lock;        // phase lock, code lock, bit sync, secondary sync
+    svr_chan_flags_t          flags;
     svr_epoch_t               epoch;
     svr_epoch_t               tic_epoch;
-    logic                     force_bank;
-    logic                     tic_force_bank;  // bank in force at the last TIC
+    svr_epoch_t               dump_epoch;  // counts at the last dump written
+    logic                     dump_stale;  // stale write refused before the last dump
   } svr_chan_state_t;
 
 endpackage

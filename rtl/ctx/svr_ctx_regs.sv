@@ -28,7 +28,7 @@ module svr_ctx_regs #(
     output start_rsp_t                                  start_rsp_o,
     output logic                                        timebase_access_o,
     output logic                                        timebase_write_o,
-    output logic                         [         2:0] timebase_index_o,
+    output logic                         [         3:0] timebase_index_o,
     output logic                         [   DataW-1:0] timebase_wdata_o,
     output logic                         [ DataW/8-1:0] timebase_strb_o,
     output logic                         [ SampleW-1:0] timebase_sample_o,
@@ -43,6 +43,7 @@ module svr_ctx_regs #(
     input  svr_ctx_pkg::svr_chan_state_t [Channels-1:0] chan_state_i,
     output logic                                        op_valid_o,
     output svr_ctx_pkg::svr_chan_op_t                   op_o,
+    output logic                         [Channels-1:0] op_select_o,  // op_o.channel, one-hot
     output logic                                        cmd_valid_o,
     input  logic                                        cmd_ready_i,
     output chcmd_t                                      cmd_o,
@@ -52,7 +53,6 @@ module svr_ctx_regs #(
   import svr_pkg::*;
   import svr_ctx_pkg::*;
 
-  localparam int unsigned ChanIndexW = (Channels > 1) ? $clog2(Channels) : 1;
   localparam logic [RamAddrW-1:0] LastRamAddr = RamAddrW'(RamDepth - 1);
 
   // Channel register index, byte offset divided by four
@@ -74,7 +74,6 @@ module svr_ctx_regs #(
     StLoad,
     StCheck,
     StAnswer,
-    StShadow,
     StIssue,
     StRespond
   } state_e;
@@ -95,6 +94,8 @@ module svr_ctx_regs #(
   reg_req_t req_q;
   start_req_t handoff_q;
   logic [ChannelW-1:0] channel_q;
+  logic [Channels-1:0] channel_sel_q;  // channel_q, one-hot
+  logic [Channels-1:0] decoded_sel_q;  // channel field of req_q, one-hot
   logic [SampleW-1:0] sample_q;  // sample of the handshake
   logic [SampleW-1:0] limit_q;  // earliest start sample allowed
   logic [RamAddrW-1:0] clear_addr_q;
@@ -108,7 +109,6 @@ module svr_ctx_regs #(
   logic rsp_error_q;
   logic [DataW-1:0] stage_mask_q;
   logic accepted_q;
-  logic shadow_step_q;
 
   // Decode of the captured request
   logic [19:0] addr;
@@ -133,11 +133,6 @@ module svr_ctx_regs #(
   logic cmd_gen_stale;
   logic start_late;
   logic start_late_q;  // the lead check a clock behind its words
-  logic shadow_last;
-  logic immediate;
-  logic shadow_bank;
-  logic [WordIndexW-1:0] shadow_word;
-  logic [DataW-1:0] shadow_data;
   logic load_done;
   logic capture;
   logic capture_handoff;
@@ -182,6 +177,26 @@ module svr_ctx_regs #(
 
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // The channel state is selected by one-hot registers, so no address flop
+  // drives the select of every channel's state.
+  function automatic svr_chan_state_t select_state(logic [Channels-1:0] select,
+                                                   svr_chan_state_t [Channels-1:0] states);
+    svr_chan_state_t picked;
+    picked = '0;
+    for (int channel = 0; channel < Channels; channel++) begin
+      picked = picked | (states[channel] & {$bits(svr_chan_state_t){select[channel]}});
+    end
+    return picked;
+  endfunction
+
+  function automatic logic [Channels-1:0] one_hot(logic [ChannelW-1:0] channel);
+    logic [Channels-1:0] select;
+    for (int index = 0; index < Channels; index++) begin
+      select[index] = channel == ChannelW'(index);
+    end
+    return select;
+  endfunction
+
   function automatic logic [RamAddrW-1:0] ram_address(logic [ChannelW-1:0] channel,
                                                       logic [WordIndexW-1:0] word);
     return RamAddrW'({channel, word});
@@ -190,7 +205,7 @@ module svr_ctx_regs #(
   // DECODE
   assign addr            = req_q.addr;
   assign in_timebase     = addr[19:12] == 8'h01;
-  assign timebase_known  = addr[11:5] == '0;
+  assign timebase_known  = addr[11:6] == '0 && (!addr[5] || addr[4:2] == 3'd2);
   assign decoded_channel = addr[13:8];
   assign decoded_reg     = addr[7:2];
   assign in_channel      = addr[19:14] == 6'b00_0010 && !addr[7] && 32'(decoded_channel) < Channels;
@@ -198,8 +213,8 @@ module svr_ctx_regs #(
   assign decoded_word    = (decoded_reg == RegCmdGen) ? WordCmdGen : decoded_reg[WordIndexW-1:0];
   assign control_bits    = req_q.wdata[2:0];
   assign control_single  = control_bits inside {3'b001, 3'b010, 3'b100};
-  assign decoded_chan    = chan_state_i[ChanIndexW'(decoded_channel)];
-  assign chan            = chan_state_i[ChanIndexW'(channel_q)];
+  assign decoded_chan    = select_state(decoded_sel_q, chan_state_i);
+  assign chan            = select_state(channel_sel_q, chan_state_i);
 
   for (genvar lane = 0; lane < DataW / 8; lane++) begin : g_byte_mask
     assign byte_mask[lane*8+:8] = {8{req_q.strb[lane]}};
@@ -212,24 +227,6 @@ module svr_ctx_regs #(
   assign start_late        = (kind_q == KindHandoff) ? handoff_q.start_sample < limit_q :
                              host_start_sample < limit_q;
   assign load_done = load_issued_q && !load_pending_q;
-  assign immediate = kind_q == KindImmCarr || kind_q == KindImmRate;
-  assign shadow_last = shadow_step_q || immediate;
-
-  // INCREMENT BANKS
-  // A start or arm writes its increments into the bank not in force, carrier
-  // first. An immediate write changes the bank in force.
-  assign shadow_bank = immediate ? chan.force_bank : !chan.force_bank;
-  assign shadow_word = ((kind_q == KindImmRate || (!immediate && shadow_step_q)) ?
-                        WordForceRate : WordForceCarr) + WordIndexW'({shadow_bank, 1'b0});
-
-  always_comb begin
-    unique case (kind_q)
-      KindImmCarr, KindImmRate: shadow_data = req_q.wdata;
-      KindHandoff:
-      shadow_data = shadow_step_q ? handoff_q.words.code_inc : handoff_q.words.carr_inc;
-      default: shadow_data = shadow_step_q ? words_q[WordRate] : words_q[WordCarr];
-    endcase
-  end
 
   // HANDSHAKES
   // A handoff start is taken ahead of a host access waiting in the same clock.
@@ -250,6 +247,7 @@ module svr_ctx_regs #(
     op_valid_o        = 1'b0;
     op_o              = '0;
     op_o.channel      = channel_q;
+    op_select_o       = channel_sel_q;
     stale_write_o     = 1'b0;
 
     unique case (state_q)
@@ -292,10 +290,12 @@ module svr_ctx_regs #(
             end
             RegSlew, RegImmCarr, RegImmRate: state_d = StLoad;
             RegFlags: begin
-              if (req_q.strb[0] && req_q.wdata[2]) begin
-                op_valid_o = 1'b1;
-                op_o.op    = OpClearStale;
+              if (req_q.strb[0] && req_q.wdata[2:0] != '0) begin
+                op_valid_o   = 1'b1;
+                op_o.op      = OpClearFlags;
                 op_o.channel = decoded_channel;
+                op_select_o  = decoded_sel_q;
+                op_o.clear   = req_q.wdata[2:0];
               end
             end
             default: ;
@@ -322,7 +322,7 @@ module svr_ctx_regs #(
             if (!start_late_q) begin
               op_valid_o = 1'b1;
               op_o.op    = OpStart;
-              state_d    = StShadow;
+              state_d    = StIssue;
             end
           end
           KindHandoff: begin
@@ -340,7 +340,7 @@ module svr_ctx_regs #(
             if (chan.running && !chan.commit_pending && !chan.start_pending) begin
               op_valid_o = 1'b1;
               op_o.op    = OpArm;
-              state_d    = StShadow;
+              state_d    = StIssue;
             end
           end
           KindStop: begin
@@ -358,23 +358,13 @@ module svr_ctx_regs #(
             end else if (kind_q == KindSlew) begin
               state_d = StIssue;
             end else if (!chan.loops.hardware) begin
-              state_d = StShadow;
+              state_d = StIssue;
             end
           end
         endcase
       end
 
-      StAnswer: state_d = accepted_q ? StShadow : StIdle;
-
-      StShadow: begin
-        ram_req_o   = 1'b1;
-        ram_we_o    = 1'b1;
-        ram_addr_o  = ram_address(channel_q, shadow_word);
-        ram_wdata_o = shadow_data;
-        if (shadow_last) begin
-          state_d = StIssue;
-        end
-      end
+      StAnswer: state_d = accepted_q ? StIssue : StIdle;
 
       StIssue: begin
         if (cmd_ready_i) begin
@@ -401,6 +391,8 @@ module svr_ctx_regs #(
       req_q          <= '0;
       handoff_q      <= '0;
       channel_q      <= '0;
+      channel_sel_q  <= '0;
+      decoded_sel_q  <= '0;
       sample_q       <= '0;
       limit_q        <= '0;
       clear_addr_q   <= '0;
@@ -413,7 +405,6 @@ module svr_ctx_regs #(
       rsp_error_q    <= 1'b0;
       stage_mask_q   <= '0;
       accepted_q     <= 1'b0;
-      shadow_step_q  <= 1'b0;
     end else begin
       state_q      <= state_d;
       start_late_q <= start_late;
@@ -431,16 +422,19 @@ module svr_ctx_regs #(
         handoff_q     <= start_i;
         kind_q        <= KindHandoff;
         channel_q     <= start_i.channel;
+        channel_sel_q <= one_hot(start_i.channel);
         load_next_q   <= WordEpoch;
         load_last_q   <= WordEpoch;
         load_issued_q <= 1'b0;
       end else if (capture) begin
-        req_q <= reg_req_i;
+        req_q         <= reg_req_i;
+        decoded_sel_q <= one_hot(reg_req_i.addr[13:8]);
       end
 
       // Decode
       if (state_q == StDecode) begin
         channel_q     <= decoded_channel;
+        channel_sel_q <= decoded_sel_q;
         rsp_data_q    <= '0;
         rsp_error_q   <= 1'b0;
         load_issued_q <= 1'b0;
@@ -482,7 +476,7 @@ module svr_ctx_regs #(
               };
             end
             RegEpoch: rsp_data_q <= {16'd0, decoded_chan.epoch};
-            RegFlags: rsp_data_q <= {29'd0, decoded_chan.stale, 2'd0};
+            RegFlags: rsp_data_q <= {29'd0, decoded_chan.flags};
             RegControl, RegSlew, RegImmCarr, RegImmRate: ;
             default: rsp_error_q <= 1'b1;
           endcase
@@ -505,8 +499,7 @@ module svr_ctx_regs #(
 
       // Checks
       if (state_q == StCheck) begin
-        accepted_q    <= !start_late_q;
-        shadow_step_q <= 1'b0;
+        accepted_q <= !start_late_q;
         if (kind_q == KindStart) begin
           rsp_error_q <= start_late_q;
         end else if (kind_q == KindArm) begin
@@ -514,9 +507,6 @@ module svr_ctx_regs #(
         end else if (kind_q != KindHandoff && kind_q != KindStop) begin
           rsp_error_q <= cmd_gen_stale || (kind_q != KindSlew && chan.loops.hardware);
         end
-      end
-      if (state_q == StShadow) begin
-        shadow_step_q <= 1'b1;
       end
     end
   end
@@ -530,7 +520,7 @@ module svr_ctx_regs #(
 
   // TIMEBASE ACCESS
   assign timebase_write_o  = req_q.write;
-  assign timebase_index_o  = addr[4:2];
+  assign timebase_index_o  = addr[5:2];
   assign timebase_wdata_o  = req_q.wdata;
   assign timebase_strb_o   = req_q.strb;
   assign timebase_sample_o = sample_q;

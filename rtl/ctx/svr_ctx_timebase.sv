@@ -8,17 +8,19 @@ module svr_ctx_timebase #(
     input  logic                 clk,
     input  logic                 rst_n,
     output time_t                time_o,
+    output logic                 tic_next_o,    // a TIC sample starts in the next clock
     output logic                 tic_start_o,   // first clock of a TIC sample
     output logic  [ SampleW-1:0] tic_sample_o,
     output logic  [   DataW-1:0] tic_seq_o,
     output logic  [Channels-1:0] meas_en_o,
     input  logic                 access_i,
     input  logic                 write_i,
-    input  logic  [         2:0] index_i,
+    input  logic  [         3:0] index_i,
     input  logic  [   DataW-1:0] wdata_i,
     input  logic  [ DataW/8-1:0] strb_i,
     input  logic  [ SampleW-1:0] sample_i,      // sample of the access handshake
     input  logic  [   DataW-1:0] slew_drops_i,
+    input  logic  [   DataW-1:0] overruns_i,
     output logic  [   DataW-1:0] rdata_o,
     output logic                 error_o
 );
@@ -29,15 +31,16 @@ module svr_ctx_timebase #(
   localparam logic [DataW-1:0] PeriodReset = DataW'(32736);
   localparam int unsigned EnableW = 64;
 
-  typedef enum logic [2:0] {
-    RegSampleLo = 3'd0,
-    RegSampleHi = 3'd1,
-    RegTicPeriod = 3'd2,
-    RegTicCtrl = 3'd3,
-    RegTicSeq = 3'd4,
-    RegMeasEnLo = 3'd5,
-    RegMeasEnHi = 3'd6,
-    RegSlewDrops = 3'd7
+  typedef enum logic [3:0] {
+    RegSampleLo  = 4'd0,
+    RegSampleHi  = 4'd1,
+    RegTicPeriod = 4'd2,
+    RegTicCtrl   = 4'd3,
+    RegTicSeq    = 4'd4,
+    RegMeasEnLo  = 4'd5,
+    RegMeasEnHi  = 4'd6,
+    RegSlewDrops = 4'd7,
+    RegOverruns  = 4'd10
   } reg_e;
 
   logic [svr_pkg::SlotW-1:0] slot_q;
@@ -100,7 +103,7 @@ module svr_ctx_timebase #(
   always_comb begin
     rdata_o = '0;
     error_o = 1'b0;
-    unique case (index)
+    case (index)
       RegSampleLo:  rdata_o = sample_i[31:0];
       RegSampleHi:  rdata_o = {16'd0, sample_hi_q};
       RegTicPeriod: begin
@@ -112,6 +115,8 @@ module svr_ctx_timebase #(
       RegMeasEnLo:  rdata_o = meas_en_wide[31:0];
       RegMeasEnHi:  rdata_o = {16'd0, meas_en_wide[47:32]};
       RegSlewDrops: rdata_o = slew_drops_i;
+      RegOverruns:  rdata_o = overruns_i;
+      default:      ;
     endcase
   end
 
@@ -201,6 +206,7 @@ module svr_ctx_timebase #(
     time_o.tic    = tic_q;
   end
 
+  assign tic_next_o   = tic_fire;
   assign tic_start_o  = tic_start_q;
   assign tic_sample_o = tic_sample_q;
   assign tic_seq_o    = seq_q;

@@ -19,7 +19,11 @@ module svr_ctx_engine_stub #(
     input  logic                    [ 5:0] snap_rd_channel_i,
     output svr_pkg::svr_snapshot_t         snap_rd_data_o,
     input  logic                    [15:0] stage_moduli_i   [Channels],
-    input  logic                           hold_i                        // engines take no command
+    input  logic                           hold_i,                       // engines take no command
+    output logic                           dump_rd_valid_o,
+    output logic                    [ 5:0] dump_rd_channel_o,
+    input  svr_pkg::svr_dump_info_t        dump_info_i,
+    input  logic                           stale_write_i
 );
 
   import svr_pkg::*;
@@ -34,6 +38,7 @@ module svr_ctx_engine_stub #(
     int           period;
     int           phase;
     int unsigned  carr_inc;
+    int unsigned  code_inc;
     int unsigned  carr_phase;
     int unsigned  carr_cycles;
     byte unsigned gen;
@@ -42,23 +47,54 @@ module svr_ctx_engine_stub #(
     byte unsigned arm_gen;
     int           arm_period;
     int unsigned  arm_carr;
+    int unsigned  arm_rate;
     bit [7:0]     primary;
     bit [7:0]     secondary;
     bit [15:0]    moduli;
     bit [15:0]    pending_moduli;
-    int unsigned  force_carr;
-    int unsigned  force_rate;
-    int unsigned  pending_carr;
-    int unsigned  pending_rate;
     int           first_epochs;
     int           commits;
+    bit           hold_full;      // the holding register waits for its read
+    longint       read_at;        // clock of that read
+    longint       dump_cycle;     // clock the dump was made
+    longint       event_cycle;    // clock its event reaches the context unit
+    longint       prev_event_cycle;
+    bit [15:0]    dump_epoch;
+    bit           overrun;        // FLAGS[0] expected
+    bit           saturated;      // FLAGS[1] expected
+    longint       start_cycle;    // clock of the last start command
+    longint       read_cycle;     // clock before the last read became visible
   } chan_t;
+
+  // A dump info answer due two clocks after its read
+  typedef struct {
+    bit         valid;
+    int         channel;
+    longint     dump_cycle;
+    longint     event_cycle;
+    longint     prev_event_cycle;
+    bit [15:0]  epoch;
+  } info_check_t;
 
   chan_t                 chan          [Channels];
   svr_snapshot_t         snapshot      [Channels];
   bit             [15:0] tic_epoch     [Channels];
   int unsigned           tic_carr      [Channels];
   int unsigned           tic_rate      [Channels];
+  longint                cycle = 0;
+  int                    read_delay_max = 40;  // clocks a dump may wait for its read
+  bit                    make_faults = 1'b0;  // saturate now and then
+  int                    overruns = 0;
+  int                    dumps = 0;
+  int                    info_checks = 0;
+  int                    quick_dumps = 0;  // dumps made while the read before was answered
+  int                    stale_channel = -1;  // channel of the host write in progress
+  longint                start_open    [Channels];  // clock a start request of the channel began
+  bit                    counts_synced [Channels];  // a sync moved the counts since the start
+  longint                stale_cycles  [Channels][$];
+  info_check_t           info_pipe     [3];
+  logic                  read_valid_d;
+  logic           [ 5:0] read_channel_d;
   svr_eng_event_t        pipe          [ Engines] [MaxLatency];
   int unsigned           latency = 5;
   svr_chcmd_t            code_queue    [       $];
@@ -130,8 +166,9 @@ module svr_ctx_engine_stub #(
           chan[c].primary        = '0;
           chan[c].secondary      = '0;
           chan[c].pending_moduli = stage_moduli_i[c];
-          chan[c].pending_carr   = corr_cmd_i.words.carr_inc;
-          chan[c].pending_rate   = corr_cmd_i.words.code_inc;
+          chan[c].code_inc       = corr_cmd_i.words.code_inc;
+          chan[c].start_cycle    = cycle;
+          counts_synced[c]       = 1'b0;
           if (longint'(corr_cmd_i.start_sample) <= longint'(time_i.sample)) begin
             $display("ERROR stub: start for channel %0d arrived after its start sample", c);
             errors++;
@@ -143,9 +180,8 @@ module svr_ctx_engine_stub #(
           chan[c].arm_gen        = corr_cmd_i.gen;
           chan[c].arm_period     = period_of(corr_cmd_i.words.code_inc);
           chan[c].arm_carr       = corr_cmd_i.words.carr_inc;
+          chan[c].arm_rate       = corr_cmd_i.words.code_inc;
           chan[c].pending_moduli = stage_moduli_i[c];
-          chan[c].pending_carr   = corr_cmd_i.words.carr_inc;
-          chan[c].pending_rate   = corr_cmd_i.words.code_inc;
         end
         CmdStop: begin
           chan[c].running       = 1'b0;
@@ -154,16 +190,106 @@ module svr_ctx_engine_stub #(
           chan[c].gen           = corr_cmd_i.gen;
         end
         CmdImmCarr: begin
-          chan[c].carr_inc   = corr_cmd_i.words.carr_inc;
-          chan[c].force_carr = corr_cmd_i.words.carr_inc;
+          chan[c].carr_inc = corr_cmd_i.words.carr_inc;
         end
         CmdImmCode: begin
-          chan[c].force_rate = corr_cmd_i.words.code_inc;
+          chan[c].code_inc = corr_cmd_i.words.code_inc;
         end
         default: ;
       endcase
     end
   end
+
+  // DUMPS
+  // A dump finds the holding register free or is an overrun. Each dump stands
+  // for a loop update, so the NCO words move. The holding register is read
+  // by the loop side at a random time after the dump's event has reached the
+  // context unit.
+  task automatic make_dump(int c, inout svr_eng_event_t engine_event);
+    if (chan[c].hold_full) begin
+      engine_event.overrun = 1'b1;
+      chan[c].overrun = 1'b1;
+      overruns++;
+      return;
+    end
+    dumps++;
+    if (cycle - chan[c].read_cycle <= 2) quick_dumps++;
+    engine_event.dump = 1'b1;
+    if (make_faults && $urandom % 16 == 0) begin
+      engine_event.saturated = 1'b1;
+      chan[c].saturated = 1'b1;
+    end
+    chan[c].carr_inc += 32'h0000_0113;
+    chan[c].code_inc += 32'h0001_0000;
+    chan[c].hold_full        = 1'b1;
+    chan[c].dump_cycle       = cycle;
+    chan[c].prev_event_cycle = chan[c].event_cycle;
+    chan[c].event_cycle      = cycle + longint'(latency) + 1;
+    chan[c].read_at          = chan[c].event_cycle + longint'($urandom % (read_delay_max + 1));
+    chan[c].dump_epoch       = {chan[c].secondary, chan[c].primary};
+  endtask
+
+  // One read a clock, the lowest channel due first. The read frees the
+  // holding register for the next clock's samples. The answer seen in the
+  // clock ending now belongs to the read issued three edges ago, which was
+  // visible two clocks before. A stale write counts for a dump when the
+  // context unit refused it in a clock from the previous dump's event to the
+  // clock before this one's.
+  task automatic serve_dump_reads();
+    int picked = -1;
+    if (info_pipe[2].valid) begin
+      automatic info_check_t expected = info_pipe[2];
+      automatic int c = expected.channel;
+      automatic bit stale = 1'b0;
+      foreach (stale_cycles[c][k]) begin
+        if (stale_cycles[c][k] >= expected.prev_event_cycle &&
+            stale_cycles[c][k] < expected.event_cycle) begin
+          stale = 1'b1;
+        end
+      end
+      info_checks++;
+      if (dump_info_i.stale_write !== stale) begin
+        $display("ERROR stub: dump info of channel %0d has stale %0b, expected %0b", c,
+                 dump_info_i.stale_write, stale);
+        errors++;
+      end
+      // A dump of the previous use that the context unit takes after it has
+      // applied a start has the counts the start left, so it is not checked
+      if (!counts_synced[c] && !(expected.event_cycle >= start_open[c] &&
+            (chan[c].start_cycle < start_open[c] || expected.dump_cycle <= chan[c].start_cycle)) &&
+          {dump_info_i.secondary, dump_info_i.primary} !== expected.epoch) begin
+        $display("ERROR stub: dump info of channel %0d has counts %h, expected %h", c,
+                 {dump_info_i.secondary, dump_info_i.primary}, expected.epoch);
+        errors++;
+      end
+    end
+    if (stale_write_i && stale_channel >= 0) stale_cycles[stale_channel].push_back(cycle);
+
+    for (int c = Channels - 1; c >= 0; c--) begin
+      if (chan[c].hold_full && chan[c].read_at <= cycle) picked = c;
+    end
+    info_pipe[2] = info_pipe[1];
+    info_pipe[1] = info_pipe[0];
+    info_pipe[0] = '{default: 0};
+    read_valid_d   <= picked >= 0;
+    read_channel_d <= (picked >= 0) ? 6'(picked) : '0;
+    if (picked >= 0) begin
+      chan[picked].hold_full  = 1'b0;
+      chan[picked].read_cycle = cycle;
+      info_pipe[0] = '{
+          valid: 1'b1,
+          channel: picked,
+          dump_cycle: chan[picked].dump_cycle,
+          event_cycle: chan[picked].event_cycle,
+          prev_event_cycle: chan[picked].prev_event_cycle,
+          epoch: chan[picked].dump_epoch
+      };
+    end
+    cycle++;
+  endtask
+
+  assign dump_rd_valid_o   = read_valid_d;
+  assign dump_rd_channel_o = read_channel_d;
 
   // SAMPLES
   // Each channel runs in its engine's clock of its slot. The start sample
@@ -177,6 +303,13 @@ module svr_ctx_engine_stub #(
         end
         event_o[e] <= '0;
       end
+      for (int c = 0; c < Channels; c++) begin
+        chan[c] = '{default: 0};
+      end
+      for (int stage = 0; stage < 3; stage++) begin
+        info_pipe[stage] = '{default: 0};
+      end
+      read_valid_d <= 1'b0;
     end else begin
       for (int e = 0; e < Engines; e++) begin
         automatic int c = e * SlotsPerSample + int'(time_i.slot);
@@ -210,21 +343,18 @@ module svr_ctx_engine_stub #(
               engine_event.committed               = 1'b1;
               {chan[c].secondary, chan[c].primary} = '0;
               chan[c].moduli                       = chan[c].pending_moduli;
-              chan[c].force_carr                   = chan[c].pending_carr;
-              chan[c].force_rate                   = chan[c].pending_rate;
             end else begin
-              engine_event.dump = 1'b1;
               {chan[c].secondary, chan[c].primary} =
                   advance({chan[c].secondary, chan[c].primary}, chan[c].moduli);
+              make_dump(c, engine_event);
               if (chan[c].commit_armed && n >= chan[c].arm_sample + Guard) begin
                 engine_event.committed = 1'b1;
                 chan[c].commit_armed   = 1'b0;
                 chan[c].gen            = chan[c].arm_gen;
                 chan[c].period         = chan[c].arm_period;
                 chan[c].carr_inc       = chan[c].arm_carr;
+                chan[c].code_inc       = chan[c].arm_rate;
                 chan[c].moduli         = chan[c].pending_moduli;
-                chan[c].force_carr     = chan[c].pending_carr;
-                chan[c].force_rate     = chan[c].pending_rate;
                 chan[c].commits++;
               end
             end
@@ -244,9 +374,11 @@ module svr_ctx_engine_stub #(
           snapshot[c].carr_cycles = chan[c].carr_cycles;
           snapshot[c].gen         = chan[c].gen;
           snapshot[c].running     = chan[c].running;
+          snapshot[c].carr_inc    = chan[c].carr_inc;
+          snapshot[c].code_inc    = chan[c].code_inc;
           tic_epoch[c]            = {chan[c].secondary, chan[c].primary};
-          tic_carr[c]             = chan[c].force_carr;
-          tic_rate[c]             = chan[c].force_rate;
+          tic_carr[c]             = chan[c].carr_inc;
+          tic_rate[c]             = chan[c].code_inc;
         end
 
         for (int stage = MaxLatency - 1; stage > 0; stage--) begin
@@ -255,6 +387,7 @@ module svr_ctx_engine_stub #(
         pipe[e][0] = engine_event;
         event_o[e] <= pipe[e][latency-1];
       end
+      serve_dump_reads();
     end
   end
 
@@ -275,6 +408,8 @@ module svr_ctx_engine_stub #(
       end
     end
     for (int c = 0; c < Channels; c++) begin
+      start_open[c] = 0;
+      counts_synced[c] = 1'b0;
       chan[c]     = '{default: 0};
       snapshot[c] = '0;
     end

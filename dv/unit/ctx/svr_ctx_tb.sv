@@ -62,6 +62,10 @@ module svr_ctx_tb #(
   svr_rec_beat_t                         rec_beat;
   logic                                  stale_write;
   logic                                  tic;
+  logic           [   RecDropW-1:0]      rec_drop;
+  logic                                  dump_rd_valid;
+  logic           [   ChannelW-1:0]      dump_rd_channel;
+  svr_dump_info_t                        dump_info;
   logic           [           15:0]      stage_moduli         [Channels];
   logic                                  hold_engines = 1'b0;
 
@@ -106,6 +110,10 @@ module svr_ctx_tb #(
       .rec_valid_o      (rec_valid),
       .rec_ready_i      (rec_ready),
       .rec_beat_o       (rec_beat),
+      .rec_drop_o       (rec_drop),
+      .dump_rd_valid_i  (dump_rd_valid),
+      .dump_rd_channel_i(dump_rd_channel),
+      .dump_info_o      (dump_info),
       .stale_write_o    (stale_write),
       .tic_o            (tic)
   );
@@ -127,7 +135,11 @@ module svr_ctx_tb #(
       .snap_rd_channel_i(snap_rd_channel),
       .snap_rd_data_o   (snap_rd_data),
       .stage_moduli_i   (stage_moduli),
-      .hold_i           (hold_engines)
+      .hold_i           (hold_engines),
+      .dump_rd_valid_o  (dump_rd_valid),
+      .dump_rd_channel_o(dump_rd_channel),
+      .dump_info_i      (dump_info),
+      .stale_write_i    (stale_write)
   );
 
   // BOOKKEEPING
@@ -141,6 +153,7 @@ module svr_ctx_tb #(
   int                            tic_pulses = 0;
   bit                            hold_reseed = 1'b0;
   int                            rec_stall = 0;
+  bit                            rec_hold = 1'b0;
   byte unsigned                  gen_exp            [Channels];
   bit                            hw_exp             [Channels];
 
@@ -161,6 +174,13 @@ module svr_ctx_tb #(
   longint                        cycle = 0;
   longint                        tic_cycle = 0;
   longint                        drain_max = 0;
+
+  // Records of TICs cut short by the next TIC, by TIC sequence
+  bit                            busy_mode = 1'b0;
+  int unsigned                   busy_seq = 0;
+  int                            busy_enabled       [int unsigned];
+  int                            busy_received      [int unsigned];
+  int                            busy_dropped       [int unsigned];
 
   task automatic check(bit condition, string what);
     checks++;
@@ -190,7 +210,9 @@ module svr_ctx_tb #(
 
   always @(negedge clk) begin
     reseed_ready <= !hold_reseed && ($urandom % 3 != 0);
-    if (rec_stall > 0) begin
+    if (rec_hold) begin
+      rec_ready <= 1'b0;
+    end else if (rec_stall > 0) begin
       rec_stall--;
       rec_ready <= 1'b0;
     end else if ($urandom % 40 == 0) begin
@@ -205,6 +227,21 @@ module svr_ctx_tb #(
   always @(posedge clk) cycle++;
 
   always @(posedge clk) begin
+    if (rst_n && rec_drop != '0) begin
+      if (busy_mode) begin
+        if (!busy_dropped.exists(busy_seq - 1)) busy_dropped[busy_seq-1] = 0;
+        busy_dropped[busy_seq-1] += int'(rec_drop);
+      end else begin
+        check(1'b0, $sformatf("%0d measurement records dropped", rec_drop));
+      end
+    end
+    if (rst_n && tic && busy_mode) begin
+      busy_seq++;
+      busy_enabled[busy_seq]  = $countones(meas_en_exp);
+      busy_received[busy_seq] = 0;
+      busy_dropped[busy_seq]  = 0;
+      tic_cycle               = cycle;
+    end
     if (rst_n && tic) begin
       tic_pulses++;
       if (tic_check) begin
@@ -242,6 +279,20 @@ module svr_ctx_tb #(
     int c = -1;
     svr_snapshot_t snap;
     records_total++;
+    if (busy_mode) begin
+      int unsigned seq = rec_words[10];
+      c = int'(rec_words[0][11:4]);
+      check(busy_received.exists(seq) && c < Channels && meas_en_exp[c], $sformatf(
+            "record of channel %0d with TIC sequence %0d", c, seq));
+      if (busy_received.exists(seq)) busy_received[seq]++;
+      if (seq == busy_seq && c < Channels) begin
+        check(rec_words[4] == 32'(u_stub.snapshot[c].chip) &&
+                  rec_words[8] == u_stub.tic_carr[c] && rec_words[9] == u_stub.tic_rate[c],
+              $sformatf("record of channel %0d in a cut TIC", c));
+      end
+      if (cycle - tic_cycle > drain_max) drain_max = cycle - tic_cycle;
+      return;
+    end
     for (int k = Channels - 1; k >= 0; k--) begin
       if (tic_pending[k]) c = k;
     end
@@ -280,6 +331,8 @@ module svr_ctx_tb #(
                             input logic [3:0] strb, output logic [31:0] rdata, output bit error,
                             input longint at_sample = -1, output longint handshake_sample,
                             input int at_slot = -1);
+    bit start_access;
+    longint opened_before;
     @(negedge clk);
     while (!(reg_req_ready && (at_sample < 0 || longint'(now.sample) == at_sample) &&
              (at_slot < 0 || int'(now.slot) == at_slot))) begin
@@ -288,6 +341,13 @@ module svr_ctx_tb #(
         at_sample = -1;
       end
       @(negedge clk);
+    end
+    u_stub.stale_channel = (addr[19:14] == 6'b00_0010) ? int'(addr[13:8]) : -1;
+    start_access = write && addr[19:14] == 6'b00_0010 && addr[7:0] == 8'h28 && wdata[0] &&
+                   int'(addr[13:8]) < Channels;
+    if (start_access) begin
+      opened_before = u_stub.start_open[addr[13:8]];
+      u_stub.start_open[addr[13:8]] = u_stub.cycle;
     end
     reg_req_valid = 1'b1;
     reg_req.write = write;
@@ -305,6 +365,7 @@ module svr_ctx_tb #(
     end
     rdata = reg_rsp.rdata;
     error = reg_rsp.error;
+    if (start_access && error) u_stub.start_open[addr[13:8]] = opened_before;
     if ($test$plusargs("trace_regs")) begin
       $display("%0t reg %s %h data %h strb %h -> %h err %0d (sample %0d)", $time,
                write ? "W" : "R", addr, wdata, strb, rdata, error, handshake_sample);
@@ -496,6 +557,9 @@ module svr_ctx_tb #(
     sync.primary  = primary;
     sync.bit_sync = bit_sync;
     sync.sec_sync = secondary_sync;
+    // The stub does not follow a sync's count, so the dump counts of the
+    // channel go unchecked until its next start
+    u_stub.counts_synced[c] = 1'b1;
     while (!sync_ready) @(negedge clk);
     @(posedge clk);
     #1;
@@ -506,9 +570,12 @@ module svr_ctx_tb #(
                          output longint handshake);
     int  waited = 0;
     time handshake_time;
+    longint opened_before;
     @(negedge clk);
     while (!start_ready) @(negedge clk);
     handshake                  = longint'(now.sample);
+    opened_before              = u_stub.start_open[c];
+    u_stub.start_open[c]       = u_stub.cycle;
     start_valid                = 1'b1;
     start_req                  = '0;
     start_req.channel          = ChannelW'(c);
@@ -536,6 +603,7 @@ module svr_ctx_tb #(
     check(answer_time - handshake_time == 5 * ClockPeriod, $sformatf(
           "handoff answered %0t after its handshake", answer_time - handshake_time));
     answer = (answer_log.size() > 0) ? answer_log.pop_front() : '0;
+    if (!answer.accepted) u_stub.start_open[c] = opened_before;
   endtask
 
   // TESTS
@@ -599,6 +667,12 @@ module svr_ctx_tb #(
     reg_read(chan_addr(0, 'h48), data, 1'b1);
     reg_write(chan_addr(2, 'h7C), 32'h1, 1'b1);
     reg_read(TimebaseBase + 20'h020, data, 1'b1);
+    reg_write(TimebaseBase + 20'h024, 32'h1, 1'b1);
+    reg_read(TimebaseBase + 20'h02C, data, 1'b1);
+    reg_read(TimebaseBase + 20'h040, data, 1'b1);
+    expect_read(TimebaseBase + 20'h028, 32'd0);
+    reg_write(TimebaseBase + 20'h028, 32'hFFFF_FFFF);
+    expect_read(TimebaseBase + 20'h028, 32'd0);
     reg_write(TimebaseBase + 20'h800, 32'h1, 1'b1);
     reg_read(20'h0_0000, data, 1'b1);
 
@@ -1137,6 +1211,132 @@ module svr_ctx_tb #(
     check(!rec_valid && !corr_cmd_valid && !reseed_valid, "traffic after reset");
   endtask
 
+  // A second start while the first still waits for its sample replaces it
+  task automatic test_second_start();
+    int c = (Channels > 7) ? 7 : 1;
+    longint first_sample;
+    longint second_sample;
+    int epochs;
+    $display("second start while a start waits");
+    start_channel(c, 40, 1'b0, 16'h0305, 3, 3000, first_sample);
+    expect_read(chan_addr(c, 'h2C), status_word(c) | 32'h5, 32'h0001_FFFF);
+    start_channel(c, 24, 1'b0, 16'h0305, 5, 200, second_sample);
+    check(second_sample < first_sample, "second start not ahead of the first");
+    expect_read(chan_addr(c, 'h2C), status_word(c) | 32'h5, 32'h0001_FFFF);
+    check(u_stub.chan[c].start_sample == second_sample && u_stub.chan[c].period == 24,
+          "the engine does not wait for the second start");
+    epochs = u_stub.chan[c].first_epochs;
+    wait_first_epoch(c);
+    check(u_stub.chan[c].first_epochs == epochs + 1, "second start gave no first epoch");
+    expect_read(chan_addr(c, 'h2C), status_word(c) | 32'h1, 32'h0001_FFFF);
+    expect_read(chan_addr(c, 'h40), 32'd0);
+    wait_sample(first_sample + 10);
+    check(u_stub.chan[c].first_epochs == epochs + 1 && u_stub.chan[c].period == 24,
+          "the first start loaded the channel");
+  endtask
+
+  // The record port stalls across the next TIC at the shortest period. The
+  // records of the cut TIC that are not sent are reported on rec_drop_o, so
+  // each TIC's records are sent or counted exactly once.
+  task automatic test_tic_busy();
+    logic [31:0] data;
+    bit error;
+    longint handshake;
+    int cut = 0;
+    int waited = 0;
+    $display("TIC that finds the collector busy");
+    reg_write(TimebaseBase + 20'h008, 32'd1024);
+    reg_write(TimebaseBase + 20'h014, 32'hFFFF_FFFF);
+    reg_write(TimebaseBase + 20'h018, 32'h0000_FFFF);
+    meas_en_exp = '1;
+    busy_seq    = 0;
+    busy_mode   = 1'b1;
+    reg_access(1'b1, TimebaseBase + 20'h00C, 32'h1, 4'hF, data, error, -1, handshake);
+
+    // TIC 1 drains. TIC 2 stalls after its first records and the stall
+    // lasts past TIC 3, whose records then drain, like those of TIC 4.
+    while (busy_seq < 2 && waited < 20000) begin
+      @(posedge clk);
+      waited++;
+    end
+    while (!(rec_valid && rec_ready) && waited < 20000) begin
+      @(posedge clk);
+      waited++;
+    end
+    wait_clocks(Channels > 3 ? 9 : 2);
+    rec_hold = 1'b1;
+    while (busy_seq < 3 && waited < 20000) begin
+      @(posedge clk);
+      waited++;
+    end
+    wait_clocks(100);
+    rec_hold = 1'b0;
+    while (busy_seq < 5 && waited < 40000) begin
+      @(posedge clk);
+      waited++;
+    end
+    reg_write(TimebaseBase + 20'h00C, 32'h0);
+    wait_clocks(1000);
+    busy_mode = 1'b0;
+    check(waited < 40000, "TICs of the busy test did not come");
+    for (int unsigned seq = 1; seq <= 4; seq++) begin
+      check(busy_received.exists(seq) && busy_enabled[seq] == busy_received[seq] + busy_dropped[seq],
+            $sformatf("TIC %0d: %0d records enabled, %0d sent, %0d reported dropped", seq,
+                      busy_enabled[seq], busy_received[seq], busy_dropped[seq]));
+      cut += busy_dropped[seq];
+    end
+    check(cut > 0, "no record of the stalled TIC was dropped");
+    $display("busy TIC: %0d records cut short and reported", cut);
+    reg_write(TimebaseBase + 20'h014, 32'h0);
+    reg_write(TimebaseBase + 20'h018, 32'h0);
+    meas_en_exp = '0;
+  endtask
+
+  // Overruns and saturations set their FLAGS bits, overruns are counted, and
+  // every dump read is answered with the dump's counts and stale flag.
+  task automatic test_flags();
+    logic [31:0] overruns_read;
+    logic [31:0] data;
+    bit error;
+    longint handshake;
+    int overruns_before;
+    int flagged = 0;
+    $display("overrun and saturation flags");
+    reg_read(TimebaseBase + 20'h028, overruns_read);
+    overruns_before = u_stub.overruns;
+    for (int c = 0; c < Channels; c++) begin
+      reg_write(chan_addr(c, 'h44), 32'h7);
+      u_stub.chan[c].overrun   = 1'b0;
+      u_stub.chan[c].saturated = 1'b0;
+    end
+    u_stub.make_faults    = 1'b1;
+    u_stub.read_delay_max = 400;
+    wait_clocks(6000);
+    u_stub.make_faults    = 1'b0;
+    u_stub.read_delay_max = 40;
+    wait_clocks(1500);
+    for (int c = 0; c < Channels; c++) begin
+      logic [31:0] expected = {30'd0, u_stub.chan[c].saturated, u_stub.chan[c].overrun};
+      expect_read(chan_addr(c, 'h44), expected, 32'h3);
+      if (expected != 0) flagged++;
+    end
+    expect_read(TimebaseBase + 20'h028, overruns_read + 32'(u_stub.overruns - overruns_before));
+    check(u_stub.overruns > overruns_before, "no overrun in the flag test");
+    $display("flags: %0d overruns, %0d channels flagged, %0d dump reads answered, %0d dumps in the clocks after a read",
+             u_stub.overruns - overruns_before, flagged, u_stub.info_checks, u_stub.quick_dumps);
+
+    // Write one to clear, bit by bit, and only with byte strobe 0
+    for (int c = 0; c < Channels; c++) begin
+      logic [31:0] expected = {30'd0, u_stub.chan[c].saturated, u_stub.chan[c].overrun};
+      reg_access(1'b1, chan_addr(c, 'h44), 32'h3, 4'b1110, data, error, -1, handshake);
+      expect_read(chan_addr(c, 'h44), expected, 32'h3);
+      reg_write(chan_addr(c, 'h44), 32'h1);
+      expect_read(chan_addr(c, 'h44), expected & 32'h2, 32'h3);
+      reg_write(chan_addr(c, 'h44), 32'h2);
+      expect_read(chan_addr(c, 'h44), 32'h0, 32'h3);
+    end
+  endtask
+
   // Drain the expected commands so later checks start clean
   task automatic flush_logs();
     wait_clocks(200);
@@ -1174,6 +1374,11 @@ module svr_ctx_tb #(
     flush_logs();
     test_stale_in_queue();
     flush_logs();
+    test_second_start();
+    flush_logs();
+    test_flags();
+    test_tic_busy();
+    flush_logs();
     test_reset_in_traffic();
 
     check(u_stub.errors == 0, $sformatf("engine stub found %0d errors", u_stub.errors));
@@ -1182,6 +1387,9 @@ module svr_ctx_tb #(
     $display("svr_ctx_tb: %0d TIC records of the aligned channels with a nonzero count",
              epoch_hits);
     $display("svr_ctx_tb: longest drain %0d clocks from the TIC to its last record", drain_max);
+    $display("svr_ctx_tb: %0d dump reads answered, %0d overruns", u_stub.info_checks,
+             u_stub.overruns);
+    check(u_stub.info_checks > 0, "no dump read was answered");
     if (errors == 0) begin
       $display("PASS");
       $finish;
