@@ -450,13 +450,12 @@ record writer, which stores them in an on-chip buffer of 128 record slots of
   those dropped while the ring is disabled are each added to ``LOST``.
   Writing ``CTRL[0]`` with 1 clears ``STATUS[0]`` and resumes at
   ``WR_INDEX``, so the next record is written into the failed slot.
-
 * A producer that drops records before they reach the record writer reports
   their number in that clock. It is added to the ring's ``LOST``, which shows
   it two clocks later, and sets ``IRQ_STATUS[7]`` like a drop in the record
-  writer. The
-  loop unit reports the dump records that find its record buffer full, and
-  ``svr_ctx`` the measurement records of a TIC cut short by the next TIC.
+  writer. The loop unit reports the dump records that find its record buffer
+  full, and ``svr_ctx`` the measurement records of a TIC cut short by the
+  next TIC.
 
 Every record of a ring is therefore either published once or counted once in
 that ring's ``LOST``.
