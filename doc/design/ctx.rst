@@ -251,8 +251,12 @@ stop flag, a sync without its generation check, an immediate write accepted
 in hardware mode, the TIC period off by one, the enable reload ignoring the
 slot, and a port ready during the RAM clear.
 
-On this revision, faults planted for the new features were caught: record
-word 8 forced to zero.
+On this revision, faults planted in copies of the RTL for the new features
+were all caught, each by the run named: record word 8 forced to zero
+(16 engines, seed 1), and on 2 engines, seed 7, the dump stale flag never
+set, the dump counts taken before the dump's epoch, no dropped record
+reported at a TIC, ``FLAGS[0]`` never set, ``FLAGS[1]`` never set, and
+``OVERRUNS`` never counting.
 
 The testbench has no reference model: the expected values come from the
 stub's own reading of the specification. Its cases have not been checked

@@ -130,6 +130,9 @@ upstream_drops     records dropped upstream in bursts of up to 48 (measurement) 
                    alone, with traffic, with full rings and on a disabled ring
 =================  ==================================================================
 
+A copy of the RTL that leaves the upstream count out of ``LOST`` fails the
+default build's run of seed 1 on the writer's lost-count assertion.
+
 The formal check ``svr_rec.sby`` runs ``svr_rec_writer`` with ``svr_rec_axi``
 at 4 slots, 2 outstanding bursts, records of 2, 1 and 1 beats, 10-bit indices
 and 4 KB rings, with the record buffer stubbed, against free record streams
