@@ -98,8 +98,10 @@ and clock on ``rec_drop_i``. The count is registered on entry and added to
 that clock, so ``LOST`` rises by up to 49 at once and raises the lost
 interrupt like any other loss.
 
-``make synth`` meets the clock on the unit. The worst path is the record
-buffer read into the W data register, with 1.06 ns of plain slack.
+``make -C syn synth UNITS=host JOBS=1`` meets the clock on the unit, with
+1.350 ns of plain slack and 1.344 ns after fanout repair, both on the path
+from ``rec_valid_i`` into a ring queue's head. The worst register path is
+the record buffer read into the W data register, with 1.833 ns.
 
 Verification
 ~~~~~~~~~~~~
