@@ -155,11 +155,14 @@ are the assertions of the writer, the burst side and ``svr_rec_ring``:
 =========  ================  ===================================================
 task       engine            result
 =========  ================  ===================================================
-``bmc``    ``abc bmc3``      pass, bounded to depth 17 (16 clocks after reset)
+``bmc``    ``abc bmc3``      pass, bounded to depth 17 (16 clocks after reset),
+                             rerun with the upstream drop input
 ``cover``  ``smtbmc yices``  every cover reached by step 15 (error stop, doomed
-                             burst, flush, second publish, full buffer, full ring)
+                             burst, flush, second publish, full buffer, full
+                             ring), rerun with the upstream drop input
 ``prove``  ``abc pdr``       not decided: 38 of 75 assertions proved unbounded,
                              among them the ``WR_INDEX`` rule of every ring,
                              the others (slot ownership, order, accounting)
-                             open after 30 minutes, so the task fails
+                             open after 30 minutes, so the task fails. Not
+                             rerun with the upstream drop input
 =========  ================  ===================================================
