@@ -886,6 +886,39 @@ task automatic test_dfe_requant();
   final_ring(0);
 endtask
 
+// A second start while the first still waits for its sample replaces it, and a
+// dump burst of every channel leaves FLAGS[1:0] and OVERRUNS at zero
+task automatic test_second_start();
+  chan_cfg_t cfg;
+  logic [31:0] data;
+  longint now_period;
+  bring_up();
+  ring_setup(0, 32'h1000_0000, 18);
+  load_random_code(63, 1000, 128);
+  load_random_code(62, 2000, 128);
+  release_input();
+  cfg = '{slot: 62, modulation: 1, band: 0, carr_inc: 32'h0222_2222, code_inc: Bpsk10Rate,
+          early_late: 1024, very: 2048, epoch_modulus: 'h0101, loop: 0};
+  now_period = period_now();
+  stage_channel(0, cfg);
+  start_channel(0, now_period + 6000, 7, 0);
+  rd(chan_reg(0, 'h2C), data);
+  if (!data[2]) fail("STATUS[2] clear after the first start");
+  start_fast_channels(Channels);
+  rd(chan_reg(0, 'h2C), data);
+  if (!data[2]) fail("STATUS[2] clear after the second start");
+  run_and_check(60000, 20000);
+  rd(chan_reg(0, 'h2C), data);
+  if (data[2]) fail("STATUS[2] still set after the second start ran");
+  rd(20'h0_1028, data);
+  if (data != 0) fail($sformatf("OVERRUNS %0d after the dump bursts", data));
+  for (int c = 0; c < Channels; c++) begin
+    rd(chan_reg(c, 'h44), data);
+    if (data[1:0] != 0) fail($sformatf("FLAGS %0h of channel %0d", data, c));
+  end
+  final_ring(0);
+endtask
+
 // DISPATCH
 `SVR_TEST(regs)
 `SVR_TEST(regs_timebase_gap)
@@ -911,3 +944,4 @@ endtask
 `SVR_TEST(stop)
 `SVR_TEST(dfe_requant)
 `SVR_TEST(engines_fast)
+`SVR_TEST(second_start)
