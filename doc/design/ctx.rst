@@ -65,12 +65,15 @@ events are registered once in ``svr_ctx`` with their compare against the TIC
 sample, so a channel sees an event one clock after the engine reports it.
 The register block selects a channel's state by one-hot registers and names
 the channel of an operation the same way, so no address flop drives the
-select of all 48 states. Each channel
-holds one reseed request. A start, a commit epoch or a stop sets it, and a
-round-robin arbiter moves one request per clock into the output register.
-The message carries the state at that moment (channel, generation, loop
-settings, ``stop`` when the channel is not running), so requests that meet
-before the message leaves merge into one.
+select of all 48 states.
+
+Each channel holds one reseed request. A start, a commit epoch or a stop sets
+it, and a round-robin arbiter moves one request per clock into the output
+register. The message carries the state at that moment (channel, generation,
+loop settings, ``stop`` when the channel is not running), so requests that
+meet before the message leaves merge into one. A second start while a start
+waits for its sample bumps the generation again and restarts the fence, and
+the channel waits for the first epoch of the later start.
 
 Commands
 ~~~~~~~~
