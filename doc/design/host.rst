@@ -92,8 +92,16 @@ doomed records still queued are discarded from the head of the list at one
 per clock, each counted lost, without a burst. The issue index returns to
 ``WR_INDEX``. The writer does not wait for bursts in flight before a reset.
 
-``make synth`` meets the clock on the unit. The worst path is the record
-buffer read into the W data register, with 1.06 ns of plain slack.
+Records that a producer drops before the writer arrive as a count per ring
+and clock on ``rec_drop_i``. The count is registered on entry and added to
+``LOST`` together with the writer's own drops, flushes and failed bursts of
+that clock, so ``LOST`` rises by up to 49 at once and raises the lost
+interrupt like any other loss.
+
+``make -C syn synth UNITS=host JOBS=1`` meets the clock on the unit, with
+1.350 ns of plain slack and 1.344 ns after fanout repair, both on the path
+from ``rec_valid_i`` into a ring queue's head. The worst register path is
+the record buffer read into the W data register, with 1.833 ns.
 
 Verification
 ~~~~~~~~~~~~
@@ -120,12 +128,18 @@ interrupts         every source, masking, clear in the cycle of a fire
 reset_burst        reset inside a W burst with the memory port reset, access in
                    the first clock after reset
 reset_quiesced     rings disabled and idle, then the block reset alone
+upstream_drops     records dropped upstream in bursts of up to 48 (measurement) or 4,
+                   alone, with traffic, with full rings and on a disabled ring
 =================  ==================================================================
+
+A copy of the RTL that leaves the upstream count out of ``LOST`` fails the
+default build's run of seed 1 on the writer's lost-count assertion.
 
 The formal check ``svr_rec.sby`` runs ``svr_rec_writer`` with ``svr_rec_axi``
 at 4 slots, 2 outstanding bursts, records of 2, 1 and 1 beats, 10-bit indices
 and 4 KB rings, with the record buffer stubbed, against free record streams
-and a free AXI slave that only keep their protocols. Software is modelled by
+and a free AXI slave that only keep their protocols, and with a free upstream
+drop of zero or one record per ring and clock. Software is modelled by
 a read index that lags the write index by zero entries or by two, one or no
 entries short of the ring size, and by free ``CTRL`` writes. The properties
 are the assertions of the writer, the burst side and ``svr_rec_ring``:
@@ -134,18 +148,21 @@ are the assertions of the writer, the burst side and ``svr_rec_ring``:
 * records of a ring are published in production order, none twice and none
   skipped unless an error doomed it,
 * accepted records equal published plus lost plus held records, and ``LOST``
-  equals dropped plus lost held records,
+  equals dropped (in the writer and upstream) plus lost held records,
 * ``WR_INDEX`` moves only on an OKAY response, by one,
 * the AXI and stream handshake and burst rules.
 
 =========  ================  ===================================================
 task       engine            result
 =========  ================  ===================================================
-``bmc``    ``abc bmc3``      pass, bounded to depth 17 (16 clocks after reset)
+``bmc``    ``abc bmc3``      pass, bounded to depth 17 (16 clocks after reset),
+                             rerun with the upstream drop input
 ``cover``  ``smtbmc yices``  every cover reached by step 15 (error stop, doomed
-                             burst, flush, second publish, full buffer, full ring)
+                             burst, flush, second publish, full buffer, full
+                             ring), rerun with the upstream drop input
 ``prove``  ``abc pdr``       not decided: 38 of 75 assertions proved unbounded,
                              among them the ``WR_INDEX`` rule of every ring,
                              the others (slot ownership, order, accounting)
-                             open after 30 minutes, so the task fails
+                             open after 30 minutes, so the task fails. Not
+                             rerun with the upstream drop input
 =========  ================  ===================================================
