@@ -105,8 +105,7 @@ SLVERR and changes nothing. Registers of channels and bands that the build
 lacks read as zero, and a write to them answers SLVERR. Addresses outside the
 blocks and absent channels and bands are answered by the host port without
 reaching a unit. A write to a read-only register is ignored and answers
-OKAY, in every block. ``WR_INDEX`` of the rings is the one exception and
-answers SLVERR.
+OKAY, in every block.
 
 .. include:: interface/host.rst
 
@@ -496,7 +495,7 @@ immediate write in hardware mode        SLVERR, no effect
 ``TIC_PERIOD`` below 1,024              SLVERR, no effect
 ``SIZE`` out of range, ``BASE`` or      SLVERR, no effect
 ``SIZE`` while the ring is enabled or
-busy, any write of ``WR_INDEX``
+busy
 refused search submit                   SLVERR, ``REFUSALS``, ``REASON``, ``ERROR[3]``
 full ring or record buffer              record dropped, ``LOST`` incremented, interrupt
 AXI error response                      ring stopped at the failed slot, records counted lost
@@ -515,5 +514,5 @@ holding register overrun                newer dump dropped, flag in the next dum
                                         interrupt
 second start while a start waits for    the later start replaces the earlier one
 its sample
-write to a read-only register           ignored, OKAY (``WR_INDEX``: SLVERR)
+write to a read-only register           ignored, OKAY
 ======================================  ========================================================

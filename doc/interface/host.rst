@@ -88,8 +88,8 @@ Access rules
 ~~~~~~~~~~~~
 
 * An address with bits [1:0] not zero answers SLVERR.
-* A write to a read-only register of this page is ignored and answers OKAY,
-  except ``WR_INDEX``, which answers SLVERR.
+* A write to a read-only register of this page, ``WR_INDEX`` included, is
+  ignored and answers OKAY.
 * A write of ``BASE`` or ``SIZE`` while the ring is enabled or not idle, and a
   ``SIZE`` outside 12 to 24, answers SLVERR and changes nothing.
 * A read and a write that complete their address and data phases in the same

@@ -155,8 +155,8 @@ module svr_host_regs #(
 
   // READ MUX AND ACCESS CHECKS
   // BASE and SIZE move only while the ring is disabled and idle, because a
-  // burst in flight was addressed with the old values. WR_INDEX is never
-  // written. Other read-only registers ignore writes.
+  // burst in flight was addressed with the old values. Read-only registers,
+  // WR_INDEX among them, ignore writes.
   always_comb begin
     logic [DataW-1:0] new_size;
     read_data   = '0;
@@ -177,10 +177,7 @@ module svr_host_regs #(
         end
         OffRecSize: read_data = DataW'(RecBytes[ring_sel]);
         OffCtrl: read_data = DataW'(ring_enable_i[ring_sel]);
-        OffWrIndex: begin
-          read_data   = ring_wr_index_i[ring_sel];
-          write_error = 1'b1;
-        end
+        OffWrIndex: read_data = ring_wr_index_i[ring_sel];
         OffRdIndex: read_data = rd_index_q[ring_sel];
         OffThreshold: read_data = DataW'(threshold_q[ring_sel]);
         OffTimeout: read_data = DataW'(timeout_q[ring_sel]);

@@ -569,7 +569,7 @@ module svr_host_tb;
       write_reg(ring_reg(ring, RingSize), 32'd25, RespSlvErr);
       write_reg(ring_reg(ring, RingSize), 32'd16);
       expect_reg(ring_reg(ring, RingSize), 32'd16);
-      write_reg(ring_reg(ring, RingWrIndex), 32'h5, RespSlvErr);
+      write_reg(ring_reg(ring, RingWrIndex), 32'h5, RespOkay);
       expect_reg(ring_reg(ring, RingWrIndex), 32'h0);
       write_reg(ring_reg(ring, RingLost), 32'h5);
       expect_reg(ring_reg(ring, RingLost), 32'h0);
