@@ -2,24 +2,78 @@ Lock detectors (svr_lock)
 -------------------------
 
 ``svr_lock`` is a pipeline of fixed latency (16 clocks) that takes one entry
-at most every 8 clocks from ``svr_loop`` and never stalls. Per-channel state
-sits in four two-port RAMs of 48 words, read when an entry arrives and
-written when it leaves.
+at most every 8 clocks from ``svr_loop`` and never stalls. Stage ``k`` is the
+clock ``t + k`` of an entry accepted in clock ``t``, and the result leaves
+from a register loaded at stage 15. Per-channel state sits in two-port RAMs
+of 48 words, read when an entry reaches the stage that needs the word and
+written a few stages later.
 
 =========================  ===========================================================
 file                       contents
 =========================  ===========================================================
 ``svr_lock.sv``            pipeline, entry kinds, result assembly, slew and sync FIFOs
-``svr_lock_detect.sv``     arm powers, phase and code lock filters and flags
+``svr_lock_detect.sv``     arm powers, lock filters and flags, detector and bump RAM
+``svr_lock_square.sv``     square of an arm magnitude from its halves
+``svr_lock_product.sv``    ratio times power for the thresholds
 ``svr_lock_cn0.sv``        C/N0 from the power filters by a table logarithm
 ``svr_lock_bump.sv``       bump-jump counters on the very early and very late arms
 ``svr_lock_sync.sv``       epoch position, bit sync, sign history, block framing
 ``svr_lock_search.sv``     secondary-code search engine shared by all channels
 ``svr_lock_regs.sv``       settings sets, unit status and channel lock state
-``svr_lock_mult.sv``       unsigned multiplier in two pipeline stages
 ``svr_lock_delay.sv``      delay line that keeps side results in step
 ``svr_lock_pkg.sv``        widths, settings, state words and register layout
 =========================  ===========================================================
+
+Pipeline
+~~~~~~~~
+
+=======  ==================================================================
+stage    step
+=======  ==================================================================
+0        entry kind from ``live`` and the channel's active flag, lock set
+         of the channel, arm magnitudes, sync word read
+1 to 4   squares from three products of 13-bit halves (``svr_mul``), sync
+         word registered at 1, epoch phase, pending search result and
+         bit-sync bins at 2, bit sync and new sync word at 3, block framing
+         and the secondary chip or length request at 4, detector word read
+         at 3
+5        powers, detector word registered, sync word written, search
+         requested
+6 to 8   filter difference, shifted step and sum, reseed sync word written
+         at 7, secondary chip at 7
+5 to 10  bump threshold product (three clocks), hits, counters and jump,
+         detector and bump word written at 10
+8 to 12  lock threshold products (three clocks), decisions, lock flags
+8 to 15  C/N0: difference, leading ones and mantissas, table logarithm and
+         ratio, scale, offset, limits
+15       result, status, channel report, slew and sync pushed
+=======  ==================================================================
+
+The detector word carries the filters, the live-dump count and the bump
+counters (244 bits), and the sync word 300 bits. Both RAMs, and the channel
+report (128 bits), exceed 4,096 bits and map to the 64 x 32 two-port macros
+in the layout build. The macro's clock-to-output time is 5.3 ns at the slow
+corner, so every macro output goes straight into a register.
+
+=====================  ==========  ===========
+state                  read        written
+=====================  ==========  ===========
+sync word              stage 0     5, reseed 7
+detector and bump      stage 3     10
+lock flags (flops)     stage 7     11
+=====================  ==========  ===========
+
+Every word is written within 7 clocks of its read, so an entry that follows
+its channel's previous entry at the minimum spacing of 8 clocks always reads
+the written word. A live dump may therefore follow the reseed of its channel
+at once.
+
+Every multiply uses the shared two-stage ``svr_mul`` on registered operands.
+A square of a 26-bit magnitude is built from the three products of its 13-bit
+halves, and a threshold product (an 8-bit ratio times a 52-bit power) from
+two products of 26-bit halves, joined in a third clock. The 53-bit sums of
+the powers and filters use carry select on two halves (``add_wide``),
+because a ripple carry over 53 bits does not fit in one clock.
 
 Secondary-code search
 ~~~~~~~~~~~~~~~~~~~~~
@@ -28,13 +82,57 @@ The searches of all channels share one engine. It copies the channel's sign
 history, loads the code one chip per clock from the lock unit's secondary
 read port of ``svr_code``, then scores one rotation per clock, so a search of
 length ``L`` holds the engine for ``2L + 7`` clocks. The pipeline has
-priority on the state RAM and on the secondary port, so a search also waits
-one clock for each entry that arrives while it starts or while the code
-loads, about ``L / 8 + 1`` clocks. Searches queue in round-robin order. A
-queue of 48 searches of 128 chips therefore ends within 13,500 clocks, far
-inside the shortest epoch of a signal with a secondary code (1 ms, 98,208
-clocks), and every result is ready for the channel's next live dump. An
-assertion checks it.
+priority on the state RAM (stage 0) and on the secondary port (stage 4), so
+a search also waits one clock for each entry that arrives while it starts or
+while the code loads, about ``L / 8 + 1`` clocks. Searches queue in
+round-robin order. A queue of 48 searches of 128 chips therefore ends within
+13,500 clocks, far inside the shortest epoch of a signal with a secondary
+code (1 ms, 98,208 clocks), and every result is ready for the channel's next
+live dump. An assertion checks it.
+
+Timing
+~~~~~~
+
+Timing figures are the worst setup slack at the slow corner from ``make
+synth`` (``UNITS=lock``), before and after ``repair_design``.
+
+======================  =========  ==========  =========  ==========
+netlist                 plain      failing     repaired   failing
+======================  =========  ==========  =========  ==========
+before                  -10.311    2,754       -7.777     1,970
+after                   -6.433     1,078       -1.891     25
+======================  =========  ==========  =========  ==========
+
+Before, the 20 worst repaired paths all ran from the lock set of stage 6
+through the select of the filter shift (118 loads), a 53-bit barrel shift and
+a 53-bit ripple add into the filter registers. Next came the noise filter,
+the filter difference taken straight from the macro output (-4.9 ns), the
+partial products of the 26-bit squares (-3.5 ns) and the settings words
+written from the register port (-2.8 ns). The 20 worst plain paths ran from
+one channel bit of stage 7, which addressed the bump counters' flop RAM
+(about 340 loads), into that RAM's read register and through the write
+buffer into the detector macro.
+
+We fixed these in the RTL:
+
+* the shift and the add of a filter step take one clock each, the shift
+  amounts come from registers, and the wide sums use carry select;
+* every macro output and the register request are registered before use;
+* the bump counters moved into the detector word, which removed the flop RAM
+  and its address fanout;
+* squares and threshold products are built from narrower ``svr_mul``
+  products, and C/N0 lost a stage by merging the leading-one search with the
+  mantissa and the table with the ratio.
+
+After, 25 endpoints fail after repair, all first stages of ``svr_mul``: the
+bump threshold product (-1.891 ns on its high half, -0.512 ns on its low
+half), where the registered ratio drives 111 loads and its inverse 38 through
+the Booth recoding, the middle and low products of the squares (-1.495 ns and
+-0.354 ns) and the high half of the phase threshold product (-0.072 ns). The plain
+worst path is the decoded register address driving the 1,024 settings flops
+(-6.433 ns), which repair buffers. The remaining fix is a registered copy of
+each operand per product half, which was not run within the two synthesis
+attempts.
 
 Verification
 ~~~~~~~~~~~~
@@ -45,9 +143,14 @@ testbench at 3 and 16 engines with seeds 1 to 3. The testbench drives
 synthetic correlations for eight kinds of channel (E1 starting on either side
 peak or on the main peak, L1 C/A data bits, three C/N0 levels, and lock
 detectors switching on and off), including secondary codes of 25 chips, a
-periodic code whose rotations tie and an empty slot. A reference model of the
-unit (``svr_lock_ref_pkg``), written from the specification, predicts every
-result, slew and sync, which are compared as they leave, with random
-backpressure on the slew and sync ports. Register checks cover the reset
-values, written settings and refused accesses. With the lint step and the six
-runs, the target reports 7 passed and 0 failed.
+periodic code whose rotations tie and an empty slot. Reseeds come in
+mid-stream, followed by a stale dump or by a live dump at the minimum entry
+spacing. A reference model of the unit (``svr_lock_ref_pkg``), written from
+the specification, predicts every result, slew and sync, which are compared
+as they leave, with random backpressure on the slew and sync ports. Directed
+cases cover the detector thresholds, a dump that ``svr_loop`` marks stale in
+the channel's own generation (no jump may leave), and a change of the sync
+mode and secondary slot of a set in use. Register checks cover the reset
+values, written settings, refused accesses and ignored writes to read-only
+registers. With the lint step and the six runs, the target reports 7 passed
+and 0 failed.

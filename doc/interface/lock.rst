@@ -23,19 +23,30 @@ kinds:
 * a reseed. It stores the entry's generation and lock set as the channel's
   own, clears all lock state of the channel and marks the channel active, or
   inactive when ``stop`` is set;
-* a live dump: a dump of an active channel whose generation equals the
-  channel's generation;
-* a quiet dump: any other dump, including every dump of a channel that has
-  not been reseeded since reset. It changes nothing.
+* a live dump: a dump with ``live`` set, of an active channel. ``svr_loop``
+  sets ``live`` exactly when its own generation check will find the dump
+  live, so the two units act on the same dumps;
+* a quiet dump: any other dump, including a stale dump of the channel's own
+  generation and every dump of a channel that has not been reseeded since
+  reset. It changes nothing.
 
 A reseed and a quiet dump produce a quiet result: ``block_end`` is 1 and
 every other field is 0. Only a live dump updates state and produces the
-fields described below. The epoch position counts live dumps.
+fields described below. The epoch position counts live dumps. A live dump
+may follow the reseed of its channel at the entry spacing of 8 clocks.
 
-A settings set is read by the entries accepted at least 16 clocks after the
-write response that changed it. The sync mode, secondary slot and secondary
-component of a set must not change while a channel that uses the set is
-active.
+A live dump uses the lock set stored by its channel's last reseed. The
+``lock_set`` field of a dump entry is not read. The sync mode, the secondary
+slot and the secondary component are taken from the set by the reseed,
+together with the secondary length, and the channel keeps them until its
+next reseed. A later change of these fields applies to the channels reseeded
+after it.
+
+A write to a settings set is in force from the clock of its response. An
+entry accepted in or after that clock sees the new values, and an entry whose
+result left before the write was taken sees the old ones. An entry that is in
+the pipeline while the write is taken reads each field in its own clock, so
+its result can combine old and new values.
 
 Powers
 ~~~~~~
@@ -134,8 +145,8 @@ m       +0    +1    +2    +3    +4    +5    +6    +7
 Epoch position
 ~~~~~~~~~~~~~~
 
-Every channel counts its live dumps modulo ``M``, which depends on the set's
-sync mode: 1 with no sync, 20 for bit sync and the channel's secondary length
+Every channel counts its live dumps modulo ``M``, which depends on the
+channel's sync mode: 1 with no sync, 20 for bit sync and the channel's secondary length
 ``L`` for secondary sync. ``L`` is the length that the code unit returns for
 the set's secondary slot and component when the reseed passes through the
 unit. A length below 2 or above 128 gives ``M = 1``, and the channel never
@@ -154,8 +165,9 @@ Bit sync
 
 Bit sync serves signals whose data bits last 20 epochs (GPS L1 C/A). The
 channel keeps 20 bins of 6 bits, a transition total of 8 bits, the last
-prompt sign and a flag telling whether there was a last sign. While the
-channel is not synchronized, a live dump does:
+prompt sign and a flag telling whether there was a last sign. The steps below
+run only in bit-sync mode. While the channel is not synchronized, a live dump
+does:
 
 1. A transition is seen when there was a last sign and it differs from ``s``.
    It increments bin ``ph`` (saturating at 63) and the total (saturating at
@@ -177,8 +189,8 @@ Secondary sync
 Secondary sync serves pilots with a secondary code of length ``L`` (25 on
 E1-C, 20 on the L5 pilot). The channel keeps a history ``h`` of 128 prompt
 signs (bit 0 is the latest dump), a history count (8 bits, saturating at
-255), the polarity ``pol`` and one pending search result. A live dump in
-secondary mode does:
+255), the polarity ``pol`` and one pending search result. The steps below run
+only in secondary mode, where a live dump does:
 
 1. If a search result is pending it is consumed. If it passed, secondary sync
    is declared with ``idx = (ph + offset) mod L`` and ``pol`` is taken from
@@ -204,6 +216,14 @@ sync is declared on the ``(L + 1)``-th live dump after a reseed at the
 earliest, 104 ms on E1-C and 21 ms on the L5 pilot. A search of a channel
 that was reseeded while it ran is discarded.
 
+One engine runs the searches of all channels in round-robin order. A search
+is requested 5 clocks after the entry of its dump, and it ends within 13,500
+clocks of the request, so its result is always ready for the channel's next
+live dump. ``LOCK_SEARCH`` changes in the clock in which a search ends. That
+clock depends on the other searches and entries, so only the result of a
+search is specified, and a read of ``LOCK_SEARCH`` returns the last search
+that ended before the read was taken.
+
 Secondary sync also counts as bit sync, because the data symbols of these
 signals start on secondary chip boundaries.
 
@@ -225,7 +245,10 @@ field               live dump
 ==================  ============================================================
 
 ``sec_chip`` includes the polarity, so a pilot prompt multiplied by it has a
-positive in-phase part wherever the carrier loop settled.
+positive in-phase part wherever the carrier loop settled. The chip is read
+from the secondary codes of ``svr_code`` in clock ``t + 4`` of an entry
+accepted in clock ``t``, and a reseed reads the secondary length in the same
+clock of its own entry.
 
 An extended block has ``K = max(BLOCK_LEN, 1)`` epochs. Blocks start at
 ``idx = 0``, and a block also ends at ``idx = M - 1``. The channel keeps a
@@ -240,7 +263,8 @@ block position ``b`` (7 bits) and a flag ``run``, both cleared by a reseed.
 Slews and syncs
 ~~~~~~~~~~~~~~~
 
-A jump and a sync leave with the result of their dump. Each goes into a FIFO
+A jump and a sync leave with the result of their dump. A stale dump never
+issues a jump, and a sync is sent once, with the dump that declares it. Each goes into a FIFO
 of four entries toward ``svr_ctx``. A full FIFO drops the new entry,
 increments ``LOCK_LOST`` and fires an assertion, and it never stalls the
 pipeline.
@@ -317,14 +341,13 @@ offset      name              fields
 ==========  ================  ==========================================================
 
 After a reseed these words show the new generation, lock set and active flag
-with every other field 0, except the secondary length. Every other address of
-the unit, and every write to a read-only register, answers SLVERR and changes
-nothing.
+with every other field 0, except the secondary length. A write to a
+read-only register answers OKAY and is ignored. Every other address of the
+unit answers SLVERR and changes nothing.
 
 Rules the unit relies on
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 Assertions check that two entries are at least 8 clocks apart, that a live
-dump comes at least 16 clocks after the previous live dump or reseed of its
-channel, that a live dump never finds a search of its channel still queued
-or running, and that no slew or sync is dropped.
+dump never finds a search of its channel still queued or running, and that
+no slew or sync is dropped.

@@ -46,10 +46,9 @@ module svr_mul #(
     p_o <= sum;
   end
 
-  // ASSERTIONS
-  initial begin
-    assert (Slices >= 1 && Slices <= BW)
-    else $fatal(1, "svr_mul: Slices must lie in 1 to BW");
+  // PARAMETER CHECKS
+  if (Slices < 1 || Slices > BW) begin : g_bad_slices
+    $error("svr_mul: Slices must lie in 1 to BW");
   end
 
 endmodule

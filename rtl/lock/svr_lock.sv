@@ -46,9 +46,9 @@ module svr_lock
   localparam int unsigned EntryGap = 8;
 
   // CHANNEL CONTROL
-  // Generation, lock set and activity change at stage 0 of a reseed, so an
-  // entry right behind it already sees them.
-  logic [     GenW-1:0] chan_gen_q    [Channels];
+  // Lock set and activity change at stage 0 of a reseed, so an entry right
+  // behind it already sees them. Whether a dump is stale is svr_loop's
+  // verdict, carried by the entry, so both units act on the same dumps.
   logic [ LockSetW-1:0] chan_set_q    [Channels];
   logic [ Channels-1:0] chan_active_q;
   logic                 in_range;
@@ -60,21 +60,19 @@ module svr_lock
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int unsigned c = 0; c < Channels; c++) begin
-        chan_gen_q[c] <= '0;
         chan_set_q[c] <= '0;
       end
       chan_active_q <= '0;
     end else if (lock_valid_i && lock_i.reseed && in_range) begin
-      chan_gen_q[entry_index]    <= lock_i.gen;
       chan_set_q[entry_index]    <= lock_i.lock_set;
       chan_active_q[entry_index] <= !lock_i.stop;
     end
   end
 
   // PIPELINE
-  svr_lock_stage_t                         stage  [    LockStages];
-  svr_lock_stage_t                         stage_q[1:LockStages-1];
-  logic            [NumAccs-1:0][AccW-1:0] acc_q;
+  svr_lock_stage_t stage                                   [    LockStages];
+  svr_lock_stage_t stage_q                                 [1:LockStages-1];
+  logic            sign_q;  // prompt I below zero, stage 1
 
   always_comb begin
     stage[0].valid = lock_valid_i && in_range;
@@ -83,8 +81,8 @@ module svr_lock
     stage[0].channel = lock_i.channel;
     stage[0].gen = lock_i.gen;
     stage[0].set = lock_i.reseed ? lock_i.lock_set : chan_set_q[entry_index];
-    stage[0].live    = lock_valid_i && in_range && !lock_i.reseed && chan_active_q[entry_index] &&
-        chan_gen_q[entry_index] == lock_i.gen;
+    stage[0].live = lock_valid_i && in_range && !lock_i.reseed && lock_i.live &&
+        chan_active_q[entry_index];
     for (int unsigned k = 1; k < LockStages; k++) begin
       stage[k] = stage_q[k];
     end
@@ -104,9 +102,7 @@ module svr_lock
   end
 
   always_ff @(posedge clk) begin
-    if (lock_valid_i) begin
-      acc_q <= lock_i.acc;
-    end
+    sign_q <= lock_i.acc[2*ArmP][AccW-1];
   end
 
   // SETTINGS AND REGISTERS
@@ -140,14 +136,16 @@ module svr_lock
   );
 
   // DETECTORS
-  logic [  PowW-1:0] pow_ve;
-  logic [  PowW-1:0] pow_p;
-  logic [  PowW-1:0] pow_vl;
-  logic [  PowW-1:0] fp;
-  logic [  PowW-1:0] fn;
-  logic [CountW-1:0] count7;
-  logic              phase_lock10;
-  logic              code_lock10;
+  logic                 [  PowW-1:0] pow_ve;
+  logic                 [  PowW-1:0] pow_p;
+  logic                 [  PowW-1:0] pow_vl;
+  logic                 [  PowW-1:0] fp;
+  logic                 [  PowW-1:0] fn;
+  logic                 [CountW-1:0] count8;
+  logic                              phase_lock12;
+  logic                              code_lock12;
+  svr_lock_bump_state_t              bump_read9;
+  svr_lock_bump_state_t              bump10;
 
   svr_lock_detect #(
       .Channels(Channels)
@@ -156,24 +154,23 @@ module svr_lock
       .rst_n       (rst_n),
       .stage_i     (stage),
       .settings_i  (settings),
-      .acc_i       (acc_q),
+      .acc_i       (lock_i.acc),
       .pow_ve_o    (pow_ve),
       .pow_p_o     (pow_p),
       .pow_vl_o    (pow_vl),
       .fp_o        (fp),
       .fn_o        (fn),
-      .count_o     (count7),
-      .phase_lock_o(phase_lock10),
-      .code_lock_o (code_lock10)
+      .count_o     (count8),
+      .phase_lock_o(phase_lock12),
+      .code_lock_o (code_lock12),
+      .bump_o      (bump_read9),
+      .bump_i      (bump10)
   );
 
-  logic                 jumped9;
-  logic                 early9;
-  svr_lock_bump_state_t bump9;
+  logic jumped10;
+  logic early10;
 
-  svr_lock_bump #(
-      .Channels(Channels)
-  ) u_bump (
+  svr_lock_bump u_bump (
       .clk       (clk),
       .rst_n     (rst_n),
       .stage_i   (stage),
@@ -181,9 +178,10 @@ module svr_lock
       .pow_ve_i  (pow_ve),
       .pow_p_i   (pow_p),
       .pow_vl_i  (pow_vl),
-      .jumped_o  (jumped9),
-      .early_o   (early9),
-      .state_o   (bump9)
+      .state_i   (bump_read9),
+      .jumped_o  (jumped10),
+      .early_o   (early10),
+      .state_o   (bump10)
   );
 
   logic [Cn0W-1:0] cn0_15;
@@ -223,7 +221,7 @@ module svr_lock
     logic [CountW-1:0]  total;
   } sync_result_t;
 
-  sync_result_t sync6;
+  sync_result_t sync7;
   sync_result_t sync15;
 
   svr_lock_sync #(
@@ -235,7 +233,7 @@ module svr_lock
       .rst_n            (rst_n),
       .stage_i          (stage),
       .settings_i       (settings),
-      .sign_i           (acc_q[2*ArmP][AccW-1]),
+      .sign_i           (sign_q),
       .sec_req_o        (sec_req_o),
       .sec_rsp_i        (sec_rsp_i),
       .search_read_i    (search_read),
@@ -249,16 +247,16 @@ module svr_lock
       .pending_i        (pending),
       .request_o        (request),
       .request_channel_o(request_channel),
-      .synced_o         (sync6.synced),
-      .sec_synced_o     (sync6.sec_synced),
-      .declared_o       (sync6.declared),
-      .pol_o            (sync6.pol),
-      .sec_chip_o       (sync6.sec_chip),
-      .block_end_o      (sync6.block_end),
-      .index_o          (sync6.index),
-      .next_o           (sync6.next),
-      .sec_len_o        (sync6.sec_len),
-      .total_o          (sync6.total)
+      .synced_o         (sync7.synced),
+      .sec_synced_o     (sync7.sec_synced),
+      .declared_o       (sync7.declared),
+      .pol_o            (sync7.pol),
+      .sec_chip_o       (sync7.sec_chip),
+      .block_end_o      (sync7.block_end),
+      .index_o          (sync7.index),
+      .next_o           (sync7.next),
+      .sec_len_o        (sync7.sec_len),
+      .total_o          (sync7.total)
   );
 
   svr_lock_search #(
@@ -296,37 +294,37 @@ module svr_lock
 
   svr_lock_delay #(
       .Width(2),
-      .Depth(5)
+      .Depth(3)
   ) u_delay_locks (
       .clk   (clk),
-      .data_i({phase_lock10, code_lock10}),
+      .data_i({phase_lock12, code_lock12}),
       .data_o({phase_lock15, code_lock15})
   );
 
   svr_lock_delay #(
       .Width(CountW),
-      .Depth(8)
+      .Depth(7)
   ) u_delay_count (
       .clk   (clk),
-      .data_i(count7),
+      .data_i(count8),
       .data_o(count15)
   );
 
   svr_lock_delay #(
       .Width(2 + $bits(svr_lock_bump_state_t)),
-      .Depth(6)
+      .Depth(5)
   ) u_delay_bump (
       .clk   (clk),
-      .data_i({jumped9, early9, bump9}),
+      .data_i({jumped10, early10, bump10}),
       .data_o({jumped15, early15, bump15})
   );
 
   svr_lock_delay #(
       .Width($bits(sync_result_t)),
-      .Depth(9)
+      .Depth(8)
   ) u_delay_sync (
       .clk   (clk),
-      .data_i(sync6),
+      .data_i(sync7),
       .data_o(sync15)
   );
 
@@ -515,24 +513,6 @@ module svr_lock
 
   assert property (@(posedge clk) disable iff (!rst_n) lock_valid_i |-> in_range)
   else $error("lock entry for channel %0d, which the build lacks", lock_i.channel);
-
-  logic live_collision;
-
-  always_comb begin
-    live_collision = 1'b0;
-    for (int unsigned k = 1; k < LockStages; k++) begin
-      if (stage[k].valid && (stage[k].live || stage[k].reseed) &&
-          stage[k].channel == stage[0].channel) begin
-        live_collision = 1'b1;
-      end
-    end
-  end
-
-  assert property (@(posedge clk) disable iff (!rst_n) stage[0].live |-> !live_collision)
-  else
-    $error(
-        "live dump of channel %0d within %0d clocks of its last entry", lock_i.channel, LockStages
-    );
 
   assert property (@(posedge clk) disable iff (!rst_n) slew_push |-> slew_space)
   else $error("bump-jump slew dropped on a full queue");

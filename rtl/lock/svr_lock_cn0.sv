@@ -7,7 +7,7 @@ module svr_lock_cn0
 
     input svr_lock_stage_t            stage_i   [LockStages],
     input svr_lock_set_t              settings_i[  LockSets],
-    input logic            [PowW-1:0] fp_i,                    // stage 7
+    input logic            [PowW-1:0] fp_i,                    // stage 8
     input logic            [PowW-1:0] fn_i,
 
     output logic [Cn0W-1:0] cn0_o  // stage 15
@@ -45,71 +45,56 @@ module svr_lock_cn0
   // SIGNAL POWER
   logic [DiffW-1:0] signal;
   logic [ PowW-1:0] signal_q;
-  logic [ PowW-1:0] noise_q8;
-  logic [      6:0] positive_q;  // stages 8 to 14
+  logic [ PowW-1:0] noise_q9;
+  logic [      5:0] positive_q;  // stages 9 to 14
 
-  assign signal = {1'b0, fp_i} - {1'b0, fn_i};
+  assign signal = add_wide({1'b0, fp_i}, ~{1'b0, fn_i}, 1'b1);
 
   always_ff @(posedge clk) begin
     signal_q      <= signal[PowW-1:0];
-    noise_q8      <= fn_i;
+    noise_q9      <= fn_i;
     positive_q[0] <= !signal[DiffW-1] && signal != '0;
-    for (int unsigned k = 1; k < 7; k++) begin
+    for (int unsigned k = 1; k < 6; k++) begin
       positive_q[k] <= positive_q[k-1];
     end
   end
 
-  // LEADING ONES
-  logic [ PowW-1:0] signal_q9;
-  logic [ PowW-1:0] noise_q9;
-  logic [LeadW-1:0] signal_lead_q9;
-  logic [LeadW-1:0] noise_lead_q9;
-  logic             noise_zero_q9;
-
-  always_ff @(posedge clk) begin
-    signal_q9      <= signal_q;
-    noise_q9       <= noise_q8;
-    signal_lead_q9 <= leading_one(signal_q);
-    noise_lead_q9  <= leading_one(noise_q8);
-    noise_zero_q9  <= noise_q8 == '0;
-  end
-
-  // MANTISSAS
+  // LEADING ONES AND MANTISSAS
   // Six bits below the leading one, read from the value shifted up by six
   // so that short values need no left shift.
+  logic [   LeadW-1:0] signal_lead;
+  logic [   LeadW-1:0] noise_lead;
   logic [ShiftedW-1:0] signal_shifted;
   logic [ShiftedW-1:0] noise_shifted;
   logic [   MantW-1:0] signal_mant_q;
   logic [   MantW-1:0] noise_mant_q;
-  logic [   LeadW-1:0] signal_lead_q10;
-  logic [   LeadW-1:0] noise_lead_q10;
-  logic                noise_zero_q10;
+  logic [   LeadW-1:0] signal_lead_q;
+  logic [   LeadW-1:0] noise_lead_q;
+  logic                noise_zero_q;
 
-  assign signal_shifted = {signal_q9, MantW'(0)} >> signal_lead_q9;
-  assign noise_shifted  = {noise_q9, MantW'(0)} >> noise_lead_q9;
-
-  always_ff @(posedge clk) begin
-    signal_mant_q   <= signal_shifted[MantW-1:0];
-    noise_mant_q    <= noise_shifted[MantW-1:0];
-    signal_lead_q10 <= signal_lead_q9;
-    noise_lead_q10  <= noise_lead_q9;
-    noise_zero_q10  <= noise_zero_q9;
-  end
-
-  // LOGARITHMS
-  logic [LogW-1:0] signal_log_q;
-  logic [LogW-1:0] noise_log_q;
+  assign signal_lead    = leading_one(signal_q);
+  assign noise_lead     = leading_one(noise_q9);
+  assign signal_shifted = {signal_q, MantW'(0)} >> signal_lead;
+  assign noise_shifted  = {noise_q9, MantW'(0)} >> noise_lead;
 
   always_ff @(posedge clk) begin
-    signal_log_q <= {signal_lead_q10, LogTable[signal_mant_q]};
-    noise_log_q  <= noise_zero_q10 ? '0 : {noise_lead_q10, LogTable[noise_mant_q]};
+    signal_mant_q <= signal_shifted[MantW-1:0];
+    noise_mant_q  <= noise_shifted[MantW-1:0];
+    signal_lead_q <= signal_lead;
+    noise_lead_q  <= noise_lead;
+    noise_zero_q  <= noise_q9 == '0;
   end
 
-  // RATIO
+  // LOGARITHMS AND RATIO
+  logic        [  LogW-1:0] signal_log;
+  logic        [  LogW-1:0] noise_log;
   logic signed [DeltaW-1:0] delta_q;
 
+  assign signal_log = {signal_lead_q, LogTable[signal_mant_q]};
+  assign noise_log  = noise_zero_q ? '0 : {noise_lead_q, LogTable[noise_mant_q]};
+
   always_ff @(posedge clk) begin
-    delta_q <= $signed({1'b0, signal_log_q}) - $signed({1'b0, noise_log_q});
+    delta_q <= $signed({1'b0, signal_log}) - $signed({1'b0, noise_log});
   end
 
   // SCALE BY 771 = 512 + 256 + 2 + 1
@@ -127,22 +112,26 @@ module svr_lock_cn0
   end
 
   // OFFSET AND LIMITS
+  // The offset is registered a stage ahead, and the limits test the sign and
+  // the bits above the result instead of comparing.
   /* verilator lint_off UNUSEDSIGNAL */  // each stage reads only its own fields of the set
-  svr_lock_set_t            set14;
+  svr_lock_set_t            set12;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic signed   [SumW-1:0] sum;
+  logic          [Cn0W-1:0] offset_q;
+  logic signed   [SumW-1:0] sum_q;
   logic          [Cn0W-1:0] cn0_q;
 
-  assign set14 = settings_i[stage_i[14].set];
-  assign sum   = SumW'(scaled_q >>> Cn0ScaleW) + SumW'({1'b0, set14.cn0_offset});
+  assign set12 = settings_i[stage_i[12].set];
 
   always_ff @(posedge clk) begin
-    if (!positive_q[6] || sum < 0) begin
+    offset_q <= set12.cn0_offset;
+    sum_q    <= SumW'(scaled_q >>> Cn0ScaleW) + SumW'({1'b0, offset_q});
+    if (!positive_q[5] || sum_q[SumW-1]) begin
       cn0_q <= '0;
-    end else if (sum > SumW'(2 ** Cn0W - 1)) begin
+    end else if (|sum_q[SumW-2:Cn0W]) begin
       cn0_q <= '1;
     end else begin
-      cn0_q <= sum[Cn0W-1:0];
+      cn0_q <= sum_q[Cn0W-1:0];
     end
   end
 

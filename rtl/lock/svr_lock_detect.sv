@@ -1,4 +1,4 @@
-// Arm powers and the phase and code lock detectors.
+// Arm powers, the phase and code lock detectors, and the state RAM they share with bump-jumping.
 module svr_lock_detect
   import svr_pkg::*;
   import svr_lock_pkg::*;
@@ -10,22 +10,23 @@ module svr_lock_detect
 
     input svr_lock_stage_t                         stage_i   [LockStages],
     input svr_lock_set_t                           settings_i[  LockSets],
-    input logic            [NumAccs-1:0][AccW-1:0] acc_i,                   // stage 1
+    input logic            [NumAccs-1:0][AccW-1:0] acc_i,                   // stage 0
 
-    output logic [  PowW-1:0] pow_ve_o,      // stage 5
-    output logic [  PowW-1:0] pow_p_o,
-    output logic [  PowW-1:0] pow_vl_o,
-    output logic [  PowW-1:0] fp_o,          // stage 7
-    output logic [  PowW-1:0] fn_o,
-    output logic [CountW-1:0] count_o,
-    output logic              phase_lock_o,  // stage 10
-    output logic              code_lock_o
+    output logic                 [  PowW-1:0] pow_ve_o,      // stage 5
+    output logic                 [  PowW-1:0] pow_p_o,
+    output logic                 [  PowW-1:0] pow_vl_o,
+    output logic                 [  PowW-1:0] fp_o,          // stage 8
+    output logic                 [  PowW-1:0] fn_o,
+    output logic                 [CountW-1:0] count_o,
+    output logic                              phase_lock_o,  // stage 12
+    output logic                              code_lock_o,
+    output svr_lock_bump_state_t              bump_o,        // stage 9, as read
+    input  svr_lock_bump_state_t              bump_i         // stage 10, to be written
 );
 
   localparam int unsigned ChanAddrW = (Channels > 1) ? $clog2(Channels) : 1;
   localparam int unsigned Squares = 8;
   localparam int unsigned Filters = 4;
-  localparam int unsigned ProductW = RatioW + PowW;
   localparam int unsigned CompareW = ProductW + 1;
 
   typedef enum int unsigned {
@@ -52,6 +53,7 @@ module svr_lock_detect
   endfunction
 
   // MAGNITUDES
+  // Taken straight from the entry, which arrives from a register.
   logic [MagW-1:0] mag_q [Squares];
   logic [PowW-1:0] square[Squares];
 
@@ -63,14 +65,10 @@ module svr_lock_detect
 
   // SQUARES
   for (genvar k = 0; k < Squares; k++) begin : g_square
-    svr_lock_mult #(
-        .AW(MagW),
-        .BW(MagW)
-    ) u_square (
-        .clk(clk),
-        .a_i(mag_q[k]),
-        .b_i(mag_q[k]),
-        .p_o(square[k])
+    svr_lock_square u_square (
+        .clk     (clk),
+        .mag_i   (mag_q[k]),
+        .square_o(square[k])
     );
   end
 
@@ -82,11 +80,11 @@ module svr_lock_detect
   logic [PowW-1:0] nbd_q;
 
   always_ff @(posedge clk) begin
-    pow_ve_q <= square[0] + square[1];
-    pow_p_q  <= square[2] + square[3];
-    pow_vl_q <= square[4] + square[5];
-    pow_n_q  <= square[6] + square[7];
-    nbd_q    <= square[2] - square[3];
+    pow_ve_q <= PowW'(add_wide(DiffW'(square[0]), DiffW'(square[1]), 1'b0));
+    pow_p_q  <= PowW'(add_wide(DiffW'(square[2]), DiffW'(square[3]), 1'b0));
+    pow_vl_q <= PowW'(add_wide(DiffW'(square[4]), DiffW'(square[5]), 1'b0));
+    pow_n_q  <= PowW'(add_wide(DiffW'(square[6]), DiffW'(square[7]), 1'b0));
+    nbd_q    <= PowW'(add_wide(DiffW'(square[2]), ~DiffW'(square[3]), 1'b1));
   end
 
   assign pow_ve_o = pow_ve_q;
@@ -94,101 +92,144 @@ module svr_lock_detect
   assign pow_vl_o = pow_vl_q;
 
   // STATE RAM
-  // Read at stage 4 and written at stage 7. Live entries of one channel are
-  // at least 16 clocks apart, so no entry reads a word another has in flight.
+  // Read at stage 3 and written at stage 10. The macro output is registered
+  // before any logic, because its clock-to-output delay takes half the cycle.
+  // Entries are at least 8 clocks apart, so no entry reads a word that an
+  // earlier entry of its channel still has in flight.
   svr_lock_det_state_t ram_rdata;
+  svr_lock_det_state_t read_q;
   svr_lock_det_state_t ram_wdata;
   logic                ram_we;
   logic                ram_re;
 
-  assign ram_re = stage_i[4].valid && stage_i[4].live;
+  assign ram_re = stage_i[3].valid && stage_i[3].live;
 
   svr_ram_2p #(
-      .Depth(Channels),
-      .Width($bits(svr_lock_det_state_t))
+      .Depth   (Channels),
+      .Width   ($bits(svr_lock_det_state_t)),
+      .MaskGran($bits(svr_lock_det_state_t))
   ) u_state (
       .clk    (clk),
       .rst_n  (rst_n),
       .we_i   (ram_we),
-      .waddr_i(ChanAddrW'(stage_i[7].channel)),
+      .waddr_i(ChanAddrW'(stage_i[10].channel)),
       .wmask_i('1),
       .wdata_i(ram_wdata),
       .re_i   (ram_re),
-      .raddr_i(ChanAddrW'(stage_i[4].channel)),
+      .raddr_i(ChanAddrW'(stage_i[3].channel)),
       .rdata_o(ram_rdata)
   );
 
+  always_ff @(posedge clk) begin
+    read_q <= ram_rdata;
+  end
+
+  // BUMP COUNTERS IN FLIGHT
+  svr_lock_bump_state_t bump_q[6:9];
+
+  always_ff @(posedge clk) begin
+    bump_q[6] <= read_q.bump;
+    for (int unsigned k = 7; k <= 9; k++) begin
+      bump_q[k] <= bump_q[k-1];
+    end
+  end
+
+  assign bump_o = bump_q[9];
+
   // FILTER STEP
   // The first live dump after a reseed loads every filter with its input.
-  logic [ DiffW-1:0] input_value[Filters];
-  logic [ DiffW-1:0] held_value [Filters];
-  logic [ DiffW-1:0] diff_q     [Filters];
-  logic [ DiffW-1:0] held_q     [Filters];
-  logic              seed_q;
-  logic [CountW-1:0] count_q6;
+  /* verilator lint_off UNUSEDSIGNAL */  // each stage reads only its own fields of the set
+  svr_lock_set_t              set5;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic          [ DiffW-1:0] input_value[Filters];
+  logic          [ DiffW-1:0] held_value [Filters];
+  logic          [ DiffW-1:0] diff_q     [Filters];
+  logic          [ DiffW-1:0] held_q6    [Filters];
+  logic          [ShiftW-1:0] shift_q    [Filters];
+  logic                       seed_q;
+  logic          [CountW-1:0] count_q6;
+
+  assign set5 = settings_i[stage_i[5].set];
 
   always_comb begin
     input_value[FiltNbd]   = {nbd_q[PowW-1], nbd_q};
     input_value[FiltWide]  = {1'b0, pow_p_q};
     input_value[FiltPower] = {1'b0, pow_p_q};
     input_value[FiltNoise] = {1'b0, pow_n_q};
-    held_value[FiltNbd]    = {ram_rdata.fd[PowW-1], ram_rdata.fd};
-    held_value[FiltWide]   = {1'b0, ram_rdata.fw};
-    held_value[FiltPower]  = {1'b0, ram_rdata.fp};
-    held_value[FiltNoise]  = {1'b0, ram_rdata.fn};
+    held_value[FiltNbd]    = {read_q.fd[PowW-1], read_q.fd};
+    held_value[FiltWide]   = {1'b0, read_q.fw};
+    held_value[FiltPower]  = {1'b0, read_q.fp};
+    held_value[FiltNoise]  = {1'b0, read_q.fn};
   end
 
   always_ff @(posedge clk) begin
     for (int unsigned f = 0; f < Filters; f++) begin
-      diff_q[f] <= input_value[f] - held_value[f];
-      held_q[f] <= held_value[f];
+      diff_q[f]  <= add_wide(input_value[f], ~held_value[f], 1'b1);
+      held_q6[f] <= held_value[f];
+      shift_q[f] <= (f == FiltNbd || f == FiltWide) ? set5.phase_shift : set5.power_shift;
     end
-    seed_q   <= ram_rdata.count == '0;
-    count_q6 <= (ram_rdata.count == '1) ? ram_rdata.count : ram_rdata.count + 1'b1;
+    seed_q   <= read_q.count == '0;
+    count_q6 <= (read_q.count == '1) ? read_q.count : read_q.count + 1'b1;
   end
 
   // FILTER UPDATE
-  /* verilator lint_off UNUSEDSIGNAL */  // each stage reads only its own fields of the set
-  svr_lock_set_t              set6;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic          [ DiffW-1:0] step     [Filters];
-  logic          [ DiffW-1:0] updated  [Filters];
-  logic          [  PowW-1:0] filter_q [Filters];
-  logic          [CountW-1:0] count_q7;
-
-  assign set6 = settings_i[stage_i[6].set];
-
-  always_comb begin
-    for (int unsigned f = 0; f < Filters; f++) begin
-      logic [ShiftW-1:0] shift;
-      shift      = (f == FiltNbd || f == FiltWide) ? set6.phase_shift : set6.power_shift;
-      step[f]    = seed_q ? diff_q[f] : DiffW'($signed(diff_q[f]) >>> shift);
-      updated[f] = held_q[f] + step[f];
-    end
-  end
+  // The step is shifted in one clock and added in the next. A reseed loads
+  // zeros here, so the RAM write needs no select.
+  logic [DiffW-1:0] step_q[Filters];
+  logic [DiffW-1:0] held_q7[Filters];
+  logic [DiffW-1:0] updated[Filters];
+  logic [PowW-1:0] filter_q[Filters];
+  logic [CountW-1:0] count_q7;
+  logic [CountW-1:0] count_q8;
 
   always_ff @(posedge clk) begin
     for (int unsigned f = 0; f < Filters; f++) begin
-      filter_q[f] <= updated[f][PowW-1:0];
+      step_q[f]  <= seed_q ? diff_q[f] : DiffW'($signed(diff_q[f]) >>> shift_q[f]);
+      held_q7[f] <= held_q6[f];
     end
     count_q7 <= count_q6;
   end
 
   always_comb begin
-    ram_we          = stage_i[7].valid && (stage_i[7].live || stage_i[7].reseed);
-    ram_wdata.fd    = filter_q[FiltNbd];
-    ram_wdata.fw    = filter_q[FiltWide];
-    ram_wdata.fp    = filter_q[FiltPower];
-    ram_wdata.fn    = filter_q[FiltNoise];
-    ram_wdata.count = count_q7;
-    if (stage_i[7].reseed) begin
-      ram_wdata = '0;
+    for (int unsigned f = 0; f < Filters; f++) begin
+      updated[f] = add_wide(held_q7[f], step_q[f], 1'b0);
     end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned f = 0; f < Filters; f++) begin
+      filter_q[f] <= stage_i[7].reseed ? '0 : updated[f][PowW-1:0];
+    end
+    count_q8 <= stage_i[7].reseed ? '0 : count_q7;
   end
 
   assign fp_o    = filter_q[FiltPower];
   assign fn_o    = filter_q[FiltNoise];
-  assign count_o = count_q7;
+  assign count_o = count_q8;
+
+  // WRITE BACK
+  // The filters wait for the bump counters, which settle at stage 10.
+  logic [  PowW-1:0] filter_q9 [Filters];
+  logic [  PowW-1:0] filter_q10[Filters];
+  logic [CountW-1:0] count_q9;
+  logic [CountW-1:0] count_q10;
+
+  always_ff @(posedge clk) begin
+    filter_q9  <= filter_q;
+    filter_q10 <= filter_q9;
+    count_q9   <= count_q8;
+    count_q10  <= count_q9;
+  end
+
+  always_comb begin
+    ram_we          = stage_i[10].valid && (stage_i[10].live || stage_i[10].reseed);
+    ram_wdata.fd    = filter_q10[FiltNbd];
+    ram_wdata.fw    = filter_q10[FiltWide];
+    ram_wdata.fp    = filter_q10[FiltPower];
+    ram_wdata.fn    = filter_q10[FiltNoise];
+    ram_wdata.count = count_q10;
+    ram_wdata.bump  = bump_i;
+  end
 
   // LOCK FLAGS
   // Kept in flops, so the hysteresis can pick the threshold a stage before
@@ -197,63 +238,56 @@ module svr_lock_detect
   logic          [Channels-1:0] code_lock_q;
   /* verilator lint_off UNUSEDSIGNAL */  // each stage reads only its own fields of the set
   svr_lock_set_t                set7;
+  svr_lock_set_t                set8;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                         phase_was6;
-  logic                         code_was6;
+  logic                         phase_was7;
+  logic                         code_was7;
   logic          [  RatioW-1:0] phase_threshold_q;
   logic          [  RatioW-1:0] code_threshold_q;
   logic          [ProductW-1:0] phase_product;
   logic          [ProductW-1:0] code_product;
-  logic          [    PowW-1:0] fd_q8;
-  logic          [    PowW-1:0] fd_q9;
-  logic          [    PowW-1:0] fp_q8;
-  logic          [    PowW-1:0] fp_q9;
-  logic          [         3:0] phase_was_q;  // stages 7 to 9, then the decision
-  logic          [         3:0] code_was_q;
-  logic          [         1:0] enough_q;
+  logic          [    PowW-1:0] fd_q11;
+  logic          [    PowW-1:0] fp_q11;
+  logic          [         4:0] phase_was_q;  // stages 8 to 11, then the decision
+  logic          [         4:0] code_was_q;
+  logic          [         2:0] enough_q;
 
   assign set7       = settings_i[stage_i[7].set];
-  assign phase_was6 = phase_lock_q[ChanAddrW'(stage_i[6].channel)];
-  assign code_was6  = code_lock_q[ChanAddrW'(stage_i[6].channel)];
+  assign set8       = settings_i[stage_i[8].set];
+  assign phase_was7 = phase_lock_q[ChanAddrW'(stage_i[7].channel)];
+  assign code_was7  = code_lock_q[ChanAddrW'(stage_i[7].channel)];
 
   always_ff @(posedge clk) begin
-    phase_threshold_q <= phase_was6 ? set6.phase_off : set6.phase_on;
-    code_threshold_q  <= code_was6 ? set6.code_off : set6.code_on;
+    phase_threshold_q <= phase_was7 ? set7.phase_off : set7.phase_on;
+    code_threshold_q  <= code_was7 ? set7.code_off : set7.code_on;
   end
 
-  svr_lock_mult #(
-      .AW(RatioW),
-      .BW(PowW)
-  ) u_phase_product (
-      .clk(clk),
-      .a_i(phase_threshold_q),
-      .b_i(filter_q[FiltWide]),
-      .p_o(phase_product)
+  svr_lock_product u_phase_product (
+      .clk      (clk),
+      .ratio_i  (phase_threshold_q),
+      .value_i  (filter_q[FiltWide]),
+      .product_o(phase_product)
   );
 
-  svr_lock_mult #(
-      .AW(RatioW),
-      .BW(PowW)
-  ) u_code_product (
-      .clk(clk),
-      .a_i(code_threshold_q),
-      .b_i(filter_q[FiltNoise]),
-      .p_o(code_product)
+  svr_lock_product u_code_product (
+      .clk      (clk),
+      .ratio_i  (code_threshold_q),
+      .value_i  (filter_q[FiltNoise]),
+      .product_o(code_product)
   );
 
   always_ff @(posedge clk) begin
-    fd_q8          <= filter_q[FiltNbd];
-    fd_q9          <= fd_q8;
-    fp_q8          <= filter_q[FiltPower];
-    fp_q9          <= fp_q8;
-    phase_was_q[0] <= phase_was6;
-    phase_was_q[1] <= phase_was_q[0];
-    phase_was_q[2] <= phase_was_q[1];
-    code_was_q[0]  <= code_was6;
-    code_was_q[1]  <= code_was_q[0];
-    code_was_q[2]  <= code_was_q[1];
-    enough_q[0]    <= count_q7 >= set7.lock_min;
-    enough_q[1]    <= enough_q[0];
+    fd_q11         <= filter_q10[FiltNbd];
+    fp_q11         <= filter_q10[FiltPower];
+    phase_was_q[0] <= phase_was7;
+    code_was_q[0]  <= code_was7;
+    for (int unsigned k = 1; k < 4; k++) begin
+      phase_was_q[k] <= phase_was_q[k-1];
+      code_was_q[k]  <= code_was_q[k-1];
+    end
+    enough_q[0] <= count_q8 >= set8.lock_min;
+    enough_q[1] <= enough_q[0];
+    enough_q[2] <= enough_q[1];
   end
 
   // DECISIONS
@@ -264,33 +298,33 @@ module svr_lock_detect
   logic                       phase_new;
   logic                       code_new;
 
-  assign phase_lhs = CompareW'({{(CompareW - PowW - 8) {fd_q9[PowW-1]}}, fd_q9, 8'd0});
+  assign phase_lhs = CompareW'({{(CompareW - PowW - 8) {fd_q11[PowW-1]}}, fd_q11, 8'd0});
   assign phase_rhs = CompareW'({1'b0, phase_product});
-  assign code_lhs = CompareW'({1'b0, fp_q9, 4'd0});
+  assign code_lhs = CompareW'({1'b0, fp_q11, 4'd0});
   assign code_rhs = CompareW'({1'b0, code_product});
-  assign phase_new = enough_q[1] && (phase_was_q[2] ? phase_lhs >= phase_rhs : phase_lhs > phase_rhs);
-  assign code_new = enough_q[1] && (code_was_q[2] ? code_lhs >= code_rhs : code_lhs > code_rhs);
+  assign phase_new = enough_q[2] && (phase_was_q[3] ? phase_lhs >= phase_rhs : phase_lhs > phase_rhs);
+  assign code_new = enough_q[2] && (code_was_q[3] ? code_lhs >= code_rhs : code_lhs > code_rhs);
 
   always_ff @(posedge clk) begin
-    phase_was_q[3] <= phase_new;
-    code_was_q[3]  <= code_new;
+    phase_was_q[4] <= phase_new;
+    code_was_q[4]  <= code_new;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       phase_lock_q <= '0;
       code_lock_q  <= '0;
-    end else if (stage_i[9].valid && stage_i[9].reseed) begin
-      phase_lock_q[ChanAddrW'(stage_i[9].channel)] <= 1'b0;
-      code_lock_q[ChanAddrW'(stage_i[9].channel)]  <= 1'b0;
-    end else if (stage_i[9].valid && stage_i[9].live) begin
-      phase_lock_q[ChanAddrW'(stage_i[9].channel)] <= phase_new;
-      code_lock_q[ChanAddrW'(stage_i[9].channel)]  <= code_new;
+    end else if (stage_i[11].valid && stage_i[11].reseed) begin
+      phase_lock_q[ChanAddrW'(stage_i[11].channel)] <= 1'b0;
+      code_lock_q[ChanAddrW'(stage_i[11].channel)]  <= 1'b0;
+    end else if (stage_i[11].valid && stage_i[11].live) begin
+      phase_lock_q[ChanAddrW'(stage_i[11].channel)] <= phase_new;
+      code_lock_q[ChanAddrW'(stage_i[11].channel)]  <= code_new;
     end
   end
 
-  assign phase_lock_o = phase_was_q[3];
-  assign code_lock_o  = code_was_q[3];
+  assign phase_lock_o = phase_was_q[4];
+  assign code_lock_o  = code_was_q[4];
 
   // UNUSED
   /* verilator lint_off UNUSEDSIGNAL */  // only the four arms of the detectors are read
@@ -305,11 +339,11 @@ module svr_lock_detect
   for (genvar f = 0; f < Filters; f++) begin : g_filter_range
     if (f == FiltNbd) begin : g_signed
       assert property (@(posedge clk) disable iff (!rst_n)
-          stage_i[6].valid && stage_i[6].live |-> updated[f][DiffW-1] == updated[f][PowW-1])
+          stage_i[7].valid && stage_i[7].live |-> updated[f][DiffW-1] == updated[f][PowW-1])
       else $error("filter %0d left its range", f);
     end else begin : g_unsigned
       assert property (@(posedge clk) disable iff (!rst_n)
-          stage_i[6].valid && stage_i[6].live |-> !updated[f][DiffW-1])
+          stage_i[7].valid && stage_i[7].live |-> !updated[f][DiffW-1])
       else $error("filter %0d left its range", f);
     end
   end

@@ -13,6 +13,7 @@ package svr_lock_pkg;
   localparam int unsigned HoldW = 4;
   localparam int unsigned ShiftW = 4;
   localparam int unsigned RatioW = 8;
+  localparam int unsigned ProductW = RatioW + PowW;  // ratio times a power
   localparam int unsigned Cn0W = 16;
   localparam int unsigned LeadW = 6;  // bit position of a leading one
   localparam int unsigned MantW = 6;
@@ -81,19 +82,21 @@ package svr_lock_pkg;
 
   // PER-CHANNEL STATE
   typedef struct packed {
-    logic [PowW-1:0] fd;  // signed
-    logic [PowW-1:0] fw;
-    logic [PowW-1:0] fp;
-    logic [PowW-1:0] fn;
-    logic [CountW-1:0] count;
-  } svr_lock_det_state_t;
-
-  typedef struct packed {
     logic [CountW-1:0] ve;
     logic [CountW-1:0] vl;
     logic [HoldW-1:0]  hold;
     logic [CountW-1:0] jumps;
   } svr_lock_bump_state_t;
+
+  // The bump counters share the detector word, so one RAM serves both
+  typedef struct packed {
+    logic [PowW-1:0]      fd;     // signed
+    logic [PowW-1:0]      fw;
+    logic [PowW-1:0]      fp;
+    logic [PowW-1:0]      fn;
+    logic [CountW-1:0]    count;
+    svr_lock_bump_state_t bump;
+  } svr_lock_det_state_t;
 
   typedef struct packed {
     logic [HistW-1:0]             history;
@@ -104,6 +107,9 @@ package svr_lock_pkg;
     logic                         have_last;
     logic [PhaseW-1:0]            next;
     logic [SecLenW-1:0]           sec_len;
+    svr_sync_mode_e               mode;        // taken from the set at the reseed
+    logic [CodeSlotW-1:0]         sec_slot;
+    svr_comp_e                    sec_comp;
     logic                         synced;
     logic                         pol;
     logic                         run;
@@ -175,6 +181,23 @@ package svr_lock_pkg;
     set.sec_comp    = svr_comp_e'(words[7][8]);
     set.sec_min     = words[7][23:16];
     return set;
+  endfunction
+
+  // WIDE ADDITION
+  // Carry select on two halves, because a ripple carry over the full filter
+  // width does not fit in one clock. A subtraction passes the inverted
+  // operand with a carry in of one.
+  localparam int unsigned SplitW = DiffW / 2;
+
+  function automatic logic [DiffW-1:0] add_wide(logic [DiffW-1:0] a, logic [DiffW-1:0] b,
+                                                logic carry);
+    logic [SplitW:0] low;
+    logic [DiffW-SplitW-1:0] high_plain;
+    logic [DiffW-SplitW-1:0] high_carry;
+    low        = {1'b0, a[SplitW-1:0]} + {1'b0, b[SplitW-1:0]} + (SplitW + 1)'(carry);
+    high_plain = a[DiffW-1:SplitW] + b[DiffW-1:SplitW];
+    high_carry = a[DiffW-1:SplitW] + b[DiffW-1:SplitW] + 1'b1;
+    return {low[SplitW] ? high_carry : high_plain, low[SplitW-1:0]};
   endfunction
 
   // LOG2 TABLE

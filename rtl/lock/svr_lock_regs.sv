@@ -33,6 +33,7 @@ module svr_lock_regs
 
   typedef enum logic [1:0] {
     RegIdle,
+    RegDecode,
     RegRead,
     RegRespond
   } reg_state_e;
@@ -45,6 +46,9 @@ module svr_lock_regs
   end
 
   // DECODE
+  // The request is registered before it is decoded, so the port sees only
+  // flops.
+  reg_req_t                  req_q;
   reg_state_e                state_q;
   logic                      alive_q;
   logic                      in_page;
@@ -62,25 +66,31 @@ module svr_lock_regs
   logic       [RegDataW-1:0] strobe_mask;
   logic       [RegDataW-1:0] write_mask;
 
-  assign in_page = reg_req_i.addr[RegAddrW-1:LockPageBit] == LockPageBase[RegAddrW-1:LockPageBit];
-  assign in_channels = reg_req_i.addr[RegAddrW-1:ChannelPageBit] ==
+  assign in_page = req_q.addr[RegAddrW-1:LockPageBit] == LockPageBase[RegAddrW-1:LockPageBit];
+  assign in_channels = req_q.addr[RegAddrW-1:ChannelPageBit] ==
       ChannelPageBase[RegAddrW-1:ChannelPageBit];
-  assign page_offset = reg_req_i.addr[10:0];
-  assign channel = reg_req_i.addr[8+:ChannelW];
-  assign channel_offset = reg_req_i.addr[7:0];
+  assign page_offset = req_q.addr[10:0];
+  assign channel = req_q.addr[8+:ChannelW];
+  assign channel_offset = req_q.addr[7:0];
 
   assign set_hit = in_page && page_offset[10:8] == 3'd0 && page_offset[5] == 1'b0 &&
       page_offset[1:0] == 2'd0;
   assign set_index = page_offset[SetStrideBit+:LockSetW];
   assign word_index = page_offset[2+:WordSelW];
-  assign lost_hit = in_page && page_offset == LostOffset && !reg_req_i.write;
-  assign search_hit = in_page && page_offset == SearchOffset && !reg_req_i.write;
-  assign state_hit = in_channels && !reg_req_i.write && 32'(channel) < Channels &&
+  assign lost_hit = in_page && page_offset == LostOffset;
+  assign search_hit = in_page && page_offset == SearchOffset;
+  assign state_hit = in_channels && 32'(channel) < Channels &&
       channel_offset[7:4] == ChannelLockFirst[7:4] && channel_offset[3:0] inside {4'h0, 4'h4, 4'h8, 4'hC};
+
+  always_ff @(posedge clk) begin
+    if (accept) begin
+      req_q <= reg_req_i;
+    end
+  end
 
   always_comb begin
     for (int unsigned b = 0; b < RegDataW / 8; b++) begin
-      strobe_mask[8*b+:8] = {8{reg_req_i.strb[b]}};
+      strobe_mask[8*b+:8] = {8{req_q.strb[b]}};
     end
   end
 
@@ -97,8 +107,9 @@ module svr_lock_regs
   logic                report_known_q;
 
   svr_ram_2p #(
-      .Depth(Channels),
-      .Width(ReportW)
+      .Depth   (Channels),
+      .Width   (ReportW),
+      .MaskGran(ReportW)
   ) u_report (
       .clk    (clk),
       .rst_n  (rst_n),
@@ -106,7 +117,7 @@ module svr_lock_regs
       .waddr_i(ChanAddrW'(report_channel_i)),
       .wmask_i('1),
       .wdata_i(report_i),
-      .re_i   (accept && state_hit),
+      .re_i   (state_q == RegDecode && state_hit && !req_q.write),
       .raddr_i(ChanAddrW'(channel)),
       .rdata_o(report_rdata)
   );
@@ -141,28 +152,33 @@ module svr_lock_regs
       unique case (state_q)
         RegIdle: begin
           if (accept) begin
-            rdata_q <= '0;
-            error_q <= 1'b0;
-            state_q <= RegRespond;
-            if (set_hit) begin
-              if (reg_req_i.write) begin
-                set_words_q[set_index][word_index] <=
-                    (set_words_q[set_index][word_index] & ~write_mask) |
-                    (reg_req_i.wdata & write_mask);
-              end else begin
-                rdata_q <= set_words_q[set_index][word_index];
-              end
-            end else if (lost_hit) begin
-              rdata_q <= {sync_lost_i, slew_lost_i};
-            end else if (search_hit) begin
-              rdata_q <= search_i;
-            end else if (state_hit) begin
-              report_word_q  <= channel_offset[2+:WordSelW];
-              report_known_q <= reported_q[ChanAddrW'(channel)];
-              state_q        <= RegRead;
+            state_q <= RegDecode;
+          end
+        end
+        RegDecode: begin
+          rdata_q <= '0;
+          error_q <= 1'b0;
+          state_q <= RegRespond;
+          if (set_hit) begin
+            if (req_q.write) begin
+              set_words_q[set_index][word_index] <=
+                  (set_words_q[set_index][word_index] & ~write_mask) |
+                  (req_q.wdata & write_mask);
             end else begin
-              error_q <= 1'b1;
+              rdata_q <= set_words_q[set_index][word_index];
             end
+          end else if (req_q.write && (lost_hit || search_hit || state_hit)) begin
+            // read-only: the write is ignored and answered OKAY
+          end else if (lost_hit) begin
+            rdata_q <= {sync_lost_i, slew_lost_i};
+          end else if (search_hit) begin
+            rdata_q <= search_i;
+          end else if (state_hit) begin
+            report_word_q  <= channel_offset[2+:WordSelW];
+            report_known_q <= reported_q[ChanAddrW'(channel)];
+            state_q        <= RegRead;
+          end else begin
+            error_q <= 1'b1;
           end
         end
         RegRead: begin

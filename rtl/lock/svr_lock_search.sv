@@ -14,16 +14,16 @@ module svr_lock_search
     input svr_lock_set_t                  settings_i   [  LockSets],
     input logic            [LockSetW-1:0] channel_set_i[  Channels],
 
-    input  logic                            request_i,          // stage 4 of a live dump
+    input  logic                            request_i,          // stage 5 of a live dump
     input  logic             [ChannelW-1:0] request_channel_i,
-    input  logic                            take_i,             // stage 1 of a live dump
+    input  logic                            take_i,             // stage 2 of a live dump
     input  logic             [ChannelW-1:0] take_channel_i,
     output svr_lock_result_t                result_o,
     output logic                            pending_o,
 
     output logic                                state_read_o,
     output logic                 [ChannelW-1:0] state_channel_o,
-    /* verilator lint_off UNUSEDSIGNAL */  // a search needs the history, phase and length only
+    /* verilator lint_off UNUSEDSIGNAL */  // a search needs the history, phase and code only
     input  svr_lock_sync_state_t                state_i,
     /* verilator lint_on UNUSEDSIGNAL */
 
@@ -148,7 +148,7 @@ module svr_lock_search
   logic          [    HistW-1:0] mask_new;
 
   assign job_set = settings_i[job_set_q];
-  assign issue   = state_q == SearchLoad && !stage_i[3].valid;
+  assign issue   = state_q == SearchLoad && !stage_i[4].valid;
 
   always_comb begin
     for (int unsigned k = 0; k < HistW; k++) begin
@@ -257,8 +257,8 @@ module svr_lock_search
       mask_q    <= mask_new;
       length_q  <= state_i.sec_len;
       phase_q   <= (state_i.next == '0) ? PhaseW'(state_i.sec_len - 1'b1) : state_i.next - 1'b1;
-      slot_q    <= job_set.sec_slot;
-      comp_q    <= job_set.sec_comp;
+      slot_q    <= state_i.sec_slot;
+      comp_q    <= state_i.sec_comp;
       minimum_q <= job_set.sec_min;
     end
     if (tag_valid_q[1]) begin

@@ -21,16 +21,16 @@ module svr_lock_sync
     input  logic                                search_read_i,     // only while stage 0 is empty
     input  logic                 [ChannelW-1:0] search_channel_i,
     output svr_lock_sync_state_t                search_state_o,    // the clock after the read
-    input  logic                                search_sec_i,      // only while stage 3 is empty
+    input  logic                                search_sec_i,      // only while stage 4 is empty
     input  sec_req_t                            search_sec_req_i,
-    output logic                                take_o,            // stage 1
+    output logic                                take_o,            // stage 2
     output logic                 [ChannelW-1:0] take_channel_o,
     input  svr_lock_result_t                    result_i,
     input  logic                                pending_i,
-    output logic                                request_o,         // stage 4
+    output logic                                request_o,         // stage 5
     output logic                 [ChannelW-1:0] request_channel_o,
 
-    // RESULTS, STAGE 6
+    // RESULTS, STAGE 7
     output logic               synced_o,
     output logic               sec_synced_o,
     output logic               declared_o,
@@ -45,6 +45,7 @@ module svr_lock_sync
 
   localparam int unsigned ChanAddrW = (Channels > 1) ? $clog2(Channels) : 1;
   localparam int unsigned ModW = SecLenW;
+  localparam int unsigned BinSelW = $clog2(BitBins);
   localparam logic [ModW-1:0] BitPeriod = ModW'(BitBins);
 
   function automatic logic [PhaseW-1:0] wrap_next(logic [PhaseW-1:0] phase,
@@ -56,12 +57,15 @@ module svr_lock_sync
 
   // STATE RAM
   // Read at stage 0, or for the search engine in a clock without an entry.
-  // Live dumps write at stage 4. A reseed writes at stage 6, once svr_code
-  // has returned the secondary length.
+  // Live dumps write at stage 5. A reseed writes at stage 7, once svr_code
+  // has returned the secondary length. Both are inside the 8 clocks between
+  // entries, so an entry right behind a reseed of its channel reads the new
+  // word. Both write from the stage-5 register, which a reseed loads at
+  // stage 6 when no live dump can be at stage 4.
   svr_lock_sync_state_t                 ram_rdata;
   svr_lock_sync_state_t                 ram_wdata;
   svr_lock_sync_state_t                 fresh;
-  svr_lock_sync_state_t                 state_q4;
+  svr_lock_sync_state_t                 state_q5;
   logic                                 ram_we;
   logic                 [ChanAddrW-1:0] ram_waddr;
   logic                                 ram_re;
@@ -70,24 +74,31 @@ module svr_lock_sync
   logic                                 reseed_write;
   logic                 [  SecLenW-1:0] rsp_length_q;
   logic                                 rsp_chip_q;
+  svr_sync_mode_e                       fresh_mode_q [5:6];
+  logic                 [CodeSlotW-1:0] fresh_slot_q [5:6];
+  svr_comp_e                            fresh_comp_q [5:6];
 
   assign ram_re    = stage_i[0].valid || search_read_i;
   assign ram_raddr = ChanAddrW'(stage_i[0].valid ? stage_i[0].channel : search_channel_i);
 
   always_comb begin
-    fresh         = '0;
-    fresh.sec_len = rsp_length_q;
+    fresh          = '0;
+    fresh.sec_len  = sec_rsp_i.length;
+    fresh.mode     = fresh_mode_q[6];
+    fresh.sec_slot = fresh_slot_q[6];
+    fresh.sec_comp = fresh_comp_q[6];
   end
 
-  assign live_write   = stage_i[4].valid && stage_i[4].live;
-  assign reseed_write = stage_i[6].valid && stage_i[6].reseed;
+  assign live_write   = stage_i[5].valid && stage_i[5].live;
+  assign reseed_write = stage_i[7].valid && stage_i[7].reseed;
   assign ram_we       = live_write || reseed_write;
-  assign ram_waddr    = ChanAddrW'(reseed_write ? stage_i[6].channel : stage_i[4].channel);
-  assign ram_wdata    = reseed_write ? fresh : state_q4;
+  assign ram_waddr    = ChanAddrW'(reseed_write ? stage_i[7].channel : stage_i[5].channel);
+  assign ram_wdata    = state_q5;
 
   svr_ram_2p #(
-      .Depth(Channels),
-      .Width($bits(svr_lock_sync_state_t))
+      .Depth   (Channels),
+      .Width   ($bits(svr_lock_sync_state_t)),
+      .MaskGran($bits(svr_lock_sync_state_t))
   ) u_state (
       .clk    (clk),
       .rst_n  (rst_n),
@@ -102,76 +113,82 @@ module svr_lock_sync
 
   assign search_state_o = ram_rdata;
 
-  // STAGE 1: PHASE, PENDING RESULT AND BIN
-  /* verilator lint_off UNUSEDSIGNAL */  // each stage reads only its own fields of the set
-  svr_lock_set_t               set1;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic                        sec_mode1;
-  logic                        sec_usable1;
-  logic          [   ModW-1:0] modulus1;
-  logic          [   ModW-1:0] offset_sum;
-  logic          [ PhaseW-1:0] sec_index1;
-  logic          [   BinW-1:0] bin1;
-  logic          [BitBins-1:0] crowded1;  // bins other than this phase above BIT_OTHER
+  // STAGE 1: READ REGISTER
+  // The macro output goes straight into flops.
+  svr_lock_sync_state_t read_q;
+  logic                 sign_q2;
 
-  assign set1        = settings_i[stage_i[1].set];
-  assign sec_mode1   = set1.sync_mode == SyncSec;
-  assign sec_usable1 = sec_mode1 && ram_rdata.sec_len >= 2 && ram_rdata.sec_len <= SecLenW'(HistW);
+  always_ff @(posedge clk) begin
+    read_q  <= ram_rdata;
+    sign_q2 <= sign_i;
+  end
+
+  // STAGE 2: PHASE, PENDING RESULT AND BIN
+  /* verilator lint_off UNUSEDSIGNAL */  // each stage reads only its own fields of the set
+  svr_lock_set_t               set2;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                        sec_mode2;
+  logic                        sec_usable2;
+  logic          [   ModW-1:0] modulus2;
+  logic          [   ModW-1:0] offset_sum;
+  logic          [ PhaseW-1:0] sec_index2;
+  logic          [   BinW-1:0] bin2;
+  logic          [BitBins-1:0] crowded2;  // bins other than this phase above BIT_OTHER
+
+  assign set2        = settings_i[stage_i[2].set];
+  assign sec_mode2   = read_q.mode == SyncSec;
+  assign sec_usable2 = sec_mode2 && read_q.sec_len >= 2 && read_q.sec_len <= SecLenW'(HistW);
 
   always_comb begin
-    if (set1.sync_mode == SyncBit) begin
-      modulus1 = BitPeriod;
-    end else if (sec_usable1) begin
-      modulus1 = ram_rdata.sec_len;
+    if (read_q.mode == SyncBit) begin
+      modulus2 = BitPeriod;
+    end else if (sec_usable2) begin
+      modulus2 = read_q.sec_len;
     end else begin
-      modulus1 = ModW'(1);
+      modulus2 = ModW'(1);
     end
   end
 
-  assign take_o         = stage_i[1].valid && stage_i[1].live && sec_usable1 &&
-      !ram_rdata.synced && result_i.valid;
-  assign take_channel_o = stage_i[1].channel;
-  assign offset_sum = ModW'(ram_rdata.next) + ModW'(result_i.offset);
-  assign sec_index1 = PhaseW'((offset_sum >= modulus1) ? offset_sum - modulus1 : offset_sum);
-  assign bin1 = (ram_rdata.next < PhaseW'(BitBins)) ? ram_rdata.histogram[ram_rdata.next[$clog2(
-      BitBins
-  )-1:0]] : '0;
+  assign take_o = stage_i[2].valid && stage_i[2].live && sec_usable2 && !read_q.synced &&
+      result_i.valid;
+  assign take_channel_o = stage_i[2].channel;
+  assign offset_sum = ModW'(read_q.next) + ModW'(result_i.offset);
+  assign sec_index2 = PhaseW'((offset_sum >= modulus2) ? offset_sum - modulus2 : offset_sum);
+  assign bin2 = (read_q.next < PhaseW'(BitBins)) ? read_q.histogram[read_q.next[BinSelW-1:0]] : '0;
 
   always_comb begin
     for (int unsigned b = 0; b < BitBins; b++) begin
-      crowded1[b] = ram_rdata.histogram[b] > set1.bit_other && 32'(ram_rdata.next) != b;
+      crowded2[b] = read_q.histogram[b] > set2.bit_other && 32'(read_q.next) != b;
     end
   end
 
-  svr_lock_sync_state_t              state_q2;
-  svr_sync_mode_e                    mode_q2;
-  logic                              sec_usable_q2;
-  logic                 [  ModW-1:0] modulus_q2;
-  logic                              sign_q2;
-  logic                              transition_q2;
-  logic                 [  BinW-1:0] bin_q2;
-  logic                              crowded_q2;
-  logic                              sec_declare_q2;
-  logic                 [PhaseW-1:0] sec_index_q2;
-  logic                              result_pol_q2;
+  svr_lock_sync_state_t              state_q3;
+  logic                              sec_usable_q3;
+  logic                 [  ModW-1:0] modulus_q3;
+  logic                              sign_q3;
+  logic                              transition_q3;
+  logic                 [  BinW-1:0] bin_q3;
+  logic                              crowded_q3;
+  logic                              sec_declare_q3;
+  logic                 [PhaseW-1:0] sec_index_q3;
+  logic                              result_pol_q3;
 
   always_ff @(posedge clk) begin
-    state_q2       <= ram_rdata;
-    mode_q2        <= set1.sync_mode;
-    sec_usable_q2  <= sec_usable1;
-    modulus_q2     <= modulus1;
-    sign_q2        <= sign_i;
-    transition_q2  <= ram_rdata.have_last && ram_rdata.last_sign != sign_i;
-    bin_q2         <= bin1;
-    crowded_q2     <= |crowded1;
-    sec_declare_q2 <= take_o && result_i.pass;
-    sec_index_q2   <= sec_index1;
-    result_pol_q2  <= result_i.pol;
+    state_q3       <= read_q;
+    sec_usable_q3  <= sec_usable2;
+    modulus_q3     <= modulus2;
+    sign_q3        <= sign_q2;
+    transition_q3  <= read_q.have_last && read_q.last_sign != sign_q2;
+    bin_q3         <= bin2;
+    crowded_q3     <= |crowded2;
+    sec_declare_q3 <= take_o && result_i.pass;
+    sec_index_q3   <= sec_index2;
+    result_pol_q3  <= result_i.pol;
   end
 
-  // STAGE 2: BIT SYNC AND NEW STATE
+  // STAGE 3: BIT SYNC AND NEW STATE
   /* verilator lint_off UNUSEDSIGNAL */  // each stage reads only its own fields of the set
-  svr_lock_set_t                     set2;
+  svr_lock_set_t                     set3;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                              bit_active;
   logic                 [  BinW-1:0] bin_new;
@@ -183,74 +200,75 @@ module svr_lock_sync
   logic                 [CountW-1:0] hist_count_new;
   svr_lock_sync_state_t              state_next;
 
-  assign set2 = settings_i[stage_i[2].set];
-  assign bit_active = mode_q2 == SyncBit && !state_q2.synced;
-  assign bin_new = (transition_q2 && bin_q2 != BinW'(BinMax)) ? bin_q2 + 1'b1 : bin_q2;
-  assign total_new  = (transition_q2 && state_q2.total != '1) ? state_q2.total + 1'b1 :
-      state_q2.total;
-  assign bit_declare = bit_active && transition_q2 && bin_new >= set2.bit_count && !crowded_q2;
-  assign bit_clear = bit_active && !bit_declare && set2.bit_limit != '0 &&
-      total_new >= set2.bit_limit;
-  assign synced_new = state_q2.synced || bit_declare || sec_declare_q2;
-  assign hist_count_new = (state_q2.hist_count == '1) ? state_q2.hist_count :
-      state_q2.hist_count + 1'b1;
+  assign set3 = settings_i[stage_i[3].set];
+  assign bit_active = state_q3.mode == SyncBit && !state_q3.synced;
+  assign bin_new = (transition_q3 && bin_q3 != BinW'(BinMax)) ? bin_q3 + 1'b1 : bin_q3;
+  assign total_new = (transition_q3 && state_q3.total != '1) ? state_q3.total + 1'b1 :
+      state_q3.total;
+  assign bit_declare = bit_active && transition_q3 && bin_new >= set3.bit_count && !crowded_q3;
+  assign bit_clear = bit_active && !bit_declare && set3.bit_limit != '0 &&
+      total_new >= set3.bit_limit;
+  assign synced_new = state_q3.synced || bit_declare || sec_declare_q3;
+  assign hist_count_new = (state_q3.hist_count == '1) ? state_q3.hist_count :
+      state_q3.hist_count + 1'b1;
 
   always_comb begin
     if (bit_declare) begin
       index_new = '0;
-    end else if (sec_declare_q2) begin
-      index_new = sec_index_q2;
+    end else if (sec_declare_q3) begin
+      index_new = sec_index_q3;
     end else begin
-      index_new = state_q2.next;
+      index_new = state_q3.next;
     end
   end
 
   always_comb begin
-    state_next      = state_q2;
-    state_next.next = wrap_next(index_new, modulus_q2);
+    state_next      = state_q3;
+    state_next.next = wrap_next(index_new, modulus_q3);
     if (synced_new) begin
       state_next.synced = 1'b1;
     end
-    if (sec_declare_q2) begin
-      state_next.pol = result_pol_q2;
+    if (sec_declare_q3) begin
+      state_next.pol = result_pol_q3;
     end
     if (bit_active) begin
-      state_next.last_sign = sign_q2;
+      state_next.last_sign = sign_q3;
       state_next.have_last = 1'b1;
       if (bit_clear) begin
         state_next.histogram = '0;
         state_next.total = '0;
       end else begin
-        state_next.histogram[state_q2.next[$clog2(BitBins)-1:0]] = bin_new;
+        state_next.histogram[state_q3.next[BinSelW-1:0]] = bin_new;
         state_next.total = total_new;
       end
     end
-    if (mode_q2 == SyncSec) begin
-      state_next.history    = {state_q2.history[HistW-2:0], sign_q2};
+    if (state_q3.mode == SyncSec) begin
+      state_next.history    = {state_q3.history[HistW-2:0], sign_q3};
       state_next.hist_count = hist_count_new;
     end
   end
 
-  svr_lock_sync_state_t              state_q3;
-  logic                              declared_q3;
-  logic                              request_q3;
-  logic                 [  ModW-1:0] modulus_q3;
-  logic                              sec_mode_q3;
-  logic                 [PhaseW-1:0] index_q3;
+  svr_lock_sync_state_t              state_q4;
+  logic                              declared_q4;
+  logic                              request_q4;
+  logic                 [  ModW-1:0] modulus_q4;
+  logic                 [PhaseW-1:0] index_q4;
 
   always_ff @(posedge clk) begin
-    state_q3 <= state_next;
-    index_q3 <= index_new;
-    declared_q3 <= bit_declare || sec_declare_q2;
-    request_q3  <= mode_q2 == SyncSec && sec_usable_q2 && !synced_new &&
-        hist_count_new >= CountW'(modulus_q2);
-    modulus_q3 <= modulus_q2;
-    sec_mode_q3 <= mode_q2 == SyncSec;
+    state_q4 <= state_next;
+    index_q4 <= index_new;
+    declared_q4 <= bit_declare || sec_declare_q3;
+    request_q4  <= state_q3.mode == SyncSec && sec_usable_q3 && !synced_new &&
+        hist_count_new >= CountW'(modulus_q3);
+    modulus_q4 <= modulus_q3;
   end
 
-  // STAGE 3: CHIP READ AND BLOCK FRAMING
+  // STAGE 4: CHIP READ AND BLOCK FRAMING
+  // A reseed reads the secondary length of its set's slot and component and
+  // keeps them with the sync mode. A live dump reads the chip of its epoch
+  // from the slot and component of its channel.
   /* verilator lint_off UNUSEDSIGNAL */  // each stage reads only its own fields of the set
-  svr_lock_set_t              set3;
+  svr_lock_set_t              set4;
   /* verilator lint_on UNUSEDSIGNAL */
   logic          [  ModW-1:0] block_len;
   logic          [  ModW-1:0] block_pos;
@@ -258,51 +276,61 @@ module svr_lock_sync
   logic                       block_end;
   logic          [PhaseW-1:0] block_pos_next;
 
-  assign set3 = settings_i[stage_i[3].set];
-  assign block_len = (set3.block_len == '0) ? ModW'(1) : set3.block_len;
-  assign block_running = state_q3.run || index_q3 == '0;
-  assign block_pos = (index_q3 == '0) ? '0 : ModW'(state_q3.block_pos);
-  assign block_end = !state_q3.synced || !block_running || block_pos + 1'b1 == block_len ||
-      ModW'(index_q3) + 1'b1 == modulus_q3;
-  assign block_pos_next = (!state_q3.synced || !block_running || block_end) ? '0 :
+  assign set4 = settings_i[stage_i[4].set];
+  assign block_len = (set4.block_len == '0) ? ModW'(1) : set4.block_len;
+  assign block_running = state_q4.run || index_q4 == '0;
+  assign block_pos = (index_q4 == '0) ? '0 : ModW'(state_q4.block_pos);
+  assign block_end = !state_q4.synced || !block_running || block_pos + 1'b1 == block_len ||
+      ModW'(index_q4) + 1'b1 == modulus_q4;
+  assign block_pos_next = (!state_q4.synced || !block_running || block_end) ? '0 :
       PhaseW'(block_pos + 1'b1);
 
   always_comb begin
     sec_req_o = search_sec_req_i;
-    if (stage_i[3].valid) begin
-      sec_req_o.slot  = set3.sec_slot;
-      sec_req_o.comp  = set3.sec_comp;
-      sec_req_o.index = stage_i[3].reseed ? '0 : index_q3;
+    if (stage_i[4].valid) begin
+      sec_req_o.slot  = stage_i[4].reseed ? set4.sec_slot : state_q4.sec_slot;
+      sec_req_o.comp  = stage_i[4].reseed ? set4.sec_comp : state_q4.sec_comp;
+      sec_req_o.index = stage_i[4].reseed ? '0 : index_q4;
     end
   end
 
   always_ff @(posedge clk) begin
-    state_q4           <= state_q3;
-    state_q4.run       <= state_q3.synced && block_running;
-    state_q4.block_pos <= block_pos_next;
+    if (stage_i[6].valid && stage_i[6].reseed) begin
+      state_q5 <= fresh;
+    end else begin
+      state_q5           <= state_q4;
+      state_q5.run       <= state_q4.synced && block_running;
+      state_q5.block_pos <= block_pos_next;
+    end
+    fresh_mode_q[5] <= (set4.sync_mode == SyncSpare) ? SyncNone : set4.sync_mode;
+    fresh_slot_q[5] <= set4.sec_slot;
+    fresh_comp_q[5] <= set4.sec_comp;
+    fresh_mode_q[6] <= fresh_mode_q[5];
+    fresh_slot_q[6] <= fresh_slot_q[5];
+    fresh_comp_q[6] <= fresh_comp_q[5];
   end
 
   // RESULTS
-  logic              synced_q4;
-  logic              sec_synced_q4;
-  logic              declared_q4;
-  logic              block_end_q4;
-  logic [PhaseW-1:0] index_q4;
-  logic              request_q4;
+  logic              synced_q5;
+  logic              sec_synced_q5;
+  logic              declared_q5;
+  logic              block_end_q5;
+  logic [PhaseW-1:0] index_q5;
+  logic              request_q5;
 
   always_ff @(posedge clk) begin
-    synced_q4     <= state_q3.synced;
-    sec_synced_q4 <= state_q3.synced && sec_mode_q3;
-    declared_q4   <= declared_q3;
-    block_end_q4  <= block_end;
-    index_q4      <= state_q3.synced ? index_q3 : '0;
-    request_q4    <= request_q3;
+    synced_q5     <= state_q4.synced;
+    sec_synced_q5 <= state_q4.synced && state_q4.mode == SyncSec;
+    declared_q5   <= declared_q4;
+    block_end_q5  <= block_end;
+    index_q5      <= state_q4.synced ? index_q4 : '0;
+    request_q5    <= request_q4;
   end
 
-  assign request_o         = stage_i[4].valid && stage_i[4].live && request_q4;
-  assign request_channel_o = stage_i[4].channel;
+  assign request_o         = stage_i[5].valid && stage_i[5].live && request_q5;
+  assign request_channel_o = stage_i[5].channel;
 
-  // STAGES 5 AND 6
+  // STAGES 6 AND 7
   typedef struct packed {
     logic               synced;
     logic               sec_synced;
@@ -315,34 +343,34 @@ module svr_lock_sync
     logic [CountW-1:0]  total;
   } result_t;
 
-  result_t result_q5;
   result_t result_q6;
+  result_t result_q7;
 
   always_ff @(posedge clk) begin
-    result_q5.synced     <= synced_q4;
-    result_q5.sec_synced <= sec_synced_q4;
-    result_q5.declared   <= declared_q4;
-    result_q5.pol        <= state_q4.pol;
-    result_q5.block_end  <= block_end_q4;
-    result_q5.index      <= index_q4;
-    result_q5.next       <= state_q4.next;
-    result_q5.sec_len    <= state_q4.sec_len;
-    result_q5.total      <= state_q4.total;
-    result_q6            <= result_q5;
+    result_q6.synced     <= synced_q5;
+    result_q6.sec_synced <= sec_synced_q5;
+    result_q6.declared   <= declared_q5;
+    result_q6.pol        <= state_q5.pol;
+    result_q6.block_end  <= block_end_q5;
+    result_q6.index      <= index_q5;
+    result_q6.next       <= state_q5.next;
+    result_q6.sec_len    <= state_q5.sec_len;
+    result_q6.total      <= state_q5.total;
+    result_q7            <= result_q6;
     rsp_length_q         <= sec_rsp_i.length;
     rsp_chip_q           <= sec_rsp_i.chip;
   end
 
-  assign synced_o     = result_q6.synced;
-  assign sec_synced_o = result_q6.sec_synced;
-  assign declared_o   = result_q6.declared;
-  assign pol_o        = result_q6.sec_synced && result_q6.pol;
-  assign sec_chip_o   = result_q6.sec_synced && (rsp_chip_q ^ result_q6.pol);
-  assign block_end_o  = result_q6.block_end;
-  assign index_o      = result_q6.index;
-  assign next_o       = result_q6.next;
-  assign sec_len_o    = stage_i[6].reseed ? rsp_length_q : result_q6.sec_len;
-  assign total_o      = result_q6.total;
+  assign synced_o     = result_q7.synced;
+  assign sec_synced_o = result_q7.sec_synced;
+  assign declared_o   = result_q7.declared;
+  assign pol_o        = result_q7.sec_synced && result_q7.pol;
+  assign sec_chip_o   = result_q7.sec_synced && (rsp_chip_q ^ result_q7.pol);
+  assign block_end_o  = result_q7.block_end;
+  assign index_o      = result_q7.index;
+  assign next_o       = result_q7.next;
+  assign sec_len_o    = stage_i[7].reseed ? rsp_length_q : result_q7.sec_len;
+  assign total_o      = result_q7.total;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -350,16 +378,16 @@ module svr_lock_sync
   assert property (@(posedge clk) disable iff (!rst_n) !(search_read_i && stage_i[0].valid))
   else $error("search engine read the state RAM in an entry clock");
 
-  assert property (@(posedge clk) disable iff (!rst_n) !(search_sec_i && stage_i[3].valid))
-  else $error("search engine used the secondary port at stage 3");
+  assert property (@(posedge clk) disable iff (!rst_n) !(search_sec_i && stage_i[4].valid))
+  else $error("search engine used the secondary port at stage 4");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      stage_i[1].valid && stage_i[1].live && sec_usable1 && !ram_rdata.synced |-> !pending_i)
-  else $error("channel %0d dumped before its secondary search finished", stage_i[1].channel);
+      stage_i[2].valid && stage_i[2].live && sec_usable2 && !read_q.synced |-> !pending_i)
+  else $error("channel %0d dumped before its secondary search finished", stage_i[2].channel);
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      stage_i[2].valid && stage_i[2].live && !state_q2.synced |->
-      32'(state_q2.next) < 32'(modulus_q2))
+      stage_i[3].valid && stage_i[3].live && !state_q3.synced |->
+      32'(state_q3.next) < 32'(modulus_q3))
   else $error("epoch phase outside its modulus");
   /* verilator lint_on SYNCASYNCNET */
 `endif

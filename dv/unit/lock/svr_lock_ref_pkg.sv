@@ -102,10 +102,10 @@ package svr_lock_ref_pkg;
     int                            gen;
     int                            set;
     bit                            reported;
-    longint                        fd,                   fw,        fp,      fn;
+    longint                        fd,                   fw,        fp,       fn;
     int                            count;
     bit                            pl,                   cl;
-    int                            ve,                   vl,        hold,    jumps;
+    int                            ve,                   vl,        hold,     jumps;
     bit     [RefHistory-1:0]       history;
     int                            hist_count;
     int                            counts     [RefBins];
@@ -113,6 +113,7 @@ package svr_lock_ref_pkg;
     bit                            last_sign,            have_last;
     int                            next;
     int                            sec_len;
+    int                            mode,                 sec_slot,  sec_comp;
     bit                            synced,               pol,       run;
     int                            block_pos;
     bit                            res_valid,            res_pass,  res_pol;
@@ -140,6 +141,9 @@ package svr_lock_ref_pkg;
       foreach (counts[b]) counts[b] = 0;
       next = 0;
       sec_len = 0;
+      mode = 0;
+      sec_slot = 0;
+      sec_comp = 0;
       synced = 0;
       pol = 0;
       run = 0;
@@ -185,9 +189,8 @@ package svr_lock_ref_pkg;
     endfunction
 
     function int modulus(ref_channel ch);
-      ref_set_t s = sets[ch.set];
-      if (s.sync_mode == 1) return RefBins;
-      if (s.sync_mode == 2 && ch.sec_len >= 2 && ch.sec_len <= RefHistory) return ch.sec_len;
+      if (ch.mode == 1) return RefBins;
+      if (ch.mode == 2 && ch.sec_len >= 2 && ch.sec_len <= RefHistory) return ch.sec_len;
       return 1;
     endfunction
 
@@ -217,7 +220,7 @@ package svr_lock_ref_pkg;
         for (int k = 0; k < length; k++) begin
           int j = (r - k) % length;
           if (j < 0) j += length;
-          if (ch.history[k] == codes.chips[s.sec_slot][s.sec_comp][j]) agree++;
+          if (ch.history[k] == codes.chips[ch.sec_slot][ch.sec_comp][j]) agree++;
         end
         score = 2 * agree - length;
         if ((score < 0 ? -score : score) > best_abs) begin
@@ -249,6 +252,9 @@ package svr_lock_ref_pkg;
         ch.gen = int'(entry.gen);
         ch.set = int'(entry.lock_set);
         s = sets[ch.set];
+        ch.mode = s.sync_mode == 3 ? 0 : s.sync_mode;
+        ch.sec_slot = s.sec_slot;
+        ch.sec_comp = s.sec_comp;
         ch.sec_len = codes.length[s.sec_slot][s.sec_comp];
         ch.reported = 1;
         ch.report = '0;
@@ -257,7 +263,7 @@ package svr_lock_ref_pkg;
         return r;
       end
 
-      live = ch.active && ch.gen == int'(entry.gen);
+      live = ch.active && entry.live;
       if (!live) return r;
       s = sets[ch.set];
       begin
@@ -330,7 +336,7 @@ package svr_lock_ref_pkg;
         m   = modulus(ch);
         ph  = ch.next;
         idx = ph;
-        if (s.sync_mode == 2) begin
+        if (ch.mode == 2) begin
           if (m > 1 && !ch.synced && ch.res_valid) begin
             ch.res_valid = 0;
             if (ch.res_pass) begin
@@ -342,7 +348,7 @@ package svr_lock_ref_pkg;
           end
           ch.history = {ch.history[RefHistory-2:0], sign};
           ch.hist_count = ch.hist_count < 255 ? ch.hist_count + 1 : 255;
-        end else if (s.sync_mode == 1 && !ch.synced) begin
+        end else if (ch.mode == 1 && !ch.synced) begin
           bit changed = ch.have_last && ch.last_sign != sign;
           if (changed) begin
             ch.counts[ph] = ch.counts[ph] < 63 ? ch.counts[ph] + 1 : 63;
@@ -379,9 +385,9 @@ package svr_lock_ref_pkg;
         r.out.phase_lock = ch.pl;
         r.out.code_lock = ch.cl;
         r.out.bit_sync = ch.synced;
-        r.out.sec_sync = ch.synced && s.sync_mode == 2;
+        r.out.sec_sync = ch.synced && ch.mode == 2;
         r.out.epoch_index = ch.synced ? 8'(idx) : 8'd0;
-        r.out.sec_chip = r.out.sec_sync ? codes.chips[s.sec_slot][s.sec_comp][idx] ^ ch.pol : 1'b0;
+        r.out.sec_chip = r.out.sec_sync ? codes.chips[ch.sec_slot][ch.sec_comp][idx] ^ ch.pol : 1'b0;
         r.out.jumped = jumped;
         if (jumped) begin
           r.slew_valid   = 1;
@@ -395,7 +401,7 @@ package svr_lock_ref_pkg;
           r.sync.gen      = entry.gen;
           r.sync.primary  = 8'(ch.next);
           r.sync.bit_sync = 1;
-          r.sync.sec_sync = s.sync_mode == 2;
+          r.sync.sec_sync = ch.mode == 2;
         end
         ch.status = {r.out.sec_sync, r.out.bit_sync, r.out.code_lock, r.out.phase_lock};
         ch.report[0] = {
@@ -406,7 +412,7 @@ package svr_lock_ref_pkg;
         ch.report[3] = {8'd0, 8'(ch.total), 8'(ch.sec_len), 1'b0, 7'(r.out.epoch_index)};
 
         // A new search runs on this dump's history
-        if (s.sync_mode == 2 && m > 1 && !ch.synced && ch.hist_count >= m) begin
+        if (ch.mode == 2 && m > 1 && !ch.synced && ch.hist_count >= m) begin
           r.search_valid = 1;
           search(ch, int'(entry.channel), ph, r.search_report);
         end

@@ -1,4 +1,5 @@
 rtl/svr_pkg.sv
+rtl/common/svr_mul.sv
 rtl/common/svr_fifo.sv
 rtl/common/svr_rr_arb.sv
 rtl/common/svr_ram_2p.sv

@@ -288,6 +288,7 @@ module svr_lock_tb #(
 
     entry.channel = ChannelW'(ch.index);
     entry.gen = GenW'(ch.gen);
+    entry.live = 1'b1;
     entry.sample = SampleW'(cycle / 3);
     for (int arm = 0; arm < NumArms; arm++) begin
       real shape = ch.boc ? boc_shape(ch.err + offsets[arm]) : bpsk_shape(ch.err + offsets[arm]);
@@ -380,6 +381,17 @@ module svr_lock_tb #(
   };
   logic [31:0] set_words[4][8];
 
+  task automatic reg_write_ignored(input logic [19:0] addr);
+    logic [31:0] held;
+    logic [31:0] rdata;
+    bit          error;
+    reg_access(1'b0, addr, '0, 4'hF, held, error);
+    reg_access(1'b1, addr, ~held, 4'hF, rdata, error);
+    checks++;
+    if (error) fail($sformatf("write to read-only 0x%05x answered SLVERR", addr));
+    reg_expect(addr, held);
+  endtask
+
   function automatic logic [19:0] set_addr(int set, int word);
     return 20'h0_4800 + 20'(64 * set + 4 * word);
   endfunction
@@ -424,12 +436,13 @@ module svr_lock_tb #(
     reg_expect_error(1'b0, 20'h0_4900);
     reg_expect_error(1'b0, 20'h0_4802);
     reg_expect_error(1'b0, 20'h0_4F08);
-    reg_expect_error(1'b1, 20'h0_4F00);
-    reg_expect_error(1'b1, 20'h0_4F04);
-    reg_expect_error(1'b1, chan_addr(0, 'hC0));
     reg_expect_error(1'b0, chan_addr(0, 'hD0));
     reg_expect_error(1'b0, chan_addr(Channels - 1, 'hFC));
     reg_expect_error(1'b0, 20'h0_4000);
+    // writes to read-only registers are answered OKAY and ignored
+    reg_write_ignored(20'h0_4F00);
+    reg_write_ignored(20'h0_4F04);
+    for (int w = 0; w < 4; w++) reg_write_ignored(chan_addr(Channels - 1, 'hC0 + 4 * w));
     // status and channel state before any reseed
     reg_expect(20'h0_4F00, '0);
     reg_expect(20'h0_4F04, '0);
@@ -515,8 +528,7 @@ module svr_lock_tb #(
       ref_result_t r;
       expected_t   e;
       bit          live;
-      live = !lock_in.reseed && model.channels[lock_in.channel].active &&
-          model.channels[lock_in.channel].gen == int'(lock_in.gen);
+      live = !lock_in.reseed && model.channels[lock_in.channel].active && lock_in.live;
       if (lock_in.reseed && search_known && search_channel == int'(lock_in.channel)) begin
         search_known = 0;
       end
@@ -698,8 +710,9 @@ module svr_lock_tb #(
   // reseed passed
   task automatic stale_dump(tb_chan ch);
     svr_lock_in_t entry = make_dump(ch);
-    entry.gen = GenW'((ch.gen + 255) % 256);
-    ch.dumps  = 0;
+    entry.gen  = GenW'((ch.gen + 255) % 256);
+    entry.live = 1'b0;
+    ch.dumps   = 0;
     send(entry);
   endtask
 
@@ -746,6 +759,11 @@ module svr_lock_tb #(
           reseed(ch, 1'b1);
           stale_dump(ch);
           reseed(ch, 1'b0);
+        end else if ($urandom_range(2) == 0) begin
+          // a live dump at the entry gap behind its reseed
+          reseed(ch, 1'b0);
+          send(make_dump(ch));
+          ch.next_cycle = cycle + min_interval;
         end else begin
           reseed(ch, 1'b0);
           stale_dump(ch);
@@ -802,6 +820,7 @@ module svr_lock_tb #(
       entry = '0;
       entry.channel = ChannelW'(ch.index);
       entry.gen = GenW'(ch.gen);
+      entry.live = 1'b1;
       if (n < 40) begin
         entry.acc[2*ArmP]  = AccW'(3000);
         entry.acc[2*ArmN]  = AccW'(2000);
@@ -831,6 +850,76 @@ module svr_lock_tb #(
         model.channels[0].cl,
         model.channels[0].jumps
         ));
+  endtask
+
+  // RULES BETWEEN THE UNITS
+  // A dump that svr_loop calls stale is quiet even in the channel's own
+  // generation, and its jump is never issued. The sync mode and secondary
+  // code stay those of the reseed when the set changes under the channel.
+  task automatic rule_test();
+    logic         [31:0] words        [8];
+    tb_chan              ch;
+    svr_lock_in_t        entry;
+    int                  slews_before;
+    ch = chans[0];
+    words = '{
+        32'h0000_0011,
+        32'h0002_0110,
+        32'h0004_4D80,
+        32'h0006_2028,
+        32'h0000_0408,
+        32'd7680,
+        32'h0040_0001,
+        32'h0014_0000 | PeriodicSlot
+    };
+    program_set(3, words);
+    ch.set = 3;
+    reseed(ch, 1'b0);
+
+    // the very-early arm far above the prompt: a live dump jumps at once
+    entry = '0;
+    entry.channel = ChannelW'(ch.index);
+    entry.gen = GenW'(ch.gen);
+    entry.acc[2*ArmP] = AccW'(1000);
+    entry.acc[2*ArmVe] = AccW'(4000);
+    slews_before = model.channels[0].jumps;
+    entry.live = 1'b0;
+    send(entry);
+    entry.live = 1'b1;
+    send(entry);
+    repeat (int'(LockLatency) + 8) @(posedge clk);
+    verdict(model.channels[0].jumps == slews_before + 1, $sformatf(
+            "stale dump in the own generation: %0d jumps for one live and one stale dump",
+            model.channels[0].jumps - slews_before
+            ));
+
+    // bit sync on the first transition, then the set moves to secondary sync
+    for (int n = 0; n < 30; n++) begin
+      entry = '0;
+      entry.channel = ChannelW'(ch.index);
+      entry.gen = GenW'(ch.gen);
+      entry.live = 1'b1;
+      entry.acc[2*ArmP] = (n % 3 == 0) ? AccW'(-2000) : AccW'(2000);
+      entry.acc[2*ArmN] = AccW'(300);
+      send(entry);
+      if (n == 10) begin
+        repeat (int'(LockLatency) + 4) @(posedge clk);
+        words[0] = 32'h0000_0020;
+        words[7] = 32'h0014_0000 | SecSlot;
+        reg_write(set_addr(3, 0), words[0]);
+        reg_write(set_addr(3, 7), words[7]);
+        set_words[3][0] = words[0] & SetMask[0];
+        set_words[3][7] = words[7] & SetMask[7];
+        model.sets[3]   = decode_set(set_words[3]);
+      end
+    end
+    drain();
+    ch.set = 0;
+    verdict(model.channels[0].synced && model.channels[0].mode == 1, $sformatf(
+            "set changed under a channel: synced %0d in mode %0d",
+            model.channels[0].synced,
+            model.channels[0].mode
+            ));
   endtask
 
   // VERDICTS
@@ -881,7 +970,10 @@ module svr_lock_tb #(
         KindCn0Low, KindCn0Mid, KindCn0High: begin
           real mean = ch.cn0_count > 0 ? ch.cn0_sum / ch.cn0_count : 0.0;
           real miss = mean > ch.cn0 ? mean - ch.cn0 : ch.cn0 - mean;
-          verdict(ch.cn0_count > 0 && miss <= 1.0 && ch.cn0_worst <= 1.0, $sformatf(
+          // The filtered estimate has a spread of about 0.25 dB at 35 dB-Hz, so a
+          // single estimate passes 1 dB in about one channel in a hundred.
+          // Single estimates are held to 1.5 dB and the mean to 1 dB.
+          verdict(ch.cn0_count > 0 && miss <= 1.0 && ch.cn0_worst <= 1.5, $sformatf(
                   "channel %0d C/N0 %.1f dB-Hz: mean %.2f, worst single %.2f dB off",
                   c,
                   ch.cn0,
@@ -943,8 +1035,10 @@ module svr_lock_tb #(
     sec_channels = 0;
     for (int c = 0; c < Channels; c++) begin
       setup_channel(c);
-      if (chans[c].set == 0) sec_channels++;
+      if (chans[c].set == 0 || chans[c].set == 3) sec_channels++;
     end
+    // Every channel in secondary mode may queue a search behind all others
+    // before its next dump, which the unit requires to have finished.
     min_interval = 80 * sec_channels + 300;
 
     // reset, then a read in the first clock after it
@@ -965,6 +1059,7 @@ module svr_lock_tb #(
     compare_registers();
     report_behaviour();
     edge_test();
+    rule_test();
     compare_registers();
 
     // reset in mid-traffic, then a second run from scratch
