@@ -21,7 +21,7 @@ from ``make synth``.
      - ``make synth``: -11.535 ns plain, from the TIC flop into all 48 channels, and -0.133 ns after ``repair_design``.
    * - The plain netlist misses 98.208 MHz.
      - ``svr_dfe``
-     - ``make synth``: -17.297 ns plain, +0.472 ns after ``repair_design``. No layout was run.
+     - ``make synth``: -0.928 ns plain, from a multiplier operand register with 164 loads, and +0.200 ns after ``repair_design``. No layout was run.
    * - The unit misses 98.208 MHz.
      - ``svr_fft``
      - ``make synth``: -3.048 ns plain, -1.622 ns after ``repair_design``.
@@ -30,7 +30,7 @@ from ``make synth``.
      - ``make synth``: -21.589 ns plain, -15.719 ns after ``repair_design``.
    * - The unit misses 98.208 MHz.
      - ``svr_lock``
-     - ``make synth``: -10.311 ns plain, -7.777 ns after ``repair_design``.
+     - ``make synth``: -6.433 ns plain, -1.891 ns after ``repair_design`` (25 endpoints), in the first stage of the threshold and square multipliers, whose registered operands fan out through the Booth recoding.
    * - The unit misses 98.208 MHz by far.
      - ``svr_code``
      - ``make synth``: -778.290 ns plain (a channel descriptor flop driving the window fetch of every channel), -51.979 ns register to register, -29.949 ns after ``repair_design``.
@@ -112,21 +112,15 @@ from ``make synth``.
    * - The context unit testbench has no reference model.
      - ``svr_ctx``
      - Expected values come from the stub's own reading of the specification.
-   * - ``svr_lock`` requires a live dump at least 16 clocks after the channel's reseed, while ``svr_loop`` lets a dump follow its reseed at once.
-     - ``svr_lock``, ``svr_loop``
-     - The two units' rules contradict each other. The loop unit bench has this case, and the top-level model flags it as a broken rule.
-   * - A dump of the old generation in flight at a reseed is stale for ``svr_loop`` but live for ``svr_lock``.
-     - ``svr_lock``, ``svr_loop``
-     - ``svr_lock`` sees the dump before the reseed entry. It can jump, and ``svr_ctx`` drops the slew as stale.
    * - The formal loop proof assumes every reseed carries its channel's generation plus one, while ``svr_ctx`` merges a start and a commit into one reseed two generations on.
      - ``svr_ctx``, formal
      - The assumption and the reseed merge rule contradict each other.
    * - A channel in an extended block gets one loop update per block, not one per dump.
      - ``svr_loop``
      - Extended coherent integration runs the filters at block ends only. Every dump still gives one record.
-   * - A write to a read-only register answers OKAY in the host, timebase, channel and loop blocks and SLVERR in the front-end, search and lock blocks.
-     - several
-     - Each unit settled its own rule.
+   * - A write to a read-only register answers SLVERR in the search block, and OKAY in every other block.
+     - ``svr_acq``
+     - Not yet changed in the search block.
    * - A reseed issued in the write-back clock ``i + 48`` of an earlier dump: stale or live.
      - ``svr_loop``
      - Not stated. The top-level model counts ``i + 1`` to ``i + 48``.
@@ -151,24 +145,6 @@ from ``make synth``.
    * - The clock from which a loop register write is seen, the clock at which ``LOOP_CTRL`` is read, and which PLL gain is read in which clock.
      - ``svr_loop``
      - Not stated.
-   * - Lock settings written within 16 clocks before an entry: old or new values.
-     - ``svr_lock``
-     - Only entries 16 clocks or more after the write response are specified.
-   * - Whether the bit-sync steps run only in bit-sync mode and the secondary steps only in secondary mode.
-     - ``svr_lock``
-     - Not stated. With ``M = 1`` the bit-sync steps would declare a false sync.
-   * - One sync message per declaration, or one per synchronized dump.
-     - ``svr_lock``
-     - Not stated.
-   * - The lock set used by a live dump: the entry's field or the set stored at the reseed.
-     - ``svr_lock``
-     - Not stated.
-   * - When the secondary chip of a result is read, and the clock at which a search ends and updates ``LOCK_SEARCH``.
-     - ``svr_lock``
-     - "Stage 3" of the pipeline is not defined.
-   * - A change of sync mode, secondary slot or component while a channel uses the set.
-     - ``svr_lock``
-     - Forbidden, with no outcome given.
    * - A host write to secondary chips or code memory words while a channel, the lock search or the replica stream reads them.
      - ``svr_code``
      - No outcome or order is given.

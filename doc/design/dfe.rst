@@ -43,14 +43,42 @@ notch recurrence is the tightest loop: the multiplier's two stages and the
 output stage, which adds three words and saturates, fill the three clocks of
 the period.
 
+The data operands are registered in the clock before the multiplier takes
+them. The operand register of a notch is loaded in the notch's output clock
+with the pole state that is being loaded, so the recurrence keeps its three
+clocks and no select sits in front of the partial products. Pole and bias
+are selected in the multiplier's own clock, because a register write taken
+in slot 2 must apply to the sample that the first notch takes next.
+
+The multiplier stays a unit of its own (``svr_dfe_mul``) and is not built
+from the shared ``svr_mul``. Its second stage does more than a plain product:
+it forms the complex sum of four products, adds the bias of the notch
+rounding or of the requantizer's boundary rule, and forms the pole term
+``(P + 2^(13+K)) >> K`` with the pole shift of the notch. ``svr_mul`` returns
+a bare product two clocks after its operands, so the complex sum and the
+rounding would need a third clock, which the three-clock recurrence does not
+have.
+
 Timing
 ~~~~~~
 
-``make synth`` puts the plain worst path at the one-hot slot flop of band 0,
-which selects the operands of the shared notch multiplier and drives 870
-pins. After ``repair_design`` the unit meets the clock and the worst path
-moves to the zero update of the second notch. The figures are in the timing
-report.
+Timing figures are the worst setup slack at the slow corner from ``make
+synth`` (``UNITS=dfe``), before and after ``repair_design``.
+
+==================================  =========  ========  =========
+netlist                             plain      failing   repaired
+==================================  =========  ========  =========
+operands selected in front          -17.297    1,033     +0.472
+operands registered                 -0.928     57        +0.200
+==================================  =========  ========  =========
+
+With the operand select in front of the multiplier, the one-hot slot flop of
+band 0 drove 870 pins and set the plain figure. With the operands
+registered, the plain worst path runs from an operand register (164 loads)
+into the partial products, and the repaired worst path is the same path in
+band 1. The zero update of a notch was the repaired worst path of the first
+run with registered operands (-0.169 ns). Its saturation now tests the bits
+above the result instead of comparing, and it has +0.332 ns.
 
 Ports
 ~~~~~
@@ -87,7 +115,8 @@ test runs with its own seed.
 ==========  ================================================================
 test        contents
 ==========  ================================================================
-``regs``    reset values, byte strobes, SLVERR cases, counter clears
+``regs``    reset values, byte strobes, SLVERR cases, ignored writes to
+            read-only registers, counter clears
 ``retime``  every strobe phase on every band, phase changes between runs,
             each output compared with its port sample four periods earlier
 ``slips``   random missing samples and one or two extra strobes per period,
@@ -96,13 +125,15 @@ test        contents
 ``blank``   random pulses from the testbench and from the RF model, hold
             across pulses, notches running, counts
 ``quant``   random scale changes including 0, 1 and 1023, every code reached
-``agc``     closed loop with the RF model, stepping up and down, manual
-            override and release
-``notch``   CW tone at +3 dB J/N, suppression and frequency estimate
+``agc``     closed loop with the RF model, stepping up and down, power
+            steps of +10 dB and back, manual override and release
+``notch``   CW tone at +3 dB J/N, convergence, suppression and frequency
+            estimate
 ==========  ================================================================
 
 The notch test places a tone at a random frequency between 0.5 and 12 MHz
-from the band centre, lets the notches converge for 48,000 samples and then
+from the band centre, reads the first notch's zero every 250 samples for
+48,000 samples to find when ``abs(z)`` reaches 0.9, and then
 compares the tone-to-noise ratio at the port and on the bus over 65,536
 samples. It passes when the ratio falls by at least 20 dB and the estimate of
 the first notch, averaged over 16 reads, is within 30 kHz of the tone.
@@ -115,6 +146,18 @@ error of the frequency estimate        at most 10.8 kHz
 ``abs(z)`` of the first notch          0.997 to 0.999
 DC estimate error (``dc``, seed 1)     at most 0.020 LSB
 =====================================  ====================================
+
+The convergence and AGC figures below were run with seeds 1 to 6 (notch)
+and 1 to 3 (AGC) on the two-band build.
+
+=========================================  ==============================
+result                                     value
+=========================================  ==============================
+``abs(z)`` reaches 0.9 after the enable    9,325 to 9,828 samples
+AGC step of +10 dB and back, windows to    7 to 9 windows
+within one code of the final code
+settled level                              1.90 to 2.13 LSB rms per rail
+=========================================  ==============================
 
 Each of six faults planted in a copy of the RTL (gradient sign, hold length,
 strobe choice, AGC mark comparison, scale timing, zero alternation) made the

@@ -10,10 +10,10 @@ Registers
 ~~~~~~~~~
 
 Band ``b`` has its registers at ``0x02000 + 0x100 x b``. A field that is not
-listed reads as zero. An unlisted offset, a band the build lacks (band blocks
-2 to 15 included) and a write to a read-only register answer SLVERR and
-change nothing. Byte strobes apply to the read-write registers. A write of
-any value to a counter (``RC``) clears it.
+listed reads as zero. An unlisted offset and a band the build lacks (band
+blocks 2 to 15 included) answer SLVERR and change nothing. A write to a
+read-only register answers OKAY and is ignored. Byte strobes apply to the
+read-write registers. A write of any value to a counter (``RC``) clears it.
 
 ==========  ==================  ====  ==========================================  ==============
 offset      name                acc   fields                                      reset
@@ -190,3 +190,25 @@ Otherwise, at the end of a window, ``G`` steps down by one when ``C' >
 AGC_HIGH`` and ``G > 0``, and up by one when ``C' < AGC_LOW`` and ``G <
 63``. The counters keep running in manual mode, and the automatic steps
 continue from the manual code when manual mode is cleared.
+
+Settling
+^^^^^^^^
+
+A notch starts from ``z = 0`` when it is enabled, and sign-error LMS moves
+``z`` by a step that scales with ``2^-m`` times the tone amplitude, so the
+zero walks out along the tone's frequency and its magnitude grows linearly.
+We call the notch converged when ``abs(z)`` of the first notch reaches 0.9.
+With the reset settings (``m`` = 6, ``K`` = 4) and a tone at +3 dB J/N on
+complex noise of 2 LSB rms per rail (the AGC level below), this takes at most
+12,000 samples (0.37 ms) after the enable. A tone of amplitude ``A`` in 1/16
+LSB converges in about ``9,200 x 2^m / A`` samples. After 48,000 samples the
+tone is at least 20 dB weaker on the bus than at the port.
+
+In automatic mode the gain code moves by one per window until the count of a
+window lies between the marks, and then holds. At the reset settings
+(``V`` = 3, ``W`` = 4,096, marks 512 and 768), and for complex Gaussian
+noise at a port that rounds to the nearest level, the marks are met at 1.89
+to 2.12 LSB rms per rail, so the gain settles at 2.0 LSB rms within 0.5 dB
+plus one code step of the front end. After a step of the input power that
+needs ``k`` code steps, the code is within one step of its final value at
+most ``k + 1`` windows after the step.

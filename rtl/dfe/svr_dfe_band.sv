@@ -149,8 +149,8 @@ module svr_dfe_band
   );
 
   // NOTCHES
-  logic [NumNotches-1:0][FilterW-1:0] state_re;
-  logic [NumNotches-1:0][FilterW-1:0] state_im;
+  logic [NumNotches-1:0][FilterW-1:0] state_next_re;
+  logic [NumNotches-1:0][FilterW-1:0] state_next_im;
   logic [NumNotches:0][NotchW-1:0] chain_re;  // index 0 is the notch input
   logic [NumNotches:0][NotchW-1:0] chain_im;
   logic [NumNotches:0] chain_blank;
@@ -169,37 +169,42 @@ module svr_dfe_band
 
   for (genvar notch = 0; notch < NumNotches; notch++) begin : g_notch
     svr_dfe_notch u_notch (
-        .clk       (clk),
-        .rst_n     (rst_n),
-        .operand_i (operand[notch]),
-        .finish_i  (finish[notch]),
-        .enable_i  (cfg.notch[notch].enable),
-        .step_i    (cfg.notch[notch].step),
-        .zero_re_o (zero_re[notch]),
-        .zero_im_o (zero_im[notch]),
-        .state_re_o(state_re[notch]),
-        .state_im_o(state_im[notch]),
-        .prod_re_i (prod_re),
-        .prod_im_i (prod_im),
-        .pole_re_i (pole_re),
-        .pole_im_i (pole_im),
-        .x_re_i    (chain_re[notch]),
-        .x_im_i    (chain_im[notch]),
-        .blank_i   (chain_blank[notch]),
-        .y_re_o    (chain_re[notch+1]),
-        .y_im_o    (chain_im[notch+1]),
-        .blank_o   (chain_blank[notch+1])
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .operand_i      (operand[notch]),
+        .finish_i       (finish[notch]),
+        .enable_i       (cfg.notch[notch].enable),
+        .step_i         (cfg.notch[notch].step),
+        .zero_re_o      (zero_re[notch]),
+        .zero_im_o      (zero_im[notch]),
+        .state_next_re_o(state_next_re[notch]),
+        .state_next_im_o(state_next_im[notch]),
+        .prod_re_i      (prod_re),
+        .prod_im_i      (prod_im),
+        .pole_re_i      (pole_re),
+        .pole_im_i      (pole_im),
+        .x_re_i         (chain_re[notch]),
+        .x_im_i         (chain_im[notch]),
+        .blank_i        (chain_blank[notch]),
+        .y_re_o         (chain_re[notch+1]),
+        .y_im_o         (chain_im[notch+1]),
+        .blank_o        (chain_blank[notch+1])
     );
   end
 
   // SHARED MULTIPLIER
+  // The data operands are registered in the clock before the multiplier takes
+  // them, from the pole state as it is loaded, so the slot select does not sit
+  // in front of the partial products. Pole and bias are picked in the operand
+  // clock, because a register write taken in slot 2 must apply to the sample
+  // that the first notch takes next.
   logic        [   ScaleW-1:0] scale_q;  // scale of the sample at the multiplier
   logic signed [   NotchW-1:0] quant_re;
   logic signed [   NotchW-1:0] quant_im;
-  logic signed [OperandAW-1:0] mul_a_re;
-  logic signed [OperandAW-1:0] mul_a_im;
-  logic signed [OperandBW-1:0] mul_b_re;
-  logic signed [OperandBW-1:0] mul_b_im;
+  logic signed [OperandAW-1:0] mul_a_re_q;
+  logic signed [OperandAW-1:0] mul_a_im_q;
+  logic signed [OperandBW-1:0] mul_b_re_q;
+  logic signed [OperandBW-1:0] mul_b_im_q;
   logic signed [    BiasW-1:0] mul_bias_re;
   logic signed [    BiasW-1:0] mul_bias_im;
   logic        [    PoleW-1:0] mul_pole;
@@ -207,28 +212,40 @@ module svr_dfe_band
   assign quant_re = chain_re[NumNotches];
   assign quant_im = chain_im[NumNotches];
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mul_a_re_q <= '0;
+      mul_a_im_q <= '0;
+      mul_b_re_q <= '0;
+      mul_b_im_q <= '0;
+    end else if (slot_last) begin
+      mul_a_re_q <= zero_re[0];
+      mul_a_im_q <= zero_im[0];
+      mul_b_re_q <= state_next_re[0];
+      mul_b_im_q <= state_next_im[0];
+    end else if (slot_first) begin
+      mul_a_re_q <= zero_re[1];
+      mul_a_im_q <= zero_im[1];
+      mul_b_re_q <= state_next_re[1];
+      mul_b_im_q <= state_next_im[1];
+    end else begin
+      mul_a_re_q <= OperandAW'(scale_q);
+      mul_a_im_q <= '0;
+      mul_b_re_q <= OperandBW'(quant_re);
+      mul_b_im_q <= OperandBW'(quant_im);
+    end
+  end
+
   always_comb begin
     if (slot_first) begin
-      mul_a_re    = zero_re[0];
-      mul_a_im    = zero_im[0];
-      mul_b_re    = state_re[0];
-      mul_b_im    = state_im[0];
       mul_bias_re = NotchBias;
       mul_bias_im = NotchBias;
       mul_pole    = cfg.notch[0].pole;
     end else if (slot_mid) begin
-      mul_a_re    = zero_re[1];
-      mul_a_im    = zero_im[1];
-      mul_b_re    = state_re[1];
-      mul_b_im    = state_im[1];
       mul_bias_re = NotchBias;
       mul_bias_im = NotchBias;
       mul_pole    = cfg.notch[1].pole;
     end else begin
-      mul_a_re    = OperandAW'(scale_q);
-      mul_a_im    = '0;
-      mul_b_re    = OperandBW'(quant_re);
-      mul_b_im    = OperandBW'(quant_im);
       mul_bias_re = (quant_re > 0 && scale_q != '0) ? -BiasW'(1) : '0;
       mul_bias_im = (quant_im > 0 && scale_q != '0) ? -BiasW'(1) : '0;
       mul_pole    = '0;
@@ -238,10 +255,10 @@ module svr_dfe_band
   svr_dfe_mul u_mul (
       .clk      (clk),
       .rst_n    (rst_n),
-      .a_re_i   (mul_a_re),
-      .a_im_i   (mul_a_im),
-      .b_re_i   (mul_b_re),
-      .b_im_i   (mul_b_im),
+      .a_re_i   (mul_a_re_q),
+      .a_im_i   (mul_a_im_q),
+      .b_re_i   (mul_b_re_q),
+      .b_im_i   (mul_b_im_q),
       .bias_re_i(mul_bias_re),
       .bias_im_i(mul_bias_im),
       .pole_i   (mul_pole),

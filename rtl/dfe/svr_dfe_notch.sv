@@ -11,8 +11,8 @@ module svr_dfe_notch
 
     output logic signed [  ZeroW-1:0] zero_re_o,
     output logic signed [  ZeroW-1:0] zero_im_o,
-    output logic signed [FilterW-1:0] state_re_o,
-    output logic signed [FilterW-1:0] state_im_o,
+    output logic signed [FilterW-1:0] state_next_re_o,  // pole state as loaded at the finish
+    output logic signed [FilterW-1:0] state_next_im_o,
 
     input logic signed [ProdW-1:0] prod_re_i,
     input logic signed [ProdW-1:0] prod_im_i,
@@ -48,12 +48,13 @@ module svr_dfe_notch
     return FilterW'(value);
   endfunction
 
+  // The zero update is the longest path of the notch, so its limit tests the
+  // bits above the result instead of comparing.
   function automatic logic signed [ZeroW-1:0] clip_zero(logic signed [ZeroSumW-1:0] value);
-    localparam logic signed [ZeroSumW-1:0] High = ZeroSumW'((1 << (ZeroW - 1)) - 1);
-    localparam logic signed [ZeroSumW-1:0] Low = -ZeroSumW'(1 << (ZeroW - 1));
-    if (value > High) return ZeroW'(High);
-    if (value < Low) return ZeroW'(Low);
-    return ZeroW'(value);
+    logic fits;
+    fits = value[ZeroSumW-1:ZeroW-1] == '0 || value[ZeroSumW-1:ZeroW-1] == '1;
+    if (fits) return ZeroW'(value);
+    return value[ZeroSumW-1] ? {1'b1, {(ZeroW - 1) {1'b0}}} : {1'b0, {(ZeroW - 1) {1'b1}}};
   endfunction
 
   function automatic logic signed [GradW-1:0] signed_term(logic negate,
@@ -86,10 +87,8 @@ module svr_dfe_notch
     end
   end
 
-  assign zero_re_o  = zero_re_q;
-  assign zero_im_o  = zero_im_q;
-  assign state_re_o = state_re_q;
-  assign state_im_o = state_im_q;
+  assign zero_re_o = zero_re_q;
+  assign zero_im_o = zero_im_q;
 
   // FILTER
   // The input less the pole term (z f / 2^pole) is the output, and adding
@@ -112,6 +111,15 @@ module svr_dfe_notch
   assign next_re = SumW'(x_re_i) - SumW'(pole_re) + SumW'(prod_re);
   assign next_im = SumW'(x_im_i) - SumW'(pole_im) + SumW'(prod_im);
 
+  always_comb begin
+    state_next_re_o = state_re_q;
+    state_next_im_o = state_im_q;
+    if (finish_i) begin
+      state_next_re_o = enable_q ? clip_state(next_re) : '0;
+      state_next_im_o = enable_q ? clip_state(next_im) : '0;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_re_q <= '0;
@@ -129,16 +137,14 @@ module svr_dfe_notch
       blank_o   <= blank_i;
       step_q    <= sample_step_q;
       adapt_q   <= enable_q && !blank_i;
+      state_re_q <= state_next_re_o;
+      state_im_q <= state_next_im_o;
       if (enable_q) begin
-        state_re_q <= clip_state(next_re);
-        state_im_q <= clip_state(next_im);
-        y_re_o     <= clip_output(out_re);
-        y_im_o     <= clip_output(out_im);
+        y_re_o <= clip_output(out_re);
+        y_im_o <= clip_output(out_im);
       end else begin
-        state_re_q <= '0;
-        state_im_q <= '0;
-        y_re_o     <= x_re_i;
-        y_im_o     <= x_im_i;
+        y_re_o <= x_re_i;
+        y_im_o <= x_im_i;
       end
     end
   end

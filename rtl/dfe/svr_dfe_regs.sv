@@ -117,7 +117,7 @@ module svr_dfe_regs
   end
 
   assign rdata_o = (known && !write_i) ? current : '0;
-  assign error_o = !known || (write_i && read_only);
+  assign error_o = !known;
 
   // SETTINGS
   logic write;

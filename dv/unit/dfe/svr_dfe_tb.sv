@@ -9,6 +9,11 @@ module svr_dfe_tb;
   localparam svr_cfg_t Cfg = Bands == 1 ? SvrCfgSmall : SvrCfgDefault;
   localparam int Ring = 16;
   localparam int BandBase = 32'h0_2000;
+  localparam int NotchSettle = 12000;  // samples until |z| of the first notch reaches 0.9
+  localparam int AgcStepWindows = 30;
+  localparam real StepGain = 3.1623;  // +10 dB
+  localparam real AgcRmsLow = 1.69;  // the marks' rms band widened by one code step
+  localparam real AgcRmsHigh = 2.38;
 
   // Register offsets as the unit note lists them
   localparam int DcCtrl = 32'h00;
@@ -368,7 +373,7 @@ module svr_dfe_tb;
     if (reg_req.addr[19:12] != 8'h02 || band >= Bands) begin
       error = 1'b1;
     end else if (reg_req.write) begin
-      error = svr_dfe_ref::is_status(offset) ||
+      error = svr_dfe_ref::is_status(offset) ? 1'b0 :
           model[band].write(offset, reg_req.wdata, reg_req.strb);
     end else begin
       data = model[band].read(offset, error);
@@ -597,6 +602,10 @@ module svr_dfe_tb;
     return real'($signed(value));
   endfunction
 
+  function automatic real zero_radius(bit [31:0] data);
+    return $sqrt(signed_half(data[15:0]) ** 2 + signed_half(data[31:16]) ** 2) / 16384.0;
+  endfunction
+
   // Frequency of a zero read from a NOTCHx_ZERO register
   function automatic real zero_hz(bit [31:0] data);
     return $atan2(signed_half(data[31:16]), signed_half(data[15:0])) * SampleRate / (2.0 * Pi);
@@ -654,6 +663,7 @@ module svr_dfe_tb;
         BlankCount
     };
     int unlisted[6] = '{32'h18, 32'h1C, 32'h34, 32'h54, 32'hFC, 32'h01};
+    int read_only[4] = '{DcEst, Notch0Zero, Notch1Zero, AgcStatus};
     bit [31:0] data;
 
     for (int band = 0; band < Bands; band++) stimulus[band].silent = 1'b1;
@@ -673,12 +683,18 @@ module svr_dfe_tb;
     probe(1'b1, band_address(0, AgcCtrl), 32'h00FF_FFFF, 4'b0100, 1'b0);
     expect_read(0, AgcCtrl, 32'h000F_2000);
 
+    // Writes to read-only registers answer OKAY and change nothing
+    for (int band = 0; band < Bands; band++) begin
+      foreach (read_only[k]) begin
+        bit [31:0] held;
+        reg_read(band, read_only[k], held);
+        probe(1'b1, band_address(band, read_only[k]), 32'h1234_5678, 4'hF, 1'b0);
+        expect_read(band, read_only[k], held);
+      end
+    end
+
     // Refused accesses
     for (int band = 0; band < Bands; band++) begin
-      probe(1'b1, band_address(band, DcEst), 32'h1234_5678, 4'hF, 1'b1);
-      probe(1'b1, band_address(band, Notch0Zero), 32'h1, 4'hF, 1'b1);
-      probe(1'b1, band_address(band, Notch1Zero), 32'h1, 4'hF, 1'b1);
-      probe(1'b1, band_address(band, AgcStatus), 32'h1, 4'hF, 1'b1);
       foreach (unlisted[k]) begin
         probe(1'b0, band_address(band, unlisted[k]), '0, 4'h0, 1'b1);
         probe(1'b1, band_address(band, unlisted[k]), '1, 4'hF, 1'b1);
@@ -891,6 +907,33 @@ module svr_dfe_tb;
   endtask
 
   // GAIN CONTROL
+  // One power step: the code must reach its final value within one window
+  // per code step plus one, and settle at the rms level of the marks.
+  task automatic agc_step(int band, real sigma_lsb, int steps);
+    svr_rf_band rf = rf_band(band);
+    int         codes              [AgcStepWindows];
+    int         settled;
+    real        rms;
+    rf.set_sigma_lsb(sigma_lsb);
+    for (int window = 0; window < AgcStepWindows; window++) begin
+      run_periods(1024);
+      codes[window] = int'(agc_gain[band]);
+    end
+    settled = 0;
+    for (int window = 0; window < AgcStepWindows; window++) begin
+      int miss = codes[window] - codes[AgcStepWindows-1];
+      if (miss > 1 || miss < -1) settled = window + 1;
+    end
+    rms = sigma_lsb * 10.0 ** (real'(codes[AgcStepWindows-1] - 32) / 20.0);
+    $display(
+        "band %0d: step to %.2f LSB rms at code 32, code %0d within one step after %0d windows, %.2f LSB rms per rail",
+        band, sigma_lsb, codes[AgcStepWindows-1], settled, rms);
+    if (settled > steps + 1)
+      fail($sformatf("band %0d: gain settled after %0d windows", band, settled));
+    if (rms < AgcRmsLow || rms > AgcRmsHigh)
+      fail($sformatf("band %0d: settled at %.2f LSB rms", band, rms));
+  endtask
+
   task automatic test_agc();
     real        sigma    [2] = '{0.6, 6.0};
     int         low_code [2] = '{40, 19};
@@ -938,6 +981,10 @@ module svr_dfe_tb;
       if (reversals[band] != 0) fail($sformatf("band %0d: stepped away from the target", band));
     end
 
+    // Power steps of +10 dB and back on band 0
+    agc_step(0, sigma[0] * StepGain, 10);
+    agc_step(0, sigma[0], 10);
+
     // Manual override and release
     reg_write(0, AgcCtrl, 32'h0003_1401);
     run_periods(3);
@@ -953,9 +1000,11 @@ module svr_dfe_tb;
 
   // NOTCHES
   task automatic test_notch();
-    real        zero_re[2];
-    real        zero_im[2];
-    bit  [31:0] data;
+    real           zero_re  [2];
+    real           zero_im  [2];
+    longint        converged[2];
+    longint        start;
+    bit     [31:0] data;
 
     for (int band = 0; band < Bands; band++) begin
       real magnitude = 0.5e6 + real'($urandom_range(11500)) * 1.0e3;
@@ -974,13 +1023,32 @@ module svr_dfe_tb;
     end
 
     // Convergence, traced through the first notch's estimate
-    for (int step = 0; step < 8; step++) begin
-      run_periods(6000);
+    start = longint'(time_q.sample);
+    converged = '{default: -1};
+    for (int step = 0; step < 192; step++) begin
+      run_periods(250);
       for (int band = 0; band < Bands; band++) begin
-        reg_read(band, Notch1Zero, data);
+        longint now = longint'(time_q.sample) - start;
         reg_read(band, Notch0Zero, data);
-        $display("band %0d at %0d: estimate %.1f kHz", band, time_q.sample, zero_hz(data) / 1.0e3);
+        if ($test$plusargs("trace"))
+          $display(
+              "trace %0d %0d %.1f %.4f",
+              band,
+              now,
+              (zero_hz(
+                  data
+              ) - tone_hz[band]) / 1.0e3,
+              zero_radius(
+                  data
+              )
+          );
+        if (converged[band] < 0 && zero_radius(data) >= 0.9) converged[band] = now;
       end
+    end
+    for (int band = 0; band < Bands; band++) begin
+      $display("band %0d: |z| reached 0.9 at sample %0d after the enable", band, converged[band]);
+      if (converged[band] < 0 || converged[band] > NotchSettle)
+        fail($sformatf("band %0d: notch not converged within %0d samples", band, NotchSettle));
     end
 
     measure_clear();
