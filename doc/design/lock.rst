@@ -126,11 +126,12 @@ We fixed these in the RTL:
 
 After, 25 endpoints fail after repair, all first stages of ``svr_mul``: the
 bump threshold product (-1.891 ns on its high half, -0.512 ns on its low
-half), where the registered ratio drives 111 loads and its inverse 38 through
-the Booth recoding, the middle and low products of the squares (-1.495 ns and
--0.354 ns) and the high half of the phase threshold product (-0.072 ns). The plain
-worst path is the decoded register address driving the 1,024 settings flops
-(-6.433 ns), which repair buffers. The remaining fix is a registered copy of
+half), where the registered ratio drives 111 loads and its inverse 38
+through the Booth recoding, the middle and low products of the squares
+(-1.495 ns and -0.354 ns) and the high half of the phase threshold product
+(-0.072 ns). The plain worst path starts at a bit of the registered request
+address, which selects and decodes the settings words with 263 loads
+(-6.433 ns), and repair buffers it. The remaining fix is a registered copy of
 each operand per product half, which was not run within the two synthesis
 attempts.
 
