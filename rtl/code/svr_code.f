@@ -6,4 +6,5 @@ svr_code_regs.sv
 svr_code_sec.sv
 svr_code_replica.sv
 svr_code_view.sv
+svr_code_guard.sv
 svr_code.sv

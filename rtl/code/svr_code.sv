@@ -59,7 +59,6 @@ module svr_code
   localparam int unsigned UserReplica = 1;
   localparam int unsigned UserGenerator = 2;
   localparam int unsigned HeadWords = 3;
-  localparam int unsigned MissSumW = $clog2(Engines + Channels + 1);
 
   // TABLE PORT
   logic [TableUsers-1:0] tbl_req;
@@ -88,7 +87,9 @@ module svr_code
   logic                          cmd_take;
   logic                          cmd_known;
 
-  assign cmd_ready_o = alive_q && loader_q == LoaderIdle;
+  logic                          reg_hold;
+
+  assign cmd_ready_o = alive_q && loader_q == LoaderIdle && !reg_hold;
   assign cmd_take    = cmd_valid_i && cmd_ready_o;
   assign cmd_known   = 32'(cmd_i.channel) < Channels;
 
@@ -179,7 +180,6 @@ module svr_code
   logic           [    Channels-1:0] mem_req_pend;
   logic           [    Channels-1:0] mem_req_fill;
   logic           [    Channels-1:0] mem_grant;
-  logic           [    Channels-1:0] mem_take;
   logic           [CodeMemAddrW-1:0] mem_addr         [Channels];
   svr_code_dest_t                    mem_dest         [Channels];
   svr_code_fill_t                    mem_fill;
@@ -203,6 +203,8 @@ module svr_code
   logic                              gen_grant_valid  [ Engines];
   logic           [       SlotW-1:0] gen_grant_slot   [ Engines];
   logic                              gen_grant_pend   [ Engines];
+  logic           [PrefetchWords-1:0] gen_grant_words [ Engines];
+  logic           [       Comps-1:0] chan_gen_req_first[Channels];
   svr_comp_e                         gen_grant_comp   [ Engines];
   svr_code_fill_t                    gen_fill         [ Engines];
   logic           [       SlotW-1:0] gen_fill_slot    [ Engines];
@@ -239,14 +241,15 @@ module svr_code
         .mem_req_pend_o  (mem_req_pend[channel]),
         .mem_req_fill_o  (mem_req_fill[channel]),
         .mem_grant_i     (mem_grant[channel]),
-        .mem_take_o      (mem_take[channel]),
         .mem_addr_o      (mem_addr[channel]),
         .mem_dest_o      (mem_dest[channel]),
         .mem_fill_i      (mem_fill_here),
         .gen_req_pend_o  (chan_gen_req_pend[channel]),
+        .gen_req_first_o (chan_gen_req_first[channel]),
         .gen_req_fill_o  (chan_gen_req_fill[channel]),
         .gen_grant_i     (gen_grant_valid[Engine] && gen_grant_slot[Engine] == Slot),
         .gen_grant_pend_i(gen_grant_pend[Engine]),
+        .gen_grant_words_i(gen_grant_words[Engine]),
         .gen_grant_comp_i(gen_grant_comp[Engine]),
         .gen_dest_o      (chan_gen_dest[channel]),
         .gen_fill_i      (gen_fill_here),
@@ -278,7 +281,10 @@ module svr_code
     svr_code_desc_t                      cur_desc   [SlotsPerSample];
     svr_code_desc_t                      pend_desc  [SlotsPerSample];
     logic           [         Comps-1:0] req_pend   [SlotsPerSample];
+    logic           [         Comps-1:0] req_first  [SlotsPerSample];
     logic           [         Comps-1:0] req_fill   [SlotsPerSample];
+    logic           [SlotsPerSample-1:0] commit;
+    logic           [SlotsPerSample-1:0] kill;
     svr_window_t                         cur_view   [SlotsPerSample];
     svr_window_t                         next_view  [SlotsPerSample];
     svr_code_dest_t                      grant_dest;
@@ -292,7 +298,10 @@ module svr_code
         cur_desc[slot] = chan_cur_desc[First+slot];
         pend_desc[slot] = chan_pend_desc[First+slot];
         req_pend[slot] = chan_gen_req_pend[First+slot];
+        req_first[slot] = chan_gen_req_first[First+slot];
         req_fill[slot] = chan_gen_req_fill[First+slot];
+        commit[slot] = chan_committed[First+slot];
+        kill[slot] = chan_load[First+slot] && loader_op_q != LoadArm;
         cur_view[slot] = chan_cur_view[First+slot];
         next_view[slot] = chan_next_view[First+slot];
         cur_reset[slot]  = chan_committed[First+slot]
@@ -309,12 +318,16 @@ module svr_code
         .cur_desc_i     (cur_desc),
         .pend_desc_i    (pend_desc),
         .req_pend_i     (req_pend),
+        .req_first_i    (req_first),
         .req_fill_i     (req_fill),
+        .commit_i       (commit),
+        .kill_i         (kill),
         .cur_reset_i    (cur_reset),
         .pend_reset_i   (pend_reset),
         .grant_valid_o  (gen_grant_valid[engine]),
         .grant_slot_o   (gen_grant_slot[engine]),
         .grant_pend_o   (gen_grant_pend[engine]),
+        .grant_words_o  (gen_grant_words[engine]),
         .grant_comp_o   (gen_grant_comp[engine]),
         .grant_dest_i   (grant_dest),
         .fill_o         (gen_fill[engine]),
@@ -361,14 +374,13 @@ module svr_code
   logic [    RegDataW-1:0] host_mem_rdata;
 
   svr_code_fetch #(
-      .Channels(Channels)
+      .Engines(Engines)
   ) u_fetch (
       .clk            (clk),
       .rst_n          (rst_n),
       .req_pend_i     (mem_req_pend),
       .req_fill_i     (mem_req_fill),
       .grant_o        (mem_grant),
-      .take_i         (mem_take),
       .addr_i         (mem_addr),
       .dest_i         (mem_dest),
       .fill_o         (mem_fill),
@@ -395,6 +407,18 @@ module svr_code
   logic                sec_len_we;
   logic [ CodeSlotW:0] sec_len_index;
   logic [ SecLenW-1:0] sec_len;
+  logic                    guard_valid;
+  logic                    guard_memory;
+  logic [   CodeSlotW-1:0] guard_slot;
+  logic [CodeMemAddrW-1:0] guard_word;
+  logic                    guard_done;
+  logic                    guard_hit;
+  logic                    rep_busy;
+  logic                    rep_known;
+  logic [   CodeSlotW-1:0] rep_slot;
+  logic                    rep_memory;
+  logic [CodeMemAddrW-1:0] rep_base;
+  logic [CodeWordIdxW-1:0] rep_last_word;
 
   svr_code_regs #(
       .reg_req_t(reg_req_t),
@@ -421,6 +445,13 @@ module svr_code
       .sec_len_we_o   (sec_len_we),
       .sec_len_index_o(sec_len_index),
       .sec_len_o      (sec_len),
+      .guard_valid_o  (guard_valid),
+      .guard_memory_o (guard_memory),
+      .guard_slot_o   (guard_slot),
+      .guard_word_o   (guard_word),
+      .guard_done_i   (guard_done),
+      .guard_hit_i    (guard_hit),
+      .hold_o         (reg_hold),
       .mem_req_o      (host_mem_req),
       .mem_write_o    (host_mem_write),
       .mem_addr_o     (host_mem_addr),
@@ -449,6 +480,33 @@ module svr_code
       .sec_rsp_o  (sec_rsp_o)
   );
 
+  // IN-USE CHECK
+  svr_code_guard #(
+      .Channels(Channels)
+  ) u_guard (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .check_valid_i  (guard_valid),
+      .check_memory_i (guard_memory),
+      .check_slot_i   (guard_slot),
+      .check_word_i   (guard_word),
+      .check_done_o   (guard_done),
+      .check_hit_o    (guard_hit),
+      .running_i      (chan_running),
+      .pending_i      (chan_pending),
+      .cur_desc_i     (chan_cur_desc),
+      .pend_desc_i    (chan_pend_desc),
+      .loader_busy_i  (loader_q != LoaderIdle && loader_op_q != LoadStop),
+      .loader_send_i  (loader_q == LoaderSend && loader_op_q != LoadStop),
+      .loader_desc_i  (loader_desc_q),
+      .rep_busy_i     (rep_busy),
+      .rep_known_i    (rep_known),
+      .rep_slot_i     (rep_slot),
+      .rep_memory_i   (rep_memory),
+      .rep_base_i     (rep_base),
+      .rep_last_word_i(rep_last_word)
+  );
+
   // REPLICA
   svr_code_replica #(
       .rep_req_t(rep_req_t),
@@ -462,6 +520,13 @@ module svr_code
       .rep_valid_o    (rep_valid_o),
       .rep_ready_i    (rep_ready_i),
       .rep_o          (rep_o),
+      .hold_i         (reg_hold),
+      .busy_o         (rep_busy),
+      .known_o        (rep_known),
+      .slot_o         (rep_slot),
+      .memory_o       (rep_memory),
+      .base_o         (rep_base),
+      .last_word_o    (rep_last_word),
       .tbl_req_o      (tbl_req[UserReplica]),
       .tbl_addr_o     (tbl_addr[UserReplica]),
       .tbl_gnt_i      (tbl_gnt[UserReplica]),
@@ -475,27 +540,54 @@ module svr_code
   );
 
   // MISS COUNTER
-  // Counts windows presented without a word that an arm may read, and
-  // commits whose prefetch was incomplete. It saturates.
-  logic [MissSumW-1:0] miss_sum;
-  logic [   MissW-1:0] miss_q;
+  // An engine has one event per clock, so it adds at most a view miss and a
+  // commit miss. The two bits per engine are registered, summed in groups of
+  // four and then in one adder chain, each step behind a register.
+  localparam int unsigned MissBits = 2 * Engines;
+  localparam int unsigned Groups = (MissBits + 3) / 4;
+  localparam int unsigned GroupW = 3;
+  localparam int unsigned MissSumW = $clog2(MissBits + 1);
+
+  logic [   MissBits-1:0] miss_bits_q;
+  logic [     GroupW-1:0] miss_group_q[Groups];
+  logic [   MissSumW-1:0] miss_sum;
+  logic [   MissSumW-1:0] miss_sum_q;
+  logic [      MissW-1:0] miss_q;
+  logic [Engines-1:0] commit_miss;
 
   always_comb begin
-    miss_sum = '0;
     for (int engine = 0; engine < Engines; engine++) begin
-      miss_sum = miss_sum + MissSumW'(view_miss[engine]);
+      commit_miss[engine] = |chan_commit_miss[SlotsPerSample*engine+:SlotsPerSample];
     end
-    for (int channel = 0; channel < Channels; channel++) begin
-      miss_sum = miss_sum + MissSumW'(chan_commit_miss[channel]);
+    miss_sum = '0;
+    for (int group = 0; group < Groups; group++) begin
+      miss_sum = miss_sum + MissSumW'(miss_group_q[group]);
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      miss_q <= '0;
-    end else if (miss_sum != '0) begin
-      miss_q <= ({1'b0, miss_q} + (MissW + 1)'(miss_sum) > (MissW + 1)'({MissW{1'b1}}))
-          ? '1 : miss_q + MissW'(miss_sum);
+      miss_bits_q <= '0;
+      miss_sum_q  <= '0;
+      miss_q      <= '0;
+      for (int group = 0; group < Groups; group++) begin
+        miss_group_q[group] <= '0;
+      end
+    end else begin
+      miss_bits_q <= {view_miss, commit_miss};
+      for (int group = 0; group < Groups; group++) begin
+        logic [GroupW-1:0] count;
+        count = '0;
+        for (int member = 4 * group; member < 4 * group + 4 && member < MissBits; member++) begin
+          count = count + GroupW'(miss_bits_q[member]);
+        end
+        miss_group_q[group] <= count;
+      end
+      miss_sum_q <= miss_sum;
+      if (miss_sum_q != '0) begin
+        miss_q <= ({1'b0, miss_q} + (MissW + 1)'(miss_sum_q) > (MissW + 1)'({MissW{1'b1}}))
+            ? '1 : miss_q + MissW'(miss_sum_q);
+      end
     end
   end
 
@@ -513,8 +605,11 @@ module svr_code
   /* verilator lint_on UNUSEDSIGNAL */
 
   /* verilator lint_off SYNCASYNCNET */  // checks sample rst_n only to disable themselves
-  assert property (@(posedge clk) disable iff (!rst_n) miss_sum == '0)
-  else $error("chip window missing a word within its budget");
+  assert property (@(posedge clk) disable iff (!rst_n) view_miss == '0)
+  else $error("chip window presented without a word an arm may read");
+
+  assert property (@(posedge clk) disable iff (!rst_n) chan_commit_miss == '0)
+  else $error("commit with an incomplete prefetch");
 
   assert property (@(posedge clk) disable iff (!rst_n) cmd_take |-> cmd_known)
   else $error("command for channel %0d, which this build lacks", cmd_i.channel);

@@ -17,15 +17,16 @@ module svr_code_chan
     output logic                              mem_req_pend_o,
     output logic                              mem_req_fill_o,
     input  logic                              mem_grant_i,
-    output logic                              mem_take_o,
     output logic           [CodeMemAddrW-1:0] mem_addr_o,
     output svr_code_dest_t                    mem_dest_o,
     input  svr_code_fill_t                    mem_fill_i,
 
     output logic           [Comps-1:0] gen_req_pend_o,
+    output logic           [Comps-1:0] gen_req_first_o,
     output logic           [Comps-1:0] gen_req_fill_o,
     input  logic                       gen_grant_i,
     input  logic                       gen_grant_pend_i,
+    input  logic   [PrefetchWords-1:0] gen_grant_words_i,
     input  svr_comp_e                  gen_grant_comp_i,
     output svr_code_dest_t             gen_dest_o,
     input  svr_code_fill_t             gen_fill_i,
@@ -73,6 +74,7 @@ module svr_code_chan
   logic mem_pick_pend;
   svr_comp_e mem_pick_comp;
   logic mem_pick_word;
+  logic mem_take;
   logic [Comps-1:0] advance_by_grant;
   logic event_move;
   logic [ChipW-1:0] behind_chip;
@@ -80,6 +82,7 @@ module svr_code_chan
   logic word_moved;
   logic commit;
   logic [Comps-1:0] pend_complete;
+  logic [PrefetchWords-1:0] pend_ready_now[Comps];
 
   // DEMAND
   always_comb begin
@@ -93,7 +96,10 @@ module svr_code_chan
           && |pend_need_q[comp];
       gen_req_pend_o[comp] = pend_q && pend_used[comp] && pend_desc_q.src[comp].lfsr
           && |pend_need_q[comp];
-      pend_complete[comp] = !pend_used[comp] || &pend_ready_q[comp];
+      gen_req_first_o[comp] = pend_need_q[comp][0];
+      // A Gold code after a start may commit with word 1 still on its way
+      pend_complete[comp] = !pend_used[comp] || (pend_ready_now[comp][0]
+          && (pend_ready_now[comp][1] || (!run_q && pend_desc_q.src[comp].lfsr)));
     end
   end
 
@@ -111,7 +117,7 @@ module svr_code_chan
       mem_pick_comp = CompData;
     end
     mem_pick_word = !pend_need_q[mem_pick_comp][0];
-    mem_take_o    = mem_pick_pend || |mem_fill_need;
+    mem_take    = mem_pick_pend || |mem_fill_need;
 
     mem_dest_o.pend = mem_pick_pend;
     mem_dest_o.comp = mem_pick_comp;
@@ -146,7 +152,7 @@ module svr_code_chan
   always_comb begin
     for (int comp = 0; comp < Comps; comp++) begin
       advance_by_grant[comp] =
-          (mem_grant_i && mem_take_o && !mem_pick_pend && mem_pick_comp == svr_comp_e'(comp))
+          (mem_grant_i && mem_take && !mem_pick_pend && mem_pick_comp == svr_comp_e'(comp))
           || (gen_grant_i && !gen_grant_pend_i && gen_grant_comp_i == svr_comp_e'(comp));
     end
   end
@@ -173,8 +179,8 @@ module svr_code_chan
       lead_granted[comp] = lead_q[comp] + LeadW'(advance_by_grant[comp]);
       lead_next[comp] = (word_moved && lead_granted[comp] != '0) ?
           lead_granted[comp] - 1'b1 : lead_granted[comp];
-      commit_head[comp] = pend_ready_q[comp][0] ?
-          (pend_ready_q[comp][1] ? LeadW'(2) : LeadW'(1)) : '0;
+      commit_head[comp] = pend_ready_now[comp][0] ?
+          (pend_ready_now[comp][1] ? LeadW'(2) : LeadW'(1)) : '0;
     end
   end
 
@@ -214,12 +220,17 @@ module svr_code_chan
       end
     end
 
+    // A prefetched word that arrives with the commit is taken along
+    for (int comp = 0; comp < Comps; comp++) begin
+      pend_ready_now[comp] = pend_ready_q[comp] | pend_write[comp];
+    end
+
     if (commit) begin
       for (int comp = 0; comp < Comps; comp++) begin
         ring_write[comp] = '0;
         for (int word = 0; word < PrefetchWords; word++) begin
           ring_write_index[comp][word] = CodeWordIdxW'(word);
-          ring_write_chips[comp][word] = pend_chips_q[comp][word];
+          ring_write_chips[comp][word] = pend_write_chips[comp][word];
         end
       end
     end
@@ -260,11 +271,11 @@ module svr_code_chan
       end
     end else begin
       // words granted
-      if (mem_grant_i && mem_take_o && mem_pick_pend) begin
+      if (mem_grant_i && mem_take && mem_pick_pend) begin
         pend_need_q[mem_pick_comp][mem_pick_word] <= 1'b0;
       end
       if (gen_grant_i && gen_grant_pend_i) begin
-        pend_need_q[gen_grant_comp_i] <= '0;
+        pend_need_q[gen_grant_comp_i] <= pend_need_q[gen_grant_comp_i] & ~gen_grant_words_i;
       end
 
       for (int comp = 0; comp < Comps; comp++) begin
@@ -303,7 +314,7 @@ module svr_code_chan
         pend_q       <= 1'b0;
         pend_epoch_q <= pend_epoch_q + 1'b1;
         for (int comp = 0; comp < Comps; comp++) begin
-          ring_valid_q[comp] <= {2'b00, &pend_ready_q[comp], pend_ready_q[comp][0]};
+          ring_valid_q[comp] <= {2'b00, &pend_ready_now[comp], pend_ready_now[comp][0]};
           fetch_word_q[comp] <= CodeWordIdxW'(commit_head[comp]);
           place_q[comp]      <= RingW'(commit_head[comp]);
           lead_q[comp]       <= commit_head[comp];
@@ -392,7 +403,7 @@ module svr_code_chan
   end
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      mem_grant_i |-> !(gen_grant_i && !gen_grant_pend_i && !mem_pick_pend && mem_take_o
+      mem_grant_i |-> !(gen_grant_i && !gen_grant_pend_i && !mem_pick_pend && mem_take
       && gen_grant_comp_i == mem_pick_comp))
   else $error("one stream granted by the code SRAM and the generator together");
 

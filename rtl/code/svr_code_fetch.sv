@@ -3,8 +3,9 @@ module svr_code_fetch
   import svr_pkg::*;
   import svr_code_pkg::*;
 #(
-    parameter int unsigned Channels = 48,
-    parameter int unsigned Patience = 16   // clocks a low-priority user waits before it wins
+    parameter int unsigned Engines  = 16,
+    parameter int unsigned Patience = 16,  // clocks a low-priority user waits before it wins
+    localparam int unsigned Channels = SlotsPerSample * Engines
 ) (
     input logic clk,
     input logic rst_n,
@@ -12,7 +13,6 @@ module svr_code_fetch
     input  logic           [    Channels-1:0] req_pend_i,
     input  logic           [    Channels-1:0] req_fill_i,
     output logic           [    Channels-1:0] grant_o,
-    input  logic           [    Channels-1:0] take_i,
     input  logic           [CodeMemAddrW-1:0] addr_i        [Channels],
     input  svr_code_dest_t                    dest_i        [Channels],
     output svr_code_fill_t                    fill_o,
@@ -50,63 +50,107 @@ module svr_code_fetch
     HostDone
   } host_state_e;
 
+  typedef struct packed {
+    logic                    pend;
+    logic [CodeMemAddrW-1:0] addr;
+    svr_code_dest_t          dest;
+    logic [ChannelW-1:0]     channel;
+  } engine_req_t;
+
   // HOST SEQUENCE
   // The SRAM has whole-word writes only, so a partial write reads the word
   // first and writes the merged value back.
-  host_state_e                       host_state_q;
-  logic                              host_want;
-  logic                              host_want_write;
-  logic           [    RegDataW-1:0] host_merged_q;
-  logic           [       WaitW-1:0] host_wait_q;
-  logic           [       WaitW-1:0] rep_wait_q;
-
-  // F0: ARBITRATION
-  logic           [    Channels-1:0] busy_mask;
-  logic           [    Channels-1:0] pend_req;
-  logic           [    Channels-1:0] fill_req;
-  logic           [    Channels-1:0] pend_grant;
-  logic           [    Channels-1:0] fill_grant;
-  user_e                             pick;
-  logic                              pick_pend;
-
-  // F1: TAKE
-  user_e                             f1_user_q;
-  logic           [    Channels-1:0] f1_grant_q;
-  logic                              f1_write_q;
-  logic           [CodeMemAddrW-1:0] f1_addr_q;
-  logic                              f1_take;
-  logic           [CodeMemAddrW-1:0] f1_chan_addr;
-  svr_code_dest_t                    f1_chan_dest;
-  logic           [    ChannelW-1:0] f1_channel;
-
-  // F2: SRAM ACCESS
-  logic                              ram_req_q;
-  logic                              ram_write_q;
-  user_e                             ram_user_q;
-  logic           [CodeMemAddrW-1:0] ram_addr_q;
-  svr_code_dest_t                    ram_dest_q;
-  logic           [    ChannelW-1:0] ram_channel_q;
-  logic           [   CodeWordW-1:0] ram_rdata;
-
-  // F3: READ DATA
-  logic                              f3_valid_q;
-  user_e                             f3_user_q;
-  svr_code_dest_t                    f3_dest_q;
-  logic           [    ChannelW-1:0] f3_channel_q;
-
-  svr_code_fill_t                    fill_q;
-  logic           [    ChannelW-1:0] fill_channel_q;
-  logic                              rep_rsp_valid_q;
-  logic           [    RegDataW-1:0] host_rdata_q;
+  host_state_e                    host_state_q;
+  logic                           host_want;
+  logic                           host_want_write;
+  logic        [    RegDataW-1:0] host_merged_q;
+  logic        [       WaitW-1:0] host_wait_q;
+  logic        [       WaitW-1:0] rep_wait_q;
 
   assign host_want       = host_state_q == HostRead || host_state_q == HostWrite;
   assign host_want_write = host_state_q == HostWrite;
 
-  // A channel granted in the previous clock has not yet counted its word,
-  // so it sits out one round.
-  assign busy_mask       = (f1_user_q == UserChannel) ? f1_grant_q : '0;
-  assign pend_req        = req_pend_i & ~busy_mask;
-  assign fill_req        = req_fill_i & ~busy_mask;
+  // ENGINE REQUEST REGISTERS
+  // Each engine picks one word request of its three channels into a
+  // register of its own, prefetches first, and the channel counts the word
+  // as taken at once. A register is refilled only once it is empty, so an
+  // engine sends at most one word every two clocks, against a worst-case
+  // demand of one word in 256 clocks per stream.
+  logic        [     Engines-1:0] eng_valid_q;
+  engine_req_t                    eng_req_q   [Engines];
+  logic        [     Engines-1:0] eng_taken;  // granted at the port in this clock
+
+  for (genvar engine = 0; engine < Engines; engine++) begin : g_engine
+    localparam int unsigned First = SlotsPerSample * engine;
+
+    logic        [SlotsPerSample-1:0] pend_req;
+    logic        [SlotsPerSample-1:0] fill_req;
+    logic        [SlotsPerSample-1:0] class_req;
+    logic        [SlotsPerSample-1:0] local_grant;
+    logic                             capture;
+    engine_req_t                      picked;
+
+    assign pend_req  = req_pend_i[First+:SlotsPerSample];
+    assign fill_req  = req_fill_i[First+:SlotsPerSample];
+    assign class_req = (|pend_req) ? pend_req : fill_req;
+    assign capture   = !eng_valid_q[engine] && |class_req;
+
+    svr_rr_arb #(
+        .N(SlotsPerSample)
+    ) u_local_arb (
+        .clk     (clk),
+        .rst_n   (rst_n),
+        .req_i   (class_req),
+        .accept_i(capture),
+        .grant_o (local_grant)
+    );
+
+    always_comb begin
+      picked      = '0;
+      picked.pend = |pend_req;
+      for (int slot = 0; slot < SlotsPerSample; slot++) begin
+        if (local_grant[slot]) begin
+          picked.addr    = addr_i[First+slot];
+          picked.dest    = dest_i[First+slot];
+          picked.channel = ChannelW'(First + slot);
+        end
+      end
+    end
+
+    assign grant_o[First+:SlotsPerSample] = capture ? local_grant : '0;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        eng_valid_q[engine] <= 1'b0;
+        eng_req_q[engine]   <= '0;
+      end else if (capture) begin
+        eng_valid_q[engine] <= 1'b1;
+        eng_req_q[engine]   <= picked;
+      end else if (eng_taken[engine]) begin
+        eng_valid_q[engine] <= 1'b0;
+      end
+    end
+  end
+
+  // PORT ARBITRATION
+  // Between engine registers, prefetches before refills, round-robin within
+  // each class. A host access or replica read that has waited its patience
+  // goes first.
+  logic        [Engines-1:0] pend_valid;
+  logic        [Engines-1:0] fill_valid;
+  logic        [Engines-1:0] pend_grant;
+  logic        [Engines-1:0] fill_grant;
+  logic        [Engines-1:0] engine_grant;
+  user_e                     pick;
+  logic                      pick_pend;
+  engine_req_t               granted_req;
+
+  always_comb begin
+    for (int engine = 0; engine < Engines; engine++) begin
+      pend_valid[engine] = eng_valid_q[engine] && eng_req_q[engine].pend;
+      fill_valid[engine] = eng_valid_q[engine] && !eng_req_q[engine].pend;
+    end
+  end
 
   always_comb begin
     pick = UserNone;
@@ -114,7 +158,7 @@ module svr_code_fetch
       pick = UserHost;
     end else if (rep_req_i && rep_wait_q == WaitW'(Patience)) begin
       pick = UserReplica;
-    end else if (|pend_req || |fill_req) begin
+    end else if (|eng_valid_q) begin
       pick = UserChannel;
     end else if (rep_req_i) begin
       pick = UserReplica;
@@ -123,38 +167,60 @@ module svr_code_fetch
     end
   end
 
-  assign pick_pend = |pend_req;
+  assign pick_pend = |pend_valid;
 
   svr_rr_arb #(
-      .N(Channels)
+      .N(Engines)
   ) u_pend_arb (
       .clk     (clk),
       .rst_n   (rst_n),
-      .req_i   (pend_req),
+      .req_i   (pend_valid),
       .accept_i(pick == UserChannel && pick_pend),
       .grant_o (pend_grant)
   );
 
   svr_rr_arb #(
-      .N(Channels)
+      .N(Engines)
   ) u_fill_arb (
       .clk     (clk),
       .rst_n   (rst_n),
-      .req_i   (fill_req),
+      .req_i   (fill_valid),
       .accept_i(pick == UserChannel && !pick_pend),
       .grant_o (fill_grant)
   );
 
-  assign rep_gnt_o = pick == UserReplica;
+  assign engine_grant = pick_pend ? pend_grant : fill_grant;
+  assign eng_taken    = (pick == UserChannel) ? engine_grant : '0;
+  assign rep_gnt_o    = pick == UserReplica;
+
+  always_comb begin
+    granted_req = '0;
+    for (int engine = 0; engine < Engines; engine++) begin
+      if (engine_grant[engine]) begin
+        granted_req = granted_req | eng_req_q[engine];
+      end
+    end
+  end
+
+  // SRAM ACCESS
+  logic                    ram_req_q;
+  logic                    ram_write_q;
+  user_e                   ram_user_q;
+  logic [CodeMemAddrW-1:0] ram_addr_q;
+  svr_code_dest_t          ram_dest_q;
+  logic [    ChannelW-1:0] ram_channel_q;
+  logic [   CodeWordW-1:0] ram_rdata;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      host_wait_q <= '0;
-      rep_wait_q  <= '0;
-      f1_user_q   <= UserNone;
-      f1_grant_q  <= '0;
-      f1_write_q  <= 1'b0;
-      f1_addr_q   <= '0;
+      host_wait_q   <= '0;
+      rep_wait_q    <= '0;
+      ram_req_q     <= 1'b0;
+      ram_write_q   <= 1'b0;
+      ram_user_q    <= UserNone;
+      ram_addr_q    <= '0;
+      ram_dest_q    <= '0;
+      ram_channel_q <= '0;
     end else begin
       if (!host_want || pick == UserHost) begin
         host_wait_q <= '0;
@@ -167,46 +233,16 @@ module svr_code_fetch
         rep_wait_q <= rep_wait_q + 1'b1;
       end
 
-      f1_user_q  <= pick;
-      f1_grant_q <= pick_pend ? pend_grant : fill_grant;
-      f1_write_q <= pick == UserHost && host_want_write;
-      f1_addr_q  <= (pick == UserHost) ? host_addr_i : rep_addr_i;
-    end
-  end
-
-  // F1
-  assign grant_o = (f1_user_q == UserChannel) ? f1_grant_q : '0;
-
-  always_comb begin
-    f1_take      = 1'b0;
-    f1_chan_addr = '0;
-    f1_chan_dest = '0;
-    f1_channel   = '0;
-    for (int channel = 0; channel < Channels; channel++) begin
-      if (f1_grant_q[channel]) begin
-        f1_take      = f1_take | take_i[channel];
-        f1_chan_addr = f1_chan_addr | addr_i[channel];
-        f1_chan_dest = f1_chan_dest | dest_i[channel];
-        f1_channel   = f1_channel | ChannelW'(channel);
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ram_req_q     <= 1'b0;
-      ram_write_q   <= 1'b0;
-      ram_user_q    <= UserNone;
-      ram_addr_q    <= '0;
-      ram_dest_q    <= '0;
-      ram_channel_q <= '0;
-    end else begin
-      ram_req_q     <= (f1_user_q == UserChannel) ? f1_take : f1_user_q != UserNone;
-      ram_write_q   <= f1_write_q;
-      ram_user_q    <= f1_user_q;
-      ram_addr_q    <= (f1_user_q == UserChannel) ? f1_chan_addr : f1_addr_q;
-      ram_dest_q    <= f1_chan_dest;
-      ram_channel_q <= f1_channel;
+      ram_req_q     <= pick != UserNone;
+      ram_write_q   <= pick == UserHost && host_want_write;
+      ram_user_q    <= pick;
+      ram_dest_q    <= granted_req.dest;
+      ram_channel_q <= granted_req.channel;
+      unique case (pick)
+        UserHost:    ram_addr_q <= host_addr_i;
+        UserReplica: ram_addr_q <= rep_addr_i;
+        default:     ram_addr_q <= granted_req.addr;
+      endcase
     end
   end
 
@@ -225,7 +261,16 @@ module svr_code_fetch
       .rdata_o(ram_rdata)
   );
 
-  // F3 AND OUTPUT
+  // READ DATA AND OUTPUT
+  logic                    f3_valid_q;
+  user_e                   f3_user_q;
+  svr_code_dest_t          f3_dest_q;
+  logic [    ChannelW-1:0] f3_channel_q;
+  svr_code_fill_t          fill_q;
+  logic [    ChannelW-1:0] fill_channel_q;
+  logic                    rep_rsp_valid_q;
+  logic [    RegDataW-1:0] host_rdata_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       f3_valid_q      <= 1'b0;
@@ -305,8 +350,11 @@ module svr_code_fetch
   // ASSERTIONS
 `ifndef SYNTHESIS
   /* verilator lint_off SYNCASYNCNET */  // checks sample rst_n only to disable themselves
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(f1_grant_q))
-  else $error("two channels granted the SRAM port");
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(eng_taken))
+  else $error("two engines granted the SRAM port");
+
+  assert property (@(posedge clk) disable iff (!rst_n) (eng_taken & ~eng_valid_q) == '0)
+  else $error("empty engine request register granted");
 
   assert property (@(posedge clk) disable iff (!rst_n)
       host_want && host_wait_q == WaitW'(Patience) |-> pick == UserHost)

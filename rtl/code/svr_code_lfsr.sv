@@ -10,15 +10,19 @@ module svr_code_lfsr
     input svr_code_desc_t cur_desc_i[SlotsPerSample],
     input svr_code_desc_t pend_desc_i[SlotsPerSample],
     input logic [Comps-1:0] req_pend_i[SlotsPerSample],
+    input logic [Comps-1:0] req_first_i[SlotsPerSample],  // pending word 0 still wanted
     input logic [Comps-1:0] req_fill_i[SlotsPerSample],
+    input logic [SlotsPerSample-1:0] commit_i,
+    input logic [SlotsPerSample-1:0] kill_i,  // start or stop
     input logic [SlotsPerSample-1:0] cur_reset_i,  // commit, start or stop
     input logic [SlotsPerSample-1:0] pend_reset_i,  // commit or any command
 
-    output logic                       grant_valid_o,
-    output logic           [SlotW-1:0] grant_slot_o,
-    output logic                       grant_pend_o,
-    output svr_comp_e                  grant_comp_o,
-    input  svr_code_dest_t             grant_dest_i,
+    output logic                                   grant_valid_o,
+    output logic           [              SlotW-1:0] grant_slot_o,
+    output logic                                   grant_pend_o,
+    output logic           [PrefetchWords-1:0] grant_words_o,  // pending words the job writes
+    output svr_comp_e                              grant_comp_o,
+    input  svr_code_dest_t                         grant_dest_i,
 
     output svr_code_fill_t             fill_o,
     output logic           [SlotW-1:0] fill_slot_o,
@@ -40,15 +44,17 @@ module svr_code_lfsr
   } gen_state_e;
 
   typedef enum logic [1:0] {
-    JobPend,  // words 0 and 1 of a pending code
-    JobLoad,  // descriptor of a current stream after a commit
-    JobFill   // next word of a current stream
+    JobPend,      // pending words from the slot table
+    JobPendNext,  // pending word 1 of a start, from the saved context
+    JobLoad,      // descriptor of a current stream after a commit
+    JobFill       // next word of a current stream
   } job_e;
 
   // STREAM CONTEXTS
   svr_code_lfsr_desc_t                   ctx_desc_q   [Streams];
   svr_code_lfsr_state_t                  ctx_state_q  [Streams];
   logic                 [   Streams-1:0] ctx_loaded_q;
+  logic                 [   Streams-1:0] ctx_pend_q;  // context saved for a pending start
 
   // JOB
   gen_state_e                            state_q;
@@ -57,6 +63,7 @@ module svr_code_lfsr
   svr_comp_e                             job_comp_q;
   svr_code_dest_t                        job_dest_q;
   logic                                  abort_q;
+  logic                                  job_first_q;  // start prefetch that ends after word 0
   svr_code_lfsr_desc_t                   desc_q;
   svr_code_lfsr_state_t                  run_q;
   logic                 [     ChipW-1:0] last_chip_q;
@@ -68,6 +75,8 @@ module svr_code_lfsr
   svr_code_fill_t                        fill_q;
   logic                 [     SlotW-1:0] fill_slot_q;
 
+  logic                 [   Streams-1:0] first_wants;
+  logic                 [   Streams-1:0] next_wants;
   logic                 [   Streams-1:0] pend_wants;
   logic                 [   Streams-1:0] load_wants;
   logic                 [   Streams-1:0] fill_wants;
@@ -79,27 +88,43 @@ module svr_code_lfsr
   logic                 [     SlotW-1:0] pick_slot;
   svr_comp_e                             pick_comp;
   logic                                  job_abort;
+  logic                                  pick_first;
 
   function automatic logic [2:0] stream_of(logic [SlotW-1:0] slot, logic comp);
     return {slot, comp};
   endfunction
 
   // REQUESTS
-  // Prefetches go first because a start may reach its first epoch soon
-  // after the command. A current stream is loaded before it is filled.
+  // A start leaves the stream's context free, so its prefetch writes word 0,
+  // saves the generator state and lets word 1 follow from there. Word 0 of
+  // every start goes first, because the first epoch can come one sample
+  // after the start sample. An arm has at least its guard of chips and
+  // writes both words in one job. A current stream is loaded before it is
+  // filled.
   always_comb begin
     for (int slot = 0; slot < SlotsPerSample; slot++) begin
       for (int comp = 0; comp < Comps; comp++) begin
         logic [2:0] stream;
+        logic start;
         stream = stream_of(SlotW'(slot), comp[0]);
-        pend_wants[stream] = req_pend_i[slot][comp];
+        start = !running_i[slot];
+        first_wants[stream] = req_pend_i[slot][comp] && start && req_first_i[slot][comp];
+        next_wants[stream] = req_pend_i[slot][comp] && start && !req_first_i[slot][comp]
+            && ctx_pend_q[stream];
+        pend_wants[stream] = req_pend_i[slot][comp] && !first_wants[stream] && !next_wants[stream];
         load_wants[stream] = running_i[slot] && cur_desc_i[slot].src[comp].lfsr
             && (comp == 0 || !cur_desc_i[slot].single) && !ctx_loaded_q[stream];
         fill_wants[stream] = req_fill_i[slot][comp] && ctx_loaded_q[stream];
       end
     end
 
-    if (|pend_wants) begin
+    if (|first_wants) begin
+      class_wants = first_wants;
+      pick_job    = JobPend;
+    end else if (|next_wants) begin
+      class_wants = next_wants;
+      pick_job    = JobPendNext;
+    end else if (|pend_wants) begin
       class_wants = pend_wants;
       pick_job    = JobPend;
     end else if (|load_wants) begin
@@ -109,6 +134,7 @@ module svr_code_lfsr
       class_wants = fill_wants;
       pick_job    = JobFill;
     end
+    pick_first = |first_wants;
   end
 
   assign pick_any = state_q == GenIdle && |class_wants;
@@ -136,18 +162,28 @@ module svr_code_lfsr
 
   assign grant_valid_o = pick_any && pick_job != JobLoad;
   assign grant_slot_o  = pick_slot;
-  assign grant_pend_o  = pick_job == JobPend;
+  assign grant_pend_o  = pick_job == JobPend || pick_job == JobPendNext;
   assign grant_comp_o  = pick_comp;
+
+  always_comb begin
+    if (pick_job == JobPendNext) begin
+      grant_words_o = 2'b10;
+    end else if (pick_first) begin
+      grant_words_o = 2'b01;
+    end else begin
+      grant_words_o = 2'b11;
+    end
+  end
 
   // ABORT
   // A command or commit of the job's channel makes its result useless. The
   // table reads already issued are still collected.
   always_comb begin
     job_abort = abort_q;
-    if (job_q == JobPend && pend_reset_i[job_slot_q]) begin
+    if ((job_q == JobPend || job_q == JobPendNext) && pend_reset_i[job_slot_q]) begin
       job_abort = 1'b1;
     end
-    if (job_q != JobPend && cur_reset_i[job_slot_q]) begin
+    if ((job_q == JobLoad || job_q == JobFill) && cur_reset_i[job_slot_q]) begin
       job_abort = 1'b1;
     end
   end
@@ -218,6 +254,8 @@ module svr_code_lfsr
       fill_q       <= '0;
       fill_slot_q  <= '0;
       ctx_loaded_q <= '0;
+      ctx_pend_q   <= '0;
+      job_first_q  <= 1'b0;
       for (int stream = 0; stream < Streams; stream++) begin
         ctx_desc_q[stream]  <= '0;
         ctx_state_q[stream] <= '0;
@@ -232,12 +270,22 @@ module svr_code_lfsr
             job_slot_q <= pick_slot;
             job_comp_q <= pick_comp;
             job_dest_q <= grant_dest_i;
-            abort_q    <= (pick_job == JobPend) ? pend_reset_i[pick_slot] : cur_reset_i[pick_slot];
+            abort_q    <= (pick_job == JobPend || pick_job == JobPendNext) ?
+                pend_reset_i[pick_slot] : cur_reset_i[pick_slot];
+            job_first_q <= pick_first;
             word_q     <= '0;
             issued_q   <= '0;
             received_q <= '0;
-            if (pick_job == JobPend) begin
+            if (pick_job == JobPendNext) begin
+              job_dest_q.index <= CodeWordIdxW'(1);
+              job_dest_q.place <= RingW'(1);
+              last_chip_q      <= pend_desc_i[pick_slot].length - 1'b1;
+              desc_q           <= ctx_desc_q[pick_stream];
+              run_q            <= ctx_state_q[pick_stream];
+              state_q          <= GenRun;
+            end else if (pick_job == JobPend) begin
               job_dest_q.index <= '0;
+              job_dest_q.place <= '0;
               last_chip_q <= pend_desc_i[pick_slot].length - 1'b1;
               desc_addr_q <= {pend_desc_i[pick_slot].slot, WordPilotSource}
                   + TableAddrW'(1 + CompWords * int'(pick_comp));
@@ -295,12 +343,16 @@ module svr_code_lfsr
               fill_q.chips <= word_next;
               fill_slot_q  <= job_slot_q;
               word_q       <= '0;
-              if (job_q == JobPend && job_dest_q.index == '0) begin
+              if (job_q == JobPend && job_dest_q.index == '0 && !job_first_q) begin
                 job_dest_q.index <= CodeWordIdxW'(1);
                 job_dest_q.place <= RingW'(1);
               end else begin
-                if (job_q == JobFill) begin
+                if (job_q != JobPend || job_first_q) begin
                   ctx_state_q[stream_of(job_slot_q, job_comp_q)] <= end_one ? step_one : step_two;
+                end
+                if (job_q == JobPend && job_first_q) begin
+                  ctx_desc_q[stream_of(job_slot_q, job_comp_q)] <= desc_q;
+                  ctx_pend_q[stream_of(job_slot_q, job_comp_q)] <= 1'b1;
                 end
                 state_q <= GenIdle;
               end
@@ -311,11 +363,17 @@ module svr_code_lfsr
         default: state_q <= GenIdle;
       endcase
 
-      // a commit, start or stop makes the stream's context stale
+      // A start or stop makes the stream's context stale, and a commit of a
+      // start makes the saved context the current one. Any command drops a
+      // context saved for the code it replaces.
       for (int slot = 0; slot < SlotsPerSample; slot++) begin
-        if (cur_reset_i[slot]) begin
-          for (int comp = 0; comp < Comps; comp++) begin
-            ctx_loaded_q[stream_of(SlotW'(slot), comp[0])] <= 1'b0;
+        for (int comp = 0; comp < Comps; comp++) begin
+          if (cur_reset_i[slot]) begin
+            ctx_loaded_q[stream_of(SlotW'(slot), comp[0])] <=
+                commit_i[slot] && !kill_i[slot] && ctx_pend_q[stream_of(SlotW'(slot), comp[0])];
+          end
+          if (pend_reset_i[slot]) begin
+            ctx_pend_q[stream_of(SlotW'(slot), comp[0])] <= 1'b0;
           end
         end
       end

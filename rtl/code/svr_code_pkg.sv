@@ -10,6 +10,7 @@ package svr_code_pkg;
   localparam int unsigned LeadFull = 3;
   localparam int unsigned WordBitW = 5;  // chip inside a 32-chip word
   localparam int unsigned PrefetchWords = 2;
+  localparam int unsigned MinCodeChips = 128;
 
   // TABLE MEMORY
   // Slot words sit at slot x 16 + word, the secondary chips from 1,024 on.
@@ -126,6 +127,15 @@ package svr_code_pkg;
 
   function automatic logic [CodeWordIdxW-1:0] word_of(logic [ChipW-1:0] chip);
     return chip[ChipW-1:WordBitW];
+  endfunction
+
+  // Code memory word inside a code of up to 512 words, across the top of memory
+  function automatic logic word_in_code(logic [CodeMemAddrW-1:0] word,
+                                        logic [CodeMemAddrW-1:0] base,
+                                        logic [CodeWordIdxW-1:0] last_word);
+    logic [CodeMemAddrW-1:0] offset;
+    offset = word - base;
+    return offset[CodeMemAddrW-1:CodeWordIdxW] == '0 && offset[CodeWordIdxW-1:0] <= last_word;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 

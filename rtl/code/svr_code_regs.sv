@@ -31,6 +31,14 @@ module svr_code_regs
     output logic [ CodeSlotW:0] sec_len_index_o,  // slot and component
     output logic [ SecLenW-1:0] sec_len_o,
 
+    output logic                    guard_valid_o,
+    output logic                    guard_memory_o,
+    output logic [   CodeSlotW-1:0] guard_slot_o,
+    output logic [CodeMemAddrW-1:0] guard_word_o,
+    input  logic                    guard_done_i,
+    input  logic                    guard_hit_i,
+    output logic                    hold_o,  // keeps commands and replica requests out
+
     output logic                    mem_req_o,
     output logic                    mem_write_o,
     output logic [CodeMemAddrW-1:0] mem_addr_o,
@@ -45,6 +53,7 @@ module svr_code_regs
 
   typedef enum logic [2:0] {
     RegIdle,
+    RegGuard,
     RegTable,
     RegTableRead,
     RegMemory,
@@ -68,6 +77,10 @@ module svr_code_regs
   logic                        slot_word_mapped;
   logic       [  RegDataW-1:0] slot_word_mask;
   logic       [  RegDataW-1:0] strobe_mask;
+  logic       [     ChipW-1:0] written_length;
+  logic                        length_refused;
+  logic                        capture;
+  logic                        guarded;
 
   // TABLE PORT
   logic       [     Ports-1:0] port_req;
@@ -83,6 +96,9 @@ module svr_code_regs
   logic       [     Ports-1:0] rsp_reader_q;
 
   // DECODE
+  logic in_memory_q;
+
+  assign in_memory_q = req_q.addr[RegAddrW-1:16] == CodeMemBase[RegAddrW-1:16];
   assign in_table  = reg_req_i.addr[RegAddrW-1:12] == SlotTableBase[RegAddrW-1:12];
   assign in_sec    = reg_req_i.addr[RegAddrW-1:11] == SecBase[RegAddrW-1:11];
   assign in_memory = reg_req_i.addr[RegAddrW-1:16] == CodeMemBase[RegAddrW-1:16];
@@ -109,7 +125,38 @@ module svr_code_regs
     end
   end
 
+  // CODE LENGTH
+  // Lengths below 128 chips and lengths whose last word would hold a single
+  // chip are refused, and so is a write that sets one byte of the length
+  // only, because the merged value is not known here.
+  assign written_length = reg_req_i.wdata[ChipW-1:0];
+  always_comb begin
+    length_refused = 1'b0;
+    if (slot_word == WordCode && reg_req_i.write) begin
+      if (reg_req_i.strb[0] != reg_req_i.strb[1]) begin
+        length_refused = 1'b1;
+      end else if (reg_req_i.strb[0]) begin
+        length_refused = (written_length != '0 && written_length < ChipW'(MinCodeChips))
+            || written_length[WordBitW-1:0] == WordBitW'(1);
+      end
+    end
+  end
+
+  // IN-USE CHECK
+  // Every write to the slot table, the secondary codes or the code memory is
+  // checked against the codes in use before it is done.
   assign reg_req_ready_o = alive_q && state_q == RegIdle;
+  assign capture         = reg_req_valid_i && reg_req_ready_o;
+  assign guarded         = reg_req_i.write
+      && ((in_table && slot_word_mapped && !length_refused) || in_sec || in_memory);
+
+  assign guard_valid_o   = capture && guarded;
+  assign guard_memory_o  = in_memory;
+  assign guard_slot_o    = in_table ? reg_req_i.addr[6+:CodeSlotW] : reg_req_i.addr[5+:CodeSlotW];
+  assign guard_word_o    = reg_req_i.addr[2+:CodeMemAddrW];
+  assign hold_o          = req_q.write
+      && (state_q == RegGuard || state_q == RegTable || state_q == RegMemory);
+
   assign host_port_req   = state_q == RegTable;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -126,24 +173,34 @@ module svr_code_regs
       alive_q <= 1'b1;
       unique case (state_q)
         RegIdle: begin
-          if (reg_req_valid_i && reg_req_ready_o) begin
+          if (capture) begin
             req_q      <= reg_req_i;
             rdata_q    <= '0;
             error_q    <= 1'b0;
             sec_word_q <= in_sec;
-            if (in_table && slot_word_mapped) begin
+            if (in_table && slot_word_mapped && !length_refused) begin
               table_addr_q <= TableAddrW'({reg_req_i.addr[6+:CodeSlotW], slot_word});
               field_mask_q <= slot_word_mask;
-              state_q      <= RegTable;
+              state_q      <= guarded ? RegGuard : RegTable;
             end else if (in_sec) begin
               table_addr_q <= TableSecBase + TableAddrW'(reg_req_i.addr[2+:SecWordW]);
               field_mask_q <= '1;
-              state_q      <= RegTable;
+              state_q      <= guarded ? RegGuard : RegTable;
             end else if (in_memory) begin
-              state_q <= RegMemory;
+              state_q <= guarded ? RegGuard : RegMemory;
             end else begin
               error_q <= 1'b1;
               state_q <= RegRespond;
+            end
+          end
+        end
+        RegGuard: begin
+          if (guard_done_i) begin
+            if (guard_hit_i) begin
+              error_q <= 1'b1;
+              state_q <= RegRespond;
+            end else begin
+              state_q <= in_memory_q ? RegMemory : RegTable;
             end
           end
         end

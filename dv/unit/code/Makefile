@@ -1,7 +1,7 @@
 ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))../../..)
 BUILD := $(ROOT)/build/code
 MACROS ?= 0
-THREADS ?= 4
+THREADS ?= 2
 
 RTL := rtl/svr_pkg.sv $(addprefix rtl/common/,$(shell cat $(ROOT)/rtl/common/svr_common.f)) \
   $(addprefix rtl/code/,$(shell cat $(ROOT)/rtl/code/svr_code.f))

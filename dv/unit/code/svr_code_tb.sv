@@ -23,9 +23,15 @@ module svr_code_tb;
   localparam logic [31:0] RateBpsk10 = 32'h5000_0000;
   localparam logic [31:0] SlewStep = 32'h1000_0000;  // 1/16 chip per sample
   localparam int unsigned GuardChips = 64;
+  localparam int unsigned GoldPairSlot = 5;  // Gold codes on both components
+  localparam int unsigned WordOneSamples = 64;
   localparam int unsigned MaxLogged = 20;
 
   typedef bit chip_array_t[];
+
+  // 1 and 127 chips are too short, the others leave one chip in the last word
+  localparam logic [31:0] RefusedLengths[5] = '{32'd1, 32'd127, 32'd129, 32'd993, 32'd16353};
+  logic [31:0] refused_lengths[5] = RefusedLengths;
 
   // CLOCK, RESET AND TIME
   logic            clk = 1'b0;
@@ -107,7 +113,7 @@ module svr_code_tb;
   int unsigned sec_checks = 0;
   int unsigned host_checks = 0;
   int unsigned host_worst = 0;
-  int unsigned margin_exempt = 0;
+  int unsigned refusals_checked = 0;
 
   function automatic void fail(string message);
     errors++;
@@ -149,8 +155,8 @@ module svr_code_tb;
     int unsigned g2_init = 0;
     int unsigned g2 = 32'h3FF;
 
-    // memory codes of 1,023, 4,092 and 10,230 chips, 16,384 and a one-chip last word
-    code_length = '{1023, 4092, 10230, 1023, 10230, 10230, 16384, 993};
+    // memory codes of 1,023, 4,092 and 10,230 chips, 16,384 and a whole last word
+    code_length = '{1023, 4092, 10230, 1023, 10230, 10230, 16384, 1024};
     code_single = '{0, 0, 0, 1, 0, 0, 1, 0};
     code_base   = '{0, 32, 64, 192, 320, 640, 0, 0, 0, 960, 0, 0, 1280, 0, 1792, 1824};
     foreach (code_lfsr[index]) code_lfsr[index] = 1'b0;
@@ -345,8 +351,25 @@ module svr_code_tb;
     host_expect(slot_reg(63, 6), 32'h3FFF_3FFF, 1'b0);
     host_write(slot_reg(63, 5), 32'hFFFF_FFFF);
     host_expect(slot_reg(63, 5), 32'h0000_3FFF, 1'b0);
+    host_access(1'b1, slot_reg(63, 0), 32'h0000_0000, 4'b0100, rdata, error, latency);
+    if (error) fail("write of the single flag alone answered an error");
+    host_expect(slot_reg(63, 0), 32'h0000_3FFF, 1'b0);
+
+    // lengths that cannot be kept in the ring are refused and change nothing
+    foreach (refused_lengths[index]) begin
+      host_access(1'b1, slot_reg(63, 0), refused_lengths[index], 4'hF, rdata, error, latency);
+      if (!error) fail($sformatf("code length %0d accepted", refused_lengths[index]));
+    end
     host_access(1'b1, slot_reg(63, 0), 32'h0000_1234, 4'b0001, rdata, error, latency);
-    host_expect(slot_reg(63, 0), 32'h0001_3F34, 1'b0);
+    if (!error) fail("write of one byte of the code length accepted");
+    host_expect(slot_reg(63, 0), 32'h0000_3FFF, 1'b0);
+    host_write(slot_reg(63, 0), 32'd160);
+    host_expect(slot_reg(63, 0), 32'd160, 1'b0);
+    host_write(slot_reg(63, 0), 32'h0001_0000);
+    host_expect(slot_reg(63, 0), 32'h0001_0000, 1'b0);
+
+    // a slot and its code memory words are refused while a search streams them
+    replica_in_use_checks();
 
     // unmapped words answer an error
     host_expect(slot_reg(0, 3), '0, 1'b1);
@@ -368,7 +391,7 @@ module svr_code_tb;
     host_expect(20'h06000 + 20'(32 * 9 + 16 + 8), sec_chips[9][1][64+:32], 1'b0);
     host_expect(20'h10000 + 20'(4 * (code_base[4] + 7)), code_word(4, 7), 1'b0);
 
-    // partial write of a code SRAM word
+    // partial write of a code SRAM word that no code uses
     host_access(1'b1, 20'h10000 + 20'(4 * ScratchBase), 32'hA5C3_0F96, 4'b0110, rdata, error,
                 latency);
     scratch[0] = {scratch[0][31:24], 16'hC30F, scratch[0][7:0]};
@@ -398,6 +421,7 @@ module svr_code_tb;
     bit              fresh;
     bit              wrapped;       // an epoch without a commit since the last commit
     longint unsigned pend_cycle;
+    longint unsigned started;       // sample of the first epoch after a start
   } chan_t;
 
   typedef struct {
@@ -407,6 +431,7 @@ module svr_code_tb;
     int unsigned lead;
     bit          fast;
     bit          slew;
+    bit          at_end;  // start on the last chip, the first epoch in the next sample
   } order_t;
 
   chan_t  chans              [Channels];
@@ -440,6 +465,10 @@ module svr_code_tb;
             '(($urandom_range(0, 3) == 0) ? $urandom_range(0, code_length[order_live.slot] - 1) :
               code_length[order_live.slot] - 1 - $urandom_range(0, 600));
         cmd.start_frac = $urandom;
+        if (order_live.at_end) begin
+          cmd.start_chip = ChipW'(code_length[order_live.slot] - 1);
+          cmd.start_frac = '1;
+        end
         cmd_valid = 1'b1;
       end
     end
@@ -508,8 +537,13 @@ module svr_code_tb;
           chan.chip      = 0;
           if (chan.mode == ModeDry || (chan.armed && chan.guard >= GuardChips)) begin
             happened.committed = 1'b1;
-            if (chan.mode == ModeDry) starts_seen++;
-            else commits_seen++;
+            if (chan.mode == ModeDry) begin
+              starts_seen++;
+              chan.started = sample;
+            end else begin
+              commits_seen++;
+              chan.started = 0;
+            end
             chan.mode     = ModeTrack;
             chan.cur      = chan.pend;
             chan.has_pend = 1'b0;
@@ -557,13 +591,10 @@ module svr_code_tb;
     if (!chan.fresh) needed.push_back((chan.chip + length - 1) % length);
 
     // One word beyond the earliest arm, and one behind the latest once the
-    // word behind belongs to the same code. When the last word holds one
-    // chip, the arms at that chip span three words and the four-word ring
-    // cannot also hold the word beyond, and word 1 is fetched only once the
-    // prompt has wrapped. That geometry is counted, not failed.
-    if (length % 32 == 1 && (chan.chip == length - 1 || (chan.wrapped && chan.chip < 32))) begin
-      margin_exempt++;
-    end else begin
+    // word behind belongs to the same code. After a start a Gold component
+    // may bring word 1 up to WordOneSamples after the first epoch.
+    if (!(chan.started != 0 && 64'(time_q.sample) < chan.started + 64'(WordOneSamples)
+          && (code_lfsr[2*chan.cur] || code_lfsr[2*chan.cur+1]))) begin
       needed.push_back((32 * ((chan.chip + 1) % length / 32) + 32) % (32 * words));
     end
     if (!chan.fresh && (chan.wrapped || (chan.chip + length - 1) % length >= 32)) begin
@@ -682,18 +713,21 @@ module svr_code_tb;
   end
 
   // REPLICA PORT
-  task automatic replica_check(int unsigned slot, int unsigned comp);
-    int unsigned length = code_length[slot];
-    int unsigned words = (length + 31) / 32;
-    int unsigned beat = 0;
-    bit done = 1'b0;
-
+  task automatic replica_request(int unsigned slot, int unsigned comp);
     @(negedge clk);
     rep_req_valid = 1'b1;
     rep_req       = '{slot: CodeSlotW'(slot), comp: svr_comp_e'(comp)};
     while (!rep_req_ready) @(negedge clk);
     @(negedge clk);
     rep_req_valid = 1'b0;
+  endtask
+
+  task automatic replica_take(int unsigned slot, int unsigned comp);
+    int unsigned length = code_length[slot];
+    int unsigned words = (length + 31) / 32;
+    int unsigned beat = 0;
+    bit done = 1'b0;
+
     while (!done) begin
       rep_ready = ($urandom_range(0, 2) != 0);
       if (rep_valid && rep_ready) begin
@@ -718,9 +752,69 @@ module svr_code_tb;
     replicas_checked++;
   endtask
 
+  task automatic replica_check(int unsigned slot, int unsigned comp);
+    replica_request(slot, comp);
+    replica_take(slot, comp);
+  endtask
+
+  // Writes to a slot that a stalled replica stream reads, and to the words
+  // of its streamed component, are refused. The data component's words of
+  // the same slot and another slot are accepted. Every write carries other
+  // data, so a write that went through shows in the read back or the stream.
+  task automatic expect_refused(input logic [19:0] addr, input logic [31:0] data);
+    logic [31:0] rdata;
+    bit error;
+    int unsigned latency;
+    host_access(1'b1, addr, data, 4'hF, rdata, error, latency);
+    refusals_checked++;
+    if (!error) fail($sformatf("write of 0x%05h to a code in use answered OKAY", addr));
+  endtask
+
+  task automatic replica_in_use_checks();
+    logic [31:0] code_reg = (code_length[0] & 32'h3FFF) | (32'(code_single[0]) << 16);
+    replica_request(0, 0);
+    expect_refused(slot_reg(0, 0), code_reg ^ 32'h1);
+    expect_refused(slot_reg(0, 5), 32'h1234);
+    expect_refused(slot_reg(0, 1), 32'd7);
+    expect_refused(20'h06000 + 20'd4, ~sec_chips[0][0][32+:32]);
+    expect_refused(20'h10000 + 20'(4 * (code_base[0] + 5)), ~code_word(0, 5));
+    expect_refused(20'h10000 + 20'(4 * (code_base[0] + 31)), ~code_word(0, 31));
+    host_write(20'h10000 + 20'(4 * code_base[1]), code_word(1, 0));
+    host_write(slot_reg(1, 0), (code_length[1] & 32'h3FFF) | (32'(code_single[1]) << 16));
+    host_expect(slot_reg(0, 0), code_reg, 1'b0);
+    host_expect(20'h06000 + 20'd4, sec_chips[0][0][32+:32], 1'b0);
+    replica_take(0, 0);
+    host_expect(20'h10000 + 20'(4 * (code_base[0] + 5)), code_word(0, 5), 1'b0);
+  endtask
+
   // HOST TRAFFIC
+  // A channel that tracks with nothing pending holds its slot and its memory
+  // words in use, whatever the unit does next, so writes to them are refused.
+  task automatic in_use_traffic();
+    int unsigned channel = $urandom_range(0, Channels - 1);
+    int unsigned slot;
+    int unsigned comp;
+    int unsigned index;
+    if (chans[channel].mode != ModeTrack || chans[channel].has_pend) return;
+    slot = chans[channel].cur;
+    comp = $urandom_range(0, 1);
+    index = 2 * slot + (code_single[slot] ? 0 : comp);
+    unique case ($urandom_range(0, 2))
+      0: expect_refused(slot_reg(slot, $urandom_range(0, 2)), 32'h5A);
+      1: expect_refused(20'h06000 + 20'(32 * slot + 16 * comp), ~sec_chips[slot][comp][31:0]);
+      default: begin
+        if (code_lfsr[index]) begin
+          expect_refused(slot_reg(slot, 5 + 5 * comp), 32'h0);
+        end else begin
+          automatic int unsigned word = $urandom_range(0, (code_length[slot] + 31) / 32 - 1);
+          expect_refused(20'h10000 + 20'(4 * (code_base[index] + word)), ~code_word(index, word));
+        end
+      end
+    endcase
+  endtask
+
   task automatic host_traffic();
-    int unsigned pick = $urandom_range(0, 9);
+    int unsigned pick = $urandom_range(0, 11);
     int unsigned word = $urandom_range(0, ScratchWords - 1);
     logic [19:0] addr = 20'h10000 + 20'(4 * (ScratchBase + word));
     logic [31:0] rdata;
@@ -731,6 +825,7 @@ module svr_code_tb;
       logic [ 3:0] strb = 4'($urandom_range(1, 15));
       host_access(1'b1, addr, data, strb, rdata, error, latency);
       if (latency > host_worst) host_worst = latency;
+      if (error) fail($sformatf("write of scratch word %0d answered an error", word));
       for (int lane = 0; lane < 4; lane++) begin
         if (strb[lane]) scratch[word][8*lane+:8] = data[8*lane+:8];
       end
@@ -740,8 +835,10 @@ module svr_code_tb;
       int unsigned slot = $urandom_range(0, Codes - 1);
       host_expect(slot_reg(slot, 0),
                   (code_length[slot] & 32'h3FFF) | (32'(code_single[slot]) << 16), 1'b0);
-    end else begin
+    end else if (pick == 9) begin
       host_expect(slot_reg($urandom_range(0, 63), 3), '0, 1'b1);
+    end else begin
+      in_use_traffic();
     end
   endtask
 
@@ -758,7 +855,25 @@ module svr_code_tb;
     order.lead    = lead;
     order.fast    = all_fast || chan_rate_fast(channel);
     order.slew    = all_fast || (channel % 2 == 0);
+    order.at_end  = 1'b0;
     orders.push_back(order);
+  endfunction
+
+  // The three channels of an engine on Gold codes in both components, each
+  // started at the minimum lead on the last chip, so that six prefetches
+  // race three first epochs.
+  function automatic void order_gold_burst(int unsigned engine);
+    for (int unsigned slot = 0; slot < 3; slot++) begin
+      order_t order;
+      order.op      = CmdStart;
+      order.channel = 3 * engine + slot;
+      order.slot    = GoldPairSlot;
+      order.lead    = StartLead;
+      order.fast    = 1'b1;
+      order.slew    = 1'b1;
+      order.at_end  = 1'b1;
+      orders.push_back(order);
+    end
   endfunction
 
   // WATCHDOG
@@ -792,6 +907,7 @@ module svr_code_tb;
     unique case (pool)
       "memory": slot_pool = '{0, 1, 2, 6, 7};
       "lfsr":   slot_pool = '{3, 4, 5};
+      "long":   slot_pool = '{2, 4, 5};
       default:  slot_pool = '{0, 1, 2, 3, 4, 5, 6, 7};
     endcase
 
@@ -811,7 +927,8 @@ module svr_code_tb;
 
     checking = 1'b1;
     sec_on   = 1'b1;
-    for (int channel = 0; channel < Channels; channel++) begin
+    order_gold_burst(0);
+    for (int channel = 3; channel < Channels; channel++) begin
       order_start(channel, 100 + 10 * channel, all_fast);
     end
 
@@ -845,6 +962,7 @@ module svr_code_tb;
             order.op      = CmdArm;
             order.channel = channel;
             order.slot    = pick_slot();
+            order.at_end  = 1'b0;
             orders.push_back(order);
           end else if (choice < 8) begin
             order_start(channel, $urandom_range(64 + 8, 400), all_fast);
@@ -852,6 +970,7 @@ module svr_code_tb;
             order_t order;
             order.op      = CmdStop;
             order.channel = channel;
+            order.at_end  = 1'b0;
             orders.push_back(order);
             repeat ($urandom_range(50, 500)) @(negedge clk);
             order_start(channel, $urandom_range(64 + 8, 400), all_fast);
@@ -866,8 +985,7 @@ module svr_code_tb;
 
     $display("svr_code_tb: %0d window checks, %0d words, %0d starts, %0d commits", window_checks,
              word_checks, starts_seen, commits_seen);
-    $display("svr_code_tb: %0d windows near a one-chip last word not checked for the word beyond",
-             margin_exempt);
+    $display("svr_code_tb: %0d writes to codes in use refused", refusals_checked);
     $display(
         "svr_code_tb: %0d replica streams, %0d secondary reads, %0d host reads, worst host wait %0d clocks",
         replicas_checked, sec_checks, host_checks, host_worst);

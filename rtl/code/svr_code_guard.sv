@@ -1,0 +1,184 @@
+// In-use check of a host write to a code slot, a secondary code or a code memory word.
+module svr_code_guard
+  import svr_pkg::*;
+  import svr_code_pkg::*;
+#(
+    parameter int unsigned Channels = 48
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input  logic                    check_valid_i,
+    input  logic                    check_memory_i,  // a code memory word, else a slot
+    input  logic [   CodeSlotW-1:0] check_slot_i,
+    input  logic [CodeMemAddrW-1:0] check_word_i,
+    output logic                    check_done_o,
+    output logic                    check_hit_o,
+
+    input logic           [Channels-1:0] running_i,
+    input logic           [Channels-1:0] pending_i,
+    input svr_code_desc_t                cur_desc_i [Channels],
+    input svr_code_desc_t                pend_desc_i[Channels],
+
+    input logic           loader_busy_i,
+    input logic           loader_send_i,
+    input svr_code_desc_t loader_desc_i,
+
+    input logic                    rep_busy_i,
+    input logic                    rep_known_i,    // the streamed source has been read
+    input logic [   CodeSlotW-1:0] rep_slot_i,
+    input logic                    rep_memory_i,
+    input logic [CodeMemAddrW-1:0] rep_base_i,
+    input logic [CodeWordIdxW-1:0] rep_last_word_i
+);
+
+  localparam int unsigned IndexW = $clog2(Channels);
+
+  typedef enum logic [1:0] {
+    GuardIdle,
+    GuardSlot,
+    GuardScan,
+    GuardSettle
+  } guard_e;
+
+  typedef struct packed {
+    logic           running;
+    logic           pending;
+    svr_code_desc_t cur;
+    svr_code_desc_t pend;
+  } chan_codes_t;
+
+  guard_e                         state_q;
+  logic                           memory_q;
+  logic        [ CodeSlotW-1:0]   slot_q;
+  logic        [CodeMemAddrW-1:0] word_q;
+  logic        [    IndexW-1:0]   index_q;
+  logic                           picked_q;
+  chan_codes_t                    picked_codes_q;
+  logic                           hit_q;
+  logic                           done_q;
+  logic                           done_hit_q;
+
+  /* verilator lint_off UNUSEDSIGNAL */  // the slot does not place a code in memory
+  function automatic logic desc_uses_word(svr_code_desc_t desc, logic [CodeMemAddrW-1:0] word);
+    logic uses;
+    uses = 1'b0;
+    for (int comp = 0; comp < Comps; comp++) begin
+      if ((comp == 0 || !desc.single) && !desc.src[comp].lfsr
+          && word_in_code(word, desc.src[comp].base, word_of(desc.length - 1'b1))) begin
+        uses = 1'b1;
+      end
+    end
+    return uses;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // SLOT CHECK
+  // Every channel, the loader and the replica stream are compared at once.
+  logic slot_hit;
+
+  always_comb begin
+    slot_hit = (loader_busy_i && loader_desc_i.slot == slot_q)
+        || (rep_busy_i && rep_slot_i == slot_q);
+    for (int channel = 0; channel < Channels; channel++) begin
+      if ((running_i[channel] && cur_desc_i[channel].slot == slot_q)
+          || (pending_i[channel] && pend_desc_i[channel].slot == slot_q)) begin
+        slot_hit = 1'b1;
+      end
+    end
+  end
+
+  // MEMORY SCAN
+  // One channel per clock through a registered mux, then its current and
+  // pending codes against the word. A code the loader hands over during the
+  // scan is compared as it goes out, because the scan may have passed its
+  // channel already.
+  logic picked_hit;
+  logic loader_hit;
+  logic rep_hit;
+
+  assign picked_hit = picked_q && (
+      (picked_codes_q.running && desc_uses_word(picked_codes_q.cur, word_q))
+      || (picked_codes_q.pending && desc_uses_word(picked_codes_q.pend, word_q)));
+  assign loader_hit = loader_send_i && desc_uses_word(loader_desc_i, word_q);
+  assign rep_hit = rep_busy_i && rep_memory_i && word_in_code(word_q, rep_base_i, rep_last_word_i);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q        <= GuardIdle;
+      memory_q       <= 1'b0;
+      slot_q         <= '0;
+      word_q         <= '0;
+      index_q        <= '0;
+      picked_q       <= 1'b0;
+      picked_codes_q <= '0;
+      hit_q          <= 1'b0;
+      done_q         <= 1'b0;
+      done_hit_q     <= 1'b0;
+    end else begin
+      done_q   <= 1'b0;
+      picked_q <= 1'b0;
+
+      unique case (state_q)
+        GuardIdle: begin
+          if (check_valid_i) begin
+            memory_q  <= check_memory_i;
+            slot_q    <= check_slot_i;
+            word_q    <= check_word_i;
+            index_q   <= '0;
+            hit_q     <= 1'b0;
+            state_q   <= check_memory_i ? GuardScan : GuardSlot;
+          end
+        end
+
+        GuardSlot: begin
+          done_q     <= 1'b1;
+          done_hit_q <= slot_hit;
+          state_q    <= GuardIdle;
+        end
+
+        GuardScan: begin
+          picked_q                <= 1'b1;
+          picked_codes_q.running  <= running_i[index_q];
+          picked_codes_q.pending  <= pending_i[index_q];
+          picked_codes_q.cur      <= cur_desc_i[index_q];
+          picked_codes_q.pend     <= pend_desc_i[index_q];
+          hit_q                   <= hit_q || picked_hit || loader_hit;
+          if (32'(index_q) == Channels - 1) begin
+            state_q <= GuardSettle;
+          end else begin
+            index_q <= index_q + 1'b1;
+          end
+        end
+
+        // The loader has to finish its command and the replica stream has to
+        // know its source before the answer is final.
+        GuardSettle: begin
+          hit_q     <= hit_q || picked_hit || loader_hit;
+          if (!picked_q && !loader_busy_i && (!rep_busy_i || rep_known_i)) begin
+            done_q     <= 1'b1;
+            done_hit_q <= hit_q || loader_hit || rep_hit;
+            state_q    <= GuardIdle;
+          end
+        end
+
+        default: state_q <= GuardIdle;
+      endcase
+    end
+  end
+
+  assign check_done_o = done_q;
+  assign check_hit_o  = done_hit_q;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  /* verilator lint_off SYNCASYNCNET */  // checks sample rst_n only to disable themselves
+  assert property (@(posedge clk) disable iff (!rst_n) check_valid_i |-> state_q == GuardIdle)
+  else $error("in-use check requested while one is running");
+
+  assert property (@(posedge clk) disable iff (!rst_n) state_q == GuardScan |-> memory_q)
+  else $error("memory scan of a slot check");
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule
