@@ -15,8 +15,9 @@ file                       contents
 ``svr_code_chan.sv``       rings, pending prefetch and refill state of one channel
 ``svr_code_view.sv``       window presentation and miss check of one engine
 ``svr_code_lfsr.sv``       Gold generator of one engine and its six stream contexts
-``svr_code_fetch.sv``      code SRAM port: arbitration and read pipeline
+``svr_code_fetch.sv``      code SRAM port: engine request registers, arbitration, read pipeline
 ``svr_code_regs.sv``       register port and the slot-table RAM with its shared port
+``svr_code_guard.sv``      in-use check of host writes
 ``svr_code_sec.sv``        secondary-code copies and their two read ports
 ``svr_code_replica.sv``    replica stream for the search engine
 ``svr_code_pkg.sv``        internal types and the generator step functions
@@ -50,7 +51,11 @@ at most one chip from the prompt, so this covers the word of the latest arm
 and the one behind it, and the word of the earliest arm and the one beyond
 it. When ``R`` moves on, the oldest slot is refetched with the next word of
 the code. The word after the last word is word 0, and the last word is read
-once per pass even when it is partial. After a start or commit the chip
+once per pass even when it is partial. When the last word holds a single
+chip, the arms at that chip span three words, and the ring would need five
+words to keep one on either side, so such lengths are refused when ``CODE``
+is written. So are lengths below 128 chips, whose few words would appear
+more than once in a ring. After a start or commit the chip
 behind the prompt belongs to the old code, so ``R`` stays 0 until the prompt
 leaves chip 0. The rings then hold words 0 and 1 from the prefetch, and words
 2 and 3 follow.
@@ -71,45 +76,90 @@ Gold generator             six streams need 0.75 chip per clock of 2
 slot-table port            about 10 reads per start or commit
 =========================  =====================================================
 
+The slot-table port serves the command loader, the replica stream, the
+host and the generators, one read per clock. Reads for a command or a
+prefetch go before the others, round-robin among themselves.
+
 Commands and prefetch
 ~~~~~~~~~~~~~~~~~~~~~
 
 A start or arm reads ``CODE`` and both SOURCE words of the slot (about 6
 clocks, during which the command port is not ready) and loads the channel's
 pending code. A start also stops the current code, because the correlator
-does not correlate until the first epoch. The pending code's words 0 and 1 of
-both components are prefetched. Memory prefetches have priority over refills
-on the SRAM port and take about 10 clocks. A Gold prefetch reads four
-generator words and runs 64 chips, about 40 clocks per component. An arm has
-at least 615 clocks before its commit. A start has at least 192 clocks before
-its first epoch, which covers two channels of one engine with Gold codes on
-both components started together.
+does not correlate until the first epoch. Memory prefetches of words 0 and 1
+have priority over refills on the SRAM port and take about 10 clocks.
+
+A Gold prefetch reads four generator words from the slot table and then
+runs the generator at two chips per clock. An arm prefetches words 0 and 1
+in one job of about 40 clocks, and has at least its guard of 64 chips (512
+clocks at the fastest code) before its commit. A start has only the lead of
+64 samples (192 clocks), and three channels of one engine with Gold codes on
+both components need six prefetches. Each would take 40 clocks, 240 in all,
+so the first epoch could come before the third channel's prefetch. A start
+therefore leaves the stream's generator context free, and its prefetch
+writes word 0 in about 23 clocks and saves the generator state there. Word 1
+follows from the saved state in about 17 clocks, after the word 0 of every
+start of the engine. The worst case is a job of at most 48 clocks already
+running, then six jobs of 23 clocks, so every word 0 is in 186 clocks. The
+saved state becomes the current context at the commit, so the generator
+neither rereads the slot nor runs through words 0 and 1 again. A word 1
+still missing at the first epoch follows as an ordinary refill, well before
+the arms reach chip 31, 248 clocks later at the fastest code.
 
 Code SRAM port
 ~~~~~~~~~~~~~~
 
-The port takes one access per clock, in this order of priority:
+Each engine has a request register. When it is empty the engine picks one
+word request of its three channels, prefetches first and round-robin within
+each class, and the channel counts the word as taken in that clock. The port
+takes one access per clock, in this order of priority:
 
 1. a host access or replica read that has waited 16 clocks;
-2. prefetch words, round-robin over channels;
-3. refill words, round-robin over channels, pilot before data;
+2. engine registers holding a prefetch word, round-robin over engines;
+3. engine registers holding a refill word, round-robin over engines;
 4. replica reads;
 5. host accesses.
 
-A channel granted in one clock sits out the next, because its word count is
-updated one clock after the grant. Read data reach a ring five clocks after
-the grant.
+An engine sends at most one word every two clocks, which is far above the
+demand of its six streams. Read data reach a ring four clocks after the
+grant at the port.
 
 Gold generators
 ~~~~~~~~~~~~~~~
 
 The generator of an engine serves its three channels. It produces two chips
 per clock and saves the register state of each current stream after every
-word. After a commit it reloads the stream's generator words from the slot
-table and runs from chip 0. Words 0 and 1 are already in the ring from the
-prefetch, so it runs through them without writing. Prefetch jobs come first,
-then context loads, then refills, round-robin within each class. A command
-or commit of the job's channel aborts the job.
+word. Jobs are taken in this order of priority, round-robin within each
+class:
+
+1. word 0 of a start, from the slot table, saving the state after it;
+2. word 1 of a start, from the saved state;
+3. words 0 and 1 of an arm, from the slot table;
+4. context loads of current streams after an arm's commit;
+5. refills of current streams.
+
+After an arm's commit the generator reloads the stream's generator words
+from the slot table and runs from chip 0 through words 0 and 1, which are
+already in the ring, without writing them. A command or commit of the job's
+channel aborts the job. A prefetched word that reaches the channel in the
+clock of the commit is taken into the ring.
+
+In-use check
+~~~~~~~~~~~~
+
+Every host write to the slot table, the secondary codes or the code memory
+is checked before it is done (``svr_code_guard.sv``). A slot write compares
+the slot with the current and pending slots of all channels, the command
+being loaded and the replica slot in one clock, and commands and replica
+requests are held off until the write is done. A code memory write scans
+the channels one per clock through a registered mux, because comparing the
+word with the 192 code ranges at once would cost about 16,000 cells. A
+start must not wait behind the scan, so commands are still taken during it,
+and the code the loader hands to a channel is compared as it goes out. The
+scan then waits for the loader to finish its command and for the replica
+stream to know its source, compares the replica's range, and holds commands
+and replica requests off until the write is done. The scan of the default
+build adds about 52 clocks to a code memory write.
 
 Secondary and replica ports
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -126,8 +176,11 @@ Window misses
 ``window_miss_o`` counts, per engine and clock, windows presented for a
 running channel in which the word of the prompt chip, of the chip after it or
 of the chip before it (except right after a commit) is absent in either ring.
-It also counts commits with an incomplete prefetch. An assertion fires on
-any miss, because the budget above rules them out.
+It also counts commits with an incomplete prefetch, where word 1 of a Gold
+component after a start is not required. Assertions fire on an empty window
+word in the clock it is presented and on an incomplete commit, because the
+budget above rules both out. The count is summed over two pipeline stages,
+so it lags the miss by three clocks.
 
 Ports
 ~~~~~

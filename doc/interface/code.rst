@@ -5,9 +5,11 @@ Codes
 arms read. It answers three windows of the register map: the code slot
 table, the secondary codes and the code memory. An access to any other
 address, or to an unlisted word of a slot, answers SLVERR and changes
-nothing. Reserved bits read as zero. The RAM contents are undefined after
-reset, so software writes every word of a slot before a channel or a search
-uses it.
+nothing. Reserved bits read as zero. Every register of the block can be
+read and written, so the map's rule for read-only registers (a write is
+ignored and answers OKAY) has no case here. The RAM contents are undefined
+after reset, so software writes every word of a slot before a channel or a
+search uses it.
 
 Code slot table
 ~~~~~~~~~~~~~~~
@@ -36,7 +38,13 @@ offset      name               acc   fields
 ==========  =================  ====  ==============================================
 
 Offsets ``0x0C``, ``0x38`` and ``0x3C`` are unmapped. Both components share
-the length in ``CODE``, and a code has 128 to 16,384 chips. With ``CODE[16]``
+the length in ``CODE``. A code has 128 to 16,384 chips, and a length of 1
+modulo 32 is not allowed, because the last word of such a code holds a
+single chip and the four words of a ring cannot then hold the words on both
+sides of the arms at the wrap. A write of ``CODE`` answers SLVERR and changes
+nothing when its length field is 1 to 127 or 1 modulo 32 (129 or 16,353, for
+example), or when exactly one of the strobes of bytes 0 and 1 is set. A
+write of byte 2 alone changes only the single flag. With ``CODE[16]``
 set the data arm reads the pilot code, and the data SOURCE and generator
 words are ignored. The flag does not change the secondary codes, which are
 looked up by the component asked for. A secondary length above 128 is stored
@@ -56,10 +64,11 @@ Code memory
 
 Word ``w`` of the code memory (0 to 16,383) is at ``0x10000 + 4 x w`` and can
 be read and written. Chip ``j`` of a memory code with first word ``B`` is bit
-``j mod 32`` of word ``B + j / 32``, and a set bit means -1. The bits of the
-last word beyond the code length are not used. A host access waits behind
-code fetches for at most 16 clocks, and a write with partial strobes reads
-the word and writes the merged value.
+``j mod 32`` of word ``B + (j / 32)``, modulo 16,384, and a set bit means -1.
+The bits of the last word beyond the code length are not used. A write first
+waits for its in-use check (below), about 55 clocks in the default build. A
+host access then waits behind code fetches for at most 16 clocks, and a
+write with partial strobes reads the word and writes the merged value.
 
 Gold codes
 ~~~~~~~~~~
@@ -100,8 +109,11 @@ length when nothing is pending, both with 0 for 16,384.
 * The engine event of sample ``n`` must arrive one or two clocks after the
   window of that sample was presented. A committed event in sample ``n``
   makes the window presented for sample ``n + 1`` the new code.
-* After a start or commit the rings hold words 0 and 1 of the new code from
-  a prefetch, and the words behind chip 0 are absent until the next epoch.
+* After a commit the rings hold words 0 and 1 of the new code from a
+  prefetch, and the words behind chip 0 are absent until the next epoch.
+* After a start the rings hold word 0 of every component at the first
+  epoch. A memory component also holds word 1 then. A Gold component may
+  bring word 1 later, and holds it from 64 samples after the first epoch on.
 * A commit whose prefetch is not complete still switches codes, counts a
   window miss and refetches the missing words.
 
@@ -110,13 +122,41 @@ from chip 0 of a slot and component, with the count of valid chips (32
 except in the last beat) and ``last`` on the final beat. It applies the
 single-component flag.
 
-Rules
-~~~~~
+Codes in use
+~~~~~~~~~~~~
 
-* The slot table is read when a start or arm reaches the unit, and a Gold
-  stream reads its generator words again after its commit. Software must not
-  change a slot that a running channel, a pending start or commit, or the
-  replica stream uses. The code seen by such a channel is then undefined.
+A write that would change a code while it is read is refused. It answers
+SLVERR and changes nothing. Reads are never refused.
+
+* A write to any word of slot ``s``, in the slot table or in its secondary
+  codes, is refused while ``s`` is in use: a channel runs ``s`` or has it
+  pending from a start or arm, the command port holds a start or arm of
+  ``s``, or the replica stream reads ``s``.
+* A write to code memory word ``w`` is refused while ``w`` belongs to a
+  memory code in use: a component of the current or pending code of a
+  channel, of a start or arm being taken, or the component that the replica
+  stream reads from memory. Word ``w`` belongs to a component with first
+  word ``B`` and length ``L`` when ``(w - B) mod 16,384`` is at most
+  ``(L - 1) / 32``.
+* A channel uses its code from the clock its start or arm is taken until a
+  stop, or a later start or arm, replaces it. The replica stream uses its
+  slot from the clock its request is taken until its last beat has been
+  read from memory or generated.
+* The check is made before the write. While a slot write is checked and
+  done, and from the end of the check of a code memory write until the
+  write is done, no command and no replica request is taken (at most about
+  35 clocks). A start or arm taken after an accepted write therefore sees
+  the new contents, and one taken before it has already refused the write.
+
+A stopped channel is free at once in this unit, but ``svr_loop`` and
+``svr_lock`` look up its secondary chips while its last dump is processed,
+so software lets that dump be written before it rewrites the slot.
+
+Commands
+~~~~~~~~
+
 * A second start or arm of a channel replaces its pending code, and words
   still in flight for the old one are dropped. A stop releases the channel at
   once.
+* The command port takes a start or arm every 6 clocks or so, while the
+  slot's ``CODE`` and both SOURCE words are read.

@@ -62,6 +62,7 @@ module svr_code
 
   // TABLE PORT
   logic [TableUsers-1:0] tbl_req;
+  logic [TableUsers-1:0] tbl_urgent;
   logic [TableAddrW-1:0] tbl_addr      [TableUsers];
   logic [TableUsers-1:0] tbl_gnt;
   logic [TableUsers-1:0] tbl_rsp_valid;
@@ -94,6 +95,8 @@ module svr_code
   assign cmd_known   = 32'(cmd_i.channel) < Channels;
 
   assign tbl_req[UserLoader] = loader_q == LoaderRead && loader_issued_q < 2'(HeadWords);
+  assign tbl_urgent[UserLoader] = 1'b1;
+  assign tbl_urgent[UserReplica] = 1'b0;
   always_comb begin
     unique case (loader_issued_q)
       2'd0:    tbl_addr[UserLoader] = TableAddrW'({loader_desc_q.slot, WordCode});
@@ -333,6 +336,7 @@ module svr_code
         .fill_o         (gen_fill[engine]),
         .fill_slot_o    (gen_fill_slot[engine]),
         .tbl_req_o      (tbl_req[UserGenerator+engine]),
+        .tbl_urgent_o   (tbl_urgent[UserGenerator+engine]),
         .tbl_addr_o     (tbl_addr[UserGenerator+engine]),
         .tbl_gnt_i      (tbl_gnt[UserGenerator+engine]),
         .tbl_rsp_valid_i(tbl_rsp_valid[UserGenerator+engine]),
@@ -413,6 +417,7 @@ module svr_code
   logic [CodeMemAddrW-1:0] guard_word;
   logic                    guard_done;
   logic                    guard_hit;
+  logic                    guard_hold;
   logic                    rep_busy;
   logic                    rep_known;
   logic [   CodeSlotW-1:0] rep_slot;
@@ -434,6 +439,7 @@ module svr_code
       .reg_rsp_ready_i(reg_rsp_ready_i),
       .reg_rsp_o      (reg_rsp_o),
       .tbl_req_i      (tbl_req),
+      .tbl_urgent_i   (tbl_urgent),
       .tbl_addr_i     (tbl_addr),
       .tbl_gnt_o      (tbl_gnt),
       .tbl_rsp_valid_o(tbl_rsp_valid),
@@ -451,6 +457,7 @@ module svr_code
       .guard_word_o   (guard_word),
       .guard_done_i   (guard_done),
       .guard_hit_i    (guard_hit),
+      .guard_hold_i   (guard_hold),
       .hold_o         (reg_hold),
       .mem_req_o      (host_mem_req),
       .mem_write_o    (host_mem_write),
@@ -492,6 +499,7 @@ module svr_code
       .check_word_i   (guard_word),
       .check_done_o   (guard_done),
       .check_hit_o    (guard_hit),
+      .hold_o         (guard_hold),
       .running_i      (chan_running),
       .pending_i      (chan_pending),
       .cur_desc_i     (chan_cur_desc),

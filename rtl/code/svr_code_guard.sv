@@ -14,6 +14,7 @@ module svr_code_guard
     input  logic [CodeMemAddrW-1:0] check_word_i,
     output logic                    check_done_o,
     output logic                    check_hit_o,
+    output logic                    hold_o,  // no new command or replica request
 
     input logic           [Channels-1:0] running_i,
     input logic           [Channels-1:0] pending_i,
@@ -90,9 +91,11 @@ module svr_code_guard
 
   // MEMORY SCAN
   // One channel per clock through a registered mux, then its current and
-  // pending codes against the word. A code the loader hands over during the
-  // scan is compared as it goes out, because the scan may have passed its
-  // channel already.
+  // pending codes against the word. Commands and replica requests are still
+  // taken during the scan, so that a start is not delayed by it. A code the
+  // loader hands over is compared as it goes out, because the scan may have
+  // passed its channel already, and a replica stream is compared at the end.
+  // Both are held off from the end of the scan until the write is done.
   logic picked_hit;
   logic loader_hit;
   logic rep_hit;
@@ -169,6 +172,7 @@ module svr_code_guard
 
   assign check_done_o = done_q;
   assign check_hit_o  = done_hit_q;
+  assign hold_o       = state_q == GuardSlot || state_q == GuardSettle;
 
   // ASSERTIONS
 `ifndef SYNTHESIS

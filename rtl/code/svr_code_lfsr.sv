@@ -28,6 +28,7 @@ module svr_code_lfsr
     output logic           [SlotW-1:0] fill_slot_o,
 
     output logic                  tbl_req_o,
+    output logic                  tbl_urgent_o,
     output logic [TableAddrW-1:0] tbl_addr_o,
     input  logic                  tbl_gnt_i,
     input  logic                  tbl_rsp_valid_i,
@@ -199,6 +200,7 @@ module svr_code_lfsr
 
   assign tbl_req_o  = state_q == GenFetch && issued_q < 3'(DescWords);
   assign tbl_addr_o = desc_addr_q + TableAddrW'(issued_q);
+  assign tbl_urgent_o = job_q == JobPend;
 
   // STEPPING
   // Two chips per clock. A word can end on the first of the two, and the

@@ -18,6 +18,7 @@ module svr_code_regs
     output reg_rsp_t reg_rsp_o,
 
     input  logic [     Users-1:0] tbl_req_i,
+    input  logic [     Users-1:0] tbl_urgent_i,  // command and prefetch reads
     input  logic [TableAddrW-1:0] tbl_addr_i     [Users],
     output logic [     Users-1:0] tbl_gnt_o,
     output logic [     Users-1:0] tbl_rsp_valid_o,
@@ -37,6 +38,7 @@ module svr_code_regs
     output logic [CodeMemAddrW-1:0] guard_word_o,
     input  logic                    guard_done_i,
     input  logic                    guard_hit_i,
+    input  logic                    guard_hold_i,
     output logic                    hold_o,  // keeps commands and replica requests out
 
     output logic                    mem_req_o,
@@ -84,6 +86,8 @@ module svr_code_regs
 
   // TABLE PORT
   logic       [     Ports-1:0] port_req;
+  logic       [     Ports-1:0] port_urgent;
+  logic       [     Ports-1:0] class_req;
   logic       [     Ports-1:0] port_gnt;
   logic                        host_port_req;
   logic                        ram_req_q;
@@ -154,8 +158,8 @@ module svr_code_regs
   assign guard_memory_o  = in_memory;
   assign guard_slot_o    = in_table ? reg_req_i.addr[6+:CodeSlotW] : reg_req_i.addr[5+:CodeSlotW];
   assign guard_word_o    = reg_req_i.addr[2+:CodeMemAddrW];
-  assign hold_o          = req_q.write
-      && (state_q == RegGuard || state_q == RegTable || state_q == RegMemory);
+  assign hold_o          = guard_hold_i || (req_q.write
+      && (state_q == RegTable || state_q == RegMemory || (state_q == RegGuard && guard_done_i)));
 
   assign host_port_req   = state_q == RegTable;
 
@@ -246,15 +250,19 @@ module svr_code_regs
 
   // TABLE ARBITRATION
   // One access per clock, the address registered in front of the RAM. A
-  // host write is the only write, so it needs no read-modify-write.
-  assign port_req = {host_port_req, tbl_req_i};
+  // host write is the only write, so it needs no read-modify-write. Reads
+  // for a command or a prefetch go first, because a start may reach its
+  // first epoch one sample after its start sample.
+  assign port_req    = {host_port_req, tbl_req_i};
+  assign port_urgent = {1'b0, tbl_req_i & tbl_urgent_i};
+  assign class_req   = (|port_urgent) ? port_urgent : port_req;
 
   svr_rr_arb #(
       .N(Ports)
   ) u_arb (
       .clk     (clk),
       .rst_n   (rst_n),
-      .req_i   (port_req),
+      .req_i   (class_req),
       .accept_i(|port_req),
       .grant_o (port_gnt)
   );

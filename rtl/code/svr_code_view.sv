@@ -131,6 +131,11 @@ module svr_code_view
   /* verilator lint_off SYNCASYNCNET */  // checks sample rst_n only to disable themselves
   assert property (@(posedge clk) disable iff (!rst_n) !(event_hit && held_hit))
   else $error("two events of one slot within two clocks");
+
+  // The engine reads the window presented in this clock
+  assert property (@(posedge clk) disable iff (!rst_n)
+      check_q |-> (need_on_q & ~(pilot_found & data_found)) == '0)
+  else $error("window of a running channel presented without a word its arms read");
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

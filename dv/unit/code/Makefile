@@ -16,12 +16,14 @@ else
   DEFINES :=
 endif
 
-# Each run is engines, samples, seed and options
-RUNS := e4_mixed e1_mixed e16_memory e16_lfsr
+# Each run is engines, samples, seed and options. Only the run whose point
+# is the contention of all 48 channels uses the 16-engine build.
+RUNS := e4_mixed e1_mixed e4_memory e4_lfsr e16_long
 e4_mixed_ARGS := 4 200000 1
 e1_mixed_ARGS := 1 100000 5
-e16_memory_ARGS := 16 60000 3 +all_fast +pool=memory
-e16_lfsr_ARGS := 16 60000 4 +all_fast +pool=lfsr
+e4_memory_ARGS := 4 100000 3 +all_fast +pool=memory
+e4_lfsr_ARGS := 4 100000 4 +all_fast +pool=lfsr
+e16_long_ARGS := 16 40000 6 +all_fast +pool=long
 
 .PHONY: all lint test mutant-build mutant-test $(RUNS)
 

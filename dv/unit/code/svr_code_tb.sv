@@ -650,6 +650,10 @@ module svr_code_tb;
     end
   endfunction
 
+  // The engine count is a variable here, so that Verilator keeps the loop
+  // and does not copy the tracker and the check into it once per engine.
+  int unsigned engines_run = Engines;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       for (int engine = 0; engine < Engines; engine++) begin
@@ -663,7 +667,7 @@ module svr_code_tb;
         take_order();
         order_taken = 1'b1;
       end
-      for (int engine = 0; engine < Engines; engine++) begin
+      for (int engine = 0; engine < engines_run; engine++) begin
         automatic int unsigned channel = 3 * engine + 32'(time_q.slot);
         if (checking) check_window(engine, channel, window[engine]);
         happened[engine] = step_channel(channel, 64'(time_q.sample));
