@@ -159,7 +159,9 @@ and the code the loader hands to a channel is compared as it goes out. The
 scan then waits for the loader to finish its command and for the replica
 stream to know its source, compares the replica's range, and holds commands
 and replica requests off until the write is done. The scan of the default
-build adds about 52 clocks to a code memory write.
+build adds about 52 clocks to a code memory write. It is skipped while no
+channel, command or replica stream uses any code, as when the codes are
+loaded after reset.
 
 Secondary and replica ports
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~

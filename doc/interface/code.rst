@@ -66,7 +66,8 @@ Word ``w`` of the code memory (0 to 16,383) is at ``0x10000 + 4 x w`` and can
 be read and written. Chip ``j`` of a memory code with first word ``B`` is bit
 ``j mod 32`` of word ``B + (j / 32)``, modulo 16,384, and a set bit means -1.
 The bits of the last word beyond the code length are not used. A write first
-waits for its in-use check (below), about 55 clocks in the default build. A
+waits for its in-use check (below), about 55 clocks in the default build,
+or 2 clocks while no channel, command or replica stream uses a code. A
 host access then waits behind code fetches for at most 16 clocks, and a
 write with partial strobes reads the word and writes the merged value.
 

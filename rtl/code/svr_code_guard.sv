@@ -35,9 +35,10 @@ module svr_code_guard
 
   localparam int unsigned IndexW = $clog2(Channels);
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     GuardIdle,
     GuardSlot,
+    GuardQuick,
     GuardScan,
     GuardSettle
   } guard_e;
@@ -130,7 +131,7 @@ module svr_code_guard
             word_q    <= check_word_i;
             index_q   <= '0;
             hit_q     <= 1'b0;
-            state_q   <= check_memory_i ? GuardScan : GuardSlot;
+            state_q   <= check_memory_i ? GuardQuick : GuardSlot;
           end
         end
 
@@ -138,6 +139,18 @@ module svr_code_guard
           done_q     <= 1'b1;
           done_hit_q <= slot_hit;
           state_q    <= GuardIdle;
+        end
+
+        // With no code in use anywhere the scan is skipped, as when the
+        // codes are loaded after reset.
+        GuardQuick: begin
+          if (|running_i || |pending_i || loader_busy_i || rep_busy_i) begin
+            state_q <= GuardScan;
+          end else begin
+            done_q     <= 1'b1;
+            done_hit_q <= 1'b0;
+            state_q    <= GuardIdle;
+          end
         end
 
         GuardScan: begin
@@ -172,7 +185,7 @@ module svr_code_guard
 
   assign check_done_o = done_q;
   assign check_hit_o  = done_hit_q;
-  assign hold_o       = state_q == GuardSlot || state_q == GuardSettle;
+  assign hold_o       = state_q == GuardSlot || state_q == GuardQuick || state_q == GuardSettle;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -180,7 +193,8 @@ module svr_code_guard
   assert property (@(posedge clk) disable iff (!rst_n) check_valid_i |-> state_q == GuardIdle)
   else $error("in-use check requested while one is running");
 
-  assert property (@(posedge clk) disable iff (!rst_n) state_q == GuardScan |-> memory_q)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_q inside {GuardQuick, GuardScan, GuardSettle} |-> memory_q)
   else $error("memory scan of a slot check");
   /* verilator lint_on SYNCASYNCNET */
 `endif
