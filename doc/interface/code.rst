@@ -139,15 +139,18 @@ SLVERR and changes nothing. Reads are never refused.
   stream reads from memory. Word ``w`` belongs to a component with first
   word ``B`` and length ``L`` when ``(w - B) mod 16,384`` is at most
   ``(L - 1) / 32``.
-* A channel uses its code from the clock its start or arm is taken until a
-  stop, or a later start or arm, replaces it. The replica stream uses its
-  slot from the clock its request is taken until its last beat has been
-  read from memory or generated.
+* A channel uses a pending code from the clock its start or arm is taken
+  until its commit or the next command of the channel, and its current code
+  until a start or stop. The replica stream uses its slot from the clock its
+  request is taken until its last beat has been read from memory or
+  generated.
 * The check is made before the write. While a slot write is checked and
   done, and from the end of the check of a code memory write until the
-  write is done, no command and no replica request is taken (at most about
-  35 clocks). A start or arm taken after an accepted write therefore sees
-  the new contents, and one taken before it has already refused the write.
+  write is done, no command and no replica request is taken. This lasts the
+  wait for the slot-table port or the SRAM port (16 clocks at most for the
+  latter) and the rest of a command already being taken. A start or arm
+  taken after an accepted write sees the new contents, and a write checked
+  while a start or arm of the code is being taken is refused.
 
 A stopped channel is free at once in this unit, but ``svr_loop`` and
 ``svr_lock`` look up its secondary chips while its last dump is processed,
