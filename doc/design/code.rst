@@ -225,41 +225,68 @@ slot  length  single  pilot and data
 4     10,230  no      13-stage Gold pair, A short-cycled at 8,190, and memory
 5     10,230  no      two 14-stage Gold pairs, B short-cycled at 5,001 in data
 6     16,384  yes     memory (length written as 0)
-7     993     no      memory, one chip in the last word
+7     1,024   no      memory, a whole last word
 ====  ======  ======  ==================================================
 
-The C/A reference comes from the phase-selector form of the GPS interface
-specification and is checked against its first ten chips (1440 octal). The
-other Gold references follow the definition in the specification.
+The lengths are 0, 28, 22 and 31 modulo 32. Lengths of 1, 127, 129, 993 and
+16,353 chips, and a write of one byte of the length, are written to a free
+slot and must be refused and leave it unchanged. The C/A reference comes
+from the phase-selector form of the GPS interface specification and is
+checked against its first ten chips (1440 octal). The other Gold references
+follow the definition in the specification.
 
 The trackers advance at BPSK(1) or BPSK(10) rates, many with the full slew of
-1/16 chip per sample. They issue starts (most near the end of the code, so
-the first epoch comes soon), arms that commit at the first epoch 64 chips
-after the arm, stops and restarts. Each window is checked for word chips,
-indices, the presence of the prompt, previous and next chips, ``length`` and
-``length_next``. The secondary ports are read with random requests every
-clock, replica streams are taken with random backpressure, and the host
-reads and writes code SRAM words with random strobes, slot registers and
-unmapped words while the channels run. The margin of the refill rule is
-checked on every window, except near the wrap of a code whose last word
-holds a single chip, where such windows are counted and printed.
+1/16 chip per sample. Every run opens with the worst start: the three
+channels of engine 0 start on slot 5 with the minimum lead of 64 samples on
+the last chip, so all three reach their first epoch one sample after the
+start sample while six Gold prefetches are due. The trackers then issue
+starts (most near the end of the code, so the first epoch comes soon), arms
+that commit at the first epoch 64 chips after the arm, stops and restarts.
+Each window is checked for word chips, indices, the presence of the prompt,
+previous and next chips, the word beyond the earliest arm and the word
+behind the latest, ``length`` and ``length_next``. The word beyond is not
+required during the first 64 samples after a start on a Gold code. The
+secondary ports are read with random requests every clock, replica streams
+are taken with random backpressure, and the host reads and writes code SRAM
+words with random strobes, slot registers and unmapped words while the
+channels run.
 
-==========  =======  ====================================  =======  ==============================
-run         engines  channels and codes                    samples  result
-==========  =======  ====================================  =======  ==============================
-e4_mixed    4        all slots, mixed rates and slews      200,000  pass, 236 starts, 47 commits
-e1_mixed    1        all slots, mixed rates and slews      100,000  pass, 54 starts, 2 commits
-e16_memory  16       memory codes, BPSK(10) and full slew  60,000   pass, 130 starts, 46 commits
-e16_lfsr    16       Gold codes, BPSK(10) and full slew    60,000   pass, 127 starts, 44 commits
-==========  =======  ====================================  =======  ==============================
+Writes to codes in use are made two ways, each with data that differ from
+the contents and must be refused. Before the channels start, a replica
+stream of slot 0 is held stalled while its slot words, a secondary word and
+two code memory words of its pilot are written, and the data component's
+word and another slot are written and accepted. While the channels run, the
+host writes a slot word, a secondary word or a code memory word of a channel
+that tracks with nothing pending.
 
-Each run also checked between 70 and 270 replica streams and every clock of
-both secondary ports. The longest host access took 40 clocks, in
-``e16_memory``. ``window_miss_o`` stayed at zero in every run. The target
-takes about 11 minutes on 4 threads, most of it compiling the 16-engine
-build. Verilator ``-Wall``, slang and Yosys ``read_slang`` with ``check
--assert`` are clean on the default build, and Verilator ``-Wall`` on the two
-small builds. ``e1_mixed`` also passes on the SRAM macro models. Two planted
-faults were caught: a view that ignores an event of the present clock, and a
-short cycle one chip late. The other runs on the macro models, the
+==========  =======  =================================================  =======  ===========================
+run         engines  channels and codes                                 samples  result
+==========  =======  =================================================  =======  ===========================
+e4_mixed    4        all slots, mixed rates and slews                   200,000  pass, 229 starts, 32 commits
+e1_mixed    1        all slots, mixed rates and slews                   100,000  pass, 73 starts, 1 commit
+e4_memory   4        memory codes, BPSK(10) and full slew               100,000  pass, 140 starts, 26 commits
+e4_lfsr     4        Gold codes, BPSK(10) and full slew                 100,000  pass, 144 starts, 20 commits
+e16_long    16       10,230-chip codes from memory and Gold pairs,      40,000   pass, 90 starts, 10 commits
+                     BPSK(10) and full slew on every channel
+==========  =======  =================================================  =======  ===========================
+
+The runs refused between 59 and 258 writes to codes in use and checked
+between 46 and 256 replica streams and every clock of both secondary ports.
+The longest host access took 92 clocks, a code memory write scanned in
+``e16_long``. ``window_miss_o`` stayed at zero and no assertion fired. Only
+``e16_long`` uses the 16-engine build, because the contention of all 48
+channels on the SRAM port and the slot-table port is what it adds, and the
+memory and Gold cases run on the 4-engine build. The testbench keeps its
+engine loop rolled, which cut the largest generated C++ file of the
+16-engine build from 17 MB to under 2 MB. With the 16-engine build already
+compiled, ``time make -C dv/unit/code test`` took 4.3 minutes of CPU (7.6
+minutes of wall time on a loaded machine, 2 threads). Compiling the
+16-engine build takes about 3 minutes of CPU more.
+
+The tests of the three bugs fixed here were run against the unit as it was
+before the fixes: the first epochs of the worst start came with incomplete
+prefetches and fired the commit assertion, and every refused length and
+every write to a code in use answered OKAY. Verilator ``-Wall``, slang and
+Yosys ``read_slang`` with ``check -assert`` are clean on the unit
+(``make -C dv/unit/code lint``). The runs on the SRAM macro models, the
 correlator together with this unit, and any formal proof were not run.

@@ -46,6 +46,7 @@ module svr_code_fetch
     HostIdle,
     HostRead,   // read, or the read half of a partial write
     HostMerge,
+    HostMix,
     HostWrite,
     HostDone
   } host_state_e;
@@ -330,12 +331,17 @@ module svr_code_fetch
             host_state_q <= HostMerge;
           end
         end
+        // The macro's read data arrive late in the clock, so the host takes
+        // them from the fill register one clock later.
         HostMerge: begin
           if (f3_valid_q && f3_user_q == UserHost) begin
-            host_rdata_q  <= ram_rdata;
-            host_merged_q <= (host_wdata_i & strobe_mask) | (ram_rdata & ~strobe_mask);
-            host_state_q  <= host_write_i ? HostWrite : HostDone;
+            host_state_q <= HostMix;
           end
+        end
+        HostMix: begin
+          host_rdata_q  <= fill_q.chips;
+          host_merged_q <= (host_wdata_i & strobe_mask) | (fill_q.chips & ~strobe_mask);
+          host_state_q  <= host_write_i ? HostWrite : HostDone;
         end
         HostWrite: begin
           if (pick == UserHost) begin

@@ -97,7 +97,9 @@ module svr_code_regs
   logic       [  RegDataW-1:0] ram_wdata_q;
   logic       [     Ports-1:0] ram_reader_q;
   logic       [  RegDataW-1:0] ram_rdata;
+  logic       [     Ports-1:0] read_reader_q;  // reader of the word the RAM is reading
   logic       [     Ports-1:0] rsp_reader_q;
+  logic       [  RegDataW-1:0] rsp_data_q;
 
   // DECODE
   logic in_memory_q;
@@ -215,7 +217,7 @@ module svr_code_regs
         end
         RegTableRead: begin
           if (rsp_reader_q[Host]) begin
-            rdata_q <= ram_rdata & field_mask_q;
+            rdata_q <= rsp_data_q & field_mask_q;
             state_q <= RegRespond;
           end
         end
@@ -288,7 +290,9 @@ module svr_code_regs
       ram_wmask_q  <= '0;
       ram_wdata_q  <= '0;
       ram_reader_q <= '0;
+      read_reader_q <= '0;
       rsp_reader_q <= '0;
+      rsp_data_q   <= '0;
     end else begin
       ram_req_q    <= |port_req;
       ram_write_q  <= port_gnt[Host] && req_q.write;
@@ -296,7 +300,11 @@ module svr_code_regs
       ram_wmask_q  <= strobe_mask;
       ram_wdata_q  <= req_q.wdata & field_mask_q;
       ram_reader_q <= (port_gnt[Host] && req_q.write) ? '0 : port_gnt;
-      rsp_reader_q <= ram_reader_q;
+      read_reader_q <= ram_reader_q;
+      rsp_reader_q <= read_reader_q;
+      if (|read_reader_q) begin
+        rsp_data_q <= ram_rdata;
+      end
     end
   end
 
@@ -315,8 +323,10 @@ module svr_code_regs
       .rdata_o(ram_rdata)
   );
 
+  // The macro's read data arrive late in the clock, so every reader gets
+  // them from a register.
   assign tbl_rsp_valid_o = rsp_reader_q[Users-1:0];
-  assign tbl_rsp_data_o  = ram_rdata;
+  assign tbl_rsp_data_o  = rsp_data_q;
 
   // SECONDARY CODE COPIES
   always_ff @(posedge clk or negedge rst_n) begin
