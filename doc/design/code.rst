@@ -97,10 +97,12 @@ clocks at the fastest code) before its commit. A start has only the lead of
 both components need six prefetches. Each would take 40 clocks, 240 in all,
 so the first epoch could come before the third channel's prefetch. A start
 therefore leaves the stream's generator context free, and its prefetch
-writes word 0 in about 23 clocks and saves the generator state there. Word 1
+writes word 0 in about 24 clocks and saves the generator state there. Word 1
 follows from the saved state in about 17 clocks, after the word 0 of every
-start of the engine. The worst case is a job of at most 48 clocks already
-running, then six jobs of 23 clocks, so every word 0 is in 186 clocks. The
+start of the engine. When the three channels of an engine start together,
+a job already running belongs to one of them and is aborted by its start,
+so the six word-0 jobs end within about 160 clocks of the first command, and
+a single start waits at most for one job of 48 clocks. The
 saved state becomes the current context at the commit, so the generator
 neither rereads the slot nor runs through words 0 and 1 again. A word 1
 still missing at the first epoch follows as an ordinary refill, well before
@@ -208,6 +210,47 @@ port                   dir  type                    meaning
 The parameter ``MissW`` sets the width of ``window_miss_o``. No ready is high
 while ``rst_n`` is low or in the first clock after it rises.
 
+Timing
+~~~~~~
+
+Before this work, ``make -C syn synth UNITS=code`` gave -778.3 ns of plain
+slack, -52.0 ns register to register and -29.9 ns after fanout repair. The
+paths of that run were not kept, and a new baseline run of the unchanged
+unit ended inside ABC without a netlist, so the paths below were found by
+reading the RTL. They are listed with what each crosses.
+
+=====================================  ==============================================  =================================
+path                                   crosses                                         what it costs
+=====================================  ==============================================  =================================
+event register to ``miss_q``           slot compare of 48 channels, commit and         64 adders of 7 bits in one chain,
+                                       prefetch state, 16 view misses and 48 commit    long enough to explain the
+                                       misses summed one after the other               -29.9 ns after repair
+loader state to 48 channels            ``chan_load`` into the pending code, need       thousands of loads on one flop,
+                                       bits, epochs and the generator resets of        the plain -778 ns, which repair
+                                       every channel                                   buffers
+code SRAM grant to ``ram_addr_q``      two 48-bit round-robin arbiters, a busy mask,   deep and wide, and every channel
+                                       then a 48-way AND-OR of addresses formed in     on the grant net
+                                       each channel (base plus word) after the grant
+slot-table and code SRAM read data     the macro's 7.25 ns clock-to-output, then       2.7 ns left for that logic at
+                                       field masks, generator decode or the host       the slow corner
+                                       merge in the same clock
+=====================================  ==============================================  =================================
+
+We restructured the three logic paths:
+
+* Each engine registers its view miss and a commit miss of its channels (an
+  engine has one event per clock). The bits are counted in groups of four
+  and the groups summed, each step behind a register, so the count lags by
+  three clocks.
+* Each engine picks one word request of its three channels into a request
+  register, and the port arbitrates between 16 registers, prefetches first.
+  The address, destination and channel all come from flops, and the busy
+  mask is gone, because an engine refills its register only once it is
+  empty.
+* The read data of the slot-table RAM and of the code SRAM go into a
+  register before any logic. Table readers get their word one clock later,
+  and a partial host write takes its merged word from the fill register.
+
 Verification
 ~~~~~~~~~~~~
 
@@ -262,26 +305,25 @@ that tracks with nothing pending.
 ==========  =======  =================================================  =======  ===========================
 run         engines  channels and codes                                 samples  result
 ==========  =======  =================================================  =======  ===========================
-e4_mixed    4        all slots, mixed rates and slews                   200,000  pass, 229 starts, 32 commits
-e1_mixed    1        all slots, mixed rates and slews                   100,000  pass, 73 starts, 1 commit
-e4_memory   4        memory codes, BPSK(10) and full slew               100,000  pass, 140 starts, 26 commits
-e4_lfsr     4        Gold codes, BPSK(10) and full slew                 100,000  pass, 144 starts, 20 commits
-e16_long    16       10,230-chip codes from memory and Gold pairs,      40,000   pass, 90 starts, 10 commits
+e4_mixed    4        all slots, mixed rates and slews                   200,000  pass, 232 starts, 46 commits
+e1_mixed    1        all slots, mixed rates and slews                   100,000  pass, 64 starts, 1 commit
+e4_memory   4        memory codes, BPSK(10) and full slew               100,000  pass, 148 starts, 37 commits
+e4_lfsr     4        Gold codes, BPSK(10) and full slew                 100,000  pass, 144 starts, 21 commits
+e16_long    16       10,230-chip codes from memory and Gold pairs,      40,000   pass, 88 starts, 9 commits
                      BPSK(10) and full slew on every channel
 ==========  =======  =================================================  =======  ===========================
 
-The runs refused between 59 and 258 writes to codes in use and checked
-between 46 and 256 replica streams and every clock of both secondary ports.
-The longest host access took 92 clocks, a code memory write scanned in
+The runs refused between 53 and 215 writes to codes in use and checked
+between 48 and 250 replica streams and every clock of both secondary ports.
+The longest host access took 90 clocks, a code memory write scanned in
 ``e16_long``. ``window_miss_o`` stayed at zero and no assertion fired. Only
 ``e16_long`` uses the 16-engine build, because the contention of all 48
 channels on the SRAM port and the slot-table port is what it adds, and the
 memory and Gold cases run on the 4-engine build. The testbench keeps its
 engine loop rolled, which cut the largest generated C++ file of the
-16-engine build from 17 MB to under 2 MB. With the 16-engine build already
-compiled, ``time make -C dv/unit/code test`` took 4.3 minutes of CPU (7.6
-minutes of wall time on a loaded machine, 2 threads). Compiling the
-16-engine build takes about 3 minutes of CPU more.
+16-engine build from 17 MB to under 2 MB. ``time make -C dv/unit/code
+test`` took 6.8 minutes of wall time and 3.9 minutes of user CPU, building
+all three configurations once, on 2 threads of a loaded machine.
 
 The tests of the three bugs fixed here were run against the unit as it was
 before the fixes: the first epochs of the worst start came with incomplete
