@@ -251,6 +251,47 @@ We restructured the three logic paths:
   register before any logic. Table readers get their word one clock later,
   and a partial host write takes its merged word from the fill register.
 
+The unit does not meet timing yet. ``make -C syn synth UNITS=code`` was run
+once, on the first two changes. The registered read data, the priority of
+command and prefetch reads on the slot-table port and the in-use check as
+it now stands came later and were not in that run. It gave:
+
+==========================  ==========  ==========
+figure                      before      after
+==========================  ==========  ==========
+worst slack, plain          -778.3 ns   -1046.6 ns
+register to register        -52.0 ns    -56.1 ns
+worst slack, repaired       -29.9 ns    -35.0 ns
+register to register,       not kept    -13.9 ns
+repaired
+failing endpoints, plain    42,058      49,740
+cells                       not kept    744,023
+==========================  ==========  ==========
+
+The worst paths after the change cross:
+
+* ``time_i`` and ``event_i`` to the window register of every engine (-35.0
+  ns repaired, all of the 20 worst repaired paths). The slot after the
+  current one and the commit of a late event are decoded from the ports in
+  the same clock and select among four views of 392 bits. One select net of
+  445 loads stays on a single ``o21ai_1`` after repair, with 29.7 ns of
+  delay.
+* The scan index of the in-use check to its registered mux (all of the 20
+  worst plain register paths, -56.1 ns). The six index bits select 104 bits
+  from 48 channels. Repair buffers this net, and it is not among the
+  repaired failures.
+* A channel's descriptor to its request, the engine's three-way arbiter and
+  the grant back into the channel's word count (-13.9 ns repaired). The
+  grant drives a node of 353 loads that repair leaves unbuffered.
+
+The next changes follow from these. The slot after the current one is
+known a clock ahead, so the view takes it from a register. The current view
+and the committed view are both registered, and the window is chosen by a
+registered commit flag at the output. The scan index becomes a one-hot
+shift register with a copy per engine. The channel's requests are
+registered with their epoch, and a grant to a request that is no longer
+current is ignored. None of them has been made or run.
+
 Verification
 ~~~~~~~~~~~~
 
