@@ -15,8 +15,9 @@ file                       contents
 ``svr_code_chan.sv``       rings, pending prefetch and refill state of one channel
 ``svr_code_view.sv``       window presentation and miss check of one engine
 ``svr_code_lfsr.sv``       Gold generator of one engine and its six stream contexts
-``svr_code_fetch.sv``      code SRAM port: arbitration and read pipeline
+``svr_code_fetch.sv``      code SRAM port: engine request registers, arbitration, read pipeline
 ``svr_code_regs.sv``       register port and the slot-table RAM with its shared port
+``svr_code_guard.sv``      in-use check of host writes
 ``svr_code_sec.sv``        secondary-code copies and their two read ports
 ``svr_code_replica.sv``    replica stream for the search engine
 ``svr_code_pkg.sv``        internal types and the generator step functions
@@ -50,7 +51,11 @@ at most one chip from the prompt, so this covers the word of the latest arm
 and the one behind it, and the word of the earliest arm and the one beyond
 it. When ``R`` moves on, the oldest slot is refetched with the next word of
 the code. The word after the last word is word 0, and the last word is read
-once per pass even when it is partial. After a start or commit the chip
+once per pass even when it is partial. When the last word holds a single
+chip, the arms at that chip span three words, and the ring would need five
+words to keep one on either side, so such lengths are refused when ``CODE``
+is written. So are lengths below 128 chips, whose few words would appear
+more than once in a ring. After a start or commit the chip
 behind the prompt belongs to the old code, so ``R`` stays 0 until the prompt
 leaves chip 0. The rings then hold words 0 and 1 from the prefetch, and words
 2 and 3 follow.
@@ -71,45 +76,94 @@ Gold generator             six streams need 0.75 chip per clock of 2
 slot-table port            about 10 reads per start or commit
 =========================  =====================================================
 
+The slot-table port serves the command loader, the replica stream, the
+host and the generators, one read per clock. Reads for a command or a
+prefetch go before the others, round-robin among themselves.
+
 Commands and prefetch
 ~~~~~~~~~~~~~~~~~~~~~
 
 A start or arm reads ``CODE`` and both SOURCE words of the slot (about 6
 clocks, during which the command port is not ready) and loads the channel's
 pending code. A start also stops the current code, because the correlator
-does not correlate until the first epoch. The pending code's words 0 and 1 of
-both components are prefetched. Memory prefetches have priority over refills
-on the SRAM port and take about 10 clocks. A Gold prefetch reads four
-generator words and runs 64 chips, about 40 clocks per component. An arm has
-at least 615 clocks before its commit. A start has at least 192 clocks before
-its first epoch, which covers two channels of one engine with Gold codes on
-both components started together.
+does not correlate until the first epoch. Memory prefetches of words 0 and 1
+have priority over refills on the SRAM port and take about 10 clocks.
+
+A Gold prefetch reads four generator words from the slot table and then
+runs the generator at two chips per clock. An arm prefetches words 0 and 1
+in one job of about 40 clocks, and has at least its guard of 64 chips (512
+clocks at the fastest code) before its commit. A start has only the lead of
+64 samples (192 clocks), and three channels of one engine with Gold codes on
+both components need six prefetches. Each would take 40 clocks, 240 in all,
+so the first epoch could come before the third channel's prefetch. A start
+therefore leaves the stream's generator context free, and its prefetch
+writes word 0 in about 24 clocks and saves the generator state there. Word 1
+follows from the saved state in about 17 clocks, after the word 0 of every
+start of the engine. When the three channels of an engine start together,
+a job already running belongs to one of them and is aborted by its start,
+so the six word-0 jobs end within about 160 clocks of the first command, and
+a single start waits at most for one job of 48 clocks. The
+saved state becomes the current context at the commit, so the generator
+neither rereads the slot nor runs through words 0 and 1 again. A word 1
+still missing at the first epoch follows as an ordinary refill, well before
+the arms reach chip 31, 248 clocks later at the fastest code.
 
 Code SRAM port
 ~~~~~~~~~~~~~~
 
-The port takes one access per clock, in this order of priority:
+Each engine has a request register. When it is empty the engine picks one
+word request of its three channels, prefetches first and round-robin within
+each class, and the channel counts the word as taken in that clock. The port
+takes one access per clock, in this order of priority:
 
 1. a host access or replica read that has waited 16 clocks;
-2. prefetch words, round-robin over channels;
-3. refill words, round-robin over channels, pilot before data;
+2. engine registers holding a prefetch word, round-robin over engines;
+3. engine registers holding a refill word, round-robin over engines;
 4. replica reads;
 5. host accesses.
 
-A channel granted in one clock sits out the next, because its word count is
-updated one clock after the grant. Read data reach a ring five clocks after
-the grant.
+An engine sends at most one word every two clocks, which is far above the
+demand of its six streams. Read data reach a ring four clocks after the
+grant at the port.
 
 Gold generators
 ~~~~~~~~~~~~~~~
 
 The generator of an engine serves its three channels. It produces two chips
 per clock and saves the register state of each current stream after every
-word. After a commit it reloads the stream's generator words from the slot
-table and runs from chip 0. Words 0 and 1 are already in the ring from the
-prefetch, so it runs through them without writing. Prefetch jobs come first,
-then context loads, then refills, round-robin within each class. A command
-or commit of the job's channel aborts the job.
+word. Jobs are taken in this order of priority, round-robin within each
+class:
+
+1. word 0 of a start, from the slot table, saving the state after it;
+2. word 1 of a start, from the saved state;
+3. words 0 and 1 of an arm, from the slot table;
+4. context loads of current streams after an arm's commit;
+5. refills of current streams.
+
+After an arm's commit the generator reloads the stream's generator words
+from the slot table and runs from chip 0 through words 0 and 1, which are
+already in the ring, without writing them. A command or commit of the job's
+channel aborts the job. A prefetched word that reaches the channel in the
+clock of the commit is taken into the ring.
+
+In-use check
+~~~~~~~~~~~~
+
+Every host write to the slot table, the secondary codes or the code memory
+is checked before it is done (``svr_code_guard.sv``). A slot write compares
+the slot with the current and pending slots of all channels, the command
+being loaded and the replica slot in one clock, and commands and replica
+requests are held off until the write is done. A code memory write scans
+the channels one per clock through a registered mux, because comparing the
+word with the 192 code ranges at once would cost about 16,000 cells. A
+start must not wait behind the scan, so commands are still taken during it,
+and the code the loader hands to a channel is compared as it goes out. The
+scan then waits for the loader to finish its command and for the replica
+stream to know its source, compares the replica's range, and holds commands
+and replica requests off until the write is done. The scan of the default
+build adds about 52 clocks to a code memory write. It is skipped while no
+channel, command or replica stream uses any code, as when the codes are
+loaded after reset.
 
 Secondary and replica ports
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -126,8 +180,11 @@ Window misses
 ``window_miss_o`` counts, per engine and clock, windows presented for a
 running channel in which the word of the prompt chip, of the chip after it or
 of the chip before it (except right after a commit) is absent in either ring.
-It also counts commits with an incomplete prefetch. An assertion fires on
-any miss, because the budget above rules them out.
+It also counts commits with an incomplete prefetch, where word 1 of a Gold
+component after a start is not required. Assertions fire on an empty window
+word in the clock it is presented and on an incomplete commit, because the
+budget above rules both out. The count is summed over two pipeline stages,
+so it lags the miss by three clocks.
 
 Ports
 ~~~~~
@@ -153,6 +210,88 @@ port                   dir  type                    meaning
 The parameter ``MissW`` sets the width of ``window_miss_o``. No ready is high
 while ``rst_n`` is low or in the first clock after it rises.
 
+Timing
+~~~~~~
+
+Before this work, ``make -C syn synth UNITS=code`` gave -778.3 ns of plain
+slack, -52.0 ns register to register and -29.9 ns after fanout repair. The
+paths of that run were not kept, and a new baseline run of the unchanged
+unit ended inside ABC without a netlist, so the paths below were found by
+reading the RTL. They are listed with what each crosses.
+
+=====================================  ==============================================  =================================
+path                                   crosses                                         what it costs
+=====================================  ==============================================  =================================
+event register to ``miss_q``           slot compare of 48 channels, commit and         64 adders of 7 bits in one chain,
+                                       prefetch state, 16 view misses and 48 commit    long enough to explain the
+                                       misses summed one after the other               -29.9 ns after repair
+loader state to 48 channels            ``chan_load`` into the pending code, need       thousands of loads on one flop,
+                                       bits, epochs and the generator resets of        the plain -778 ns, which repair
+                                       every channel                                   buffers
+code SRAM grant to ``ram_addr_q``      two 48-bit round-robin arbiters, a busy mask,   deep and wide, and every channel
+                                       then a 48-way AND-OR of addresses formed in     on the grant net
+                                       each channel (base plus word) after the grant
+slot-table and code SRAM read data     the macro's 7.25 ns clock-to-output, then       2.7 ns left for that logic at
+                                       field masks, generator decode or the host       the slow corner
+                                       merge in the same clock
+=====================================  ==============================================  =================================
+
+We restructured the three logic paths:
+
+* Each engine registers its view miss and a commit miss of its channels (an
+  engine has one event per clock). The bits are counted in groups of four
+  and the groups summed, each step behind a register, so the count lags by
+  three clocks.
+* Each engine picks one word request of its three channels into a request
+  register, and the port arbitrates between 16 registers, prefetches first.
+  The address, destination and channel all come from flops, and the busy
+  mask is gone, because an engine refills its register only once it is
+  empty.
+* The read data of the slot-table RAM and of the code SRAM go into a
+  register before any logic. Table readers get their word one clock later,
+  and a partial host write takes its merged word from the fill register.
+
+The unit does not meet timing yet. ``make -C syn synth UNITS=code`` was run
+once, on the first two changes. The registered read data, the priority of
+command and prefetch reads on the slot-table port and the in-use check as
+it now stands came later and were not in that run. It gave:
+
+==========================  ==========  ==========
+figure                      before      after
+==========================  ==========  ==========
+worst slack, plain          -778.3 ns   -1046.6 ns
+register to register        -52.0 ns    -56.1 ns
+worst slack, repaired       -29.9 ns    -35.0 ns
+register to register,       not kept    -13.9 ns
+repaired
+failing endpoints, plain    42,058      49,740
+cells                       not kept    744,023
+==========================  ==========  ==========
+
+The worst paths after the change cross:
+
+* ``time_i`` and ``event_i`` to the window register of every engine (-35.0
+  ns repaired, all of the 20 worst repaired paths). The slot after the
+  current one and the commit of a late event are decoded from the ports in
+  the same clock and select among four views of 392 bits. One select net of
+  445 loads stays on a single ``o21ai_1`` after repair, with 29.7 ns of
+  delay.
+* The scan index of the in-use check to its registered mux (all of the 20
+  worst plain register paths, -56.1 ns). The six index bits select 104 bits
+  from 48 channels. Repair buffers this net, and it is not among the
+  repaired failures.
+* A channel's descriptor to its request, the engine's three-way arbiter and
+  the grant back into the channel's word count (-13.9 ns repaired). The
+  grant drives a node of 353 loads that repair leaves unbuffered.
+
+The next changes follow from these. The slot after the current one is
+known a clock ahead, so the view takes it from a register. The current view
+and the committed view are both registered, and the window is chosen by a
+registered commit flag at the output. The scan index becomes a one-hot
+shift register with a copy per engine. The channel's requests are
+registered with their epoch, and a grant to a request that is no longer
+current is ignored. None of them has been made or run.
+
 Verification
 ~~~~~~~~~~~~
 
@@ -170,41 +309,67 @@ slot  length  single  pilot and data
 4     10,230  no      13-stage Gold pair, A short-cycled at 8,190, and memory
 5     10,230  no      two 14-stage Gold pairs, B short-cycled at 5,001 in data
 6     16,384  yes     memory (length written as 0)
-7     993     no      memory, one chip in the last word
+7     1,024   no      memory, a whole last word
 ====  ======  ======  ==================================================
 
-The C/A reference comes from the phase-selector form of the GPS interface
-specification and is checked against its first ten chips (1440 octal). The
-other Gold references follow the definition in the specification.
+The lengths are 0, 28, 22 and 31 modulo 32. Lengths of 1, 127, 129, 993 and
+16,353 chips, and a write of one byte of the length, are written to a free
+slot and must be refused and leave it unchanged. The C/A reference comes
+from the phase-selector form of the GPS interface specification and is
+checked against its first ten chips (1440 octal). The other Gold references
+follow the definition in the specification.
 
 The trackers advance at BPSK(1) or BPSK(10) rates, many with the full slew of
-1/16 chip per sample. They issue starts (most near the end of the code, so
-the first epoch comes soon), arms that commit at the first epoch 64 chips
-after the arm, stops and restarts. Each window is checked for word chips,
-indices, the presence of the prompt, previous and next chips, ``length`` and
-``length_next``. The secondary ports are read with random requests every
-clock, replica streams are taken with random backpressure, and the host
-reads and writes code SRAM words with random strobes, slot registers and
-unmapped words while the channels run. The margin of the refill rule is
-checked on every window, except near the wrap of a code whose last word
-holds a single chip, where such windows are counted and printed.
+1/16 chip per sample. Every run opens with the worst start: the three
+channels of engine 0 start on slot 5 with the minimum lead of 64 samples on
+the last chip, so all three reach their first epoch one sample after the
+start sample while six Gold prefetches are due. The trackers then issue
+starts (most near the end of the code, so the first epoch comes soon), arms
+that commit at the first epoch 64 chips after the arm, stops and restarts.
+Each window is checked for word chips, indices, the presence of the prompt,
+previous and next chips, the word beyond the earliest arm and the word
+behind the latest, ``length`` and ``length_next``. The word beyond is not
+required during the first 64 samples after a start on a Gold code. The
+secondary ports are read with random requests every clock, replica streams
+are taken with random backpressure, and the host reads and writes code SRAM
+words with random strobes, slot registers and unmapped words while the
+channels run.
 
-==========  =======  ====================================  =======  ==============================
-run         engines  channels and codes                    samples  result
-==========  =======  ====================================  =======  ==============================
-e4_mixed    4        all slots, mixed rates and slews      200,000  pass, 236 starts, 47 commits
-e1_mixed    1        all slots, mixed rates and slews      100,000  pass, 54 starts, 2 commits
-e16_memory  16       memory codes, BPSK(10) and full slew  60,000   pass, 130 starts, 46 commits
-e16_lfsr    16       Gold codes, BPSK(10) and full slew    60,000   pass, 127 starts, 44 commits
-==========  =======  ====================================  =======  ==============================
+Writes to codes in use are made two ways, each with data that differ from
+the contents and must be refused. Before the channels start, a replica
+stream of slot 0 is held stalled while its slot words, a secondary word and
+two code memory words of its pilot are written, and the data component's
+word and another slot are written and accepted. While the channels run, the
+host writes a slot word, a secondary word or a code memory word of a channel
+that tracks with nothing pending.
 
-Each run also checked between 70 and 270 replica streams and every clock of
-both secondary ports. The longest host access took 40 clocks, in
-``e16_memory``. ``window_miss_o`` stayed at zero in every run. The target
-takes about 11 minutes on 4 threads, most of it compiling the 16-engine
-build. Verilator ``-Wall``, slang and Yosys ``read_slang`` with ``check
--assert`` are clean on the default build, and Verilator ``-Wall`` on the two
-small builds. ``e1_mixed`` also passes on the SRAM macro models. Two planted
-faults were caught: a view that ignores an event of the present clock, and a
-short cycle one chip late. The other runs on the macro models, the
+==========  =======  =================================================  =======  ===========================
+run         engines  channels and codes                                 samples  result
+==========  =======  =================================================  =======  ===========================
+e4_mixed    4        all slots, mixed rates and slews                   200,000  pass, 232 starts, 46 commits
+e1_mixed    1        all slots, mixed rates and slews                   100,000  pass, 64 starts, 1 commit
+e4_memory   4        memory codes, BPSK(10) and full slew               100,000  pass, 148 starts, 37 commits
+e4_lfsr     4        Gold codes, BPSK(10) and full slew                 100,000  pass, 144 starts, 21 commits
+e16_long    16       10,230-chip codes from memory and Gold pairs,      40,000   pass, 88 starts, 9 commits
+                     BPSK(10) and full slew on every channel
+==========  =======  =================================================  =======  ===========================
+
+The runs refused between 53 and 215 writes to codes in use and checked
+between 48 and 250 replica streams and every clock of both secondary ports.
+The longest host access took 90 clocks, a code memory write scanned in
+``e16_long``. ``window_miss_o`` stayed at zero and no assertion fired. Only
+``e16_long`` uses the 16-engine build, because the contention of all 48
+channels on the SRAM port and the slot-table port is what it adds, and the
+memory and Gold cases run on the 4-engine build. The testbench keeps its
+engine loop rolled, which cut the largest generated C++ file of the
+16-engine build from 17 MB to under 2 MB. ``time make -C dv/unit/code
+test`` took 6.8 minutes of wall time and 3.9 minutes of user CPU, building
+all three configurations once, on 2 threads of a loaded machine.
+
+The tests of the three bugs fixed here were run against the unit as it was
+before the fixes: the first epochs of the worst start came with incomplete
+prefetches and fired the commit assertion, and every refused length and
+every write to a code in use answered OKAY. Verilator ``-Wall``, slang and
+Yosys ``read_slang`` with ``check -assert`` are clean on the unit
+(``make -C dv/unit/code lint``). The runs on the SRAM macro models, the
 correlator together with this unit, and any formal proof were not run.

@@ -18,6 +18,7 @@ module svr_code_regs
     output reg_rsp_t reg_rsp_o,
 
     input  logic [     Users-1:0] tbl_req_i,
+    input  logic [     Users-1:0] tbl_urgent_i,  // command and prefetch reads
     input  logic [TableAddrW-1:0] tbl_addr_i     [Users],
     output logic [     Users-1:0] tbl_gnt_o,
     output logic [     Users-1:0] tbl_rsp_valid_o,
@@ -30,6 +31,15 @@ module svr_code_regs
     output logic                sec_len_we_o,
     output logic [ CodeSlotW:0] sec_len_index_o,  // slot and component
     output logic [ SecLenW-1:0] sec_len_o,
+
+    output logic                    guard_valid_o,
+    output logic                    guard_memory_o,
+    output logic [   CodeSlotW-1:0] guard_slot_o,
+    output logic [CodeMemAddrW-1:0] guard_word_o,
+    input  logic                    guard_done_i,
+    input  logic                    guard_hit_i,
+    input  logic                    guard_hold_i,
+    output logic                    hold_o,  // keeps commands and replica requests out
 
     output logic                    mem_req_o,
     output logic                    mem_write_o,
@@ -45,6 +55,7 @@ module svr_code_regs
 
   typedef enum logic [2:0] {
     RegIdle,
+    RegGuard,
     RegTable,
     RegTableRead,
     RegMemory,
@@ -68,9 +79,15 @@ module svr_code_regs
   logic                        slot_word_mapped;
   logic       [  RegDataW-1:0] slot_word_mask;
   logic       [  RegDataW-1:0] strobe_mask;
+  logic       [     ChipW-1:0] written_length;
+  logic                        length_refused;
+  logic                        capture;
+  logic                        guarded;
 
   // TABLE PORT
   logic       [     Ports-1:0] port_req;
+  logic       [     Ports-1:0] port_urgent;
+  logic       [     Ports-1:0] class_req;
   logic       [     Ports-1:0] port_gnt;
   logic                        host_port_req;
   logic                        ram_req_q;
@@ -80,9 +97,14 @@ module svr_code_regs
   logic       [  RegDataW-1:0] ram_wdata_q;
   logic       [     Ports-1:0] ram_reader_q;
   logic       [  RegDataW-1:0] ram_rdata;
+  logic       [     Ports-1:0] read_reader_q;  // reader of the word the RAM is reading
   logic       [     Ports-1:0] rsp_reader_q;
+  logic       [  RegDataW-1:0] rsp_data_q;
 
   // DECODE
+  logic in_memory_q;
+
+  assign in_memory_q = req_q.addr[RegAddrW-1:16] == CodeMemBase[RegAddrW-1:16];
   assign in_table  = reg_req_i.addr[RegAddrW-1:12] == SlotTableBase[RegAddrW-1:12];
   assign in_sec    = reg_req_i.addr[RegAddrW-1:11] == SecBase[RegAddrW-1:11];
   assign in_memory = reg_req_i.addr[RegAddrW-1:16] == CodeMemBase[RegAddrW-1:16];
@@ -109,7 +131,38 @@ module svr_code_regs
     end
   end
 
+  // CODE LENGTH
+  // Lengths below 128 chips and lengths whose last word would hold a single
+  // chip are refused, and so is a write that sets one byte of the length
+  // only, because the merged value is not known here.
+  assign written_length = reg_req_i.wdata[ChipW-1:0];
+  always_comb begin
+    length_refused = 1'b0;
+    if (slot_word == WordCode && reg_req_i.write) begin
+      if (reg_req_i.strb[0] != reg_req_i.strb[1]) begin
+        length_refused = 1'b1;
+      end else if (reg_req_i.strb[0]) begin
+        length_refused = (written_length != '0 && written_length < ChipW'(MinCodeChips))
+            || written_length[WordBitW-1:0] == WordBitW'(1);
+      end
+    end
+  end
+
+  // IN-USE CHECK
+  // Every write to the slot table, the secondary codes or the code memory is
+  // checked against the codes in use before it is done.
   assign reg_req_ready_o = alive_q && state_q == RegIdle;
+  assign capture         = reg_req_valid_i && reg_req_ready_o;
+  assign guarded         = reg_req_i.write
+      && ((in_table && slot_word_mapped && !length_refused) || in_sec || in_memory);
+
+  assign guard_valid_o   = capture && guarded;
+  assign guard_memory_o  = in_memory;
+  assign guard_slot_o    = in_table ? reg_req_i.addr[6+:CodeSlotW] : reg_req_i.addr[5+:CodeSlotW];
+  assign guard_word_o    = reg_req_i.addr[2+:CodeMemAddrW];
+  assign hold_o          = guard_hold_i || (req_q.write
+      && (state_q == RegTable || state_q == RegMemory || (state_q == RegGuard && guard_done_i)));
+
   assign host_port_req   = state_q == RegTable;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -126,24 +179,34 @@ module svr_code_regs
       alive_q <= 1'b1;
       unique case (state_q)
         RegIdle: begin
-          if (reg_req_valid_i && reg_req_ready_o) begin
+          if (capture) begin
             req_q      <= reg_req_i;
             rdata_q    <= '0;
             error_q    <= 1'b0;
             sec_word_q <= in_sec;
-            if (in_table && slot_word_mapped) begin
+            if (in_table && slot_word_mapped && !length_refused) begin
               table_addr_q <= TableAddrW'({reg_req_i.addr[6+:CodeSlotW], slot_word});
               field_mask_q <= slot_word_mask;
-              state_q      <= RegTable;
+              state_q      <= guarded ? RegGuard : RegTable;
             end else if (in_sec) begin
               table_addr_q <= TableSecBase + TableAddrW'(reg_req_i.addr[2+:SecWordW]);
               field_mask_q <= '1;
-              state_q      <= RegTable;
+              state_q      <= guarded ? RegGuard : RegTable;
             end else if (in_memory) begin
-              state_q <= RegMemory;
+              state_q <= guarded ? RegGuard : RegMemory;
             end else begin
               error_q <= 1'b1;
               state_q <= RegRespond;
+            end
+          end
+        end
+        RegGuard: begin
+          if (guard_done_i) begin
+            if (guard_hit_i) begin
+              error_q <= 1'b1;
+              state_q <= RegRespond;
+            end else begin
+              state_q <= in_memory_q ? RegMemory : RegTable;
             end
           end
         end
@@ -154,7 +217,7 @@ module svr_code_regs
         end
         RegTableRead: begin
           if (rsp_reader_q[Host]) begin
-            rdata_q <= ram_rdata & field_mask_q;
+            rdata_q <= rsp_data_q & field_mask_q;
             state_q <= RegRespond;
           end
         end
@@ -189,15 +252,19 @@ module svr_code_regs
 
   // TABLE ARBITRATION
   // One access per clock, the address registered in front of the RAM. A
-  // host write is the only write, so it needs no read-modify-write.
-  assign port_req = {host_port_req, tbl_req_i};
+  // host write is the only write, so it needs no read-modify-write. Reads
+  // for a command or a prefetch go first, because a start may reach its
+  // first epoch one sample after its start sample.
+  assign port_req    = {host_port_req, tbl_req_i};
+  assign port_urgent = {1'b0, tbl_req_i & tbl_urgent_i};
+  assign class_req   = (|port_urgent) ? port_urgent : port_req;
 
   svr_rr_arb #(
       .N(Ports)
   ) u_arb (
       .clk     (clk),
       .rst_n   (rst_n),
-      .req_i   (port_req),
+      .req_i   (class_req),
       .accept_i(|port_req),
       .grant_o (port_gnt)
   );
@@ -223,7 +290,9 @@ module svr_code_regs
       ram_wmask_q  <= '0;
       ram_wdata_q  <= '0;
       ram_reader_q <= '0;
+      read_reader_q <= '0;
       rsp_reader_q <= '0;
+      rsp_data_q   <= '0;
     end else begin
       ram_req_q    <= |port_req;
       ram_write_q  <= port_gnt[Host] && req_q.write;
@@ -231,7 +300,11 @@ module svr_code_regs
       ram_wmask_q  <= strobe_mask;
       ram_wdata_q  <= req_q.wdata & field_mask_q;
       ram_reader_q <= (port_gnt[Host] && req_q.write) ? '0 : port_gnt;
-      rsp_reader_q <= ram_reader_q;
+      read_reader_q <= ram_reader_q;
+      rsp_reader_q <= read_reader_q;
+      if (|read_reader_q) begin
+        rsp_data_q <= ram_rdata;
+      end
     end
   end
 
@@ -250,8 +323,10 @@ module svr_code_regs
       .rdata_o(ram_rdata)
   );
 
+  // The macro's read data arrive late in the clock, so every reader gets
+  // them from a register.
   assign tbl_rsp_valid_o = rsp_reader_q[Users-1:0];
-  assign tbl_rsp_data_o  = ram_rdata;
+  assign tbl_rsp_data_o  = rsp_data_q;
 
   // SECONDARY CODE COPIES
   always_ff @(posedge clk or negedge rst_n) begin
