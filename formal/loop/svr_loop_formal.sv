@@ -3,9 +3,9 @@ module svr_loop_formal
   import svr_pkg::*;
 #(
     parameter int unsigned DumpSpacing = 256,  // clocks between two dumps of one channel, 0 for none
-    parameter int unsigned AnyBound = 139,  // event to update taken, any dump
-    parameter int unsigned RecordBound = 200,  // event to last record beat taken
-    parameter int unsigned RecordIssueBound = 112  // lock port entry to last record beat taken
+    parameter int unsigned AnyBound = 142,  // event to update taken, any dump
+    parameter int unsigned RecordBound = 204,  // event to last record beat taken
+    parameter int unsigned RecordIssueBound = 115  // lock port entry to last record beat taken
 ) (
     input logic clk,
 
@@ -13,6 +13,7 @@ module svr_loop_formal
     input logic                     dump_in,
     input logic          [GenW-1:0] dump_gen_in,
     input svr_dump_t                dump_data_in,
+    input svr_dump_info_t           dump_info_in,
     input logic                     seed_in,
     input svr_reseed_t              seed_data_in,
     input svr_lock_out_t            lock_data_in,
@@ -39,9 +40,8 @@ module svr_loop_formal
 
   // Service schedule of the loop interface, in clocks after a dump is seen
   // on the lock port, which is three clocks after its issue
-  localparam int unsigned LockReturn = 16;
-  localparam int unsigned WriteBack = 45;
-  localparam int unsigned LastAccept = 48;
+  localparam int unsigned LastAccept = 50;
+  localparam int unsigned InFlight = 50;  // clocks a channel stays busy after the issue of its dump
 
   // RESET
   logic init_q = 1'b1;
@@ -88,6 +88,7 @@ module svr_loop_formal
   logic                          rec_valid;
   logic                          rec_ready;
   svr_rec_beat_t                 rec_beat;
+  logic           [RecDropW-1:0] rec_drop;
   logic                          reg_req_ready;
   logic                          reg_rsp_valid;
   svr_reg_rsp_t                  reg_rsp;
@@ -102,6 +103,7 @@ module svr_loop_formal
       .dump_rd_valid_o  (dump_rd_valid),
       .dump_rd_channel_o(dump_rd_channel),
       .dump_rd_data_i   (dump_rd_data),
+      .dump_info_i      (dump_info_in),
       .reseed_valid_i   (reseed_valid),
       .reseed_ready_o   (reseed_ready),
       .reseed_i         (reseed),
@@ -119,6 +121,7 @@ module svr_loop_formal
       .rec_valid_o      (rec_valid),
       .rec_ready_i      (rec_ready),
       .rec_beat_o       (rec_beat),
+      .rec_drop_o       (rec_drop),
       .reg_req_valid_i  (reg_req_valid_in),
       .reg_req_ready_o  (reg_req_ready),
       .reg_req_i        (reg_req_in),
@@ -128,8 +131,9 @@ module svr_loop_formal
   );
 
   // CONTEXT UNIT
-  // A reseed is offered for a channel of the build and held until taken. It
-  // brings the channel's next generation.
+  // A reseed is offered for a channel of the build and held until taken. Its
+  // generation is any other than that of the channel's newest reseed, as
+  // svr_ctx may merge a start and a commit into one reseed.
   logic                seed_hold_q;
   svr_reseed_t         seed_q;
   svr_reseed_t         seed_fresh;
@@ -140,7 +144,10 @@ module svr_loop_formal
   always_comb begin
     seed_fresh         = seed_data_in;
     seed_fresh.channel = ChannelW'(seed_data_in.channel[1:0] == 2'd3 ? 2'd0 : seed_data_in.channel[1:0]);
-    seed_fresh.gen     = gen_latest_q[seed_fresh.channel[1:0]] + 1'b1;
+    seed_fresh.gen     = seed_data_in.gen;
+    if (seed_data_in.gen == gen_latest_q[seed_fresh.channel[1:0]]) begin
+      seed_fresh.gen = seed_data_in.gen + 1'b1;
+    end
     reseed             = seed_hold_q ? seed_q : seed_fresh;
     reseed_valid       = seed_hold_q || (seed_in && alive_q);
   end
@@ -310,6 +317,10 @@ module svr_loop_formal
   logic [5:0]          busy_count_q[Channels];
   logic [3:0]          seeds_taken_q;
   logic [3:0]          seeds_issued_q;
+  logic [3:0]          pend_q      [Channels];  // reseeds of the channel waiting in the queue
+  logic [GenW-1:0]     gen_issued_q[Channels];  // generation of the newest reseed issued
+  logic [Channels-1:0] issue_clear_q;            // at the dump's issue, no reseed waited
+  logic [GenW-1:0]     issue_gen_q [Channels];
 
   assign issue         = u_loop.issue;
   assign issue_reseed  = u_loop.issue_reseed;
@@ -322,8 +333,20 @@ module svr_loop_formal
       issued_once_q  <= 1'b0;
       seeds_taken_q  <= '0;
       seeds_issued_q <= '0;
-      for (int unsigned channel = 0; channel < Channels; channel++) busy_count_q[channel] <= '0;
+      for (int unsigned channel = 0; channel < Channels; channel++) begin
+        busy_count_q[channel] <= '0;
+        pend_q[channel]       <= '0;
+        gen_issued_q[channel] <= '0;
+      end
     end else begin
+      for (int unsigned channel = 0; channel < Channels; channel++) begin
+        logic arrive;
+        logic leave;
+        arrive = seed_take && seed_channel == 2'(channel);
+        leave  = issue && issue_reseed && issue_channel == 2'(channel);
+        pend_q[channel] <= pend_q[channel] + 4'(arrive) - 4'(leave);
+        if (leave) gen_issued_q[channel] <= issue_data.gen;
+      end
       if (issue) begin
         since_issue_q <= '0;
         issued_once_q <= 1'b1;
@@ -335,7 +358,16 @@ module svr_loop_formal
       for (int unsigned channel = 0; channel < Channels; channel++) begin
         if (busy_count_q[channel] != '0) busy_count_q[channel] <= busy_count_q[channel] - 1'b1;
       end
-      if (issue && !issue_reseed && issue_channel < 2'(Channels)) busy_count_q[issue_channel] <= 6'd48;
+      if (issue && !issue_reseed && issue_channel < 2'(Channels)) begin
+        busy_count_q[issue_channel] <= 6'(InFlight);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue && !issue_reseed && issue_channel < 2'(Channels)) begin
+      issue_clear_q[issue_channel] <= pend_q[issue_channel] == '0;
+      issue_gen_q[issue_channel]   <= gen_issued_q[issue_channel];
     end
   end
 
@@ -464,11 +496,9 @@ module svr_loop_formal
   logic [Channels-1:0] serving_q;
   logic [Channels-1:0] serve_hw_q;
   logic [Channels-1:0] serve_stop_q;
-  logic [Channels-1:0] run_q;
-  logic [Channels-1:0] reseeded_q;
+  logic [Channels-1:0] live_q;
   logic [SinceW-1:0]   since_q      [Channels];
   logic [SeqW-1:0]     serve_seq_q  [Channels];
-  logic [GenW-1:0]     gen_wb_q     [Channels];
   logic [1:0]          updates_q    [Channels];
   logic [AgeW-1:0]     update_age_q [Channels];
   logic                upd_take;
@@ -500,13 +530,6 @@ module svr_loop_formal
   always_ff @(posedge clk) begin
     for (int unsigned channel = 0; channel < Channels; channel++) begin
       if (since_q[channel] != '1) since_q[channel] <= since_q[channel] + 1'b1;
-      if (32'(since_q[channel]) == WriteBack) gen_wb_q[channel] <= gen_latest_q[channel];
-      if (32'(since_q[channel]) == LockReturn) begin
-        run_q[channel] <= !(lock_in.bit_sync || lock_in.sec_sync) || lock_in.block_end;
-      end
-      if (seed_report && report_channel == 2'(channel) && 32'(since_q[channel]) < LastAccept) begin
-        reseeded_q[channel] <= 1'b1;
-      end
       if (upd_take && upd_channel == 2'(channel) && updates_q[channel] != 2'd3) begin
         updates_q[channel]    <= updates_q[channel] + 1'b1;
         update_age_q[channel] <= cycle_q - note_time_q[channel][serve_seq_q[channel]];
@@ -518,24 +541,30 @@ module svr_loop_formal
       serve_hw_q[report_channel]  <= hw_issued_q[report_channel];
       serve_stop_q[report_channel] <= stop_issued_q[report_channel];
       note_report_q[report_channel][report_seq] <= cycle_q;
-      reseeded_q[report_channel]  <= 1'b0;
+      live_q[report_channel]      <= live_expected;
       updates_q[report_channel]   <= '0;
     end
   end
 
-  // Verdict once the write-back and the lock port entries behind it are known
+  // The verdict is taken against the state at the dump's issue: its
+  // generation is that of the newest reseed issued, and no reseed of the
+  // channel waits in the queue.
+  logic live_expected;
+
+  assign live_expected = report_channel < 2'(Channels) &&
+                         note_gen_q[report_channel][report_seq] == issue_gen_q[report_channel] &&
+                         issue_clear_q[report_channel];
+
+  // The update window closes after the last clock the engine can take it
   logic [Channels-1:0] decide;
   logic [Channels-1:0] live;
   logic [Channels-1:0] expect_update;
 
   always_comb begin
     for (int unsigned channel = 0; channel < Channels; channel++) begin
-      logic [SeqW-1:0] seq;
-      seq = serve_seq_q[channel];
       decide[channel] = serving_q[channel] && 32'(since_q[channel]) == LastAccept + 1;
-      live[channel] = note_gen_q[channel][seq] == gen_wb_q[channel] && !reseeded_q[channel];
-      expect_update[channel] = live[channel] && serve_hw_q[channel] && !serve_stop_q[channel] &&
-                               run_q[channel];
+      live[channel] = live_q[channel];
+      expect_update[channel] = live[channel] && serve_hw_q[channel] && !serve_stop_q[channel];
     end
   end
 
@@ -550,6 +579,7 @@ module svr_loop_formal
   logic [Channels-1:0] p_service_time;
   logic [Channels-1:0] p_record_time;
   logic                p_service_order;
+  logic                p_live_verdict;
   logic                p_update_owner;
   logic                p_record_order;
 
@@ -582,6 +612,7 @@ module svr_loop_formal
     p_service_order = !dump_report ||
                       (report_channel < 2'(Channels) && served_q[report_channel] != arrived_q[report_channel] &&
                        report_seq == served_q[report_channel]);
+    p_live_verdict = !dump_report || lock_out.live == live_expected;
     p_update_owner = !upd_take ||
                      (upd_channel < 2'(Channels) && upd.channel < ChannelW'(Channels) &&
                       serving_q[upd_channel] && updates_q[upd_channel] == '0 &&
@@ -602,6 +633,7 @@ module svr_loop_formal
   always_comb begin
     if (rst_n) begin
       a_service_order : assert (p_service_order);
+      a_live_verdict : assert (p_live_verdict);
       a_update_owner : assert (p_update_owner);
       a_update_time : assert (&p_update_time);
       a_no_stale : assert (&p_no_stale);
@@ -610,6 +642,7 @@ module svr_loop_formal
   end
 `else
   a_service_order : assert property (@(posedge clk) disable iff (!rst_n) p_service_order);
+  a_live_verdict : assert property (@(posedge clk) disable iff (!rst_n) p_live_verdict);
   a_update_owner : assert property (@(posedge clk) disable iff (!rst_n) p_update_owner);
   a_update_time : assert property (@(posedge clk) disable iff (!rst_n) &p_update_time);
   a_no_stale : assert property (@(posedge clk) disable iff (!rst_n) &p_no_stale);

@@ -4,14 +4,15 @@ module svr_loop_formal_tb;
 
   parameter int unsigned Cycles = 20000;
   parameter int unsigned DumpSpacing = 256;
-  parameter int unsigned AnyBound = 139;
-  parameter int unsigned RecordBound = 200;
+  parameter int unsigned AnyBound = 142;
+  parameter int unsigned RecordBound = 204;
 
   logic clk = 1'b0;
 
   logic          dump_in;
   logic [GenW-1:0] dump_gen_in;
   svr_dump_t     dump_data_in;
+  svr_dump_info_t dump_info_in;
   logic          seed_in;
   svr_reseed_t   seed_data_in;
   svr_lock_out_t lock_data_in;
@@ -33,6 +34,7 @@ module svr_loop_formal_tb;
     dump_in          <= $urandom_range(0, 3) == 0;
     dump_gen_in      <= ($urandom_range(0, 7) == 0) ? GenW'($urandom_range(0, 3)) : '0;
     dump_data_in     <= noise()[$bits(svr_dump_t)-1:0];
+    dump_info_in     <= noise()[$bits(svr_dump_info_t)-1:0];
     seed_in          <= $urandom_range(0, 63) == 0;
     seed_data_in     <= noise()[$bits(svr_reseed_t)-1:0];
     seed_data_in.hardware <= $urandom_range(0, 7) != 0;
@@ -59,6 +61,7 @@ module svr_loop_formal_tb;
       .dump_in         (dump_in),
       .dump_gen_in     (dump_gen_in),
       .dump_data_in    (dump_data_in),
+      .dump_info_in    (dump_info_in),
       .seed_in         (seed_in),
       .seed_data_in    (seed_data_in),
       .lock_data_in    (lock_data_in),

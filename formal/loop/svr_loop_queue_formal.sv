@@ -15,7 +15,7 @@ module svr_loop_queue_formal
   localparam svr_cfg_t Cfg = SvrCfgSmall;
   localparam int unsigned Channels = SlotsPerSample * Cfg.Engines;
   localparam int unsigned Interval = 8;
-  localparam int unsigned InFlight = 48;  // clocks a channel stays busy after the issue of its dump
+  localparam int unsigned InFlight = 50;  // clocks a channel stays busy after the issue of its dump
   localparam int unsigned MaxAhead = Channels - 1 + 8;  // other dumps and waiting reseeds
   localparam int unsigned SlackW = 8;
 
@@ -255,7 +255,9 @@ module svr_loop_queue_formal
         end else begin
           h_entry[offset] = entry_mask[index] && slot < 2'(Channels) && held_q[slot] &&
                             held_seeds_q[slot] == seeds_issued_q + seeds_ahead &&
-                            32'(slack_q[slot]) >= Interval * offset + 32'(wait_count) + 1;
+                            32'(slack_q[slot]) >= Interval * offset + 32'(wait_count) + 1 +
+                                                  32'(offset == 0 && wait_count == '0 &&
+                                                      !u_queue.head_ready_q);
           dumps_of[slot] = dumps_of[slot] + 1'b1;
         end
       end

@@ -1,6 +1,5 @@
 svr_loop_pkg.sv
 svr_loop_queue.sv
-svr_loop_mul.sv
 svr_loop_cordic.sv
 svr_loop_div.sv
 svr_loop_disc.sv

@@ -32,9 +32,7 @@ module svr_loop
     output logic                      dump_rd_valid_o,
     output logic       [ChannelW-1:0] dump_rd_channel_o,
     input  dump_t                     dump_rd_data_i,
-    /* verilator lint_off UNUSEDSIGNAL */
     input  dump_info_t                dump_info_i,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     // RESEEDS
     input  logic    reseed_valid_i,
@@ -170,18 +168,22 @@ module svr_loop
   end
 
   // PER-CHANNEL CONTROL
-  // A reseed takes effect on the control state when it is issued. Older
-  // dumps of the channel still in flight then fail the generation check at
-  // write-back, because the reseed's generation was recorded on arrival.
-  svr_loop_ctl_t ctl_q[Channels];
-  logic [GenW-1:0] gen_now_q[Channels];
-  logic [Channels-1:0] sum_bank_q;
-  logic [Channels-1:0] prev_bank_q;
-  logic [Channels-1:0] seeded_q;  // a reseed was issued after the dump in flight
+  // A reseed replaces the control state when it is issued. A dump is judged
+  // live once, against the control state it is issued with, and svr_lock
+  // gets the same verdict.
+  localparam int unsigned PendW = $clog2(ReseedSlots + 1);
+
+  svr_loop_ctl_t              ctl_q      [Channels];
+  logic          [  GenW-1:0] gen_now_q  [Channels];
+  logic          [ PendW-1:0] pending_q  [Channels];  // reseeds waiting in the queue
+  logic          [Channels-1:0] sum_bank_q;
+  logic          [Channels-1:0] prev_bank_q;
+  logic          [Channels-1:0] seeded_q;  // a reseed was issued after the dump in flight
 
   // ENTRY RECORDS, INDEXED BY TAG
   chan_t e_channel[Tags];
   svr_loop_ctl_t e_ctl[Tags];
+  logic e_clear[Tags];  // no reseed of the channel waited at the issue
   logic e_sum_bank[Tags];
   logic e_prev_bank[Tags];
   logic e_has_slot[Tags];
@@ -194,6 +196,8 @@ module svr_loop
   logic [CarrPhaseW-1:0] e_carr_in[Tags];
   logic [NumAccs-1:0][AccW-1:0] e_acc[Tags];
   logic [BlankCountW-1:0] e_blanked[Tags];
+  dump_info_t e_info[Tags];
+  logic e_live[Tags];
   svr_loop_lock_t e_lock[Tags];
   logic e_extend[Tags];
   logic e_run[Tags];
@@ -207,7 +211,7 @@ module svr_loop
   logic [ErrW-1:0] e_fll[Tags];
   logic [ErrW-1:0] e_dll[Tags];
   logic e_filter[Tags];
-  logic e_live[Tags];
+  logic e_sent[Tags];
   logic [CarrPhaseW-1:0] e_carr_word[Tags];
   logic [CodeFracW-1:0] e_code_word[Tags];
   logic [31:0] e_freq[Tags];
@@ -221,52 +225,73 @@ module svr_loop
 
   // DUMP DATA
   tag_t t_data;
+  logic data_live;
 
   assign t_data = tag_at_q[StData];
+  assign data_live = dump_rd_data_i.gen == e_ctl[t_data].gen && e_clear[t_data];
 
   // LOCK RESULT
+  // The result is registered as it arrives, and the coefficient set in use
+  // is chosen and copied in the next clock. The copy sits in one of four
+  // slots by tag, which is free again before the entry four tags later
+  // reaches this clock.
+  localparam int unsigned SnapW = 2;
+
   tag_t                 t_lock;
+  logic                 lock_valid_q;
+  svr_loop_lock_t       lock_q;
   svr_loop_lock_t       lock_now;
   logic                 lock_extend;
   logic                 lock_run;
   logic           [1:0] lock_set_use;
   svr_loop_coef_t       coef         [CoefSets];
-  logic                 four_q;
-  logic                 emlp_q;
+  svr_loop_coef_t       coef_snap_q  [1 << SnapW];
+  svr_loop_coef_t       coef_use;
 
-  assign t_lock = tag_at_q[StLockIn];
+  assign t_lock = tag_at_q[StSum];
 
-  always_comb begin
-    lock_now.phase_lock  = lock_i.phase_lock;
-    lock_now.code_lock   = lock_i.code_lock;
-    lock_now.bit_sync    = lock_i.bit_sync;
-    lock_now.sec_sync    = lock_i.sec_sync;
-    lock_now.cn0         = lock_i.cn0;
-    lock_now.epoch_index = lock_i.epoch_index;
-    lock_now.sec_chip    = lock_i.sec_chip;
-    lock_now.block_end   = lock_i.block_end;
-    lock_now.jumped      = lock_i.jumped;
-    if (!lock_valid_i) begin
-      lock_now = '0;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lock_valid_q <= 1'b0;
+    end else begin
+      lock_valid_q <= lock_valid_i;
     end
   end
+
+  always_ff @(posedge clk) begin
+    lock_q.phase_lock  <= lock_i.phase_lock;
+    lock_q.code_lock   <= lock_i.code_lock;
+    lock_q.bit_sync    <= lock_i.bit_sync;
+    lock_q.sec_sync    <= lock_i.sec_sync;
+    lock_q.cn0         <= lock_i.cn0;
+    lock_q.epoch_index <= lock_i.epoch_index;
+    lock_q.sec_chip    <= lock_i.sec_chip;
+    lock_q.block_end   <= lock_i.block_end;
+    lock_q.jumped      <= lock_i.jumped;
+  end
+
+  assign lock_now = lock_valid_q ? lock_q : '0;
 
   assign lock_extend = lock_now.bit_sync || lock_now.sec_sync;
   assign lock_run = !lock_extend || lock_now.block_end;
   assign lock_set_use = lock_extend ? coef[e_ctl[t_lock].coef_set].ctrl.sync_set :
                                       e_ctl[t_lock].coef_set;
+  assign coef_use = coef[lock_set_use];
 
   always_ff @(posedge clk) begin
-    if (dump_at_q[StLockIn]) begin
-      four_q <= coef[lock_set_use].ctrl.four_quadrant && lock_now.sec_sync;
-      emlp_q <= coef[lock_set_use].ctrl.emlp;
+    if (dump_at_q[StSum]) begin
+      coef_snap_q[t_lock[SnapW-1:0]] <= coef_use;
     end
   end
+
+  function automatic svr_loop_coef_t snap(input logic [SnapW-1:0] slot);
+    return coef_snap_q[slot];
+  endfunction
 
   // DISCRIMINATORS
   tag_t                     t_sum_read;
   tag_t                     t_prev_read;
-  tag_t                     t_norm;
+  tag_t                     t_pll_in;
   logic signed [  SumW-1:0] prompt_i;
   logic signed [  SumW-1:0] prompt_q;
   logic        [ShiftW-1:0] norm_shift;
@@ -275,8 +300,8 @@ module svr_loop
   loop_acc_t                lock_acc;
 
   assign t_sum_read  = tag_at_q[StSumRead];
-  assign t_prev_read = tag_at_q[StNormShift];
-  assign t_norm      = tag_at_q[StNorm];
+  assign t_prev_read = tag_at_q[StPrevRead];
+  assign t_pll_in    = tag_at_q[StPllIn];
   always_comb begin
     for (int unsigned value = 0; value < LoopVals; value++) begin
       lock_acc[value] = e_acc[t_lock][2*ArmE+value];
@@ -290,17 +315,17 @@ module svr_loop
       .rst_n            (rst_n),
       .sum_read_i       (dump_at_q[StSumRead]),
       .sum_read_addr_i  (bank_addr(e_sum_bank[t_sum_read], e_channel[t_sum_read])),
-      .sum_i            (dump_at_q[StLockIn]),
+      .sum_i            (dump_at_q[StSum]),
       .sum_write_addr_i (bank_addr(!e_sum_bank[t_lock], e_channel[t_lock])),
       .acc_i            (lock_acc),
       .extend_i         (lock_extend),
       .negate_i         (lock_extend && lock_now.sec_chip),
       .open_i           (lock_extend && e_ctl[t_lock].sum_open),
-      .prev_read_i      (dump_at_q[StNormShift]),
+      .prev_read_i      (dump_at_q[StPrevRead]),
       .prev_read_addr_i (bank_addr(e_prev_bank[t_prev_read], e_channel[t_prev_read])),
-      .prev_write_addr_i(bank_addr(!e_prev_bank[t_norm], e_channel[t_norm])),
-      .four_i           (four_q),
-      .emlp_i           (emlp_q),
+      .prev_write_addr_i(bank_addr(!e_prev_bank[t_pll_in], e_channel[t_pll_in])),
+      .four_i           (coef_use.ctrl.four_quadrant && lock_now.sec_sync),
+      .emlp_i           (coef_use.ctrl.emlp),
       .prompt_i_o       (prompt_i),
       .prompt_q_o       (prompt_q),
       .shift_o          (norm_shift),
@@ -309,20 +334,20 @@ module svr_loop
   );
 
   // FILTERS
-  // Coefficients are taken from the set in use in the clock that each
-  // product starts.
+  // Every gain comes from the entry's copy of its set.
   tag_t                         t_filter_read;
   tag_t                         t_fresh;
   tag_t                         t_write;
   logic signed [     CoefW-1:0] carr_coef;
-  logic signed [     CoefW-1:0] code_coef;
-  logic signed [     CoefW-1:0] aid_coef;
   logic        [CarrPhaseW-1:0] filter_carr;
   logic        [ CodeFracW-1:0] filter_code;
   logic        [          31:0] filter_freq;
   logic        [          31:0] filter_code_int;
+  chan_t                        wb_chan;
   logic                         live;
+  logic                         keep;
   logic                         filter_run;
+  logic                         send;
   logic                         state_write;
 
   assign t_filter_read = tag_at_q[StFilterRead];
@@ -331,33 +356,29 @@ module svr_loop
 
   always_comb begin
     carr_coef = '0;
-    code_coef = '0;
-    aid_coef  = coef[e_set[tag_at_q[StDll]]].aid_k;
     if (dump_at_q[StPll]) begin
-      carr_coef = coef[e_set[tag_at_q[StPll]]].pll_k1;
+      carr_coef = snap(tag_at_q[StPll][SnapW-1:0]).pll_k1;
     end else if (dump_at_q[StPll+1]) begin
-      carr_coef = coef[e_set[tag_at_q[StPll+1]]].pll_k2;
+      carr_coef = snap(tag_at_q[StPll+1][SnapW-1:0]).pll_k2;
     end else if (dump_at_q[StPll+2]) begin
-      carr_coef = coef[e_set[tag_at_q[StPll+2]]].pll_k3;
+      carr_coef = snap(tag_at_q[StPll+2][SnapW-1:0]).pll_k3;
     end else if (dump_at_q[StFll]) begin
-      carr_coef = coef[e_set[tag_at_q[StFll]]].fll_k1;
+      carr_coef = snap(tag_at_q[StFll][SnapW-1:0]).fll_k1;
     end else if (dump_at_q[StFll+1]) begin
-      carr_coef = coef[e_set[tag_at_q[StFll+1]]].fll_k2;
-    end
-    if (dump_at_q[StDll]) begin
-      code_coef = coef[e_set[tag_at_q[StDll]]].dll_k1;
-    end else if (dump_at_q[StDll+1]) begin
-      code_coef = coef[e_set[tag_at_q[StDll+1]]].dll_k2;
+      carr_coef = snap(tag_at_q[StFll+1][SnapW-1:0]).fll_k2;
     end
   end
 
-  // One verdict per dump, taken in the write-back clock: the dump's generation
-  // must equal that of the newest reseed to arrive. A dump that overtook its
-  // own reseed in the queue matches it, but was served with the state from
-  // before the reseed, so it fails as well.
-  assign live = e_gen[t_write] == gen_now_q[e_channel[t_write]] && !seeded_q[e_channel[t_write]];
+  // One verdict per dump, taken when its data arrive. A live dump writes its
+  // state unless a reseed of the channel was issued after it, because that
+  // reseed comes later in service order. A reseed issued in the write-back
+  // clock itself wins through the order of the assignments below.
+  assign wb_chan = e_channel[t_write];
+  assign live = e_live[t_write];
+  assign keep = !seeded_q[wb_chan];
   assign filter_run = e_run[t_write] && e_ctl[t_write].hardware && !e_ctl[t_write].stopped;
-  assign state_write = dump_at_q[StWrite] && live && filter_run;
+  assign send = dump_at_q[StWrite] && live && e_ctl[t_write].hardware && !e_ctl[t_write].stopped;
+  assign state_write = dump_at_q[StWrite] && live && keep;
 
   svr_loop_filter #(
       .Cfg(Cfg)
@@ -369,15 +390,16 @@ module svr_loop
       .fll_valid_i (e_ctl[tag_at_q[StFll]].prev_valid),
       .dll_i       (dll_err),
       .carr_coef_i (carr_coef),
-      .code_coef_i (code_coef),
-      .aid_coef_i  (aid_coef),
+      .dll_k1_i    (snap(tag_at_q[StDll][SnapW-1:0]).dll_k1),
+      .dll_k2_i    (snap(tag_at_q[StDll][SnapW-1:0]).dll_k2),
+      .aid_coef_i  (snap(tag_at_q[StPll+12][SnapW-1:0]).aid_k),
       .read_i      (dump_at_q[StFilterRead]),
       .read_addr_i (e_channel[t_filter_read]),
       .fresh_i     (e_ctl[t_fresh].fresh),
       .carr_in_i   (e_carr_in[t_fresh]),
       .code_in_i   (e_code_in[t_fresh]),
-      .write_i     (state_write),
-      .write_addr_i(e_channel[t_write]),
+      .write_i     (state_write && filter_run),
+      .write_addr_i(wb_chan),
       .carr_word_o (filter_carr),
       .code_word_o (filter_code),
       .freq_o      (filter_freq),
@@ -385,6 +407,9 @@ module svr_loop
   );
 
   // UPDATE PORT
+  // Every live dump of a channel in hardware mode that is not stopped sends
+  // one update. Where the filters did not run it carries the words the dump
+  // ran with.
   logic upd_valid_q;
   tag_t upd_tag_q;
   logic upd_wait_q;  // response still to come
@@ -403,15 +428,15 @@ module svr_loop
       if (upd_rsp_valid_i) begin
         upd_wait_q <= 1'b0;
       end
-      if (state_write) begin
+      if (send) begin
         upd_valid_q    <= 1'b1;
         upd_wait_q     <= 1'b1;
         upd_tag_q      <= t_write;
         upd_q          <= '0;
-        upd_q.channel  <= ChannelW'(e_channel[t_write]);
+        upd_q.channel  <= ChannelW'(wb_chan);
         upd_q.gen      <= e_gen[t_write];
-        upd_q.carr_inc <= filter_carr;
-        upd_q.code_inc <= filter_code;
+        upd_q.carr_inc <= filter_run ? filter_carr : e_carr_in[t_write];
+        upd_q.code_inc <= filter_run ? filter_code : e_code_in[t_write];
       end
     end
   end
@@ -420,11 +445,9 @@ module svr_loop
   assign upd_o       = upd_q;
 
   // CONTROL STATE AND ENTRY RECORDS
-  chan_t         wb_chan;
   svr_loop_ctl_t wb_ctl;
 
   always_comb begin
-    wb_chan           = e_channel[t_write];
     wb_ctl            = e_ctl[t_write];
     wb_ctl.dump_count = wb_ctl.dump_count + 1'b1;
     wb_ctl.sum_open   = e_extend[t_write] && !e_run[t_write];
@@ -440,10 +463,10 @@ module svr_loop
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int unsigned channel = 0; channel < Channels; channel++) begin
-        ctl_q[channel]         <= '0;
-        ctl_q[channel].stopped <= 1'b1;
-        ctl_q[channel].fresh   <= 1'b1;
-        gen_now_q[channel]     <= '0;
+        ctl_q[channel]       <= '0;
+        ctl_q[channel].fresh <= 1'b1;
+        gen_now_q[channel]   <= '0;
+        pending_q[channel]   <= '0;
       end
       busy_q      <= '0;
       sum_bank_q  <= '0;
@@ -453,12 +476,12 @@ module svr_loop
       // Write-back
       if (dump_at_q[StWrite]) begin
         busy_q[wb_chan] <= 1'b0;
-        if (live) begin
-          ctl_q[wb_chan]      <= wb_ctl;
-          sum_bank_q[wb_chan] <= !sum_bank_q[wb_chan];
-          if (e_run[t_write]) begin
-            prev_bank_q[wb_chan] <= !prev_bank_q[wb_chan];
-          end
+      end
+      if (state_write) begin
+        ctl_q[wb_chan]      <= wb_ctl;
+        sum_bank_q[wb_chan] <= !sum_bank_q[wb_chan];
+        if (e_run[t_write]) begin
+          prev_bank_q[wb_chan] <= !prev_bank_q[wb_chan];
         end
       end
 
@@ -469,6 +492,7 @@ module svr_loop
       end
       if (issue_seed) begin
         seeded_q[issue_chan]         <= 1'b1;
+        ctl_q[issue_chan].gen        <= issue_data.gen;
         ctl_q[issue_chan].hardware   <= issue_data.hardware;
         ctl_q[issue_chan].stopped    <= issue_data.stop;
         ctl_q[issue_chan].coef_set   <= issue_data.coef_set;
@@ -484,6 +508,17 @@ module svr_loop
       if (reseed_valid_i && reseed_ready_o) begin
         gen_now_q[seed_arrival] <= reseed_i.gen;
       end
+      for (int unsigned channel = 0; channel < Channels; channel++) begin
+        logic arrive;
+        logic leave;
+        arrive = reseed_valid_i && reseed_ready_o && seed_arrival == ChanW'(channel);
+        leave  = issue_seed && issue_chan == ChanW'(channel);
+        if (arrive && !leave) begin
+          pending_q[channel] <= pending_q[channel] + 1'b1;
+        end else if (leave && !arrive) begin
+          pending_q[channel] <= pending_q[channel] - 1'b1;
+        end
+      end
     end
   end
 
@@ -491,6 +526,7 @@ module svr_loop
     if (issue_dump) begin
       e_channel[next_tag_q]   <= issue_chan;
       e_ctl[next_tag_q]       <= ctl_q[issue_chan];
+      e_clear[next_tag_q]     <= pending_q[issue_chan] == '0;
       e_sum_bank[next_tag_q]  <= sum_bank_q[issue_chan];
       e_prev_bank[next_tag_q] <= prev_bank_q[issue_chan];
       e_has_slot[next_tag_q]  <= alloc_ok;
@@ -505,23 +541,25 @@ module svr_loop
       e_carr_in[t_data]   <= dump_rd_data_i.carr_inc;
       e_acc[t_data]       <= dump_rd_data_i.acc;
       e_blanked[t_data]   <= dump_rd_data_i.blanked;
+      e_info[t_data]      <= dump_info_i;
+      e_live[t_data]      <= data_live;
     end
-    if (dump_at_q[StLockIn]) begin
+    if (dump_at_q[StSum]) begin
       logic [8:0] epochs;
       epochs = (e_ctl[t_lock].sum_open ? {1'b0, e_ctl[t_lock].sum_count} : 9'd0) + 9'd1;
       e_lock[t_lock]   <= lock_now;
       e_extend[t_lock] <= lock_extend;
       e_run[t_lock]    <= lock_run;
       e_set[t_lock]    <= lock_set_use;
-      e_four[t_lock]   <= coef[lock_set_use].ctrl.four_quadrant && lock_now.sec_sync;
+      e_four[t_lock]   <= coef_use.ctrl.four_quadrant && lock_now.sec_sync;
       e_epochs[t_lock] <= !lock_extend ? 8'd1 : epochs[8] ? 8'hFF : epochs[7:0];
     end
-    if (dump_at_q[StNormLead]) begin
-      e_prompt_i[tag_at_q[StNormLead]] <= prompt_i;
-      e_prompt_q[tag_at_q[StNormLead]] <= prompt_q;
+    if (dump_at_q[StSum+1]) begin
+      e_prompt_i[tag_at_q[StSum+1]] <= prompt_i;
+      e_prompt_q[tag_at_q[StSum+1]] <= prompt_q;
     end
-    if (dump_at_q[StNormShift]) begin
-      e_shift[tag_at_q[StNormShift]] <= norm_shift;
+    if (dump_at_q[StShift]) begin
+      e_shift[tag_at_q[StShift]] <= norm_shift;
     end
     if (dump_at_q[StPll]) begin
       e_pll[tag_at_q[StPll]] <= angle;
@@ -533,8 +571,8 @@ module svr_loop
       e_dll[tag_at_q[StDll]] <= dll_err;
     end
     if (dump_at_q[StWrite]) begin
-      e_live[t_write]       <= live;
       e_filter[t_write]     <= filter_run;
+      e_sent[t_write]       <= send;
       e_carr_word[t_write]  <= filter_run ? filter_carr : '0;
       e_code_word[t_write]  <= filter_run ? filter_code : '0;
       e_freq[t_write]       <= filter_run ? filter_freq : '0;
@@ -549,7 +587,8 @@ module svr_loop
   end
 
   // LOCK PORT
-  // A dump goes to the lock unit as read, a reseed with its settings.
+  // A dump goes to the lock unit as read, with the loop's verdict, and a
+  // reseed with its settings.
   reseed_t seed_hold_q[StData];
 
   always_ff @(posedge clk) begin
@@ -567,6 +606,7 @@ module svr_loop
       lock_valid_o <= dump_at_q[StData] || seed_at_q[StData];
       lock_o       <= '0;
       if (dump_at_q[StData]) begin
+        lock_o.live     <= data_live;
         lock_o.channel  <= ChannelW'(e_channel[t_data]);
         lock_o.gen      <= dump_rd_data_i.gen;
         lock_o.lock_set <= e_ctl[t_data].lock_set;
@@ -583,9 +623,11 @@ module svr_loop
   end
 
   // RECORD ASSEMBLY
-  // The eight beats of a record are written in eight consecutive clocks
-  // once the update response is in. Entries are an interval apart, so the
-  // buffer's single write port is never asked twice in one clock.
+  // One beat of a record is formed per clock once the update response is
+  // in, and written a clock later. Entries are an interval apart, so the
+  // buffer's single write port is never asked twice in one clock. The slot
+  // is copied before the first beat, because the tag is taken again by a
+  // new entry before the last one.
   function automatic logic [RecBeatW-1:0] record_beat(input int unsigned beat, input tag_t tag);
     logic [3:0][31:0] words;
     /* verilator lint_off UNUSEDSIGNAL */  // the record shows only part of the control snapshot
@@ -608,10 +650,13 @@ module svr_loop
         words[0][25]    = lock.code_lock;
         words[0][26]    = lock.bit_sync;
         words[0][27]    = lock.sec_sync;
+        words[0][28]    = e_info[tag].stale_write;
         words[0][29]    = e_live[tag] && e_filter[tag];
         words[1][31:16] = e_live[tag] ? ctl.dump_count + 1'b1 : ctl.dump_count;
         words[2]        = e_sample[tag][31:0];
         words[3][15:0]  = e_sample[tag][47:32];
+        words[3][23:16] = e_info[tag].primary;
+        words[3][31:24] = e_info[tag].secondary;
       end
       1, 2, 3, 4: begin
         for (int unsigned lane = 0; lane < 4; lane++) begin
@@ -661,24 +706,55 @@ module svr_loop
   endfunction
 
   logic [DroppedW-1:0] dropped;
-  logic                rec_write;
-  logic [RecSlotW-1:0] rec_write_slot;
-  logic [   BeatW-1:0] rec_write_beat;
-  logic [RecBeatW-1:0] rec_write_data;
+  logic                rec_has_q;
+  logic [RecSlotW-1:0] rec_slot_q;
+  chan_t               rec_channel_q;
+  logic                rec_form;
+  logic [   BeatW-1:0] rec_form_beat;
+  logic [RecBeatW-1:0] rec_form_data;
+  logic                rec_write_q;
+  logic [RecSlotW-1:0] rec_write_slot_q;
+  logic [   BeatW-1:0] rec_write_beat_q;
+  logic [RecBeatW-1:0] rec_write_data_q;
+  logic                rec_drop_q;
+  logic                rec_commit_q;
+  chan_t               rec_done_channel_q;
 
   always_comb begin
-    rec_write      = 1'b0;
-    rec_write_slot = '0;
-    rec_write_beat = '0;
-    rec_write_data = '0;
+    rec_form      = 1'b0;
+    rec_form_beat = '0;
+    rec_form_data = '0;
     for (int unsigned beat = 0; beat < DumpRecBeats; beat++) begin
       if (dump_at_q[StRecord+beat]) begin
-        rec_write      = e_has_slot[tag_at_q[StRecord+beat]];
-        rec_write_slot = e_slot[tag_at_q[StRecord+beat]];
-        rec_write_beat = BeatW'(beat);
-        rec_write_data = record_beat(beat, tag_at_q[StRecord+beat]);
+        rec_form      = 1'b1;
+        rec_form_beat = BeatW'(beat);
+        rec_form_data = record_beat(beat, tag_at_q[StRecord+beat]);
       end
     end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rec_write_q  <= 1'b0;
+      rec_drop_q   <= 1'b0;
+      rec_commit_q <= 1'b0;
+    end else begin
+      rec_write_q  <= rec_form && rec_has_q;
+      rec_drop_q   <= issue_dump && !alloc_ok;
+      rec_commit_q <= dump_at_q[StLast-1] && rec_has_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (dump_at_q[StRecord-1]) begin
+      rec_has_q     <= e_has_slot[tag_at_q[StRecord-1]];
+      rec_slot_q    <= e_slot[tag_at_q[StRecord-1]];
+      rec_channel_q <= e_channel[tag_at_q[StRecord-1]];
+    end
+    rec_write_slot_q   <= rec_slot_q;
+    rec_done_channel_q <= rec_channel_q;
+    rec_write_beat_q <= rec_form_beat;
+    rec_write_data_q <= rec_form_data;
   end
 
   svr_loop_record #(
@@ -689,16 +765,18 @@ module svr_loop
       .alloc_i     (issue_dump),
       .alloc_ok_o  (alloc_ok),
       .alloc_slot_o(alloc_slot),
-      .commit_i    (dump_at_q[StLast] && e_has_slot[tag_at_q[StLast]]),
-      .write_i     (rec_write),
-      .write_slot_i(rec_write_slot),
-      .write_beat_i(rec_write_beat),
-      .write_data_i(rec_write_data),
+      .commit_i    (rec_commit_q),
+      .write_i     (rec_write_q),
+      .write_slot_i(rec_write_slot_q),
+      .write_beat_i(rec_write_beat_q),
+      .write_data_i(rec_write_data_q),
       .rec_valid_o (rec_valid_o),
       .rec_ready_i (rec_ready_i),
       .rec_beat_o  (rec_beat_o),
       .dropped_o   (dropped)
   );
+
+  assign rec_drop_o = RecDropW'(rec_drop_q);
 
   // REGISTERS AND VIEW
   logic                  view_write;
@@ -714,8 +792,8 @@ module svr_loop
     e_fll[t_view],
     e_pll[t_view],
     e_upd_sample[t_view],
-    e_code_word[t_view],
-    e_carr_word[t_view]
+    e_filter[t_view] ? e_code_word[t_view] : e_code_in[t_view],
+    e_filter[t_view] ? e_carr_word[t_view] : e_carr_in[t_view]
   };
 
   svr_loop_regs #(
@@ -784,7 +862,7 @@ module svr_loop
             change = change + 1;
           end
         end
-        if (dump_at_q[StLast] && 32'(e_channel[tag_at_q[StLast]]) == channel) begin
+        if (dump_at_q[StLast] && 32'(rec_done_channel_q) == channel) begin
           change = change - 1;
         end
         in_flight_q[channel] <= in_flight_q[channel] + change;
@@ -805,11 +883,11 @@ module svr_loop
 
   a_one_dump_per_channel :
   assert property (@(posedge clk) disable iff (!rst_n)
-    dump_at_q[StLast] |-> in_flight_q[e_channel[tag_at_q[StLast]]] >= 1)
+    dump_at_q[StLast] |-> in_flight_q[rec_done_channel_q] >= 1)
   else $error("record without a dump");
 
   a_update_not_lost :
-  assert property (@(posedge clk) disable iff (!rst_n) state_write |-> !upd_valid_q || upd_ready_i)
+  assert property (@(posedge clk) disable iff (!rst_n) send |-> !upd_valid_q || upd_ready_i)
   else $error("loop update overwritten before svr_corr took it");
 
   a_update_taken_in_slot :
@@ -818,12 +896,12 @@ module svr_loop
 
   a_update_answered :
   assert property (@(posedge clk) disable iff (!rst_n)
-    dump_at_q[StRecord] && e_live[tag_at_q[StRecord]] && e_filter[tag_at_q[StRecord]] |-> !upd_wait_q)
-  else $error("update response missing when the record was finished");
+    dump_at_q[StRecord] && e_sent[tag_at_q[StRecord]] |-> !upd_wait_q)
+  else $error("update response missing when the record was formed");
 
   a_lock_in_time :
   assert property (@(posedge clk) disable iff (!rst_n)
-    dump_at_q[StLockIn] |-> lock_valid_i && lock_i.channel == ChannelW'(e_channel[t_lock]))
+    dump_at_q[StLockIn] |-> lock_valid_i && lock_i.channel == ChannelW'(e_channel[tag_at_q[StLockIn]]))
   else $error("lock result missing or for another channel");
 
   a_lock_expected :
@@ -831,14 +909,10 @@ module svr_loop
     lock_valid_i |-> dump_at_q[StLockIn] || seed_at_q[StLockIn])
   else $error("lock result without a dump");
 
-  a_record_slot :
-  assert property (@(posedge clk) disable iff (!rst_n) issue_dump |-> alloc_ok)
-  else $error("dump record dropped for lack of room");
-
-  a_stale_at_reseed :
+  a_pending_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
-    dump_at_q[StWrite] && issue_seed && issue_chan == e_channel[t_write] |-> !live)
-  else $error("live write-back meets a reseed of its channel");
+    issue_seed |-> pending_q[issue_chan] != '0)
+  else $error("reseed issued that never arrived");
 
   a_upd_rsp_expected :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -846,7 +920,5 @@ module svr_loop
   else $error("update response without an update of that channel");
   /* verilator lint_on SYNCASYNCNET */
 `endif
-
-  assign rec_drop_o = '0;
 
 endmodule

@@ -10,7 +10,7 @@ module svr_loop_disc
     input logic clk,
     input logic rst_n,
 
-    // COHERENT SUM, READ ONE CLOCK AHEAD
+    // COHERENT SUM, RAM READ ONE CLOCK AHEAD
     input logic                          sum_read_i,
     input logic [   BankW-1:0]           sum_read_addr_i,
     input logic                          sum_i,
@@ -25,7 +25,7 @@ module svr_loop_disc
     input logic [BankW-1:0] prev_read_addr_i,
     input logic [BankW-1:0] prev_write_addr_i,
 
-    // MODES, HELD BY THE CALLER FROM THE SUM TO THE FLL INPUT
+    // MODES OF THE SET IN USE, WITH THE SUM
     input logic four_i,
     input logic emlp_i,
 
@@ -33,7 +33,7 @@ module svr_loop_disc
     output logic signed [  SumW-1:0] prompt_i_o,  // from the clock after the sum
     output logic signed [  SumW-1:0] prompt_q_o,
     output logic        [ShiftW-1:0] shift_o,     // from two clocks after the sum
-    output logic signed [  ErrW-1:0] angle_o,     // PLL, then FLL five clocks later
+    output logic signed [  ErrW-1:0] angle_o,     // PLL, then FLL six clocks later
     output logic signed [  ErrW-1:0] dll_o
 );
 
@@ -45,7 +45,7 @@ module svr_loop_disc
   localparam int unsigned Lanes = 4;
   localparam int unsigned SumWords = LoopVals * SumW;
   localparam int unsigned PrevWords = 2 * NormW;
-  localparam int unsigned LastLocal = StFllIn - StLockIn;  // 8
+  localparam int unsigned LastLocal = StFllIn - StSum;  // 9
 
   localparam logic signed [SumW:0] SumMax = (SumW + 1)'((64'd1 << (SumW - 1)) - 1);
   localparam logic signed [SumW:0] SumMin = -SumMax - 1;
@@ -79,6 +79,24 @@ module svr_loop_disc
       step_q <= '0;
     end else begin
       step_q <= {step_q[LastLocal-1:1], sum_i};
+    end
+  end
+
+  // MODES
+  // The PLL enters the CORDIC three clocks after the sum and the FLL nine,
+  // when the next entry has already replaced the modes, so the FLL keeps its
+  // own copy.
+  logic four_q;
+  logic four_fll_q;
+  logic emlp_q;
+
+  always_ff @(posedge clk) begin
+    if (sum_i) begin
+      four_q <= four_i;
+      emlp_q <= emlp_i;
+    end
+    if (step_q[LastLocal-1]) begin
+      four_fll_q <= four_q;
     end
   end
 
@@ -207,64 +225,60 @@ module svr_loop_disc
   assign prev_q = prev_bits[2*NormW-1:NormW];
 
   // PRODUCTS
-  // The lanes take the FLL products three clocks after the sum and the DLL
-  // products one clock later.
-  lane_t                      lane_a         [Lanes];
-  lane_t                      lane_b         [Lanes];
-  logic signed [MulProdW-1:0] lane_p         [Lanes];
-  lane_t                      early_late_i_q;
-  lane_t                      early_late_q_q;
+  // The lanes' operands are registered three clocks after the sum for the
+  // FLL and one clock later for the DLL. Products follow two clocks later.
+  lane_t                      lane_a_q       [Lanes];
+  lane_t                      lane_b_q       [Lanes];
+  logic        [MulProdW-1:0] lane_p         [Lanes];
+  lane_t                      early_late_i;
+  lane_t                      early_late_q;
+
+  assign early_late_i = MulW'(norm_q[ValEI]) - MulW'(norm_q[ValLI]);
+  assign early_late_q = MulW'(norm_q[ValEQ]) - MulW'(norm_q[ValLQ]);
 
   always_ff @(posedge clk) begin
     if (step_q[3]) begin
-      early_late_i_q <= MulW'(norm_q[ValEI]) - MulW'(norm_q[ValLI]);
-      early_late_q_q <= MulW'(norm_q[ValEQ]) - MulW'(norm_q[ValLQ]);
-    end
-  end
-
-  always_comb begin
-    for (int unsigned lane = 0; lane < Lanes; lane++) begin
-      lane_a[lane] = '0;
-      lane_b[lane] = '0;
-    end
-    if (step_q[3]) begin
-      lane_a[0] = MulW'(prev_i);
-      lane_b[0] = MulW'(norm_q[ValPI]);
-      lane_a[1] = MulW'(prev_q);
-      lane_b[1] = MulW'(norm_q[ValPQ]);
-      lane_a[2] = MulW'(prev_i);
-      lane_b[2] = MulW'(norm_q[ValPQ]);
-      lane_a[3] = MulW'(prev_q);
-      lane_b[3] = MulW'(norm_q[ValPI]);
-    end else if (emlp_i) begin
-      lane_a[0] = MulW'(norm_q[ValEI]);
-      lane_b[0] = MulW'(norm_q[ValEI]);
-      lane_a[1] = MulW'(norm_q[ValEQ]);
-      lane_b[1] = MulW'(norm_q[ValEQ]);
-      lane_a[2] = MulW'(norm_q[ValLI]);
-      lane_b[2] = MulW'(norm_q[ValLI]);
-      lane_a[3] = MulW'(norm_q[ValLQ]);
-      lane_b[3] = MulW'(norm_q[ValLQ]);
-    end else begin
-      lane_a[0] = early_late_i_q;
-      lane_b[0] = MulW'(norm_q[ValPI]);
-      lane_a[1] = early_late_q_q;
-      lane_b[1] = MulW'(norm_q[ValPQ]);
-      lane_a[2] = MulW'(norm_q[ValPI]);
-      lane_b[2] = MulW'(norm_q[ValPI]);
-      lane_a[3] = MulW'(norm_q[ValPQ]);
-      lane_b[3] = MulW'(norm_q[ValPQ]);
+      lane_a_q[0] <= MulW'(prev_i);
+      lane_b_q[0] <= MulW'(norm_q[ValPI]);
+      lane_a_q[1] <= MulW'(prev_q);
+      lane_b_q[1] <= MulW'(norm_q[ValPQ]);
+      lane_a_q[2] <= MulW'(prev_i);
+      lane_b_q[2] <= MulW'(norm_q[ValPQ]);
+      lane_a_q[3] <= MulW'(prev_q);
+      lane_b_q[3] <= MulW'(norm_q[ValPI]);
+    end else if (step_q[4]) begin
+      if (emlp_q) begin
+        lane_a_q[0] <= MulW'(norm_q[ValEI]);
+        lane_b_q[0] <= MulW'(norm_q[ValEI]);
+        lane_a_q[1] <= MulW'(norm_q[ValEQ]);
+        lane_b_q[1] <= MulW'(norm_q[ValEQ]);
+        lane_a_q[2] <= MulW'(norm_q[ValLI]);
+        lane_b_q[2] <= MulW'(norm_q[ValLI]);
+        lane_a_q[3] <= MulW'(norm_q[ValLQ]);
+        lane_b_q[3] <= MulW'(norm_q[ValLQ]);
+      end else begin
+        lane_a_q[0] <= early_late_i;
+        lane_b_q[0] <= MulW'(norm_q[ValPI]);
+        lane_a_q[1] <= early_late_q;
+        lane_b_q[1] <= MulW'(norm_q[ValPQ]);
+        lane_a_q[2] <= MulW'(norm_q[ValPI]);
+        lane_b_q[2] <= MulW'(norm_q[ValPI]);
+        lane_a_q[3] <= MulW'(norm_q[ValPQ]);
+        lane_b_q[3] <= MulW'(norm_q[ValPQ]);
+      end
     end
   end
 
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
-    svr_loop_mul #(
-        .AW(MulW),
-        .BW(MulW)
+    svr_mul #(
+        .AW    (MulW),
+        .BW    (MulW),
+        .Signed(1'b1),
+        .Slices(2)
     ) u_mul (
         .clk(clk),
-        .a_i(lane_a[lane]),
-        .b_i(lane_b[lane]),
+        .a_i(lane_a_q[lane]),
+        .b_i(lane_b_q[lane]),
         .p_o(lane_p[lane])
     );
   end
@@ -277,16 +291,16 @@ module svr_loop_disc
   norm_t                    fll_y_q;
 
   always_ff @(posedge clk) begin
-    if (step_q[5]) begin
-      dot_q   <= FllW'(lane_p[0]) + FllW'(lane_p[1]);
-      cross_q <= FllW'(lane_p[2]) - FllW'(lane_p[3]);
-    end
     if (step_q[6]) begin
+      dot_q   <= FllW'($signed(lane_p[0])) + FllW'($signed(lane_p[1]));
+      cross_q <= FllW'($signed(lane_p[2])) - FllW'($signed(lane_p[3]));
+    end
+    if (step_q[7]) begin
       logic [63:0] ored;
       ored = 64'(dot_q ^ {FllW{dot_q[FllW-1]}}) | 64'(cross_q ^ {FllW{cross_q[FllW-1]}});
       fll_shift_q <= norm_shift(lead_width(ored));
     end
-    if (step_q[7]) begin
+    if (step_q[8]) begin
       fll_x_q <= NormW'(dot_q >>> fll_shift_q);
       fll_y_q <= NormW'(cross_q >>> fll_shift_q);
     end
@@ -299,12 +313,12 @@ module svr_loop_disc
   logic        [DenW-1:0] den_q;
 
   always_ff @(posedge clk) begin
-    if (step_q[6]) begin
-      pair_a_q <= NumW'(lane_p[0]) + NumW'(lane_p[1]);
-      pair_b_q <= NumW'(lane_p[2]) + NumW'(lane_p[3]);
-    end
     if (step_q[7]) begin
-      if (emlp_i) begin
+      pair_a_q <= NumW'($signed(lane_p[0])) + NumW'($signed(lane_p[1]));
+      pair_b_q <= NumW'($signed(lane_p[2])) + NumW'($signed(lane_p[3]));
+    end
+    if (step_q[8]) begin
+      if (emlp_q) begin
         num_q <= pair_a_q - pair_b_q;
         den_q <= DenW'(pair_a_q + pair_b_q);
       end else begin
@@ -318,13 +332,17 @@ module svr_loop_disc
   norm_t cordic_x;
   norm_t cordic_y;
 
+  logic  cordic_four;
+
   always_comb begin
-    if (step_q[8]) begin
-      cordic_x = fll_x_q;
-      cordic_y = fll_y_q;
+    if (step_q[LastLocal]) begin
+      cordic_x    = fll_x_q;
+      cordic_y    = fll_y_q;
+      cordic_four = four_fll_q;
     end else begin
-      cordic_x = norm_q[ValPI];
-      cordic_y = norm_q[ValPQ];
+      cordic_x    = norm_q[ValPI];
+      cordic_y    = norm_q[ValPQ];
+      cordic_four = four_q;
     end
   end
 
@@ -332,7 +350,7 @@ module svr_loop_disc
       .clk    (clk),
       .x_i    (cordic_x),
       .y_i    (cordic_y),
-      .four_i (four_i),
+      .four_i (cordic_four),
       .angle_o(angle_o)
   );
 

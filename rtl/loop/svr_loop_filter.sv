@@ -14,12 +14,13 @@ module svr_loop_filter
     input logic start_i,  // PLL error at angle_i
 
     // OPERANDS, EACH VALID IN ITS OWN CLOCK
-    input logic signed [ ErrW-1:0] angle_i,      // PLL at the start, FLL five clocks later
+    input logic signed [ ErrW-1:0] angle_i,      // PLL at the start, FLL six clocks later
     input logic                    fll_valid_i,  // with the FLL error
-    input logic signed [ ErrW-1:0] dll_i,        // twelve clocks after the start
+    input logic signed [ ErrW-1:0] dll_i,        // thirteen clocks after the start
     input logic signed [CoefW-1:0] carr_coef_i,  // PLL K1, K2, K3, then FLL K1, K2
-    input logic signed [CoefW-1:0] code_coef_i,  // DLL K1, K2
-    input logic signed [CoefW-1:0] aid_coef_i,
+    input logic signed [CoefW-1:0] dll_k1_i,     // with the DLL error
+    input logic signed [CoefW-1:0] dll_k2_i,     // with the DLL error
+    input logic signed [CoefW-1:0] aid_coef_i,   // twelve clocks after the start
 
     // STATE
     input logic                  read_i,
@@ -30,14 +31,14 @@ module svr_loop_filter
     input logic                  write_i,
     input logic [     ChanW-1:0] write_addr_i,
 
-    // RESULTS, SIXTEEN CLOCKS AFTER THE START
+    // RESULTS, SEVENTEEN CLOCKS AFTER THE START
     output logic [CarrPhaseW-1:0] carr_word_o,
     output logic [ CodeFracW-1:0] code_word_o,
     output logic [          31:0] freq_o,       // carrier integrator at NCO scale
     output logic [          31:0] code_int_o    // code integrator at NCO scale
 );
 
-  localparam int unsigned Steps = StWrite - StPll;  // 16
+  localparam int unsigned Steps = StWrite - StPll;  // 17
   localparam int unsigned StateW = 3 * IntW + CarrPhaseW;
   localparam int unsigned EffW = CoefW + ErrW;
   localparam int unsigned AidW = 2 * CoefW;
@@ -76,29 +77,42 @@ module svr_loop_filter
   );
 
   // CARRIER PRODUCTS
-  logic signed [ErrW-1:0] pll_err_q;
-  logic signed [ErrW-1:0] fll_err_q;
-  logic signed [ErrW-1:0] carr_err;
-  logic signed [EffW-1:0] carr_prod;
+  // One multiplier serves the five carrier gains. Its operands are
+  // registered in steps 0 to 2 (PLL) and 6 to 7 (FLL), and each product
+  // arrives three clocks after its step.
+  logic signed [ ErrW-1:0] pll_err_q;
+  logic signed [ ErrW-1:0] fll_err_q;
+  logic signed [CoefW-1:0] carr_a_q;
+  logic signed [ ErrW-1:0] carr_b_q;
+  logic        [ EffW-1:0] carr_prod;
 
-  always_comb begin
-    carr_err = pll_err_q;
+  always_ff @(posedge clk) begin
     if (start_i) begin
-      carr_err = angle_i;
-    end else if (step_q[5]) begin
-      carr_err = fll_valid_i ? angle_i : '0;
+      pll_err_q <= angle_i;
+      carr_a_q  <= carr_coef_i;
+      carr_b_q  <= angle_i;
+    end else if (step_q[1] || step_q[2]) begin
+      carr_a_q <= carr_coef_i;
+      carr_b_q <= pll_err_q;
     end else if (step_q[6]) begin
-      carr_err = fll_err_q;
+      fll_err_q <= fll_valid_i ? angle_i : '0;
+      carr_a_q  <= carr_coef_i;
+      carr_b_q  <= fll_valid_i ? angle_i : '0;
+    end else if (step_q[7]) begin
+      carr_a_q <= carr_coef_i;
+      carr_b_q <= fll_err_q;
     end
   end
 
-  svr_loop_mul #(
-      .AW(CoefW),
-      .BW(ErrW)
+  svr_mul #(
+      .AW    (CoefW),
+      .BW    (ErrW),
+      .Signed(1'b1),
+      .Slices(2)
   ) u_carr_mul (
       .clk(clk),
-      .a_i(carr_coef_i),
-      .b_i(carr_err),
+      .a_i(carr_a_q),
+      .b_i(carr_b_q),
       .p_o(carr_prod)
   );
 
@@ -108,23 +122,17 @@ module svr_loop_filter
   int_t fll_f1_q;
 
   always_ff @(posedge clk) begin
-    if (start_i) begin
-      pll_err_q <= angle_i;
-    end
-    if (step_q[5]) begin
-      fll_err_q <= fll_valid_i ? angle_i : '0;
-    end
-    if (step_q[2]) begin
-      pll_p1_q <= IntW'(carr_prod);
-    end
     if (step_q[3]) begin
-      pll_p2_q <= IntW'(carr_prod);
+      pll_p1_q <= IntW'($signed(carr_prod));
     end
     if (step_q[4]) begin
-      pll_p3_q <= IntW'(carr_prod);
+      pll_p2_q <= IntW'($signed(carr_prod));
     end
-    if (step_q[7]) begin
-      fll_f1_q <= IntW'(carr_prod);
+    if (step_q[5]) begin
+      pll_p3_q <= IntW'($signed(carr_prod));
+    end
+    if (step_q[9]) begin
+      fll_f1_q <= IntW'($signed(carr_prod));
     end
   end
 
@@ -133,17 +141,15 @@ module svr_loop_filter
   // ran with and a zero rate.
   int_t                         rate_q;
   int_t                         freq_q;
-  int_t                         rate_new_q;
-  int_t                         freq_new_q;
   int_t                         code_q;
-  int_t                         code_held_q;
   logic        [CarrPhaseW-1:0] base_q;
-  logic        [CarrPhaseW-1:0] base_held_q;
+  int_t                         rate_new_q;
+  int_t                         freq_part_q;
+  int_t                         freq_new_q;
   logic        [CarrPhaseW-1:0] carr_word_q;
-  logic signed [CarrPhaseW-1:0] delta_q;
 
   always_ff @(posedge clk) begin
-    if (step_q[6]) begin
+    if (step_q[9]) begin
       if (fresh_i) begin
         rate_q <= '0;
         freq_q <= {carr_in_i, IntFracW'(0)};
@@ -156,70 +162,96 @@ module svr_loop_filter
         base_q <= state_rdata[3*IntW+:CarrPhaseW];
       end
     end
-    if (step_q[8]) begin
-      rate_new_q  <= rate_q + pll_p3_q + IntW'(carr_prod);
-      code_held_q <= code_q;
-    end
-    if (step_q[9]) begin
-      freq_new_q <= freq_q + rate_new_q + pll_p2_q + fll_f1_q;
-    end
     if (step_q[10]) begin
-      carr_word_q <= CarrPhaseW'((freq_new_q + pll_p1_q) >> IntFracW);
+      rate_new_q  <= rate_q + pll_p3_q + IntW'($signed(carr_prod));
+      freq_part_q <= freq_q + pll_p2_q + fll_f1_q;
     end
     if (step_q[11]) begin
-      delta_q     <= carr_word_q - base_q;
-      base_held_q <= base_q;
+      freq_new_q  <= freq_part_q + rate_new_q;
+      carr_word_q <= CarrPhaseW'((freq_part_q + rate_new_q + pll_p1_q) >> IntFracW);
     end
   end
 
   // CODE PRODUCTS
-  logic signed [     ErrW-1:0] dll_err_q;
-  logic signed [     EffW-1:0] code_prod;
+  // Both DLL gains multiply the error in the same clock, so that the code
+  // word is ready with the carrier word.
+  logic signed [     CoefW-1:0] dll_k1_q;
+  logic signed [     CoefW-1:0] dll_k2_q;
+  logic signed [      ErrW-1:0] dll_err_q;
+  logic        [      EffW-1:0] dll_p1;
+  logic        [      EffW-1:0] dll_p2;
+  logic signed [     CoefW-1:0] aid_a_q;
+  logic signed [CarrPhaseW-1:0] aid_b_q;
   /* verilator lint_off UNUSEDSIGNAL */  // the aiding product is kept modulo 2^60
-  logic signed [     AidW-1:0] aid_prod;
+  logic        [      AidW-1:0] aid_prod;
   /* verilator lint_on UNUSEDSIGNAL */
-  int_t                        dll_d1_q;
-  int_t                        aid_q;
-  int_t                        code_new_q;
-  logic        [CodeFracW-1:0] code_word_q;
 
-  svr_loop_mul #(
-      .AW(CoefW),
-      .BW(ErrW)
-  ) u_code_mul (
+  always_ff @(posedge clk) begin
+    if (step_q[12]) begin
+      aid_a_q <= aid_coef_i;
+      aid_b_q <= carr_word_q - base_q;
+    end
+    if (step_q[13]) begin
+      dll_k1_q  <= dll_k1_i;
+      dll_k2_q  <= dll_k2_i;
+      dll_err_q <= dll_i;
+    end
+  end
+
+  svr_mul #(
+      .AW    (CoefW),
+      .BW    (ErrW),
+      .Signed(1'b1),
+      .Slices(2)
+  ) u_dll1_mul (
       .clk(clk),
-      .a_i(code_coef_i),
-      .b_i(step_q[13] ? dll_err_q : dll_i),
-      .p_o(code_prod)
+      .a_i(dll_k1_q),
+      .b_i(dll_err_q),
+      .p_o(dll_p1)
   );
 
-  svr_loop_mul #(
-      .AW(CoefW),
-      .BW(CoefW)
+  svr_mul #(
+      .AW    (CoefW),
+      .BW    (ErrW),
+      .Signed(1'b1),
+      .Slices(2)
+  ) u_dll2_mul (
+      .clk(clk),
+      .a_i(dll_k2_q),
+      .b_i(dll_err_q),
+      .p_o(dll_p2)
+  );
+
+  svr_mul #(
+      .AW    (CoefW),
+      .BW    (CarrPhaseW),
+      .Signed(1'b1),
+      .Slices(4)
   ) u_aid_mul (
       .clk(clk),
-      .a_i(aid_coef_i),
-      .b_i(delta_q),
+      .a_i(aid_a_q),
+      .b_i(aid_b_q),
       .p_o(aid_prod)
   );
 
   // CODE INTEGRATOR
+  int_t                 code_aid_q;
+  int_t                 code_new_q;
+  logic [CodeFracW-1:0] code_word_q;
+
   always_ff @(posedge clk) begin
-    if (step_q[12]) begin
-      dll_err_q <= dll_i;
-    end
-    if (step_q[14]) begin
-      dll_d1_q <= IntW'(code_prod);
-      aid_q    <= IntW'(aid_prod);
-    end
     if (step_q[15]) begin
-      code_new_q  <= code_held_q + IntW'(code_prod);
-      code_word_q <= CodeFracW'((code_held_q + IntW'(code_prod) + dll_d1_q + aid_q) >> IntFracW);
+      code_aid_q <= code_q + IntW'(aid_prod);
+    end
+    if (step_q[16]) begin
+      code_new_q  <= code_q + IntW'($signed(dll_p2));
+      code_word_q <= CodeFracW'((code_aid_q + IntW'($signed(dll_p1)) + IntW'($signed(dll_p2))) >>
+                                IntFracW);
     end
   end
 
   // WRITE-BACK AND RESULTS
-  assign state_wdata = {base_held_q, code_new_q, freq_new_q, rate_new_q};
+  assign state_wdata = {base_q, code_new_q, freq_new_q, rate_new_q};
   assign carr_word_o = carr_word_q;
   assign code_word_o = code_word_q;
   assign freq_o      = freq_new_q[IntW-1:IntFracW];
@@ -233,7 +265,7 @@ module svr_loop_filter
   else $error("filter state written outside its clock");
 
   a_read_in_schedule :
-  assert property (@(posedge clk) disable iff (!rst_n) read_i |-> step_q[5])
+  assert property (@(posedge clk) disable iff (!rst_n) read_i |-> step_q[8])
   else $error("filter state read outside its clock");
   /* verilator lint_on SYNCASYNCNET */
 `endif

@@ -13,27 +13,28 @@ package svr_loop_pkg;
   // STAGES, IN CLOCKS AFTER THE ISSUE
   localparam int unsigned StData = 2;  // dump read data at the port
   localparam int unsigned StLockOut = 3;
-  localparam int unsigned StSumRead = 18;
-  localparam int unsigned StLockIn = StLockOut + LockLatency;  // 19
-  localparam int unsigned StNormLead = 20;
-  localparam int unsigned StNormShift = 21;
-  localparam int unsigned StNorm = 22;  // normalized arms, PLL into the CORDIC, FLL products
-  localparam int unsigned StFllIn = 27;  // FLL into the CORDIC, DLL into the divider
+  localparam int unsigned StLockIn = StLockOut + LockLatency;  // 19, lock result at the port
+  localparam int unsigned StSumRead = StLockIn;
+  localparam int unsigned StSum = StLockIn + 1;  // registered lock result, set in use, coherent sum
+  localparam int unsigned StShift = StSum + 2;  // normalization shift known
+  localparam int unsigned StPrevRead = StSum + 2;
+  localparam int unsigned StPllIn = StSum + 3;  // normalized arms, PLL into the CORDIC
+  localparam int unsigned StFllIn = StSum + 9;  // FLL into the CORDIC, DLL into the divider
   localparam int unsigned CordicLatency = 10;
   localparam int unsigned DivLatency = 17;
-  localparam int unsigned StPll = StNorm + CordicLatency;  // 32
-  localparam int unsigned StFll = StFllIn + CordicLatency;  // 37
-  localparam int unsigned StDll = StFllIn + DivLatency;  // 44
-  localparam int unsigned StFilterRead = 37;
-  localparam int unsigned StWrite = 48;  // generation check and every state write
-  localparam int unsigned StView = 55;
-  localparam int unsigned StRecord = 55;  // record beats 0 to 7, one a clock
-  localparam int unsigned StLast = StRecord + DumpRecBeats - 1;  // 62
+  localparam int unsigned StPll = StPllIn + CordicLatency;  // 33
+  localparam int unsigned StFll = StFllIn + CordicLatency;  // 39
+  localparam int unsigned StDll = StFllIn + DivLatency;  // 46
+  localparam int unsigned StFilterRead = StPll + 8;
+  localparam int unsigned StWrite = StPll + 17;  // 50, every state write
+  localparam int unsigned StView = StWrite + 7;  // update response in
+  localparam int unsigned StRecord = StView;  // record beats 0 to 7 formed, one a clock
+  localparam int unsigned StLast = StRecord + DumpRecBeats;  // 65, last beat written
 
   // ARITHMETIC
   localparam int unsigned SumW = 32;  // coherent sums, saturating
   localparam int unsigned NormW = 18;  // normalized arm values
-  localparam int unsigned ProdW = 2 * NormW + 1;  // products of one 19-bit and one 18-bit operand
+  localparam int unsigned ProdW = 2 * NormW + 1;  // sums of two products of 19-bit and 18-bit operands
   localparam int unsigned ErrW = 16;  // discriminator outputs
   localparam int unsigned CoefW = 32;
   localparam int unsigned IntW = 60;  // filter integrators
@@ -94,6 +95,7 @@ package svr_loop_pkg;
 
   // PER-CHANNEL CONTROL
   typedef struct packed {
+    logic [7:0]  gen;         // generation of the last reseed issued
     logic        hardware;
     logic        stopped;
     logic [1:0]  coef_set;

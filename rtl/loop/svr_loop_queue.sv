@@ -92,6 +92,10 @@ module svr_loop_queue
   assign reseed_ready_o = 32'(payload_level) < ReseedSlots;
 
   // HEAD
+  // The head's channel is decoded one clock ahead and held in registers, so
+  // the issue decision is a register compare and one busy bit. The head only
+  // changes at an issue or when the queue fills from empty, and both leave
+  // the decoded copy stale for exactly one clock.
   logic                  head_valid;
   logic                  head_reseed;
   logic [   Engines-1:0] head_mask;
@@ -99,6 +103,10 @@ module svr_loop_queue
   logic [   Engines-1:0] head_rest;
   logic [EngineIdxW-1:0] head_engine;
   logic [  ChannelW-1:0] head_channel;
+  logic                  head_ready_q;
+  logic                  head_reseed_q;
+  logic [  ChannelW-1:0] head_channel_q;
+  logic [   Engines-1:0] head_rest_q;
   logic                  head_blocked;
   logic [     WaitW-1:0] wait_q;
   logic                  issue;
@@ -126,14 +134,20 @@ module svr_loop_queue
     end
   end
 
-  assign head_blocked    = !head_reseed && busy_i[ChanW'(head_channel)];
-  assign issue           = head_valid && wait_q == '0 && !head_blocked;
-  assign pop             = issue && (head_reseed || head_rest == '0);
-  assign payload_pop     = issue && head_reseed;
+  always_ff @(posedge clk) begin
+    head_reseed_q  <= head_reseed;
+    head_channel_q <= head_channel;
+    head_rest_q    <= head_rest;
+  end
+
+  assign head_blocked    = !head_reseed_q && busy_i[ChanW'(head_channel_q)];
+  assign issue           = head_ready_q && wait_q == '0 && !head_blocked;
+  assign pop             = issue && (head_reseed_q || head_rest_q == '0);
+  assign payload_pop     = issue && head_reseed_q;
 
   assign issue_o         = issue;
-  assign issue_reseed_o  = head_reseed;
-  assign issue_channel_o = head_channel;
+  assign issue_reseed_o  = head_reseed_q;
+  assign issue_channel_o = head_channel_q;
   assign issue_data_o    = payload_head;
   assign empty_o         = !head_valid;
 
@@ -151,17 +165,19 @@ module svr_loop_queue
       slot_q[tail_q+IndexW'(push_group)] <= '0;
     end
     if (issue && !pop) begin
-      mask_q[head_q] <= head_rest;
+      mask_q[head_q] <= head_rest_q;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      head_q  <= '0;
-      tail_q  <= '0;
-      level_q <= '0;
-      wait_q  <= '0;
+      head_q       <= '0;
+      tail_q       <= '0;
+      level_q      <= '0;
+      wait_q       <= '0;
+      head_ready_q <= 1'b0;
     end else begin
+      head_ready_q <= head_valid && !issue;
       tail_q  <= tail_q + IndexW'(pushes);
       head_q  <= head_q + IndexW'(pop);
       level_q <= level_q + pushes - LevelW'(pop);

@@ -133,10 +133,6 @@ module svr_loop_record
   // ASSERTIONS
 `ifndef SYNTHESIS
   /* verilator lint_off SYNCASYNCNET */  // checks sample rst_n only to disable themselves
-  a_no_drop :
-  assert property (@(posedge clk) disable iff (!rst_n) alloc_i |-> alloc_ok_o)
-  else $error("dump record buffer full, record dropped");
-
   a_commit_reserved :
   assert property (@(posedge clk) disable iff (!rst_n) commit_i |-> committed_q != reserved_q)
   else $error("record committed without a reserved slot");

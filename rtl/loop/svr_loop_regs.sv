@@ -238,7 +238,9 @@ module svr_loop_regs
     logic          [ChanW-1:0] index;
     logic                      updated;
     logic                      judged;
+    /* verilator lint_off UNUSEDSIGNAL */  // the status shows the newest generation to arrive
     svr_loop_ctl_t             ctl;
+    /* verilator lint_on UNUSEDSIGNAL */
     index   = channel_q;
     ctl     = ctl_i[index];
     updated = update_seen_q[index];

@@ -10,9 +10,10 @@ module svr_loop_engine_stub
     input  svr_time_t      time_i,
     output svr_eng_event_t event_o[Engines],
 
-    input  logic                     dump_rd_valid_i,
-    input  logic      [ChannelW-1:0] dump_rd_channel_i,
-    output svr_dump_t                dump_rd_data_o,
+    input  logic                          dump_rd_valid_i,
+    input  logic           [ChannelW-1:0] dump_rd_channel_i,
+    output svr_dump_t                     dump_rd_data_o,
+    output svr_dump_info_t                dump_info_o,
 
     input  logic         upd_valid_i,
     output logic         upd_ready_o,
@@ -25,13 +26,16 @@ module svr_loop_engine_stub
   logic        [GenW-1:0] gen             [Channels];  // generation the NCO is running under
   bit                     full            [Channels];
   svr_dump_t              hold            [Channels];
+  svr_dump_info_t         hold_info       [Channels];
   svr_dump_t              pending         [Channels]                                         [$];
+  svr_dump_info_t         pending_info    [Channels]                                         [$];
   int unsigned            updates_written;
 
   // Queue a dump; it is written in the channel's next slot clock with the
   // holding register free.
-  function automatic void post(int unsigned channel, svr_dump_t dump);
+  function automatic void post(int unsigned channel, svr_dump_t dump, svr_dump_info_t info);
     pending[channel].push_back(dump);
+    pending_info[channel].push_back(info);
   endfunction
 
   initial begin
@@ -45,17 +49,21 @@ module svr_loop_engine_stub
   // DUMP READS AND EVENTS
   // A read takes the held dump and frees the register before a new dump of
   // the same edge is written. The data appears two clocks after the request.
-  svr_dump_t read_q[2];
+  svr_dump_t      read_q     [2];
+  svr_dump_info_t read_info_q[2];
 
   always @(posedge clk) begin
-    read_q[1] <= read_q[0];
-    read_q[0] <= '0;
+    read_q[1]      <= read_q[0];
+    read_q[0]      <= '0;
+    read_info_q[1] <= read_info_q[0];
+    read_info_q[0] <= '0;
     if (dump_rd_valid_i) begin
       if (!full[dump_rd_channel_i]) begin
         $error("engine stub: dump read of channel %0d with an empty holding register",
                dump_rd_channel_i);
       end
-      read_q[0] <= hold[dump_rd_channel_i];
+      read_q[0]      <= hold[dump_rd_channel_i];
+      read_info_q[0] <= hold_info[dump_rd_channel_i];
       full[dump_rd_channel_i] = 0;
     end
     for (int unsigned engine = 0; engine < Engines; engine++) begin
@@ -69,6 +77,7 @@ module svr_loop_engine_stub
         if (pending[channel].size() != 0) begin
           if (!full[channel]) begin
             hold[channel] = pending[channel].pop_front();
+            hold_info[channel] = pending_info[channel].pop_front();
             full[channel] = 1;
             event_o[engine].valid  <= 1'b1;
             event_o[engine].slot   <= SlotW'(channel % SlotsPerSample);
@@ -82,6 +91,7 @@ module svr_loop_engine_stub
   end
 
   assign dump_rd_data_o = read_q[1];
+  assign dump_info_o    = read_info_q[1];
 
   // UPDATES
   // Taken only in the channel's slot clock; answered three clocks later.

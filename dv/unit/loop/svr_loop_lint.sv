@@ -12,6 +12,7 @@ module svr_loop_lint
   logic dump_rd_valid;
   logic [ChannelW-1:0] dump_rd_channel;
   svr_dump_t dump_rd_data;
+  svr_dump_info_t dump_info;
   logic reseed_valid;
   logic reseed_ready;
   svr_reseed_t reseed;
@@ -29,6 +30,7 @@ module svr_loop_lint
   logic rec_valid;
   logic rec_ready;
   svr_rec_beat_t rec_beat;
+  logic [RecDropW-1:0] rec_drop;
   logic reg_req_valid;
   logic reg_req_ready;
   svr_reg_req_t reg_req;
@@ -47,6 +49,7 @@ module svr_loop_lint
   assign rst_n          = noise_q[1];
   assign time_now       = noise_q[2+:$bits(svr_time_t)];
   assign dump_rd_data   = noise_q[100+:$bits(svr_dump_t)];
+  assign dump_info      = noise_q[960+:$bits(svr_dump_info_t)];
   assign reseed_valid   = noise_q[3];
   assign reseed         = noise_q[800+:$bits(svr_reseed_t)];
   assign upd_ready      = noise_q[4];
@@ -74,6 +77,7 @@ module svr_loop_lint
       .dump_rd_valid_o  (dump_rd_valid),
       .dump_rd_channel_o(dump_rd_channel),
       .dump_rd_data_i   (dump_rd_data),
+      .dump_info_i      (dump_info),
       .reseed_valid_i   (reseed_valid),
       .reseed_ready_o   (reseed_ready),
       .reseed_i         (reseed),
@@ -91,6 +95,7 @@ module svr_loop_lint
       .rec_valid_o      (rec_valid),
       .rec_ready_i      (rec_ready),
       .rec_beat_o       (rec_beat),
+      .rec_drop_o       (rec_drop),
       .reg_req_valid_i  (reg_req_valid),
       .reg_req_ready_o  (reg_req_ready),
       .reg_req_i        (reg_req),
@@ -103,7 +108,7 @@ module svr_loop_lint
   /* verilator lint_off UNUSEDSIGNAL */
   logic observed;
   assign observed = ^{dump_rd_valid, dump_rd_channel, reseed_ready, upd_valid, upd, lock_in_valid,
-                      lock_in, sec_req, rec_valid, rec_beat, reg_req_ready, reg_rsp_valid, reg_rsp};
+                      lock_in, sec_req, rec_valid, rec_beat, rec_drop, reg_req_ready, reg_rsp_valid, reg_rsp};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

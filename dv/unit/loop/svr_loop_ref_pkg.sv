@@ -152,6 +152,7 @@ package svr_loop_ref_pkg;
 
   // PER-CHANNEL STATE
   typedef struct {
+    int gen;
     bit hardware;
     bit stopped;
     int coef_set;
@@ -181,7 +182,10 @@ package svr_loop_ref_pkg;
     int            channel;
     longint        issue;
     svr_dump_t     dump;
+    svr_dump_info_t info;
     ctl_t          ctl;
+    bit            clear;        // no reseed of the channel waited at the issue
+    bit            has_slot;     // a record slot was free at the issue
     svr_lock_out_t lock;
     bit            extend;
     bit            run;
@@ -202,6 +206,7 @@ package svr_loop_ref_pkg;
     longint        carr_word;
     longint        code_word;
     bit            live;
+    bit            keep;         // no reseed issued between issue and write-back
     bit            sent;
     bit            written;
     longint        upd_sample;
@@ -337,10 +342,13 @@ package svr_loop_ref_pkg;
     words[0][25]    = e.lock.code_lock;
     words[0][26]    = e.lock.bit_sync;
     words[0][27]    = e.lock.sec_sync;
+    words[0][28]    = e.info.stale_write;
     words[0][29]    = e.live && e.filter;
     words[1][31:16] = 16'(e.live ? e.ctl.dump_count + 1 : e.ctl.dump_count);
     words[2]        = e.dump.sample[31:0];
     words[3][15:0]  = e.dump.sample[47:32];
+    words[3][23:16] = e.info.primary;
+    words[3][31:24] = e.info.secondary;
     words[4]        = 32'(e.dump.blanked);
     for (int a = 0; a < 14; a++) words[5+a] = 32'(sext(longint'(e.dump.acc[a]), 26));
     words[19]        = e.dump.carr_inc;

@@ -8,8 +8,9 @@ module svr_loop_tb #(
   // engines, bands, FFT size and bus widths, in the order of svr_cfg_t
   localparam svr_cfg_t Cfg = '{Engines, 1, 13, 20, 32, 64, 4};
   localparam int unsigned Channels = SlotsPerSample * Engines;
-  localparam int unsigned IssueToWrite = 48;
-  localparam int unsigned IssueToLate = 55;
+  localparam int unsigned IssueToSum = 20;
+  localparam int unsigned IssueToWrite = 50;
+  localparam int unsigned IssueToLate = 57;
   localparam int unsigned LoneBound = 64;
   localparam int unsigned BurstBound = 512;
   localparam longint Watchdog = 4_000_000;
@@ -37,6 +38,7 @@ module svr_loop_tb #(
   logic                          dump_rd_valid;
   logic           [ChannelW-1:0] dump_rd_channel;
   svr_dump_t                     dump_rd_data;
+  svr_dump_info_t                dump_info;
   logic                          reseed_valid = 1'b0;
   logic                          reseed_ready;
   svr_reseed_t                   reseed_data = '0;
@@ -53,6 +55,7 @@ module svr_loop_tb #(
   logic                          rec_valid;
   logic                          rec_ready = 1'b0;
   svr_rec_beat_t                 rec_beat;
+  logic          [RecDropW-1:0]  rec_drop;
   logic                          reg_req_valid = 1'b0;
   logic                          reg_req_ready;
   svr_reg_req_t                  reg_req = '0;
@@ -70,6 +73,7 @@ module svr_loop_tb #(
       .dump_rd_valid_o  (dump_rd_valid),
       .dump_rd_channel_o(dump_rd_channel),
       .dump_rd_data_i   (dump_rd_data),
+      .dump_info_i      (dump_info),
       .reseed_valid_i   (reseed_valid),
       .reseed_ready_o   (reseed_ready),
       .reseed_i         (reseed_data),
@@ -87,6 +91,7 @@ module svr_loop_tb #(
       .rec_valid_o      (rec_valid),
       .rec_ready_i      (rec_ready),
       .rec_beat_o       (rec_beat),
+      .rec_drop_o       (rec_drop),
       .reg_req_valid_i  (reg_req_valid),
       .reg_req_ready_o  (reg_req_ready),
       .reg_req_i        (reg_req),
@@ -105,6 +110,7 @@ module svr_loop_tb #(
       .dump_rd_valid_i  (dump_rd_valid),
       .dump_rd_channel_i(dump_rd_channel),
       .dump_rd_data_o   (dump_rd_data),
+      .dump_info_o      (dump_info),
       .upd_valid_i      (upd_valid),
       .upd_ready_o      (upd_ready),
       .upd_i            (upd_data),
@@ -147,6 +153,7 @@ module svr_loop_tb #(
 
   chan_state_t chan[Channels];
   bit seeded_since[Channels];  // reseed issued after the channel's dump in flight
+  int pending_seeds[Channels];  // reseeds arrived and not yet issued
   item_t queue[$];
   entry_t flight[longint];  // dumps in flight by issue clock
   longint seed_issue[$];  // reseeds issued, for the lock port check
@@ -176,6 +183,10 @@ module svr_loop_tb #(
   int updates_seen = 0;
   int records_seen = 0;
   int records_expected = 0;
+  int records_dropped = 0;  // by the model
+  int drops_reported = 0;  // by rec_drop_o
+  bit sink_hold = 0;  // the record sink takes nothing
+  int held_allocs = 0;  // record slots taken while the sink holds
   int stale_records = 0;
   int software_records = 0;
   int filter_records = 0;
@@ -186,6 +197,7 @@ module svr_loop_tb #(
       chan[channel].ctl.stopped = 1;
       chan[channel].ctl.fresh = 1;
       chan[channel].busy_until = -1;
+      pending_seeds[channel] = 0;
       view_updated[channel] = 0;
       view_judged[channel] = 0;
     end
@@ -214,23 +226,25 @@ module svr_loop_tb #(
     if (flight.exists(issued_at)) begin
       entry_t e;
       e = flight[issued_at];
-      e.live = e.dump.gen == 8'(chan[e.channel].gen_now) && !seeded_since[e.channel];
-      if (e.live) begin
+      e.keep = !seeded_since[e.channel];
+      if (e.live && e.keep) begin
         write_back(e, chan[e.channel]);
+      end
+      if (e.live) begin
         view_judged[e.channel] = 1;
         view_pll[e.channel] = e.pll;
         view_fll[e.channel] = e.fll;
         view_dll[e.channel] = e.dll;
       end
-      e.sent = e.live && e.filter;
+      e.sent = e.live && e.ctl.hardware && !e.ctl.stopped;
       if (e.sent) begin
         expect_upd_t x;
         x.clock = cycle + 1;
         x.upd = '0;
         x.upd.channel = ChannelW'(e.channel);
         x.upd.gen = e.dump.gen;
-        x.upd.carr_inc = 32'(e.carr_word);
-        x.upd.code_inc = 32'(e.code_word);
+        x.upd.carr_inc = e.filter ? 32'(e.carr_word) : e.dump.carr_inc;
+        x.upd.code_inc = e.filter ? 32'(e.code_word) : e.dump.code_inc;
         expect_upd.push_back(x);
         pending_upd_issue = issued_at;
       end
@@ -245,26 +259,40 @@ module svr_loop_tb #(
       e = flight[issued_at];
       if (e.written) begin
         view_updated[e.channel] = 1;
-        view_carr[e.channel] = e.carr_word;
-        view_code[e.channel] = e.code_word;
+        view_carr[e.channel] = e.filter ? e.carr_word : longint'(e.dump.carr_inc);
+        view_code[e.channel] = e.filter ? e.code_word : longint'(e.dump.code_inc);
         view_sample[e.channel] = e.upd_sample;
       end
       stale_records += !e.live;
       software_records += !e.ctl.hardware;
       filter_records += e.live && e.filter;
       record(e, words);
-      expect_rec.push_back(words);
-      records_expected++;
+      if (e.has_slot) begin
+        expect_rec.push_back(words);
+        records_expected++;
+      end else begin
+        records_dropped++;
+      end
       flight.delete(issued_at);
     end
 
-    // Dump data arrives two clocks after the issue
+    // Dump data arrives two clocks after the issue and is judged at once
     issued_at = cycle - 2;
     if (flight.exists(issued_at)) begin
       entry_t e;
       e = flight[issued_at];
       e.dump = dump_rd_data;
+      e.info = dump_info;
+      e.live = int'(e.dump.gen) == e.ctl.gen && e.clear;
       e.lock = canned_lock(lock_input(e));
+      flight[issued_at] = e;
+    end
+
+    // The coefficient set in use is copied with the lock result
+    issued_at = cycle - IssueToSum;
+    if (flight.exists(issued_at)) begin
+      entry_t e;
+      e = flight[issued_at];
       evaluate(e, chan[e.channel]);
       flight[issued_at] = e;
     end
@@ -272,6 +300,7 @@ module svr_loop_tb #(
     check_issue();
     check_lock_port();
     check_update_port();
+    drops_reported += int'(rec_drop);
 
     // Arrivals
     for (int unsigned engine = 0; engine < Engines; engine++) begin
@@ -293,12 +322,30 @@ module svr_loop_tb #(
       item.arrival = cycle;
       queue.push_back(item);
       chan[item.channel].gen_now = int'(reseed_data.gen);
+      pending_seeds[item.channel]++;
+    end
+
+    // Coefficient writes are seen from the next clock
+    if (reg_req_valid && reg_req_ready && reg_req.write && reg_req.addr[19:8] == 12'h040 &&
+        reg_req.addr[5:2] <= 4'd8 && reg_req.addr[1:0] == 2'd0) begin
+      int set;
+      int word;
+      set  = int'(reg_req.addr[7:6]);
+      word = int'(reg_req.addr[5:2]);
+      if (word == 0) begin
+        coef_sets[set].emlp = reg_req.wdata[0];
+        coef_sets[set].four_quadrant = reg_req.wdata[1];
+        coef_sets[set].sync_set = int'(reg_req.wdata[5:4]);
+      end else begin
+        coef_sets[set].k[word-1] = longint'($signed(reg_req.wdata));
+      end
     end
   endfunction
 
   function automatic svr_lock_in_t lock_input(entry_t e);
     svr_lock_in_t value;
     value          = '0;
+    value.live     = e.live;
     value.channel  = ChannelW'(e.channel);
     value.gen      = e.dump.gen;
     value.lock_set = 2'(e.ctl.lock_set);
@@ -313,7 +360,7 @@ module svr_loop_tb #(
     bit    issue;
     item_t head;
     issue = 0;
-    if (queue.size() != 0 && cycle >= last_issue + 8) begin
+    if (queue.size() != 0 && cycle >= last_issue + 8 && queue[0].arrival + 2 <= cycle) begin
       head  = queue[0];
       issue = head.reseed || chan[head.channel].busy_until < cycle;
     end
@@ -336,6 +383,7 @@ module svr_loop_tb #(
     if (head.reseed) begin
       ctl_t ctl;
       ctl = '{default: 0};
+      ctl.gen      = int'(head.data.gen);
       ctl.hardware = head.data.hardware;
       ctl.stopped  = head.data.stop;
       ctl.coef_set = int'(head.data.coef_set);
@@ -343,6 +391,7 @@ module svr_loop_tb #(
       ctl.fresh    = 1;
       chan[head.channel].ctl = ctl;
       seeded_since[head.channel] = 1;
+      pending_seeds[head.channel]--;
       seed_issue.push_back(cycle);
       seed_data.push_back(head.data);
     end else begin
@@ -351,6 +400,9 @@ module svr_loop_tb #(
       e.channel = int'(head.channel);
       e.issue = cycle;
       e.ctl = chan[head.channel].ctl;
+      e.clear = pending_seeds[head.channel] == 0;
+      e.has_slot = !sink_hold || held_allocs < 32;
+      held_allocs += sink_hold;
       chan[head.channel].busy_until = cycle + IssueToWrite;
       seeded_since[head.channel] = 0;
       flight[cycle] = e;
@@ -454,11 +506,12 @@ module svr_loop_tb #(
 
   // Deepest use of the record buffer, in records
   int buffer_peak = 0;
+  bit measure_peak = 1;
 
   always @(posedge clk) begin
     int used;
     used = int'(6'(u_dut.u_record.reserved_q - u_dut.u_record.read_q));
-    if (used > buffer_peak) buffer_peak = used;
+    if (measure_peak && used > buffer_peak) buffer_peak = used;
   end
 
   // RECORD SINK
@@ -488,7 +541,9 @@ module svr_loop_tb #(
           stall_left = (stall_max > 0) ? $urandom_range(stall_max, 0) : 0;
         end
       end
-      if (stall_left > 0) begin
+      if (sink_hold) begin
+        rec_ready <= 1'b0;
+      end else if (stall_left > 0) begin
         stall_left--;
         rec_ready <= 1'b0;
       end else begin
@@ -596,7 +651,11 @@ module svr_loop_tb #(
   endfunction
 
   function automatic void post_dump(int unsigned channel);
-    u_engine.post(channel, make_dump(channel));
+    svr_dump_info_t info;
+    info.primary     = 8'($urandom);
+    info.secondary   = 8'($urandom);
+    info.stale_write = $urandom_range(3, 0) == 0;
+    u_engine.post(channel, make_dump(channel), info);
   endfunction
 
   task automatic idle(int unsigned clocks);
@@ -756,7 +815,7 @@ module svr_loop_tb #(
     u_engine.gen[channel] = GenW'(gen_of[channel]);
     post_dump(channel);
     idle(200);
-    // The engine moved on earlier_worst the loop heard of it
+    // The engine moved on before the loop heard of it
     u_engine.gen[channel] = GenW'((gen_of[channel] + 1) % 256);
     post_dump(channel);
     drain();
@@ -795,6 +854,73 @@ module svr_loop_tb #(
     idle(100);
     post_dump(channel);
     drain();
+  endtask
+
+  // The sink takes nothing while all channels dump, so the buffer fills and
+  // every record beyond its 32 slots is dropped and reported.
+  task automatic test_record_drop();
+    int dropped_before;
+    dropped_before = records_dropped;
+    measure_peak = 0;
+    sink_hold = 1;
+    held_allocs = 0;
+    idle(20);
+    for (int unsigned channel = 0; channel < Channels; channel++) begin
+      post_dump(channel);
+    end
+    idle(8 * Channels + 100);
+    if (records_dropped - dropped_before != (Channels > 32 ? Channels - 32 : 0)) begin
+      fail($sformatf("model dropped %0d records", records_dropped - dropped_before));
+    end
+    sink_hold = 0;
+    drain();
+    if (drops_reported != records_dropped) begin
+      fail($sformatf("%0d records dropped, %0d reported on rec_drop_o", records_dropped,
+                     drops_reported));
+    end
+    reg_expect(20'h04100, 32'(records_dropped), 0);
+    measure_peak = 1;
+  endtask
+
+  // Every gain of the set in use is rewritten while a dump runs its
+  // filters. The dump must use the set as it was when it was copied.
+  task automatic test_coef_race();
+    int unsigned channel;
+    channel = 3 % Channels;
+    lock_cfg[channel].mode  = 0;
+    lock_cfg[channel].block = 1;
+    start_channel(channel, 1, 1);
+    post_dump(channel);
+    drain();
+    post_dump(channel);
+    do @(posedge clk); while (!(dump_rd_valid && 32'(dump_rd_channel) == channel));
+    idle(IssueToSum + 1);
+    for (int word = 0; word < 8; word++) begin
+      reg_write(20'h04044 + 20'(word * 4), $urandom);
+    end
+    post_dump(channel);
+    drain();
+  endtask
+
+  // Dumps inside an extended block each send an update with the words
+  // they ran with.
+  task automatic test_extended();
+    int unsigned channel;
+    int          updates_before;
+    channel = 6 % Channels;
+    lock_cfg[channel].mode  = 1;
+    lock_cfg[channel].block = 4;
+    start_channel(channel, 1, 0);
+    updates_before = updates_seen;
+    repeat (8) begin
+      post_dump(channel);
+      idle(100);
+    end
+    drain();
+    if (updates_seen - updates_before != 8) begin
+      fail($sformatf("8 dumps in extended blocks gave %0d updates", updates_seen - updates_before));
+    end
+    lock_cfg[channel].mode = 0;
   endtask
 
   task automatic test_random(int unsigned rounds);
@@ -853,6 +979,15 @@ module svr_loop_tb #(
     test_name = "reseed then dump";
     $display("clock %0d: %s", cycle, test_name);
     test_reseed_then_dump();
+    test_name = "record drop";
+    $display("clock %0d: %s", cycle, test_name);
+    test_record_drop();
+    test_name = "coefficients during a dump";
+    $display("clock %0d: %s", cycle, test_name);
+    test_coef_race();
+    test_name = "extended block";
+    $display("clock %0d: %s", cycle, test_name);
+    test_extended();
     test_name = "random";
     $display("clock %0d: %s", cycle, test_name);
     test_random(40);
@@ -860,12 +995,13 @@ module svr_loop_tb #(
     $display("clock %0d: %s", cycle, test_name);
     check_views();
 
-    $display("updates %0d, records %0d of %0d expected, stale %0d, software %0d, filtered %0d",
-             updates_seen, records_seen, records_expected, stale_records, software_records,
-             filter_records);
+    $display("updates %0d, records %0d of %0d expected, %0d dropped, stale %0d, software %0d, filtered %0d",
+             updates_seen, records_seen, records_expected, records_dropped, stale_records,
+             software_records, filter_records);
     $display("worst lone latency %0d, worst latency %0d, record buffer peak %0d", worst_lone,
              worst_any, buffer_peak);
     if (records_seen != records_expected) fail("record count differs");
+    if (drops_reported != records_dropped) fail("dropped record count differs");
     if (errors == 0) begin
       $display("self-test PASSED");
     end else begin
