@@ -374,12 +374,14 @@ module svr_loop_formal
   logic q_spacing;
   logic q_dump;
   logic q_reseed;
+  logic q_select;
 
   always_comb begin
     q_spacing = !issue || !issued_once_q || since_issue_q == 3'd7;
     q_dump = !(issue && !issue_reseed) ||
              (u_loop.issue_channel < ChannelW'(Channels) && held_q[issue_channel] &&
               busy_count_q[issue_channel] == '0);
+    q_select = u_loop.issue_select == Channels'(1) << issue_channel;
     q_reseed = !(issue && issue_reseed) ||
                (seeds_taken_q != seeds_issued_q && u_loop.issue_channel == issue_data.channel &&
                 issue_data.channel < ChannelW'(Channels));
@@ -391,6 +393,7 @@ module svr_loop_formal
       q_issue_spacing : assume (q_spacing);
       q_issue_dump : assume (q_dump);
       q_issue_reseed : assume (q_reseed);
+      q_issue_select : assume (q_select);
     end else begin
       q_issue_reset : assume (!issue);
     end
@@ -399,6 +402,7 @@ module svr_loop_formal
   q_issue_spacing : assert property (@(posedge clk) disable iff (!rst_n) q_spacing);
   q_issue_dump : assert property (@(posedge clk) disable iff (!rst_n) q_dump);
   q_issue_reseed : assert property (@(posedge clk) disable iff (!rst_n) q_reseed);
+  q_issue_select : assert property (@(posedge clk) disable iff (!rst_n) q_select);
 `endif
 
   // REFERENCE STATE FROM THE PORTS

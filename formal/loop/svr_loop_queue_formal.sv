@@ -45,6 +45,7 @@ module svr_loop_queue_formal
   logic                          issue;
   logic                          issue_reseed;
   logic          [ChannelW-1:0]  issue_channel;
+  logic          [Channels-1:0]  issue_select;
   svr_reseed_t                   issue_data;
   logic                          empty;
 
@@ -61,6 +62,7 @@ module svr_loop_queue_formal
       .issue_o        (issue),
       .issue_reseed_o (issue_reseed),
       .issue_channel_o(issue_channel),
+      .issue_select_o (issue_select),
       .issue_data_o   (issue_data),
       .empty_o        (empty)
   );
@@ -256,8 +258,9 @@ module svr_loop_queue_formal
           h_entry[offset] = entry_mask[index] && slot < 2'(Channels) && held_q[slot] &&
                             held_seeds_q[slot] == seeds_issued_q + seeds_ahead &&
                             32'(slack_q[slot]) >= Interval * offset + 32'(wait_count) + 1 +
-                                                  32'(offset == 0 && wait_count == '0 &&
-                                                      !u_queue.head_ready_q);
+                                                  ((offset == 0 && wait_count == '0) ?
+                                                   32'(!u_queue.read_valid_q) +
+                                                   32'(!u_queue.head_ready_q) : 0);
           dumps_of[slot] = dumps_of[slot] + 1'b1;
         end
       end

@@ -100,6 +100,7 @@ module svr_loop
   logic                   issue;
   logic                   issue_reseed;
   logic    [ChannelW-1:0] issue_channel;
+  logic    [Channels-1:0] issue_select;
   reseed_t                issue_data;
   logic                   queue_empty;
   logic    [Channels-1:0] busy_q;
@@ -119,6 +120,7 @@ module svr_loop
       .issue_o        (issue),
       .issue_reseed_o (issue_reseed),
       .issue_channel_o(issue_channel),
+      .issue_select_o (issue_select),
       .issue_data_o   (issue_data),
       .empty_o        (queue_empty)
   );
@@ -230,57 +232,61 @@ module svr_loop
   assign t_data = tag_at_q[StData];
   assign data_live = dump_rd_data_i.gen == e_ctl[t_data].gen && e_clear[t_data];
 
-  // LOCK RESULT
-  // The result is registered as it arrives, and the coefficient set in use
-  // is chosen and copied in the next clock. The copy sits in one of four
-  // slots by tag, which is free again before the entry four tags later
-  // reaches this clock.
+  // LOCK RESULT AND COEFFICIENT SET
+  // The set in use is chosen with the lock result and copied whole in the
+  // next clock. The copy sits in one of four slots by tag, which is free
+  // again before the entry four tags later writes it.
   localparam int unsigned SnapW = 2;
 
-  tag_t                 t_lock;
-  logic                 lock_valid_q;
-  svr_loop_lock_t       lock_q;
-  svr_loop_lock_t       lock_now;
-  logic                 lock_extend;
-  logic                 lock_run;
-  logic           [1:0] lock_set_use;
-  svr_loop_coef_t       coef         [CoefSets];
-  svr_loop_coef_t       coef_snap_q  [1 << SnapW];
-  svr_loop_coef_t       coef_use;
+  tag_t                        t_lock;
+  tag_t                        t_copy;
+  svr_loop_lock_t              lock_now;
+  logic                        lock_extend;
+  logic                        lock_run;
+  logic           [       1:0] lock_set_use;
+  svr_loop_coef_t              coef         [CoefSets];
+  logic           [CoefSets-1:0] set_pick_q;  // set in use, one-hot
+  svr_loop_coef_t              coef_pick;
+  svr_loop_coef_t              coef_snap_q  [1 << SnapW];
 
   assign t_lock = tag_at_q[StSum];
+  assign t_copy = tag_at_q[StCopy];
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      lock_valid_q <= 1'b0;
-    end else begin
-      lock_valid_q <= lock_valid_i;
+  always_comb begin
+    lock_now.phase_lock  = lock_i.phase_lock;
+    lock_now.code_lock   = lock_i.code_lock;
+    lock_now.bit_sync    = lock_i.bit_sync;
+    lock_now.sec_sync    = lock_i.sec_sync;
+    lock_now.cn0         = lock_i.cn0;
+    lock_now.epoch_index = lock_i.epoch_index;
+    lock_now.sec_chip    = lock_i.sec_chip;
+    lock_now.block_end   = lock_i.block_end;
+    lock_now.jumped      = lock_i.jumped;
+    if (!lock_valid_i) begin
+      lock_now = '0;
     end
   end
-
-  always_ff @(posedge clk) begin
-    lock_q.phase_lock  <= lock_i.phase_lock;
-    lock_q.code_lock   <= lock_i.code_lock;
-    lock_q.bit_sync    <= lock_i.bit_sync;
-    lock_q.sec_sync    <= lock_i.sec_sync;
-    lock_q.cn0         <= lock_i.cn0;
-    lock_q.epoch_index <= lock_i.epoch_index;
-    lock_q.sec_chip    <= lock_i.sec_chip;
-    lock_q.block_end   <= lock_i.block_end;
-    lock_q.jumped      <= lock_i.jumped;
-  end
-
-  assign lock_now = lock_valid_q ? lock_q : '0;
-
   assign lock_extend = lock_now.bit_sync || lock_now.sec_sync;
   assign lock_run = !lock_extend || lock_now.block_end;
   assign lock_set_use = lock_extend ? coef[e_ctl[t_lock].coef_set].ctrl.sync_set :
                                       e_ctl[t_lock].coef_set;
-  assign coef_use = coef[lock_set_use];
 
   always_ff @(posedge clk) begin
-    if (dump_at_q[StSum]) begin
-      coef_snap_q[t_lock[SnapW-1:0]] <= coef_use;
+    for (int unsigned set = 0; set < CoefSets; set++) begin
+      set_pick_q[set] <= lock_set_use == 2'(set);
+    end
+  end
+
+  always_comb begin
+    coef_pick = '0;
+    for (int unsigned set = 0; set < CoefSets; set++) begin
+      coef_pick = coef_pick | (set_pick_q[set] ? coef[set] : '0);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (dump_at_q[StCopy]) begin
+      coef_snap_q[t_copy[SnapW-1:0]] <= coef_pick;
     end
   end
 
@@ -289,22 +295,34 @@ module svr_loop
   endfunction
 
   // DISCRIMINATORS
+  // The six arms are read ahead of the sum, in two clocks to spread the
+  // load of the tag registers.
   tag_t                     t_sum_read;
   tag_t                     t_prev_read;
   tag_t                     t_pll_in;
+  tag_t                     t_modes;
   logic signed [  SumW-1:0] prompt_i;
   logic signed [  SumW-1:0] prompt_q;
   logic        [ShiftW-1:0] norm_shift;
   logic signed [  ErrW-1:0] angle;
   logic signed [  ErrW-1:0] dll_err;
-  loop_acc_t                lock_acc;
+  loop_acc_t                lock_acc_q;
 
   assign t_sum_read  = tag_at_q[StSumRead];
   assign t_prev_read = tag_at_q[StPrevRead];
   assign t_pll_in    = tag_at_q[StPllIn];
-  always_comb begin
-    for (int unsigned value = 0; value < LoopVals; value++) begin
-      lock_acc[value] = e_acc[t_lock][2*ArmE+value];
+  assign t_modes     = tag_at_q[StPrompt];
+
+  always_ff @(posedge clk) begin
+    if (dump_at_q[StSum-2]) begin
+      for (int unsigned value = 0; value < 4; value++) begin
+        lock_acc_q[value] <= e_acc[tag_at_q[StSum-2]][2*ArmE+value];
+      end
+    end
+    if (dump_at_q[StSum-1]) begin
+      for (int unsigned value = 4; value < LoopVals; value++) begin
+        lock_acc_q[value] <= e_acc[tag_at_q[StSum-1]][2*ArmE+value];
+      end
     end
   end
 
@@ -317,15 +335,15 @@ module svr_loop
       .sum_read_addr_i  (bank_addr(e_sum_bank[t_sum_read], e_channel[t_sum_read])),
       .sum_i            (dump_at_q[StSum]),
       .sum_write_addr_i (bank_addr(!e_sum_bank[t_lock], e_channel[t_lock])),
-      .acc_i            (lock_acc),
+      .acc_i            (lock_acc_q),
       .extend_i         (lock_extend),
       .negate_i         (lock_extend && lock_now.sec_chip),
       .open_i           (lock_extend && e_ctl[t_lock].sum_open),
       .prev_read_i      (dump_at_q[StPrevRead]),
       .prev_read_addr_i (bank_addr(e_prev_bank[t_prev_read], e_channel[t_prev_read])),
       .prev_write_addr_i(bank_addr(!e_prev_bank[t_pll_in], e_channel[t_pll_in])),
-      .four_i           (coef_use.ctrl.four_quadrant && lock_now.sec_sync),
-      .emlp_i           (coef_use.ctrl.emlp),
+      .four_i           (e_four[t_modes]),
+      .emlp_i           (snap(t_modes[SnapW-1:0]).ctrl.emlp),
       .prompt_i_o       (prompt_i),
       .prompt_q_o       (prompt_q),
       .shift_o          (norm_shift),
@@ -338,14 +356,11 @@ module svr_loop
   tag_t                         t_filter_read;
   tag_t                         t_fresh;
   tag_t                         t_write;
-  logic signed [     CoefW-1:0] carr_coef;
+  logic signed [     CoefW-1:0] pll_coef;
   logic        [CarrPhaseW-1:0] filter_carr;
   logic        [ CodeFracW-1:0] filter_code;
   logic        [          31:0] filter_freq;
   logic        [          31:0] filter_code_int;
-  chan_t                        wb_chan;
-  logic                         live;
-  logic                         keep;
   logic                         filter_run;
   logic                         send;
   logic                         state_write;
@@ -355,17 +370,51 @@ module svr_loop
   assign t_write       = tag_at_q[StWrite];
 
   always_comb begin
-    carr_coef = '0;
+    pll_coef = '0;
     if (dump_at_q[StPll]) begin
-      carr_coef = snap(tag_at_q[StPll][SnapW-1:0]).pll_k1;
+      pll_coef = snap(tag_at_q[StPll][SnapW-1:0]).pll_k1;
     end else if (dump_at_q[StPll+1]) begin
-      carr_coef = snap(tag_at_q[StPll+1][SnapW-1:0]).pll_k2;
+      pll_coef = snap(tag_at_q[StPll+1][SnapW-1:0]).pll_k2;
     end else if (dump_at_q[StPll+2]) begin
-      carr_coef = snap(tag_at_q[StPll+2][SnapW-1:0]).pll_k3;
-    end else if (dump_at_q[StFll]) begin
-      carr_coef = snap(tag_at_q[StFll][SnapW-1:0]).fll_k1;
-    end else if (dump_at_q[StFll+1]) begin
-      carr_coef = snap(tag_at_q[StFll+1][SnapW-1:0]).fll_k2;
+      pll_coef = snap(tag_at_q[StPll+2][SnapW-1:0]).pll_k3;
+    end
+  end
+
+  // WRITE-BACK OPERANDS
+  // The entry's fields are read from the tag arrays in the two clocks before
+  // the write-back.
+  chan_t                        w_chan_q;
+  logic                         w_live_q;
+  logic                         w_run_q;
+  logic                         w_active_q;  // hardware mode and not stopped
+  svr_loop_ctl_t                w_ctl_q;     // control state after this dump
+  logic        [      GenW-1:0] w_gen_q;
+  logic        [CarrPhaseW-1:0] w_carr_in_q;
+  logic        [ CodeFracW-1:0] w_code_in_q;
+
+  always_ff @(posedge clk) begin
+    if (dump_at_q[StWrite-2]) begin
+      w_gen_q     <= e_gen[tag_at_q[StWrite-2]];
+      w_carr_in_q <= e_carr_in[tag_at_q[StWrite-2]];
+      w_code_in_q <= e_code_in[tag_at_q[StWrite-2]];
+    end
+    if (dump_at_q[StWrite-1]) begin
+      tag_t tag;
+      tag = tag_at_q[StWrite-1];
+      w_chan_q           <= e_channel[tag];
+      w_live_q           <= e_live[tag];
+      w_run_q            <= e_run[tag];
+      w_active_q         <= e_ctl[tag].hardware && !e_ctl[tag].stopped;
+      w_ctl_q            <= e_ctl[tag];
+      w_ctl_q.dump_count <= e_ctl[tag].dump_count + 1'b1;
+      w_ctl_q.sum_open   <= e_extend[tag] && !e_run[tag];
+      w_ctl_q.sum_count  <= (e_extend[tag] && !e_run[tag]) ? e_epochs[tag] : '0;
+      if (e_run[tag]) begin
+        w_ctl_q.prev_valid <= 1'b1;
+      end
+      if (e_run[tag] && e_ctl[tag].hardware && !e_ctl[tag].stopped) begin
+        w_ctl_q.fresh <= 1'b0;
+      end
     end
   end
 
@@ -373,12 +422,9 @@ module svr_loop
   // state unless a reseed of the channel was issued after it, because that
   // reseed comes later in service order. A reseed issued in the write-back
   // clock itself wins through the order of the assignments below.
-  assign wb_chan = e_channel[t_write];
-  assign live = e_live[t_write];
-  assign keep = !seeded_q[wb_chan];
-  assign filter_run = e_run[t_write] && e_ctl[t_write].hardware && !e_ctl[t_write].stopped;
-  assign send = dump_at_q[StWrite] && live && e_ctl[t_write].hardware && !e_ctl[t_write].stopped;
-  assign state_write = dump_at_q[StWrite] && live && keep;
+  assign filter_run = w_run_q && w_active_q;
+  assign send = dump_at_q[StWrite] && w_live_q && w_active_q;
+  assign state_write = dump_at_q[StWrite] && w_live_q && !seeded_q[w_chan_q];
 
   svr_loop_filter #(
       .Cfg(Cfg)
@@ -389,17 +435,19 @@ module svr_loop
       .angle_i     (angle),
       .fll_valid_i (e_ctl[tag_at_q[StFll]].prev_valid),
       .dll_i       (dll_err),
-      .carr_coef_i (carr_coef),
+      .pll_coef_i  (pll_coef),
+      .fll_k1_i    (snap(tag_at_q[StFll][SnapW-1:0]).fll_k1),
+      .fll_k2_i    (snap(tag_at_q[StFll][SnapW-1:0]).fll_k2),
       .dll_k1_i    (snap(tag_at_q[StDll][SnapW-1:0]).dll_k1),
       .dll_k2_i    (snap(tag_at_q[StDll][SnapW-1:0]).dll_k2),
-      .aid_coef_i  (snap(tag_at_q[StPll+12][SnapW-1:0]).aid_k),
+      .aid_coef_i  (snap(tag_at_q[StAid][SnapW-1:0]).aid_k),
       .read_i      (dump_at_q[StFilterRead]),
       .read_addr_i (e_channel[t_filter_read]),
       .fresh_i     (e_ctl[t_fresh].fresh),
       .carr_in_i   (e_carr_in[t_fresh]),
       .code_in_i   (e_code_in[t_fresh]),
       .write_i     (state_write && filter_run),
-      .write_addr_i(wb_chan),
+      .write_addr_i(w_chan_q),
       .carr_word_o (filter_carr),
       .code_word_o (filter_code),
       .freq_o      (filter_freq),
@@ -433,10 +481,10 @@ module svr_loop
         upd_wait_q     <= 1'b1;
         upd_tag_q      <= t_write;
         upd_q          <= '0;
-        upd_q.channel  <= ChannelW'(wb_chan);
-        upd_q.gen      <= e_gen[t_write];
-        upd_q.carr_inc <= filter_run ? filter_carr : e_carr_in[t_write];
-        upd_q.code_inc <= filter_run ? filter_code : e_code_in[t_write];
+        upd_q.channel  <= ChannelW'(w_chan_q);
+        upd_q.gen      <= w_gen_q;
+        upd_q.carr_inc <= filter_run ? filter_carr : w_carr_in_q;
+        upd_q.code_inc <= filter_run ? filter_code : w_code_in_q;
       end
     end
   end
@@ -445,20 +493,6 @@ module svr_loop
   assign upd_o       = upd_q;
 
   // CONTROL STATE AND ENTRY RECORDS
-  svr_loop_ctl_t wb_ctl;
-
-  always_comb begin
-    wb_ctl            = e_ctl[t_write];
-    wb_ctl.dump_count = wb_ctl.dump_count + 1'b1;
-    wb_ctl.sum_open   = e_extend[t_write] && !e_run[t_write];
-    wb_ctl.sum_count  = wb_ctl.sum_open ? e_epochs[t_write] : '0;
-    if (e_run[t_write]) begin
-      wb_ctl.prev_valid = 1'b1;
-    end
-    if (filter_run) begin
-      wb_ctl.fresh = 1'b0;
-    end
-  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -475,13 +509,13 @@ module svr_loop
     end else begin
       // Write-back
       if (dump_at_q[StWrite]) begin
-        busy_q[wb_chan] <= 1'b0;
+        busy_q[w_chan_q] <= 1'b0;
       end
       if (state_write) begin
-        ctl_q[wb_chan]      <= wb_ctl;
-        sum_bank_q[wb_chan] <= !sum_bank_q[wb_chan];
-        if (e_run[t_write]) begin
-          prev_bank_q[wb_chan] <= !prev_bank_q[wb_chan];
+        ctl_q[w_chan_q]      <= w_ctl_q;
+        sum_bank_q[w_chan_q] <= !sum_bank_q[w_chan_q];
+        if (w_run_q) begin
+          prev_bank_q[w_chan_q] <= !prev_bank_q[w_chan_q];
         end
       end
 
@@ -522,13 +556,35 @@ module svr_loop
     end
   end
 
+  // The channel's state is picked by the one-hot head select, which keeps
+  // the load on each select register to one channel's bits.
+  svr_loop_ctl_t pick_ctl;
+  logic          pick_clear;
+  logic          pick_sum_bank;
+  logic          pick_prev_bank;
+
+  always_comb begin
+    pick_ctl       = '0;
+    pick_clear     = 1'b0;
+    pick_sum_bank  = 1'b0;
+    pick_prev_bank = 1'b0;
+    for (int unsigned channel = 0; channel < Channels; channel++) begin
+      if (issue_select[channel]) begin
+        pick_ctl       = pick_ctl | ctl_q[channel];
+        pick_clear     = pick_clear | (pending_q[channel] == '0);
+        pick_sum_bank  = pick_sum_bank | sum_bank_q[channel];
+        pick_prev_bank = pick_prev_bank | prev_bank_q[channel];
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (issue_dump) begin
       e_channel[next_tag_q]   <= issue_chan;
-      e_ctl[next_tag_q]       <= ctl_q[issue_chan];
-      e_clear[next_tag_q]     <= pending_q[issue_chan] == '0;
-      e_sum_bank[next_tag_q]  <= sum_bank_q[issue_chan];
-      e_prev_bank[next_tag_q] <= prev_bank_q[issue_chan];
+      e_ctl[next_tag_q]       <= pick_ctl;
+      e_clear[next_tag_q]     <= pick_clear;
+      e_sum_bank[next_tag_q]  <= pick_sum_bank;
+      e_prev_bank[next_tag_q] <= pick_prev_bank;
       e_has_slot[next_tag_q]  <= alloc_ok;
       e_slot[next_tag_q]      <= alloc_slot;
     end
@@ -551,15 +607,17 @@ module svr_loop
       e_extend[t_lock] <= lock_extend;
       e_run[t_lock]    <= lock_run;
       e_set[t_lock]    <= lock_set_use;
-      e_four[t_lock]   <= coef_use.ctrl.four_quadrant && lock_now.sec_sync;
       e_epochs[t_lock] <= !lock_extend ? 8'd1 : epochs[8] ? 8'hFF : epochs[7:0];
     end
-    if (dump_at_q[StSum+1]) begin
-      e_prompt_i[tag_at_q[StSum+1]] <= prompt_i;
-      e_prompt_q[tag_at_q[StSum+1]] <= prompt_q;
+    if (dump_at_q[StCopy]) begin
+      e_four[t_copy] <= coef_pick.ctrl.four_quadrant && e_lock[t_copy].sec_sync;
     end
-    if (dump_at_q[StShift]) begin
-      e_shift[tag_at_q[StShift]] <= norm_shift;
+    if (dump_at_q[StPrompt]) begin
+      e_prompt_i[tag_at_q[StPrompt]] <= prompt_i;
+      e_prompt_q[tag_at_q[StPrompt]] <= prompt_q;
+    end
+    if (dump_at_q[StPrompt]) begin
+      e_shift[tag_at_q[StPrompt]] <= norm_shift;
     end
     if (dump_at_q[StPll]) begin
       e_pll[tag_at_q[StPll]] <= angle;
@@ -626,8 +684,14 @@ module svr_loop
   // One beat of a record is formed per clock once the update response is
   // in, and written a clock later. Entries are an interval apart, so the
   // buffer's single write port is never asked twice in one clock. The slot
-  // is copied before the first beat, because the tag is taken again by a
-  // new entry before the last one.
+  // and the control fields of the later beats are copied before the first
+  // beat, because the tag is taken again by a new entry before the last one.
+  logic                rec_has_q;
+  logic [RecSlotW-1:0] rec_slot_q;
+  chan_t               rec_channel_q;
+  logic                rec_prev_valid_q;
+  logic                rec_stopped_q;
+
   function automatic logic [RecBeatW-1:0] record_beat(input int unsigned beat, input tag_t tag);
     logic [3:0][31:0] words;
     /* verilator lint_off UNUSEDSIGNAL */  // the record shows only part of the control snapshot
@@ -677,14 +741,14 @@ module svr_loop
         words[2][15:0]  = e_dll[tag];
         words[2][20:16] = e_shift[tag];
         words[2][21]    = e_four[tag];
-        words[2][22]    = ctl.prev_valid;
+        words[2][22]    = rec_prev_valid_q;
         words[2][23]    = e_extend[tag];
         words[2][24]    = lock.block_end;
         words[2][25]    = lock.sec_chip;
         words[2][26]    = lock.jumped;
         words[2][27]    = !e_live[tag];
         words[2][29:28] = e_set[tag];
-        words[2][30]    = ctl.stopped;
+        words[2][30]    = rec_stopped_q;
         words[3]        = e_carr_word[tag];
       end
       6: begin
@@ -706,9 +770,6 @@ module svr_loop
   endfunction
 
   logic [DroppedW-1:0] dropped;
-  logic                rec_has_q;
-  logic [RecSlotW-1:0] rec_slot_q;
-  chan_t               rec_channel_q;
   logic                rec_form;
   logic [   BeatW-1:0] rec_form_beat;
   logic [RecBeatW-1:0] rec_form_data;
@@ -720,6 +781,7 @@ module svr_loop
   logic                rec_commit_q;
   chan_t               rec_done_channel_q;
 
+  // One beat at most is formed per clock, so the beats are merged by OR.
   always_comb begin
     rec_form      = 1'b0;
     rec_form_beat = '0;
@@ -727,8 +789,8 @@ module svr_loop
     for (int unsigned beat = 0; beat < DumpRecBeats; beat++) begin
       if (dump_at_q[StRecord+beat]) begin
         rec_form      = 1'b1;
-        rec_form_beat = BeatW'(beat);
-        rec_form_data = record_beat(beat, tag_at_q[StRecord+beat]);
+        rec_form_beat = rec_form_beat | BeatW'(beat);
+        rec_form_data = rec_form_data | record_beat(beat, tag_at_q[StRecord+beat]);
       end
     end
   end
@@ -749,7 +811,9 @@ module svr_loop
     if (dump_at_q[StRecord-1]) begin
       rec_has_q     <= e_has_slot[tag_at_q[StRecord-1]];
       rec_slot_q    <= e_slot[tag_at_q[StRecord-1]];
-      rec_channel_q <= e_channel[tag_at_q[StRecord-1]];
+      rec_channel_q    <= e_channel[tag_at_q[StRecord-1]];
+      rec_prev_valid_q <= e_ctl[tag_at_q[StRecord-1]].prev_valid;
+      rec_stopped_q    <= e_ctl[tag_at_q[StRecord-1]].stopped;
     end
     rec_write_slot_q   <= rec_slot_q;
     rec_done_channel_q <= rec_channel_q;
@@ -779,22 +843,33 @@ module svr_loop
   assign rec_drop_o = RecDropW'(rec_drop_q);
 
   // REGISTERS AND VIEW
+  // The view takes the words of the update, still held in the update
+  // register, and the discriminators read a clock ahead.
   logic                  view_write;
   logic [ViewGroups-1:0] view_mask;
   logic [     ViewW-1:0] view_data;
-  tag_t                  t_view;
+  logic                  view_written_q;
+  logic [   SampleW-1:0] view_sample_q;
+  logic [  3*ErrW-1:0]   view_disc_q;
 
-  assign t_view = tag_at_q[StView];
-  assign view_write = dump_at_q[StView] && e_live[t_view];
-  assign view_mask = {{3{1'b1}}, {7{e_written[t_view]}}};
-  assign view_data = {
-    e_dll[t_view],
-    e_fll[t_view],
-    e_pll[t_view],
-    e_upd_sample[t_view],
-    e_filter[t_view] ? e_code_word[t_view] : e_code_in[t_view],
-    e_filter[t_view] ? e_carr_word[t_view] : e_carr_in[t_view]
-  };
+  always_ff @(posedge clk) begin
+    if (dump_at_q[StView-1]) begin
+      view_disc_q <= {
+        e_dll[tag_at_q[StView-1]], e_fll[tag_at_q[StView-1]], e_pll[tag_at_q[StView-1]]
+      };
+    end
+    if (dump_at_q[StWrite]) begin
+      view_written_q <= 1'b0;
+    end
+    if (upd_rsp_valid_i && upd_wait_q) begin
+      view_written_q <= upd_rsp_i.written;
+      view_sample_q  <= upd_rsp_i.sample;
+    end
+  end
+
+  assign view_write = dump_at_q[StView] && w_live_q;
+  assign view_mask = {{3{1'b1}}, {7{view_written_q}}};
+  assign view_data = {view_disc_q, view_sample_q, upd_q.code_inc, upd_q.carr_inc};
 
   svr_loop_regs #(
       .Cfg      (Cfg),
@@ -814,7 +889,7 @@ module svr_loop
       .gen_i          (gen_now_q),
       .dropped_i      (dropped),
       .view_write_i   (view_write),
-      .view_channel_i (e_channel[t_view]),
+      .view_channel_i (w_chan_q),
       .view_mask_i    (view_mask),
       .view_data_i    (view_data)
   );

@@ -1,4 +1,4 @@
-// Vectoring CORDIC for the carrier discriminators, two iterations a clock.
+// Vectoring CORDIC for the carrier discriminators, one iteration a clock.
 module svr_loop_cordic
   import svr_loop_pkg::*;
 (
@@ -9,7 +9,7 @@ module svr_loop_cordic
     output logic signed [ ErrW-1:0] angle_o  // 2^-16 cycle
 );
 
-  localparam int unsigned Stages = CordicIters / 2;
+  localparam int unsigned Stages = CordicIters;
   localparam int unsigned GuardW = 3;
   localparam logic [AngleW-1:0] HalfCycle = AngleW'(1) << (AngleW - 1);
   localparam int unsigned RoundW = AngleW - ErrW;
@@ -56,16 +56,12 @@ module svr_loop_cordic
 
   // ITERATIONS
   for (genvar stage = 0; stage < Stages; stage++) begin : g_stage
-    value_t              x_mid;
-    value_t              y_mid;
-    logic   [AngleW-1:0] z_mid;
     value_t              x_end;
     value_t              y_end;
     logic   [AngleW-1:0] z_end;
 
     always_comb begin
-      rotate(x_q[stage], y_q[stage], z_q[stage], 2 * stage, x_mid, y_mid, z_mid);
-      rotate(x_mid, y_mid, z_mid, 2 * stage + 1, x_end, y_end, z_end);
+      rotate(x_q[stage], y_q[stage], z_q[stage], stage, x_end, y_end, z_end);
     end
 
     always_ff @(posedge clk) begin

@@ -25,15 +25,15 @@ module svr_loop_disc
     input logic [BankW-1:0] prev_read_addr_i,
     input logic [BankW-1:0] prev_write_addr_i,
 
-    // MODES OF THE SET IN USE, WITH THE SUM
+    // MODES OF THE SET IN USE, TWO CLOCKS AFTER THE SUM
     input logic four_i,
     input logic emlp_i,
 
     // RESULTS
-    output logic signed [  SumW-1:0] prompt_i_o,  // from the clock after the sum
+    output logic signed [  SumW-1:0] prompt_i_o,  // from two clocks after the sum
     output logic signed [  SumW-1:0] prompt_q_o,
     output logic        [ShiftW-1:0] shift_o,     // from two clocks after the sum
-    output logic signed [  ErrW-1:0] angle_o,     // PLL, then FLL six clocks later
+    output logic signed [  ErrW-1:0] angle_o,     // PLL, then FLL five clocks later
     output logic signed [  ErrW-1:0] dll_o
 );
 
@@ -45,7 +45,7 @@ module svr_loop_disc
   localparam int unsigned Lanes = 4;
   localparam int unsigned SumWords = LoopVals * SumW;
   localparam int unsigned PrevWords = 2 * NormW;
-  localparam int unsigned LastLocal = StFllIn - StSum;  // 9
+  localparam int unsigned LastLocal = StFllIn - StSum;  // 8
 
   localparam logic signed [SumW:0] SumMax = (SumW + 1)'((64'd1 << (SumW - 1)) - 1);
   localparam logic signed [SumW:0] SumMin = -SumMax - 1;
@@ -83,20 +83,13 @@ module svr_loop_disc
   end
 
   // MODES
-  // The PLL enters the CORDIC three clocks after the sum and the FLL nine,
-  // when the next entry has already replaced the modes, so the FLL keeps its
-  // own copy.
   logic four_q;
-  logic four_fll_q;
   logic emlp_q;
 
   always_ff @(posedge clk) begin
-    if (sum_i) begin
+    if (step_q[2]) begin
       four_q <= four_i;
       emlp_q <= emlp_i;
-    end
-    if (step_q[LastLocal-1]) begin
-      four_fll_q <= four_q;
     end
   end
 
@@ -124,32 +117,47 @@ module svr_loop_disc
 
   // COHERENT SUM
   // Outside an extended block the loops see the epoch dump as it is. Inside
-  // one the epoch is wiped by its secondary chip and added with saturation.
-  sum_t sum_q[LoopVals];
+  // one the epoch is wiped by its secondary chip and added, and the sum is
+  // saturated a clock later.
+  logic signed [  SumW:0] total_q[LoopVals];
+  logic                   extend_q;
+  sum_t                   sum_q  [LoopVals];
+  logic        [ShiftW-1:0] shift_q;
+  norm_t                  norm_q [LoopVals];
 
   always_ff @(posedge clk) begin
     if (sum_i) begin
+      extend_q <= extend_i;
       for (int unsigned value = 0; value < LoopVals; value++) begin
         logic signed [SumW:0] epoch;
-        logic signed [SumW:0] total;
+        logic signed [SumW:0] base;
         epoch = (SumW + 1)'($signed(acc_i[value]));
-        if (negate_i) begin
-          epoch = -epoch;
-        end
-        total = epoch;
-        if (open_i) begin
-          total = total + (SumW + 1)'($signed(sum_old[value*SumW+:SumW]));
-        end
+        base  = open_i ? (SumW + 1)'($signed(sum_old[value*SumW+:SumW])) : '0;
         if (!extend_i) begin
-          sum_q[value] <= SumW'($signed(acc_i[value]));
-        end else if (total > SumMax) begin
-          sum_q[value] <= SumW'(SumMax);
-        end else if (total < SumMin) begin
-          sum_q[value] <= SumW'(SumMin);
+          total_q[value] <= epoch;
+        end else if (negate_i) begin
+          total_q[value] <= base - epoch;
         end else begin
-          sum_q[value] <= SumW'(total);
+          total_q[value] <= base + epoch;
         end
       end
+    end
+    if (step_q[1]) begin
+      logic [63:0] ored;
+      ored = '0;
+      for (int unsigned value = 0; value < LoopVals; value++) begin
+        sum_t value_sat;
+        if (extend_q && total_q[value] > SumMax) begin
+          value_sat = SumW'(SumMax);
+        end else if (extend_q && total_q[value] < SumMin) begin
+          value_sat = SumW'(SumMin);
+        end else begin
+          value_sat = SumW'(total_q[value]);
+        end
+        sum_q[value] <= value_sat;
+        ored = ored | 64'(value_sat ^ {SumW{value_sat[SumW-1]}});
+      end
+      shift_q <= norm_shift(lead_width(ored));
     end
   end
 
@@ -163,7 +171,7 @@ module svr_loop_disc
     if (!rst_n) begin
       sum_write_q <= 1'b0;
     end else begin
-      sum_write_q <= sum_i;
+      sum_write_q <= step_q[1];
     end
   end
 
@@ -178,19 +186,8 @@ module svr_loop_disc
 
   // NORMALIZATION
   // One shift for all six values keeps their ratios, and every discriminator
-  // is a ratio.
-  logic  [ShiftW-1:0] shift_q;
-  norm_t              norm_q  [LoopVals];
-
+  // is a ratio. The shift is found with the saturation.
   always_ff @(posedge clk) begin
-    if (step_q[1]) begin
-      logic [63:0] ored;
-      ored = '0;
-      for (int unsigned value = 0; value < LoopVals; value++) begin
-        ored = ored | 64'(sum_q[value] ^ {SumW{sum_q[value][SumW-1]}});
-      end
-      shift_q <= norm_shift(lead_width(ored));
-    end
     if (step_q[2]) begin
       for (int unsigned value = 0; value < LoopVals; value++) begin
         norm_q[value] <= NormW'(sum_q[value] >>> shift_q);
@@ -284,6 +281,7 @@ module svr_loop_disc
   end
 
   // FLL CROSS AND DOT
+  // The shift is found in the clock of the sums.
   logic signed [  FllW-1:0] cross_q;
   logic signed [  FllW-1:0] dot_q;
   logic        [ShiftW-1:0] fll_shift_q;
@@ -292,38 +290,39 @@ module svr_loop_disc
 
   always_ff @(posedge clk) begin
     if (step_q[6]) begin
-      dot_q   <= FllW'($signed(lane_p[0])) + FllW'($signed(lane_p[1]));
-      cross_q <= FllW'($signed(lane_p[2])) - FllW'($signed(lane_p[3]));
-    end
-    if (step_q[7]) begin
-      logic [63:0] ored;
-      ored = 64'(dot_q ^ {FllW{dot_q[FllW-1]}}) | 64'(cross_q ^ {FllW{cross_q[FllW-1]}});
+      logic signed [FllW-1:0] dot_sum;
+      logic signed [FllW-1:0] cross_sum;
+      logic        [    63:0] ored;
+      dot_sum   = FllW'($signed(lane_p[0])) + FllW'($signed(lane_p[1]));
+      cross_sum = FllW'($signed(lane_p[2])) - FllW'($signed(lane_p[3]));
+      ored      = 64'(dot_sum ^ {FllW{dot_sum[FllW-1]}}) |
+                  64'(cross_sum ^ {FllW{cross_sum[FllW-1]}});
+      dot_q       <= dot_sum;
+      cross_q     <= cross_sum;
       fll_shift_q <= norm_shift(lead_width(ored));
     end
-    if (step_q[8]) begin
+    if (step_q[7]) begin
       fll_x_q <= NormW'(dot_q >>> fll_shift_q);
       fll_y_q <= NormW'(cross_q >>> fll_shift_q);
     end
   end
 
   // DLL NUMERATOR AND DENOMINATOR
-  logic signed [NumW-1:0] pair_a_q;
-  logic signed [NumW-1:0] pair_b_q;
   logic signed [NumW-1:0] num_q;
   logic        [DenW-1:0] den_q;
 
   always_ff @(posedge clk) begin
     if (step_q[7]) begin
-      pair_a_q <= NumW'($signed(lane_p[0])) + NumW'($signed(lane_p[1]));
-      pair_b_q <= NumW'($signed(lane_p[2])) + NumW'($signed(lane_p[3]));
-    end
-    if (step_q[8]) begin
+      logic signed [NumW-1:0] pair_a;
+      logic signed [NumW-1:0] pair_b;
+      pair_a = NumW'($signed(lane_p[0])) + NumW'($signed(lane_p[1]));
+      pair_b = NumW'($signed(lane_p[2])) + NumW'($signed(lane_p[3]));
       if (emlp_q) begin
-        num_q <= pair_a_q - pair_b_q;
-        den_q <= DenW'(pair_a_q + pair_b_q);
+        num_q <= pair_a - pair_b;
+        den_q <= DenW'(pair_a + pair_b);
       end else begin
-        num_q <= pair_a_q;
-        den_q <= DenW'(pair_b_q);
+        num_q <= pair_a;
+        den_q <= DenW'(pair_b);
       end
     end
   end
@@ -338,7 +337,7 @@ module svr_loop_disc
     if (step_q[LastLocal]) begin
       cordic_x    = fll_x_q;
       cordic_y    = fll_y_q;
-      cordic_four = four_fll_q;
+      cordic_four = four_q;
     end else begin
       cordic_x    = norm_q[ValPI];
       cordic_y    = norm_q[ValPQ];

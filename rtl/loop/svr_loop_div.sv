@@ -41,8 +41,11 @@ module svr_loop_div
     logic            take;
     logic [RemW-1:0] rest;
 
-    assign take = rem_q[step] >= four_q[step];
-    assign rest = take ? rem_q[step] - four_q[step] : rem_q[step];
+    logic [RemW:0] diff;
+
+    assign diff = {1'b0, rem_q[step]} - {1'b0, four_q[step]};
+    assign take = !diff[RemW];
+    assign rest = take ? diff[RemW-1:0] : rem_q[step];
 
     always_ff @(posedge clk) begin
       rem_q[step+1]  <= rest << 1;

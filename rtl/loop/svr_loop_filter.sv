@@ -14,13 +14,15 @@ module svr_loop_filter
     input logic start_i,  // PLL error at angle_i
 
     // OPERANDS, EACH VALID IN ITS OWN CLOCK
-    input logic signed [ ErrW-1:0] angle_i,      // PLL at the start, FLL six clocks later
+    input logic signed [ ErrW-1:0] angle_i,      // PLL at the start, FLL five clocks later
     input logic                    fll_valid_i,  // with the FLL error
-    input logic signed [ ErrW-1:0] dll_i,        // thirteen clocks after the start
-    input logic signed [CoefW-1:0] carr_coef_i,  // PLL K1, K2, K3, then FLL K1, K2
+    input logic signed [ ErrW-1:0] dll_i,        // four clocks after the start
+    input logic signed [CoefW-1:0] pll_coef_i,   // PLL K1, K2, K3 in the first three clocks
+    input logic signed [CoefW-1:0] fll_k1_i,     // with the FLL error
+    input logic signed [CoefW-1:0] fll_k2_i,
     input logic signed [CoefW-1:0] dll_k1_i,     // with the DLL error
-    input logic signed [CoefW-1:0] dll_k2_i,     // with the DLL error
-    input logic signed [CoefW-1:0] aid_coef_i,   // twelve clocks after the start
+    input logic signed [CoefW-1:0] dll_k2_i,
+    input logic signed [CoefW-1:0] aid_coef_i,   // nine clocks after the start
 
     // STATE
     input logic                  read_i,
@@ -31,19 +33,23 @@ module svr_loop_filter
     input logic                  write_i,
     input logic [     ChanW-1:0] write_addr_i,
 
-    // RESULTS, SEVENTEEN CLOCKS AFTER THE START
+    // RESULTS, THIRTEEN CLOCKS AFTER THE START
     output logic [CarrPhaseW-1:0] carr_word_o,
     output logic [ CodeFracW-1:0] code_word_o,
     output logic [          31:0] freq_o,       // carrier integrator at NCO scale
     output logic [          31:0] code_int_o    // code integrator at NCO scale
 );
 
-  localparam int unsigned Steps = StWrite - StPll;  // 17
+  localparam int unsigned Steps = StWrite - StPll;  // 13
   localparam int unsigned StateW = 3 * IntW + CarrPhaseW;
   localparam int unsigned EffW = CoefW + ErrW;
   localparam int unsigned AidW = 2 * CoefW;
 
   typedef logic signed [IntW-1:0] int_t;
+
+  function automatic int_t widen(input logic [EffW-1:0] product);
+    return IntW'($signed(product));
+  endfunction
 
   // LOCAL STAGES
   logic [Steps:1] step_q;
@@ -76,31 +82,35 @@ module svr_loop_filter
       .rdata_o(state_rdata)
   );
 
-  // CARRIER PRODUCTS
-  // One multiplier serves the five carrier gains. Its operands are
-  // registered in steps 0 to 2 (PLL) and 6 to 7 (FLL), and each product
-  // arrives three clocks after its step.
+  // PLL PRODUCTS
+  // One multiplier serves the three PLL gains, with operands registered in
+  // the first three clocks. Each product arrives three clocks after its
+  // operands are taken.
   logic signed [ ErrW-1:0] pll_err_q;
-  logic signed [ ErrW-1:0] fll_err_q;
-  logic signed [CoefW-1:0] carr_a_q;
-  logic signed [ ErrW-1:0] carr_b_q;
-  logic        [ EffW-1:0] carr_prod;
+  logic signed [CoefW-1:0] pll_a_q;
+  logic signed [ ErrW-1:0] pll_b_q;
+  logic        [ EffW-1:0] pll_prod;
+  int_t                    pll_p1_q;
+  int_t                    pll_p2_q;
+  int_t                    pll_p3_q;
 
   always_ff @(posedge clk) begin
     if (start_i) begin
       pll_err_q <= angle_i;
-      carr_a_q  <= carr_coef_i;
-      carr_b_q  <= angle_i;
+      pll_a_q   <= pll_coef_i;
+      pll_b_q   <= angle_i;
     end else if (step_q[1] || step_q[2]) begin
-      carr_a_q <= carr_coef_i;
-      carr_b_q <= pll_err_q;
-    end else if (step_q[6]) begin
-      fll_err_q <= fll_valid_i ? angle_i : '0;
-      carr_a_q  <= carr_coef_i;
-      carr_b_q  <= fll_valid_i ? angle_i : '0;
-    end else if (step_q[7]) begin
-      carr_a_q <= carr_coef_i;
-      carr_b_q <= fll_err_q;
+      pll_a_q <= pll_coef_i;
+      pll_b_q <= pll_err_q;
+    end
+    if (step_q[3]) begin
+      pll_p1_q <= widen(pll_prod);
+    end
+    if (step_q[4]) begin
+      pll_p2_q <= widen(pll_prod);
+    end
+    if (step_q[5]) begin
+      pll_p3_q <= widen(pll_prod);
     end
   end
 
@@ -109,94 +119,62 @@ module svr_loop_filter
       .BW    (ErrW),
       .Signed(1'b1),
       .Slices(2)
-  ) u_carr_mul (
+  ) u_pll_mul (
       .clk(clk),
-      .a_i(carr_a_q),
-      .b_i(carr_b_q),
-      .p_o(carr_prod)
+      .a_i(pll_a_q),
+      .b_i(pll_b_q),
+      .p_o(pll_prod)
   );
 
-  int_t pll_p1_q;
-  int_t pll_p2_q;
-  int_t pll_p3_q;
-  int_t fll_f1_q;
+  // FLL AND DLL PRODUCTS
+  // Both gains of each loop multiply its error in the same clock.
+  logic signed [CoefW-1:0] fll_k1_q;
+  logic signed [CoefW-1:0] fll_k2_q;
+  logic signed [ ErrW-1:0] fll_err_q;
+  logic signed [CoefW-1:0] dll_k1_q;
+  logic signed [CoefW-1:0] dll_k2_q;
+  logic signed [ ErrW-1:0] dll_err_q;
+  logic        [ EffW-1:0] fll_p1;
+  logic        [ EffW-1:0] fll_p2;
+  logic        [ EffW-1:0] dll_p1;
+  logic        [ EffW-1:0] dll_p2;
 
   always_ff @(posedge clk) begin
-    if (step_q[3]) begin
-      pll_p1_q <= IntW'($signed(carr_prod));
-    end
     if (step_q[4]) begin
-      pll_p2_q <= IntW'($signed(carr_prod));
-    end
-    if (step_q[5]) begin
-      pll_p3_q <= IntW'($signed(carr_prod));
-    end
-    if (step_q[9]) begin
-      fll_f1_q <= IntW'($signed(carr_prod));
-    end
-  end
-
-  // CARRIER INTEGRATORS
-  // A channel whose filters were never seeded starts from the words the dump
-  // ran with and a zero rate.
-  int_t                         rate_q;
-  int_t                         freq_q;
-  int_t                         code_q;
-  logic        [CarrPhaseW-1:0] base_q;
-  int_t                         rate_new_q;
-  int_t                         freq_part_q;
-  int_t                         freq_new_q;
-  logic        [CarrPhaseW-1:0] carr_word_q;
-
-  always_ff @(posedge clk) begin
-    if (step_q[9]) begin
-      if (fresh_i) begin
-        rate_q <= '0;
-        freq_q <= {carr_in_i, IntFracW'(0)};
-        code_q <= {code_in_i, IntFracW'(0)};
-        base_q <= carr_in_i;
-      end else begin
-        rate_q <= state_rdata[0+:IntW];
-        freq_q <= state_rdata[IntW+:IntW];
-        code_q <= state_rdata[2*IntW+:IntW];
-        base_q <= state_rdata[3*IntW+:CarrPhaseW];
-      end
-    end
-    if (step_q[10]) begin
-      rate_new_q  <= rate_q + pll_p3_q + IntW'($signed(carr_prod));
-      freq_part_q <= freq_q + pll_p2_q + fll_f1_q;
-    end
-    if (step_q[11]) begin
-      freq_new_q  <= freq_part_q + rate_new_q;
-      carr_word_q <= CarrPhaseW'((freq_part_q + rate_new_q + pll_p1_q) >> IntFracW);
-    end
-  end
-
-  // CODE PRODUCTS
-  // Both DLL gains multiply the error in the same clock, so that the code
-  // word is ready with the carrier word.
-  logic signed [     CoefW-1:0] dll_k1_q;
-  logic signed [     CoefW-1:0] dll_k2_q;
-  logic signed [      ErrW-1:0] dll_err_q;
-  logic        [      EffW-1:0] dll_p1;
-  logic        [      EffW-1:0] dll_p2;
-  logic signed [     CoefW-1:0] aid_a_q;
-  logic signed [CarrPhaseW-1:0] aid_b_q;
-  /* verilator lint_off UNUSEDSIGNAL */  // the aiding product is kept modulo 2^60
-  logic        [      AidW-1:0] aid_prod;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  always_ff @(posedge clk) begin
-    if (step_q[12]) begin
-      aid_a_q <= aid_coef_i;
-      aid_b_q <= carr_word_q - base_q;
-    end
-    if (step_q[13]) begin
       dll_k1_q  <= dll_k1_i;
       dll_k2_q  <= dll_k2_i;
       dll_err_q <= dll_i;
     end
+    if (step_q[5]) begin
+      fll_k1_q  <= fll_k1_i;
+      fll_k2_q  <= fll_k2_i;
+      fll_err_q <= fll_valid_i ? angle_i : '0;
+    end
   end
+
+  svr_mul #(
+      .AW    (CoefW),
+      .BW    (ErrW),
+      .Signed(1'b1),
+      .Slices(2)
+  ) u_fll1_mul (
+      .clk(clk),
+      .a_i(fll_k1_q),
+      .b_i(fll_err_q),
+      .p_o(fll_p1)
+  );
+
+  svr_mul #(
+      .AW    (CoefW),
+      .BW    (ErrW),
+      .Signed(1'b1),
+      .Slices(2)
+  ) u_fll2_mul (
+      .clk(clk),
+      .a_i(fll_k2_q),
+      .b_i(fll_err_q),
+      .p_o(fll_p2)
+  );
 
   svr_mul #(
       .AW    (CoefW),
@@ -222,6 +200,62 @@ module svr_loop_filter
       .p_o(dll_p2)
   );
 
+  // INTEGRATORS
+  // A channel whose filters were never seeded starts from the words the dump
+  // ran with and a zero rate. The aiding operand is the new carrier word
+  // minus the base, taken from the same sum with the base subtracted at the
+  // word's scale.
+  int_t                        rate_q;
+  int_t                        freq_q;
+  int_t                        code_q;
+  logic       [CarrPhaseW-1:0] base_q;
+  int_t                        rate_new_q;
+  int_t                        freq_part_q;
+  int_t                        freq_new_q;
+  int_t                        code_pre_q;
+  int_t                        code_new_q;
+  logic       [CarrPhaseW-1:0] carr_word_q;
+  logic       [ CodeFracW-1:0] code_word_q;
+  logic signed [    CoefW-1:0] aid_a_q;
+  logic signed [CarrPhaseW-1:0] aid_b_q;
+  /* verilator lint_off UNUSEDSIGNAL */  // the aiding product is kept modulo 2^60
+  logic       [      AidW-1:0] aid_prod;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_ff @(posedge clk) begin
+    if (step_q[6]) begin
+      if (fresh_i) begin
+        rate_q <= '0;
+        freq_q <= {carr_in_i, IntFracW'(0)};
+        code_q <= {code_in_i, IntFracW'(0)};
+        base_q <= carr_in_i;
+      end else begin
+        rate_q <= state_rdata[0+:IntW];
+        freq_q <= state_rdata[IntW+:IntW];
+        code_q <= state_rdata[2*IntW+:IntW];
+        base_q <= state_rdata[3*IntW+:CarrPhaseW];
+      end
+    end
+    if (step_q[7]) begin
+      code_pre_q <= code_q + widen(dll_p1) + widen(dll_p2);
+      code_new_q <= code_q + widen(dll_p2);
+    end
+    if (step_q[8]) begin
+      rate_new_q  <= rate_q + pll_p3_q + widen(fll_p2);
+      freq_part_q <= freq_q + pll_p2_q + widen(fll_p1);
+    end
+    if (step_q[9]) begin
+      freq_new_q  <= freq_part_q + rate_new_q;
+      carr_word_q <= CarrPhaseW'((freq_part_q + rate_new_q + pll_p1_q) >> IntFracW);
+      aid_a_q     <= aid_coef_i;
+      aid_b_q     <= CarrPhaseW'((freq_part_q + rate_new_q + pll_p1_q - {base_q, IntFracW'(0)}) >>
+                                 IntFracW);
+    end
+    if (step_q[12]) begin
+      code_word_q <= CodeFracW'((code_pre_q + IntW'(aid_prod)) >> IntFracW);
+    end
+  end
+
   svr_mul #(
       .AW    (CoefW),
       .BW    (CarrPhaseW),
@@ -233,22 +267,6 @@ module svr_loop_filter
       .b_i(aid_b_q),
       .p_o(aid_prod)
   );
-
-  // CODE INTEGRATOR
-  int_t                 code_aid_q;
-  int_t                 code_new_q;
-  logic [CodeFracW-1:0] code_word_q;
-
-  always_ff @(posedge clk) begin
-    if (step_q[15]) begin
-      code_aid_q <= code_q + IntW'(aid_prod);
-    end
-    if (step_q[16]) begin
-      code_new_q  <= code_q + IntW'($signed(dll_p2));
-      code_word_q <= CodeFracW'((code_aid_q + IntW'($signed(dll_p1)) + IntW'($signed(dll_p2))) >>
-                                IntFracW);
-    end
-  end
 
   // WRITE-BACK AND RESULTS
   assign state_wdata = {base_q, code_new_q, freq_new_q, rate_new_q};
@@ -265,7 +283,7 @@ module svr_loop_filter
   else $error("filter state written outside its clock");
 
   a_read_in_schedule :
-  assert property (@(posedge clk) disable iff (!rst_n) read_i |-> step_q[8])
+  assert property (@(posedge clk) disable iff (!rst_n) read_i |-> step_q[5])
   else $error("filter state read outside its clock");
   /* verilator lint_on SYNCASYNCNET */
 `endif

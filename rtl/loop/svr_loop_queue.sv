@@ -24,6 +24,7 @@ module svr_loop_queue
     output logic                   issue_o,
     output logic                   issue_reseed_o,
     output logic    [ChannelW-1:0] issue_channel_o,
+    output logic    [Channels-1:0] issue_select_o,   // the same channel, one-hot
     output reseed_t                issue_data_o,
     output logic                   empty_o
 );
@@ -92,31 +93,36 @@ module svr_loop_queue
   assign reseed_ready_o = 32'(payload_level) < ReseedSlots;
 
   // HEAD
-  // The head's channel is decoded one clock ahead and held in registers, so
+  // The head entry is read into registers and decoded in the next clock, so
   // the issue decision is a register compare and one busy bit. The head only
-  // changes at an issue or when the queue fills from empty, and both leave
-  // the decoded copy stale for exactly one clock.
+  // changes at an issue or when the queue fills from empty, and either
+  // leaves the two register stages stale for one clock each.
   logic                  head_valid;
-  logic                  head_reseed;
-  logic [   Engines-1:0] head_mask;
+  logic                  read_valid_q;   // the read stage holds the current head
+  logic                  head_ready_q;   // the decoded stage holds the current head
+  logic                  read_reseed_q;
+  logic [   Engines-1:0] read_mask_q;
+  logic [     SlotW-1:0] read_slot_q;
   logic [   Engines-1:0] head_first;
-  logic [   Engines-1:0] head_rest;
   logic [EngineIdxW-1:0] head_engine;
   logic [  ChannelW-1:0] head_channel;
-  logic                  head_ready_q;
   logic                  head_reseed_q;
   logic [  ChannelW-1:0] head_channel_q;
+  logic [  Channels-1:0] head_select_q;  // the head's channel, one-hot
   logic [   Engines-1:0] head_rest_q;
   logic                  head_blocked;
   logic [     WaitW-1:0] wait_q;
   logic                  issue;
   logic                  pop;
 
-  assign head_valid  = level_q != '0;
-  assign head_reseed = kind_q[head_q];
-  assign head_mask   = mask_q[head_q];
-  assign head_first  = head_mask & (~head_mask + 1'b1);
-  assign head_rest   = head_mask & ~head_first;
+  assign head_valid = level_q != '0;
+  assign head_first = read_mask_q & (~read_mask_q + 1'b1);
+
+  always_ff @(posedge clk) begin
+    read_reseed_q <= kind_q[head_q];
+    read_mask_q   <= mask_q[head_q];
+    read_slot_q   <= slot_q[head_q];
+  end
 
   always_comb begin
     head_engine = '0;
@@ -128,19 +134,22 @@ module svr_loop_queue
   end
 
   always_comb begin
-    head_channel = ChannelW'(head_engine) * ChannelW'(SlotsPerSample) + ChannelW'(slot_q[head_q]);
-    if (head_reseed) begin
+    head_channel = ChannelW'(head_engine) * ChannelW'(SlotsPerSample) + ChannelW'(read_slot_q);
+    if (read_reseed_q) begin
       head_channel = payload_head.channel;
     end
   end
 
   always_ff @(posedge clk) begin
-    head_reseed_q  <= head_reseed;
+    head_reseed_q  <= read_reseed_q;
     head_channel_q <= head_channel;
-    head_rest_q    <= head_rest;
+    head_rest_q    <= read_mask_q & ~head_first;
+    for (int unsigned channel = 0; channel < Channels; channel++) begin
+      head_select_q[channel] <= head_channel == ChannelW'(channel);
+    end
   end
 
-  assign head_blocked    = !head_reseed_q && busy_i[ChanW'(head_channel_q)];
+  assign head_blocked    = !head_reseed_q && |(busy_i & head_select_q);
   assign issue           = head_ready_q && wait_q == '0 && !head_blocked;
   assign pop             = issue && (head_reseed_q || head_rest_q == '0);
   assign payload_pop     = issue && head_reseed_q;
@@ -148,6 +157,7 @@ module svr_loop_queue
   assign issue_o         = issue;
   assign issue_reseed_o  = head_reseed_q;
   assign issue_channel_o = head_channel_q;
+  assign issue_select_o  = head_select_q;
   assign issue_data_o    = payload_head;
   assign empty_o         = !head_valid;
 
@@ -175,9 +185,11 @@ module svr_loop_queue
       tail_q       <= '0;
       level_q      <= '0;
       wait_q       <= '0;
+      read_valid_q <= 1'b0;
       head_ready_q <= 1'b0;
     end else begin
-      head_ready_q <= head_valid && !issue;
+      read_valid_q <= head_valid && !issue;
+      head_ready_q <= read_valid_q && !issue;
       tail_q  <= tail_q + IndexW'(pushes);
       head_q  <= head_q + IndexW'(pop);
       level_q <= level_q + pushes - LevelW'(pop);
@@ -202,7 +214,7 @@ module svr_loop_queue
   else $error("reseed payload FIFO overflow");
 
   a_payload_matches :
-  assert property (@(posedge clk) disable iff (!rst_n) head_valid && head_reseed |-> payload_valid)
+  assert property (@(posedge clk) disable iff (!rst_n) head_ready_q && head_reseed_q |-> payload_valid)
   else $error("reseed entry without its payload");
 
   a_one_slot_per_group :

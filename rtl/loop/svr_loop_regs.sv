@@ -191,7 +191,7 @@ module svr_loop_regs
   logic                 write_q;
   logic     [      1:0] set_q;
   logic     [      3:0] word_q;
-  logic     [ChanW-1:0] channel_q;
+  logic  [Channels-1:0] select_q;  // the channel of the access, one-hot
   logic     [      7:0] offset_q;
   logic                 stage_q;
   logic                 rsp_valid_q;
@@ -206,7 +206,7 @@ module svr_loop_regs
       write_q     <= 1'b0;
       set_q       <= '0;
       word_q      <= '0;
-      channel_q   <= '0;
+      select_q    <= '0;
       offset_q    <= '0;
       rsp_q       <= '0;
     end else begin
@@ -217,7 +217,9 @@ module svr_loop_regs
         write_q   <= reg_req_i.write;
         set_q     <= set_index;
         word_q    <= word_index;
-        channel_q <= ChanW'(channel);
+        for (int unsigned index = 0; index < Channels; index++) begin
+          select_q[index] <= 32'(channel) == index;
+        end
         offset_q  <= offset;
       end
       if (stage_q) begin
@@ -235,16 +237,22 @@ module svr_loop_regs
   end
 
   function automatic logic [RegDataW-1:0] read_data();
-    logic          [ChanW-1:0] index;
+    logic          [ GenW-1:0] gen;
     logic                      updated;
     logic                      judged;
     /* verilator lint_off UNUSEDSIGNAL */  // the status shows the newest generation to arrive
     svr_loop_ctl_t             ctl;
     /* verilator lint_on UNUSEDSIGNAL */
-    index   = channel_q;
-    ctl     = ctl_i[index];
-    updated = update_seen_q[index];
-    judged  = disc_seen_q[index];
+    ctl     = '0;
+    gen     = '0;
+    updated = |(update_seen_q & select_q);
+    judged  = |(disc_seen_q & select_q);
+    for (int unsigned index = 0; index < Channels; index++) begin
+      if (select_q[index]) begin
+        ctl = ctl | ctl_i[index];
+        gen = gen | gen_i[index];
+      end
+    end
     unique case (kind_q)
       KindCoef: return coef_word(set_q, word_q);
       KindDropped: return RegDataW'(dropped_i);
@@ -262,7 +270,7 @@ module svr_loop_regs
               ctl.coef_set,
               ctl.stopped,
               ctl.hardware,
-              gen_i[index]
+              gen
             };
           end
           RegCount: return {16'd0, ctl.dump_count};

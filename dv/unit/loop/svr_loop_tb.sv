@@ -8,9 +8,9 @@ module svr_loop_tb #(
   // engines, bands, FFT size and bus widths, in the order of svr_cfg_t
   localparam svr_cfg_t Cfg = '{Engines, 1, 13, 20, 32, 64, 4};
   localparam int unsigned Channels = SlotsPerSample * Engines;
-  localparam int unsigned IssueToSum = 20;
-  localparam int unsigned IssueToWrite = 50;
-  localparam int unsigned IssueToLate = 57;
+  localparam int unsigned IssueToSum = 20;  // the set in use is copied
+  localparam int unsigned IssueToWrite = 53;
+  localparam int unsigned IssueToLate = 60;
   localparam int unsigned LoneBound = 64;
   localparam int unsigned BurstBound = 512;
   localparam longint Watchdog = 4_000_000;
@@ -360,7 +360,7 @@ module svr_loop_tb #(
     bit    issue;
     item_t head;
     issue = 0;
-    if (queue.size() != 0 && cycle >= last_issue + 8 && queue[0].arrival + 2 <= cycle) begin
+    if (queue.size() != 0 && cycle >= last_issue + 8 && queue[0].arrival + 3 <= cycle) begin
       head  = queue[0];
       issue = head.reseed || chan[head.channel].busy_until < cycle;
     end
