@@ -360,9 +360,8 @@ Dump record, 128 bytes
 word   bits       field
 =====  =========  ===========================================================
 0      [20]       no NCO update was written for this dump: a stale dump, a
-                  software-loop or stopped channel, an epoch inside an
-                  extended block, or an update the engine answered with
-                  ``written`` clear
+                  software-loop or stopped channel, or an update the engine
+                  answered with ``written`` clear
 0      [21]       saturation in this integration
 0      [22]       overrun before this dump
 0      [23]       software loop mode
@@ -370,12 +369,13 @@ word   bits       field
 0      [25]       code lock
 0      [26]       bit sync
 0      [27]       secondary sync
-0      [28]       0
+0      [28]       a stale host write was refused since the previous dump
 0      [29]       the dump was live and ran the loop filters
 1      [31:16]    dump count of the channel since its last reseed
 2      [31:0]     sample of the epoch, bits 31:0
 3      [15:0]     sample of the epoch, bits 47:32
-3      [31:16]    0
+3      [23:16]    primary epoch count after the dump's epoch
+3      [31:24]    secondary epoch count after the dump's epoch
 4      [15:0]     blanked samples
 5-18              accumulators VE I, VE Q, E I, E Q, P I, P Q, L I, L Q,
                   VL I, VL Q, DP I, DP Q, N I, N Q, sign extended
@@ -441,10 +441,10 @@ record writer, which stores them in an on-chip buffer of 128 record slots of
   ``WR_INDEX``, so the next record is written into the failed slot.
 
 Every record that reaches the record writer is therefore either published
-once or counted once in ``LOST``. Records can also be lost before they reach
-it: a dump record that finds the loop unit's record buffer full is counted
-in ``LOOP_DROPPED``, and the measurement records of a TIC cut short by the
-next TIC are not counted.
+once or counted once in ``LOST``. A dump record that finds the loop unit's
+record buffer full is counted in the dump ring's ``LOST`` as well (and in
+``LOOP_DROPPED``). The measurement records of a TIC cut short by the next
+TIC are not counted.
 
 Reset
 -----
@@ -486,7 +486,7 @@ busy, any write of ``WR_INDEX``
 refused search submit                   SLVERR, ``REFUSALS``, ``REASON``, ``ERROR[3]``
 full ring or record buffer              record dropped, ``LOST`` incremented, interrupt
 AXI error response                      ring stopped at the failed slot, records counted lost
-full loop record buffer                 record dropped, ``LOOP_DROPPED``, assertion
+full loop record buffer                 record dropped, dump ring's ``LOST``, ``LOOP_DROPPED``
 TIC while measurement records of the    rest of the old TIC not sent, assertion
 last one are still being sent
 full slew or sync FIFO of the lock      entry dropped, ``LOCK_LOST``, assertion

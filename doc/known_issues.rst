@@ -91,18 +91,9 @@ from ``make synth``.
    * - The loop unit does not read the secondary-code RAM.
      - ``svr_loop``
      - The reseed carries no code slot. The secondary chip comes from the lock result, and the lookup port is driven to zero.
-   * - Dump record word 0 [28] (stale host write) and word 3 [31:16] (epoch counts) are 0, so a stale immediate write is not flagged in the next record as the design review fix requires.
-     - ``svr_loop``, ``svr_ctx``
-     - No port carries the stale flag or the epoch counters from ``svr_ctx`` to ``svr_loop``.
    * - ``FLAGS[1:0]`` (per-channel overrun and saturation) are not built, and overruns are not counted.
      - ``svr_ctx``, ``svr_corr``
      - No port carries the engine's per-channel flags to ``svr_ctx``. The dump record flags and ``ERROR[1]``, ``ERROR[4]`` report them.
-   * - A coefficient set written while a channel runs its filters can mix old and new values in one run.
-     - ``svr_loop``
-     - The coefficients are sampled in the clocks that use them.
-   * - A dump record dropped by the loop unit's full record buffer is counted in ``LOOP_DROPPED``, not in the ring's ``LOST``.
-     - ``svr_loop``
-     - The buffer sits ahead of the record writer. An assertion fires, and at most 17 of 32 slots were seen in use.
    * - The measurement records of a TIC that finds the collector busy are cut short without a count.
      - ``svr_ctx``
      - An assertion fires. It needs more than 2,800 clocks of record-port stall at the shortest TIC period. No test covers it.
@@ -115,42 +106,9 @@ from ``make synth``.
    * - ``svr_lock`` requires a live dump at least 16 clocks after the channel's reseed, while ``svr_loop`` lets a dump follow its reseed at once.
      - ``svr_lock``, ``svr_loop``
      - The two units' rules contradict each other. The loop unit bench has this case, and the top-level model flags it as a broken rule.
-   * - A dump of the old generation in flight at a reseed is stale for ``svr_loop`` but live for ``svr_lock``.
-     - ``svr_lock``, ``svr_loop``
-     - ``svr_lock`` sees the dump before the reseed entry. It can jump, and ``svr_ctx`` drops the slew as stale.
-   * - The formal loop proof assumes every reseed carries its channel's generation plus one, while ``svr_ctx`` merges a start and a commit into one reseed two generations on.
-     - ``svr_ctx``, formal
-     - The assumption and the reseed merge rule contradict each other.
-   * - A channel in an extended block gets one loop update per block, not one per dump.
-     - ``svr_loop``
-     - Extended coherent integration runs the filters at block ends only. Every dump still gives one record.
    * - A write to a read-only register answers OKAY in the host, timebase, channel and loop blocks and SLVERR in the front-end, search and lock blocks.
      - several
      - Each unit settled its own rule.
-   * - A reseed issued in the write-back clock ``i + 48`` of an earlier dump: stale or live.
-     - ``svr_loop``
-     - Not stated. The top-level model counts ``i + 1`` to ``i + 48``.
-   * - The dump count of a stale dump when a reseed is issued while it is in flight.
-     - ``svr_loop``
-     - Not stated whether the count at issue or at write-back is shown.
-   * - Which reseeds count toward the 8 that close ``svr_loop`` to further reseeds.
-     - ``svr_loop``
-     - Not stated whether a reseed issued or taken in the current clock counts.
-   * - The loop state of a channel before its first reseed.
-     - ``svr_loop``
-     - Reset values of hardware mode, stop, sets and ``gen_now`` are not given.
-   * - Unused fields of lock entries (``stop`` of a dump, ``sample`` and ``acc`` of a reseed).
-     - ``svr_loop``
-     - Not specified.
-   * - Whether software-loop and stopped channels keep a previous prompt, and the exact meaning of dump word 0 [29].
-     - ``svr_loop``
-     - "Ran the filters" is used in two senses.
-   * - The previous prompt is kept across sync, so the first FLL error after secondary sync can sit near half a cycle.
-     - ``svr_loop``
-     - Whether the prompt should be dropped at sync is open.
-   * - The clock from which a loop register write is seen, the clock at which ``LOOP_CTRL`` is read, and which PLL gain is read in which clock.
-     - ``svr_loop``
-     - Not stated.
    * - Lock settings written within 16 clocks before an entry: old or new values.
      - ``svr_lock``
      - Only entries 16 clocks or more after the write response are specified.

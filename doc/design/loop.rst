@@ -10,20 +10,35 @@ not depend on the data or on the other channels beyond the queue wait.
 Pipeline
 ~~~~~~~~
 
+* The queue reads its head entry into registers and decodes the channel in
+  the next clock, one-hot as well as binary. The issue decision is then a
+  register compare and one busy bit, and the one-hot select picks the
+  channel's control state without a wide multiplexer on the index.
 * The dump is read from the engine's holding register, which frees it. The
-  entry is passed to ``svr_lock`` one clock after the data arrive, and the
-  lock result comes back 16 clocks later, in time to form the coherent sum.
-* The six arm values are normalized by one shared shift and enter the
-  CORDIC (PLL first, FLL five clocks later) and the restoring divider (DLL).
-  The CORDIC does two iterations per clock and takes 10 clocks. The divider
-  produces one quotient bit per clock and takes 17 clocks. The two run side
-  by side, and the DLL error is the last to arrive.
-* The filters read their coefficients in the clocks that use them and write
-  the integrators in the write-back clock, where the generation check
-  decides whether the entry may write any state.
+  verdict (live or stale) is taken when the data arrive and passed to
+  ``svr_lock`` with the entry one clock later. The lock result comes back 16
+  clocks after that and goes straight into the coherent sum and the choice
+  of the coefficient set in use, which is copied whole in the next clock.
+* The six arm values are saturated, normalized by one shared shift and enter
+  the CORDIC (PLL first, FLL five clocks later) and the restoring divider
+  (DLL). The CORDIC does one iteration per clock and takes 18 clocks, the
+  divider one quotient bit per clock and 17 clocks.
+* Every multiply (four lanes for the FLL and DLL products, one PLL gain
+  multiplier shared by three gains, two FLL and two DLL gain multipliers and
+  the aiding multiplier) is a ``svr_mul`` with registered operands and two
+  stages.
+* The filters write the integrators in the write-back clock. The base is
+  subtracted from the carrier sum at the word's scale, so the aiding operand
+  is ready in the clock of the carrier word.
 * The update is held until the engine takes it in its channel's slot clock.
-  The record waits for the engine's response, then eight beats are written
-  into the record buffer.
+  The record waits for the engine's response, then eight beats are formed
+  and written into the record buffer, one per clock.
+
+Entry fields live in arrays of eight, indexed by a 3-bit tag that travels
+down a shift register with the stage bits. Each stage reads only the fields
+it needs, straight into registers, so a tag register drives one stage's
+multiplexers. Fields read after the tag is taken again by a new entry (the
+record slot and two control bits of the late beats) are copied before.
 
 Per-channel state sits in two-port RAMs of 48 words (filter state and the
 register view) or 96 words (coherent sums and previous prompts). State is
@@ -35,8 +50,10 @@ Record buffer
 
 Records wait in a buffer of 32 records (a two-port RAM of 256 beats of 128
 bits). A slot is reserved at the issue of a dump, the eight beats are written
-in clocks ``i + 55`` to ``i + 62``, and the record is streamed in issue order.
-The stream never holds up the pipeline.
+in clocks ``i + 61`` to ``i + 68``, and the record is streamed in issue
+order. The stream never holds up the pipeline. A dump that finds the buffer
+full loses its record, counts it in ``LOOP_DROPPED`` and reports it on
+``rec_drop_o``.
 
 Ports
 ~~~~~
@@ -48,17 +65,24 @@ port                            dir  type                   use
 ``dump_rd_valid_o``             out  1                      reads and frees a holding register
 ``dump_rd_channel_o``           out  6                      channel of the read
 ``dump_rd_data_i``              in   ``svr_dump_t``         valid 2 clocks after the read
+``dump_info_i``                 in   ``svr_dump_info_t``    epoch counts and stale-write flag, with the data
 ``reseed_*``                    --   ``svr_reseed_t``       valid/ready from ``svr_ctx``
 ``upd_valid_o``                 out  1                      NCO update, held until ``upd_ready_i``
 ``upd_o``                       out  ``svr_upd_req_t``      channel, generation and both words
 ``upd_rsp_*_i``                 in   ``svr_upd_rsp_t``      written flag and first sample, 3 clocks after the update
-``lock_valid_o``, ``lock_o``    out  ``svr_lock_in_t``      one per issued entry, no backpressure
+``lock_valid_o``, ``lock_o``    out  ``svr_lock_in_t``      one per issued entry with the live verdict, no backpressure
 ``lock_valid_i``, ``lock_i``    in   ``svr_lock_out_t``     16 clocks (``LockLatency``) after ``lock_o``
 ``sec_req_o``                   out  ``svr_sec_req_t``      driven to zero (see the known issues)
 ``rec_*``                       --   ``svr_rec_beat_t``     dump records to the record writer, 8 beats each
+``rec_drop_o``                  out  ``RecDropW``           dump records dropped, one clock after the issue
 ``reg_*``                       --   ``svr_reg_req_t``      register port, full 20-bit address
 ``time_i``                      in   ``svr_time_t``         not used
 ==============================  ===  =====================  =====================================================
+
+Timing
+~~~~~~
+
+TIMING_PLACEHOLDER
 
 Verification
 ~~~~~~~~~~~~
@@ -66,27 +90,38 @@ Verification
 ``make -C dv/unit/loop test`` lints the three builds with Verilator and
 slang, elaborates them with Yosys and runs seeds 1 to 5 on the default
 build. The testbench runs the RTL with a behavioral correlator stub (holding
-registers, 2-clock reads, updates taken only in the channel's slot clock and
-answered three clocks later) and a lock stub that answers every entry 16
-clocks later with canned results. A reference model written from the
-specification follows the queue and the issue rule clock by clock and
-predicts every read, lock entry, update (clock and words) and record word.
+registers and dump information, 2-clock reads, updates taken only in the
+channel's slot clock and answered three clocks later) and a lock stub that
+answers every entry 16 clocks later with canned results. A reference model
+written from the specification follows the queue and the issue rule clock by
+clock and predicts every read, lock entry (with its verdict), update (clock
+and words) and record word. It follows the coefficient registers through the
+register port, so it predicts the copy each dump takes.
+
 The cases are a lone dump, 48 dumps in one sample, a reseed behind a queued
 dump of the same channel, a stale generation in both forms, software-loop
 mode, a dump that follows its reseed at once, a dump of the new generation
-queued ahead of its own reseed, and a random run with extended blocks, both
+queued ahead of its own reseed, 48 dumps into a record sink that takes
+nothing (16 records dropped, each reported on ``rec_drop_o`` and in
+``LOOP_DROPPED``), every gain of a set rewritten while a dump of that set is
+between its copy and its last product, eight dumps of a channel in extended
+blocks of four (eight updates), and a random run with extended blocks, both
 DLL discriminators and every coefficient set. The host takes records with 0
 to 4 clocks of stall after each record, and with 48 dumps in one sample at
-most 17 of the 32 record slots were in use.
+most 18 of the 32 record slots were in use.
 
 ============================  ==========  ==========================
 figure                        measured    requirement
 ============================  ==========  ==========================
-lone dump to update taken     51 clocks   64 clocks
-48 dumps, last update taken   426 clocks  512 clocks
+lone dump to update taken     63 clocks   64 clocks
+48 dumps, last update taken   432 clocks  512 clocks
 service interval              8 clocks    at most 8 clocks
-issue to update presented     49 clocks   --
+issue to update presented     54 clocks   --
 ============================  ==========  ==========================
 
+The lone-dump figure is the worst over the five seeds, where a dump can
+arrive one clock after another entry's issue and waits out the interval.
+
 SymbiYosys properties of the queue and the pipeline run under ``make
-formal``, and the formal report gives their results.
+formal``, and the formal report gives their results. Their concurrent twins
+run in Verilator under ``make -C formal sva``.

@@ -22,28 +22,30 @@ Queue
 ^^^^^
 
 A dump announced by the engine event in clock ``t`` and a reseed whose
-handshake completes in clock ``t`` enter the queue at the end of clock ``t``
-and can be issued from clock ``t + 1``. Entries keep arrival order. Dumps of
-one clock are ordered by engine, lowest first, and a reseed of the same clock
-comes after them. The queue holds 64 entries, and ``svr_loop`` takes a reseed
-while fewer than 8 reseeds wait in it. A channel has at most one dump
-waiting, because its holding register is freed only by the read.
+handshake completes in clock ``t`` enter the queue at the end of clock ``t``.
+Entries keep arrival order. Dumps of one clock are ordered by engine, lowest
+first, and a reseed of the same clock comes after them. The queue holds 64
+entries. ``reseed_ready_o`` is high while fewer than 8 reseeds wait in the
+queue at the start of the clock, so a reseed taken or issued in a clock
+changes it from the next clock. A channel has at most one dump waiting,
+because its holding register is freed only by the read.
 
 Issue
 ^^^^^
 
-The head of the queue is issued in clock ``c`` when both hold:
+The head of the queue is issued in clock ``c`` when all of these hold:
 
 * no entry was issued in clocks ``c - 7`` to ``c - 1``;
-* the head is a reseed, or no earlier dump of its channel is in flight. A dump
-  is in flight from the clock after its issue to its write-back clock
-  ``i + 48`` inclusive.
+* the head entered the queue in clock ``c - 3`` or earlier;
+* the head is a reseed, or no earlier dump of its channel is in flight. A
+  dump is in flight from the clock after its issue to its write-back clock
+  ``i + 53`` inclusive.
 
 A blocked head holds back the whole queue. Two dumps of one channel less than
-49 clocks apart cannot occur with the code lengths of this specification, so
+54 clocks apart cannot occur with the code lengths of this specification, so
 this wait is never seen in operation. A dump is issued by reading its holding
-register in its issue clock ``i``, and the data arrive in clock ``i + 2``. A
-reseed is issued in the same way without a read.
+register in its issue clock ``i``, and the data and ``dump_info_i`` arrive in
+clock ``i + 2``. A reseed is issued in the same way without a read.
 
 Stages
 ^^^^^^
@@ -54,59 +56,78 @@ Every entry follows the same fixed schedule from its issue clock ``i``.
 clock       step
 ==========  =============================================================
 ``i``       read request, control state sampled, record slot reserved
-``i + 2``   dump data taken
-``i + 3``   entry to the lock unit (a dump with its data and the
+``i + 2``   dump data and dump information taken, live verdict
+``i + 3``   entry to the lock unit (a dump with its data, verdict and the
             channel's lock set, a reseed with its own fields)
-``i + 19``  lock result taken, coherent sum formed
-``i + 22``  normalized arms, PLL into the CORDIC, FLL products
+``i + 19``  lock result taken, set in use chosen, coherent sum formed
+``i + 20``  set in use copied
+``i + 21``  sum saturated, normalization shift
+``i + 22``  normalized arms, PLL into the CORDIC
 ``i + 27``  FLL into the CORDIC, DLL into the divider
-``i + 32``  PLL error
-``i + 37``  FLL error
+``i + 40``  PLL error
 ``i + 44``  DLL error
-``i + 48``  generation check and every state write of the entry
-``i + 49``  update offered to the engine
-``i + 55``  record beat 0 written, then one beat a clock up to beat 7
-``i + 63``  record readable by the record stream
+``i + 45``  FLL error
+``i + 53``  every state write of the entry (write-back)
+``i + 54``  update offered to the engine
+``i + 60``  loop view written, record beat 0 formed, then one beat a clock
+            up to beat 7, each written to the buffer a clock after it is
+            formed
+``i + 69``  record readable by the record stream
 ==========  =============================================================
 
 The engine takes an update only in the slot clock of its channel, so the
-update is taken in clock ``i + 49``, ``i + 50`` or ``i + 51`` and its
+update is taken in clock ``i + 54``, ``i + 55`` or ``i + 56`` and its
 response, with the first sample run with the new words, arrives three clocks
 later. The record waits for that response.
 
 Latency
 ^^^^^^^
 
-A dump announced in clock ``t`` into an empty queue is issued in ``t + 1``, or
-up to 7 clocks later when another entry was issued just before, so its update
-is taken by ``t + 59``. When all 48 channels dump in one sample period the
-last dump is issued ``47 x 8`` clocks after the first and its update is taken
-by ``t + 428``. With the 8 reseeds that the queue may also hold the bound is
-``8 + 55 x 8 + 51 = 499`` clocks. Both requirements (64 and 512 clocks) are
-concurrent assertions on every update.
+A dump announced in clock ``t`` into an empty queue is issued in ``t + 3``,
+or in ``t + 7`` at the latest when another entry was issued in ``t - 1``, so
+its update is taken by ``t + 63``. When all 48 channels dump in one sample
+period the last dump is issued ``47 x 8`` clocks after the first and its
+update is taken by ``t + 435``. With the 8 reseeds that the queue may also
+hold the bound is ``3 + 55 x 8 + 56 = 499`` clocks. Both requirements (64
+and 512 clocks) are concurrent assertions on every update.
 
 Generations and reseeds
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-The unit keeps two generations per channel. ``gen_now`` is the generation of
-the newest reseed that has arrived and is updated at the end of its handshake
-clock. The control state (hardware mode, stop, coefficient set, lock set) is
-replaced when a reseed is issued: the filters are marked unseeded, the
-previous prompt and any open coherent block are dropped and the dump count
-is cleared.
+The unit keeps per channel ``gen_now``, the generation of the newest reseed
+that has arrived, updated at the end of its handshake clock and shown in
+``LOOP_STATUS``. The control state (generation, hardware mode, stop,
+coefficient set, lock set) is replaced when a reseed is issued: the filters
+are marked unseeded, the previous prompt and any open coherent block are
+dropped and the dump count is cleared.
 
-A dump is live when, in its write-back clock ``i + 48``, its own generation
-equals ``gen_now`` of its channel and no reseed of the channel was issued
-after the dump. Only a live dump writes any state, sends an update or
-counts. A dump that is not live still gets its discriminators and its
-record, flagged stale.
+After reset every channel has generation 0 and ``gen_now`` 0, is in
+software-loop mode, not stopped, on coefficient set 0 and lock set 0, with
+unseeded filters, no previous prompt, no open block and a count of 0. A dump
+of generation 0 on a channel that was never reseeded is therefore live.
 
-An older dump in flight fails the check because the reseed's generation
-arrived before the reseed was issued. A dump of the new generation that
-overtook its reseed in the queue fails because the reseed was issued after
-it. The update carries the dump's generation, and the engine checks it once
-more against the NCO. Dumps of a channel that is stopped (``stop`` in its
-last reseed) or in software-loop mode run no filters and send no update.
+Each dump is judged once. It is live when its generation equals the
+generation of the control state it is issued with, and no reseed of its
+channel waited in the queue at the start of its issue clock. The verdict
+goes to ``svr_lock`` in the entry's ``live`` field, so both units treat the
+dump alike. A dump of the new generation that overtook its reseed in the
+queue fails the first test, and a dump of the old generation served after
+the new reseed arrived fails the second.
+
+A live dump counts, updates the previous prompt and the coherent block,
+writes the filter state and the view, and, in a channel in hardware mode that
+is not stopped, sends exactly one update. A reseed of the channel issued in
+clocks ``i + 1`` to ``i + 53`` comes later in service order, so it cancels
+every state write of the dump (count, control state, coherent sum, previous
+prompt, filter state). The update, the view and the record of the dump are
+not affected. A dump that is not live still gets its discriminators and its
+record, flagged stale, and sends no update.
+
+Where the filters run, the update carries ``Wc`` and ``Wd``. Inside an
+extended block they do not run, and the update carries the words the dump
+ran with (``carr_inc`` and ``code_inc`` of the dump). The update carries the
+dump's generation, and the engine checks it once more against the NCO.
+Channels in software-loop mode and stopped channels never send an update.
 
 Arithmetic
 ~~~~~~~~~~
@@ -176,8 +197,11 @@ Carrier discriminators
   |dot|)``, which ignores a sign change of the prompt between the two dumps.
   Without a previous prompt ``e_f = 0``.
 
-The previous prompt is the ``(N_PI, N_PQ)`` of the last live dump that ran
-the filters, so in an extended block the FLL compares whole blocks.
+The previous prompt is the ``(N_PI, N_PQ)`` of the last live dump without
+``ext`` or with ``block_end``, so in an extended block the FLL compares whole
+blocks. It is kept in software-loop mode and in stopped channels too, and it
+is not dropped when the channel becomes synchronized, so the first coherent
+value after sync is compared with the last single-epoch prompt.
 
 DLL discriminator
 ^^^^^^^^^^^^^^^^^
@@ -193,8 +217,9 @@ when ``den = 0``. The quotient is truncated toward zero.
 Loop filters
 ^^^^^^^^^^^^
 
-The filters run for a live dump that runs the filters (see the coherent sum)
-of a channel in hardware mode that is not stopped. Each channel keeps three
+The filters run for a dump without ``ext`` or with ``block_end`` of a
+channel in hardware mode that is not stopped. Only a live dump writes their
+state back. Each channel keeps three
 60-bit integrators, ``R`` (carrier rate), ``F`` (carrier frequency) and ``C``
 (code rate), in units of ``2^-28`` NCO word, and a 32-bit carrier base ``B``.
 All integrator arithmetic is mod ``2^60``. Products of a 32-bit coefficient
@@ -216,10 +241,13 @@ dump's epoch. Then, with the coefficients of the set in use::
 ``Wc`` and ``Wd`` are the new carrier and code increments. A live dump writes
 ``R'``, ``F'``, ``C'`` and ``B`` back and sends the update ``(channel, gen,
 Wc, Wd)``. ``AID_K`` converts a carrier word change into a code word change
-in units of ``2^-28`` (for example ``2^28 / 1540`` on L1). The coefficients
-are read in the clocks that use them (PLL at ``i + 32`` to ``i + 34``, FLL at
-``i + 37`` and ``i + 38``, DLL and aiding at ``i + 44`` and ``i + 45``), so a
-set must not be written while a channel uses it.
+in units of ``2^-28`` (for example ``2^28 / 1540`` on L1).
+
+Each dump reads the coefficient sets once. In clock ``i + 19`` it reads
+``SYNC_SET`` of the channel's set to choose the set in use, and in clock
+``i + 20`` it copies all nine words of the set in use. Every mode and gain of
+the dump comes from that copy, so a set written while channels use it
+changes only the dumps whose copy follows the write.
 
 Registers
 ~~~~~~~~~
@@ -230,7 +258,8 @@ Coefficient sets
 Set ``s`` (0 to 3) sits at ``0x04000 + 0x40 x s``. All registers are RW and
 reset to zero. Other addresses from ``0x04000`` to ``0x047FF`` that are not
 listed answer SLVERR. A register access is answered two clocks after it is
-taken.
+taken, and a write taken in clock ``c`` is seen by the unit from clock
+``c + 1``.
 
 ==========  ==============  =================================================
 offset      name            fields
@@ -249,7 +278,8 @@ offset      name            fields
 ==========  ==============  =================================================
 
 ``0x04100`` is ``LOOP_DROPPED`` (RO), the number of dump records dropped for
-lack of room in the unit's record buffer, saturating at 65,535.
+lack of room in the unit's record buffer, saturating at 65,535. A write to it
+answers OKAY and is ignored.
 
 Channel loop view
 ^^^^^^^^^^^^^^^^^
@@ -277,15 +307,21 @@ offset      name                  fields
 
 ``0x88`` to ``0x94`` read zero until the channel's first written update, and
 ``0x98`` and ``0x9C`` until its first live dump. They are updated in clock
-``i + 55``.
+``i + 60`` of the dump, the words and sample only when the engine answered
+the update with ``written`` set.
 
 Dump record, loop words
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-Word 0 [29] is set when the dump was live and ran the filters. Word 1
-[31:16] is the dump count after this dump: live dumps count, the first live
-dump after a reseed has count 1, and a stale dump shows the count without
-itself. Words 19 to 31 are:
+Word 0 [20] is set when no update of this dump was written: a stale dump, a
+channel in software-loop mode or stopped, or an update the engine answered
+with ``written`` clear. Word 0 [28] is the stale-host-write flag and word 3
+[23:16] and [31:24] are the primary and secondary epoch counts, all three
+from ``dump_info_i``. Word 0 [29] is set when the dump was live and the
+filters ran, in the sense of words 23 and 24. Word 1 [31:16] is the dump
+count after this dump, from the control state sampled at the issue: live
+dumps count, the first live dump after a reseed has count 1, and a stale dump
+shows the count without itself. Words 19 to 31 are:
 
 =====  =========  ===========================================================
 word   bits       field
@@ -324,5 +360,16 @@ filters in a channel in hardware mode that is not stopped, live or not. The
 values are then the ones computed, whether or not they were written.
 
 Records wait in a buffer of 32 records inside ``svr_loop`` and are streamed
-to the record writer in issue order. A dump that finds no free slot loses its
-record, which is counted in ``LOOP_DROPPED`` and fires an assertion.
+to the record writer in issue order. A dump that finds no free slot at its
+issue loses its record and nothing else. The loss is counted in
+``LOOP_DROPPED`` and reported on ``rec_drop_o`` in clock ``i + 1``, and the
+record writer adds it to the dump ring's ``LOST``.
+
+Lock entries
+~~~~~~~~~~~~
+
+A dump entry carries ``reseed`` 0, the verdict in ``live``, the channel, the
+dump's generation, the lock set of the control state sampled at the issue,
+the sample and the accumulators, and ``stop`` 0. A reseed entry carries
+``reseed`` 1, the reseed's channel, generation, lock set and ``stop``, and
+``live``, ``sample`` and ``acc`` 0.

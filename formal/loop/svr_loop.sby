@@ -3,7 +3,7 @@ pipe
 
 [options]
 mode bmc
-depth 60
+depth 66
 
 [engines]
 abc bmc3

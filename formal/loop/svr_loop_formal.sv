@@ -3,9 +3,9 @@ module svr_loop_formal
   import svr_pkg::*;
 #(
     parameter int unsigned DumpSpacing = 256,  // clocks between two dumps of one channel, 0 for none
-    parameter int unsigned AnyBound = 142,  // event to update taken, any dump
-    parameter int unsigned RecordBound = 204,  // event to last record beat taken
-    parameter int unsigned RecordIssueBound = 115  // lock port entry to last record beat taken
+    parameter int unsigned AnyBound = 146,  // event to update taken, any dump
+    parameter int unsigned RecordBound = 208,  // event to last record beat taken
+    parameter int unsigned RecordIssueBound = 118  // lock port entry to last record beat taken
 ) (
     input logic clk,
 
@@ -40,8 +40,8 @@ module svr_loop_formal
 
   // Service schedule of the loop interface, in clocks after a dump is seen
   // on the lock port, which is three clocks after its issue
-  localparam int unsigned LastAccept = 50;
-  localparam int unsigned InFlight = 50;  // clocks a channel stays busy after the issue of its dump
+  localparam int unsigned LastAccept = 53;
+  localparam int unsigned InFlight = 53;  // clocks a channel stays busy after the issue of its dump
 
   // RESET
   logic init_q = 1'b1;
