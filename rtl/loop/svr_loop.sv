@@ -338,7 +338,7 @@ module svr_loop
       .acc_i            (lock_acc_q),
       .extend_i         (lock_extend),
       .negate_i         (lock_extend && lock_now.sec_chip),
-      .open_i           (lock_extend && e_ctl[t_lock].sum_open),
+      .open_i           (e_ctl[t_lock].sum_open),
       .prev_read_i      (dump_at_q[StPrevRead]),
       .prev_read_addr_i (bank_addr(e_prev_bank[t_prev_read], e_channel[t_prev_read])),
       .prev_write_addr_i(bank_addr(!e_prev_bank[t_pll_in], e_channel[t_pll_in])),
@@ -615,9 +615,7 @@ module svr_loop
     if (dump_at_q[StPrompt]) begin
       e_prompt_i[tag_at_q[StPrompt]] <= prompt_i;
       e_prompt_q[tag_at_q[StPrompt]] <= prompt_q;
-    end
-    if (dump_at_q[StPrompt]) begin
-      e_shift[tag_at_q[StPrompt]] <= norm_shift;
+      e_shift[tag_at_q[StPrompt]]    <= norm_shift;
     end
     if (dump_at_q[StPll]) begin
       e_pll[tag_at_q[StPll]] <= angle;

@@ -18,7 +18,7 @@ module svr_loop_disc
     input logic [LoopVals-1:0][AccW-1:0] acc_i,
     input logic                          extend_i,
     input logic                          negate_i,          // secondary chip of the epoch is -1
-    input logic                          open_i,            // a block is in progress
+    input logic                          open_i,            // a block is in progress, if extended
 
     // PREVIOUS PROMPT
     input logic             prev_read_i,
@@ -131,15 +131,13 @@ module svr_loop_disc
       for (int unsigned value = 0; value < LoopVals; value++) begin
         logic signed [SumW:0] epoch;
         logic signed [SumW:0] base;
+        logic signed [SumW:0] plus;
+        logic signed [SumW:0] minus;
         epoch = (SumW + 1)'($signed(acc_i[value]));
         base  = open_i ? (SumW + 1)'($signed(sum_old[value*SumW+:SumW])) : '0;
-        if (!extend_i) begin
-          total_q[value] <= epoch;
-        end else if (negate_i) begin
-          total_q[value] <= base - epoch;
-        end else begin
-          total_q[value] <= base + epoch;
-        end
+        plus  = base + epoch;
+        minus = base - epoch;
+        total_q[value] <= !extend_i ? epoch : negate_i ? minus : plus;
       end
     end
     if (step_q[1]) begin

@@ -43,13 +43,6 @@ module svr_loop_filter
   localparam int unsigned Steps = StWrite - StPll;  // 13
   localparam int unsigned StateW = 3 * IntW + CarrPhaseW;
   localparam int unsigned EffW = CoefW + ErrW;
-  localparam int unsigned AidW = 2 * CoefW;
-
-  typedef logic signed [IntW-1:0] int_t;
-
-  function automatic int_t widen(input logic [EffW-1:0] product);
-    return IntW'($signed(product));
-  endfunction
 
   // LOCAL STAGES
   logic [Steps:1] step_q;
@@ -61,6 +54,12 @@ module svr_loop_filter
       step_q <= {step_q[Steps-1:1], start_i};
     end
   end
+
+  typedef logic signed [IntW-1:0] int_t;
+
+  function automatic int_t widen(input logic [EffW-1:0] product);
+    return IntW'($signed(product));
+  endfunction
 
   // STATE RAM
   logic [StateW-1:0] state_rdata;
@@ -219,7 +218,7 @@ module svr_loop_filter
   logic signed [    CoefW-1:0] aid_a_q;
   logic signed [CarrPhaseW-1:0] aid_b_q;
   /* verilator lint_off UNUSEDSIGNAL */  // the aiding product is kept modulo 2^60
-  logic       [      AidW-1:0] aid_prod;
+  logic       [   2*CoefW-1:0] aid_prod;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always_ff @(posedge clk) begin
