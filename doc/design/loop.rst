@@ -82,7 +82,38 @@ port                            dir  type                   use
 Timing
 ~~~~~~
 
-TIMING_PLACEHOLDER
+All figures are the worst setup slack at the slow corner from ``make -C syn
+synth UNITS=loop``, before (plain) and after ``repair_design``.
+
+Before this pipeline (the unit as first written) the figures were -20.860 ns
+plain and -9.086 ns after repair. The 20 worst plain paths all start at the
+tag register of the record stage, which drove 458 loads, and cross the
+record beat multiplexer (eight entries by eight beats) into the record
+buffer's write data. After repair the 20 worst paths all start at the tag
+register of the lock stage (346 loads) and cross the 8-to-1 multiplexer of
+the entry's accumulators, the secondary-chip negation, the 33-bit add of the
+stored coherent sum and the saturation, ending in the coherent sums and the
+prompt copies. Behind them, worst path first, came the record buffer data
+(-8.8 ns), the carrier gain multiplier fed through the coefficient set
+multiplexer (-8.7 ns), the dump read request from the queue's head decode
+(-8.6 ns), the queue's head and level (-7.3 ns), the aiding multiplier
+(-7.0 ns), the entry copies at the issue through a 48-to-1 multiplexer on
+the head index (-6.8 ns), the record slot counters (-6.5 ns), the view RAM
+(-5.8 ns), the register read through a 48-to-1 multiplexer on the channel
+index (-5.5 ns), the discriminator multipliers (-4.2 ns), the CORDIC at two
+iterations per clock (-3.5 ns) and the divider step (-1.9 ns).
+
+We removed each of these in the RTL: every read of the entry arrays goes
+straight into a register and the reads are spread over the tag stages, the
+coherent sum and its saturation take a clock each, every multiply takes
+registered operands into ``svr_mul``, the queue head and the register read
+select their channel one-hot, the CORDIC does one iteration per clock and
+the divider step is one subtraction. The lone-dump budget paid for the
+longer CORDIC, so the lock result feeds the sum without a register, the
+saturation shares a clock with the shift, the FLL sums share one with their
+shift, and the FLL and DLL gains multiply in parallel.
+
+AFTER_PLACEHOLDER
 
 Verification
 ~~~~~~~~~~~~

@@ -47,27 +47,25 @@ module svr_loop_disc
   localparam int unsigned PrevWords = 2 * NormW;
   localparam int unsigned LastLocal = StFllIn - StSum;  // 8
 
-  localparam logic signed [SumW:0] SumMax = (SumW + 1)'((64'd1 << (SumW - 1)) - 1);
-  localparam logic signed [SumW:0] SumMin = -SumMax - 1;
+  localparam logic signed [SumW-1:0] SumMax = SumW'((64'd1 << (SumW - 1)) - 1);
+  localparam logic signed [SumW-1:0] SumMin = ~SumMax;
 
   typedef logic signed [SumW-1:0] sum_t;
   typedef logic signed [NormW-1:0] norm_t;
   typedef logic signed [MulW-1:0] lane_t;
 
-  // Bits needed for the magnitude of a set of one's complement magnitudes
-  function automatic logic [ShiftW:0] lead_width(input logic [63:0] ored);
-    logic [ShiftW:0] width;
-    width = '0;
-    for (int unsigned bit_index = 0; bit_index < 64; bit_index++) begin
+  // Shift that brings a set of one's complement magnitudes, ORed together,
+  // below 2^17. Only the bits from 17 up decide it, so the priority encoder
+  // is as wide as the value above the normalized width.
+  function automatic logic [ShiftW-1:0] norm_shift(input logic [FllW-1:0] ored);
+    logic [ShiftW-1:0] shift;
+    shift = '0;
+    for (int unsigned bit_index = NormW - 1; bit_index < FllW; bit_index++) begin
       if (ored[bit_index]) begin
-        width = (ShiftW + 1)'(bit_index + 1);
+        shift = ShiftW'(bit_index - (NormW - 2));
       end
     end
-    return width;
-  endfunction
-
-  function automatic logic [ShiftW-1:0] norm_shift(input logic [ShiftW:0] width);
-    return (width > (ShiftW + 1)'(NormW - 1)) ? ShiftW'(width - (ShiftW + 1)'(NormW - 1)) : '0;
+    return shift;
   endfunction
 
   // LOCAL STAGES
@@ -141,21 +139,18 @@ module svr_loop_disc
       end
     end
     if (step_q[1]) begin
-      logic [63:0] ored;
+      logic [FllW-1:0] ored;
       ored = '0;
       for (int unsigned value = 0; value < LoopVals; value++) begin
         sum_t value_sat;
-        if (extend_q && total_q[value] > SumMax) begin
-          value_sat = SumW'(SumMax);
-        end else if (extend_q && total_q[value] < SumMin) begin
-          value_sat = SumW'(SumMin);
-        end else begin
-          value_sat = SumW'(total_q[value]);
+        value_sat = SumW'(total_q[value]);
+        if (extend_q && total_q[value][SumW] != total_q[value][SumW-1]) begin
+          value_sat = total_q[value][SumW] ? SumMin : SumMax;
         end
         sum_q[value] <= value_sat;
-        ored = ored | 64'(value_sat ^ {SumW{value_sat[SumW-1]}});
+        ored = ored | FllW'(value_sat ^ {SumW{value_sat[SumW-1]}});
       end
-      shift_q <= norm_shift(lead_width(ored));
+      shift_q <= norm_shift(ored);
     end
   end
 
@@ -290,14 +285,13 @@ module svr_loop_disc
     if (step_q[6]) begin
       logic signed [FllW-1:0] dot_sum;
       logic signed [FllW-1:0] cross_sum;
-      logic        [    63:0] ored;
+      logic        [FllW-1:0] ored;
       dot_sum   = FllW'($signed(lane_p[0])) + FllW'($signed(lane_p[1]));
       cross_sum = FllW'($signed(lane_p[2])) - FllW'($signed(lane_p[3]));
-      ored      = 64'(dot_sum ^ {FllW{dot_sum[FllW-1]}}) |
-                  64'(cross_sum ^ {FllW{cross_sum[FllW-1]}});
+      ored      = (dot_sum ^ {FllW{dot_sum[FllW-1]}}) | (cross_sum ^ {FllW{cross_sum[FllW-1]}});
       dot_q       <= dot_sum;
       cross_q     <= cross_sum;
-      fll_shift_q <= norm_shift(lead_width(ored));
+      fll_shift_q <= norm_shift(ored);
     end
     if (step_q[7]) begin
       fll_x_q <= NormW'(dot_q >>> fll_shift_q);
