@@ -47,9 +47,11 @@ module svr_mul #(
   end
 
   // ASSERTIONS
+`ifndef SYNTHESIS
   initial begin
     assert (Slices >= 1 && Slices <= BW)
     else $fatal(1, "svr_mul: Slices must lie in 1 to BW");
   end
+`endif
 
 endmodule
