@@ -235,7 +235,9 @@ module svr_loop
   // LOCK RESULT AND COEFFICIENT SET
   // The set in use is chosen with the lock result and copied whole in the
   // next clock. The copy sits in one of four slots by tag, which is free
-  // again before the entry four tags later writes it.
+  // again before the entry four tags later writes it. The sum's mode bits
+  // are registered once per value, kept apart in synthesis, so that no
+  // register drives all six sums.
   localparam int unsigned SnapW = 2;
 
   tag_t                        t_lock;
@@ -249,7 +251,7 @@ module svr_loop
   svr_loop_coef_t              coef_pick;
   svr_loop_coef_t              coef_snap_q  [1 << SnapW];
 
-  assign t_lock = tag_at_q[StSum];
+  assign t_lock = tag_at_q[StLockIn];
   assign t_copy = tag_at_q[StCopy];
 
   always_comb begin
@@ -274,6 +276,19 @@ module svr_loop
   always_ff @(posedge clk) begin
     for (int unsigned set = 0; set < CoefSets; set++) begin
       set_pick_q[set] <= lock_set_use == 2'(set);
+    end
+  end
+
+  logic [LoopVals-1:0] sum_extend_q;
+  logic [LoopVals-1:0] sum_negate_q;
+  logic [LoopVals-1:0] sum_open_q;
+
+  (* keep *)
+  always_ff @(posedge clk) begin
+    for (int unsigned value = 0; value < LoopVals; value++) begin
+      sum_extend_q[value] <= lock_extend;
+      sum_negate_q[value] <= lock_extend && lock_now.sec_chip;
+      sum_open_q[value]   <= e_ctl[t_lock].sum_open;
     end
   end
 
@@ -334,11 +349,11 @@ module svr_loop
       .sum_read_i       (dump_at_q[StSumRead]),
       .sum_read_addr_i  (bank_addr(e_sum_bank[t_sum_read], e_channel[t_sum_read])),
       .sum_i            (dump_at_q[StSum]),
-      .sum_write_addr_i (bank_addr(!e_sum_bank[t_lock], e_channel[t_lock])),
+      .sum_write_addr_i (bank_addr(!e_sum_bank[tag_at_q[StSum]], e_channel[tag_at_q[StSum]])),
       .acc_i            (lock_acc_q),
-      .extend_i         (lock_extend),
-      .negate_i         (lock_extend && lock_now.sec_chip),
-      .open_i           (e_ctl[t_lock].sum_open),
+      .extend_i         (sum_extend_q),
+      .negate_i         (sum_negate_q),
+      .open_i           (sum_open_q),
       .prev_read_i      (dump_at_q[StPrevRead]),
       .prev_read_addr_i (bank_addr(e_prev_bank[t_prev_read], e_channel[t_prev_read])),
       .prev_write_addr_i(bank_addr(!e_prev_bank[t_pll_in], e_channel[t_pll_in])),
@@ -359,6 +374,7 @@ module svr_loop
   logic signed [     CoefW-1:0] pll_coef;
   logic        [CarrPhaseW-1:0] filter_carr;
   logic        [ CodeFracW-1:0] filter_code;
+  logic        [ CodeFracW-1:0] filter_code_next;
   logic        [          31:0] filter_freq;
   logic        [          31:0] filter_code_int;
   logic                         filter_run;
@@ -381,8 +397,10 @@ module svr_loop
   end
 
   // WRITE-BACK OPERANDS
-  // The entry's fields are read from the tag arrays in the two clocks before
-  // the write-back.
+  // The entry's fields are read from the tag arrays two and three clocks
+  // before the write-back. The update is loaded a clock before the
+  // write-back, from the code word as it leaves its adder, and offered in the
+  // write-back clock.
   chan_t                        w_chan_q;
   logic                         w_live_q;
   logic                         w_run_q;
@@ -393,14 +411,14 @@ module svr_loop
   logic        [ CodeFracW-1:0] w_code_in_q;
 
   always_ff @(posedge clk) begin
-    if (dump_at_q[StWrite-2]) begin
-      w_gen_q     <= e_gen[tag_at_q[StWrite-2]];
-      w_carr_in_q <= e_carr_in[tag_at_q[StWrite-2]];
-      w_code_in_q <= e_code_in[tag_at_q[StWrite-2]];
+    if (dump_at_q[StWrite-3]) begin
+      w_gen_q     <= e_gen[tag_at_q[StWrite-3]];
+      w_carr_in_q <= e_carr_in[tag_at_q[StWrite-3]];
+      w_code_in_q <= e_code_in[tag_at_q[StWrite-3]];
     end
-    if (dump_at_q[StWrite-1]) begin
+    if (dump_at_q[StWrite-2]) begin
       tag_t tag;
-      tag = tag_at_q[StWrite-1];
+      tag = tag_at_q[StWrite-2];
       w_chan_q           <= e_channel[tag];
       w_live_q           <= e_live[tag];
       w_run_q            <= e_run[tag];
@@ -423,35 +441,36 @@ module svr_loop
   // reseed comes later in service order. A reseed issued in the write-back
   // clock itself wins through the order of the assignments below.
   assign filter_run = w_run_q && w_active_q;
-  assign send = dump_at_q[StWrite] && w_live_q && w_active_q;
+  assign send = dump_at_q[StWrite-1] && w_live_q && w_active_q;
   assign state_write = dump_at_q[StWrite] && w_live_q && !seeded_q[w_chan_q];
 
   svr_loop_filter #(
       .Cfg(Cfg)
   ) u_filter (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .start_i     (dump_at_q[StPll]),
-      .angle_i     (angle),
-      .fll_valid_i (e_ctl[tag_at_q[StFll]].prev_valid),
-      .dll_i       (dll_err),
-      .pll_coef_i  (pll_coef),
-      .fll_k1_i    (snap(tag_at_q[StFll][SnapW-1:0]).fll_k1),
-      .fll_k2_i    (snap(tag_at_q[StFll][SnapW-1:0]).fll_k2),
-      .dll_k1_i    (snap(tag_at_q[StDll][SnapW-1:0]).dll_k1),
-      .dll_k2_i    (snap(tag_at_q[StDll][SnapW-1:0]).dll_k2),
-      .aid_coef_i  (snap(tag_at_q[StAid][SnapW-1:0]).aid_k),
-      .read_i      (dump_at_q[StFilterRead]),
-      .read_addr_i (e_channel[t_filter_read]),
-      .fresh_i     (e_ctl[t_fresh].fresh),
-      .carr_in_i   (e_carr_in[t_fresh]),
-      .code_in_i   (e_code_in[t_fresh]),
-      .write_i     (state_write && filter_run),
-      .write_addr_i(w_chan_q),
-      .carr_word_o (filter_carr),
-      .code_word_o (filter_code),
-      .freq_o      (filter_freq),
-      .code_int_o  (filter_code_int)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .start_i         (dump_at_q[StPll]),
+      .angle_i         (angle),
+      .fll_valid_i     (e_ctl[tag_at_q[StFll]].prev_valid),
+      .dll_i           (dll_err),
+      .pll_coef_i      (pll_coef),
+      .fll_k1_i        (snap(tag_at_q[StFll][SnapW-1:0]).fll_k1),
+      .fll_k2_i        (snap(tag_at_q[StFll][SnapW-1:0]).fll_k2),
+      .dll_k1_i        (snap(tag_at_q[StDll][SnapW-1:0]).dll_k1),
+      .dll_k2_i        (snap(tag_at_q[StDll][SnapW-1:0]).dll_k2),
+      .aid_coef_i      (snap(tag_at_q[StAid][SnapW-1:0]).aid_k),
+      .read_i          (dump_at_q[StFilterRead]),
+      .read_addr_i     (e_channel[t_filter_read]),
+      .fresh_i         (e_ctl[t_fresh].fresh),
+      .carr_in_i       (e_carr_in[t_fresh]),
+      .code_in_i       (e_code_in[t_fresh]),
+      .write_i         (state_write && filter_run),
+      .write_addr_i    (w_chan_q),
+      .carr_word_o     (filter_carr),
+      .code_word_next_o(filter_code_next),
+      .code_word_o     (filter_code),
+      .freq_o          (filter_freq),
+      .code_int_o      (filter_code_int)
   );
 
   // UPDATE PORT
@@ -479,12 +498,12 @@ module svr_loop
       if (send) begin
         upd_valid_q    <= 1'b1;
         upd_wait_q     <= 1'b1;
-        upd_tag_q      <= t_write;
+        upd_tag_q      <= tag_at_q[StWrite-1];
         upd_q          <= '0;
         upd_q.channel  <= ChannelW'(w_chan_q);
         upd_q.gen      <= w_gen_q;
         upd_q.carr_inc <= filter_run ? filter_carr : w_carr_in_q;
-        upd_q.code_inc <= filter_run ? filter_code : w_code_in_q;
+        upd_q.code_inc <= filter_run ? filter_code_next : w_code_in_q;
       end
     end
   end
@@ -600,7 +619,7 @@ module svr_loop
       e_info[t_data]      <= dump_info_i;
       e_live[t_data]      <= data_live;
     end
-    if (dump_at_q[StSum]) begin
+    if (dump_at_q[StLockIn]) begin
       logic [8:0] epochs;
       epochs = (e_ctl[t_lock].sum_open ? {1'b0, e_ctl[t_lock].sum_count} : 9'd0) + 9'd1;
       e_lock[t_lock]   <= lock_now;
@@ -628,7 +647,7 @@ module svr_loop
     end
     if (dump_at_q[StWrite]) begin
       e_filter[t_write]     <= filter_run;
-      e_sent[t_write]       <= send;
+      e_sent[t_write]       <= w_live_q && w_active_q;
       e_carr_word[t_write]  <= filter_run ? filter_carr : '0;
       e_code_word[t_write]  <= filter_run ? filter_code : '0;
       e_freq[t_write]       <= filter_run ? filter_freq : '0;
@@ -849,6 +868,8 @@ module svr_loop
   logic                  view_written_q;
   logic [   SampleW-1:0] view_sample_q;
   logic [  3*ErrW-1:0]   view_disc_q;
+  logic                  view_live_q;
+  chan_t                 view_channel_q;
 
   always_ff @(posedge clk) begin
     if (dump_at_q[StView-1]) begin
@@ -858,6 +879,8 @@ module svr_loop
     end
     if (dump_at_q[StWrite]) begin
       view_written_q <= 1'b0;
+      view_live_q    <= w_live_q;
+      view_channel_q <= w_chan_q;
     end
     if (upd_rsp_valid_i && upd_wait_q) begin
       view_written_q <= upd_rsp_i.written;
@@ -865,7 +888,7 @@ module svr_loop
     end
   end
 
-  assign view_write = dump_at_q[StView] && w_live_q;
+  assign view_write = dump_at_q[StView] && view_live_q;
   assign view_mask = {{3{1'b1}}, {7{view_written_q}}};
   assign view_data = {view_disc_q, view_sample_q, upd_q.code_inc, upd_q.carr_inc};
 
@@ -887,7 +910,7 @@ module svr_loop
       .gen_i          (gen_now_q),
       .dropped_i      (dropped),
       .view_write_i   (view_write),
-      .view_channel_i (w_chan_q),
+      .view_channel_i (view_channel_q),
       .view_mask_i    (view_mask),
       .view_data_i    (view_data)
   );

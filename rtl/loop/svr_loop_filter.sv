@@ -34,7 +34,8 @@ module svr_loop_filter
     input logic [     ChanW-1:0] write_addr_i,
 
     // RESULTS, THIRTEEN CLOCKS AFTER THE START
-    output logic [CarrPhaseW-1:0] carr_word_o,
+    output logic [CarrPhaseW-1:0] carr_word_o,   // from ten clocks after the start
+    output logic [ CodeFracW-1:0] code_word_next_o,  // twelve clocks after the start
     output logic [ CodeFracW-1:0] code_word_o,
     output logic [          31:0] freq_o,       // carrier integrator at NCO scale
     output logic [          31:0] code_int_o    // code integrator at NCO scale
@@ -117,7 +118,7 @@ module svr_loop_filter
       .AW    (CoefW),
       .BW    (ErrW),
       .Signed(1'b1),
-      .Slices(2)
+      .Slices(4)
   ) u_pll_mul (
       .clk(clk),
       .a_i(pll_a_q),
@@ -126,13 +127,18 @@ module svr_loop_filter
   );
 
   // FLL AND DLL PRODUCTS
-  // Both gains of each loop multiply its error in the same clock.
+  // Both gains of each loop multiply its error in the same clock. Each
+  // multiplier has its own copy of the error register, kept apart in
+  // synthesis, because one copy would drive both multipliers' partial
+  // products.
   logic signed [CoefW-1:0] fll_k1_q;
   logic signed [CoefW-1:0] fll_k2_q;
-  logic signed [ ErrW-1:0] fll_err_q;
+  logic signed [ ErrW-1:0] fll_err1_q;
+  logic signed [ ErrW-1:0] fll_err2_q;
   logic signed [CoefW-1:0] dll_k1_q;
   logic signed [CoefW-1:0] dll_k2_q;
-  logic signed [ ErrW-1:0] dll_err_q;
+  logic signed [ ErrW-1:0] dll_err1_q;
+  logic signed [ ErrW-1:0] dll_err2_q;
   logic        [ EffW-1:0] fll_p1;
   logic        [ EffW-1:0] fll_p2;
   logic        [ EffW-1:0] dll_p1;
@@ -140,14 +146,24 @@ module svr_loop_filter
 
   always_ff @(posedge clk) begin
     if (step_q[4]) begin
-      dll_k1_q  <= dll_k1_i;
-      dll_k2_q  <= dll_k2_i;
-      dll_err_q <= dll_i;
+      dll_k1_q   <= dll_k1_i;
+      dll_k2_q   <= dll_k2_i;
+      dll_err1_q <= dll_i;
     end
     if (step_q[5]) begin
-      fll_k1_q  <= fll_k1_i;
-      fll_k2_q  <= fll_k2_i;
-      fll_err_q <= fll_valid_i ? angle_i : '0;
+      fll_k1_q   <= fll_k1_i;
+      fll_k2_q   <= fll_k2_i;
+      fll_err1_q <= fll_valid_i ? angle_i : '0;
+    end
+  end
+
+  (* keep *)
+  always_ff @(posedge clk) begin
+    if (step_q[4]) begin
+      dll_err2_q <= dll_i;
+    end
+    if (step_q[5]) begin
+      fll_err2_q <= fll_valid_i ? angle_i : '0;
     end
   end
 
@@ -155,11 +171,11 @@ module svr_loop_filter
       .AW    (CoefW),
       .BW    (ErrW),
       .Signed(1'b1),
-      .Slices(2)
+      .Slices(4)
   ) u_fll1_mul (
       .clk(clk),
       .a_i(fll_k1_q),
-      .b_i(fll_err_q),
+      .b_i(fll_err1_q),
       .p_o(fll_p1)
   );
 
@@ -167,11 +183,11 @@ module svr_loop_filter
       .AW    (CoefW),
       .BW    (ErrW),
       .Signed(1'b1),
-      .Slices(2)
+      .Slices(4)
   ) u_fll2_mul (
       .clk(clk),
       .a_i(fll_k2_q),
-      .b_i(fll_err_q),
+      .b_i(fll_err2_q),
       .p_o(fll_p2)
   );
 
@@ -179,11 +195,11 @@ module svr_loop_filter
       .AW    (CoefW),
       .BW    (ErrW),
       .Signed(1'b1),
-      .Slices(2)
+      .Slices(4)
   ) u_dll1_mul (
       .clk(clk),
       .a_i(dll_k1_q),
-      .b_i(dll_err_q),
+      .b_i(dll_err1_q),
       .p_o(dll_p1)
   );
 
@@ -191,11 +207,11 @@ module svr_loop_filter
       .AW    (CoefW),
       .BW    (ErrW),
       .Signed(1'b1),
-      .Slices(2)
+      .Slices(4)
   ) u_dll2_mul (
       .clk(clk),
       .a_i(dll_k2_q),
-      .b_i(dll_err_q),
+      .b_i(dll_err2_q),
       .p_o(dll_p2)
   );
 
@@ -215,6 +231,7 @@ module svr_loop_filter
   int_t                        code_new_q;
   logic       [CarrPhaseW-1:0] carr_word_q;
   logic       [ CodeFracW-1:0] code_word_q;
+  logic       [ CodeFracW-1:0] code_word_next;
   logic signed [    CoefW-1:0] aid_a_q;
   logic signed [CarrPhaseW-1:0] aid_b_q;
   /* verilator lint_off UNUSEDSIGNAL */  // the aiding product is kept modulo 2^60
@@ -251,7 +268,7 @@ module svr_loop_filter
                                  IntFracW);
     end
     if (step_q[12]) begin
-      code_word_q <= CodeFracW'((code_pre_q + IntW'(aid_prod)) >> IntFracW);
+      code_word_q <= code_word_next;
     end
   end
 
@@ -259,7 +276,7 @@ module svr_loop_filter
       .AW    (CoefW),
       .BW    (CarrPhaseW),
       .Signed(1'b1),
-      .Slices(4)
+      .Slices(8)
   ) u_aid_mul (
       .clk(clk),
       .a_i(aid_a_q),
@@ -267,10 +284,13 @@ module svr_loop_filter
       .p_o(aid_prod)
   );
 
+  assign code_word_next = CodeFracW'((code_pre_q + IntW'(aid_prod)) >> IntFracW);
+
   // WRITE-BACK AND RESULTS
   assign state_wdata = {base_q, code_new_q, freq_new_q, rate_new_q};
   assign carr_word_o = carr_word_q;
-  assign code_word_o = code_word_q;
+  assign code_word_o      = code_word_q;
+  assign code_word_next_o = code_word_next;
   assign freq_o      = freq_new_q[IntW-1:IntFracW];
   assign code_int_o  = code_new_q[IntW-1:IntFracW];
 

@@ -14,24 +14,24 @@ package svr_loop_pkg;
   localparam int unsigned StData = 2;  // dump read data at the port
   localparam int unsigned StLockOut = 3;
   localparam int unsigned StLockIn = StLockOut + LockLatency;  // 19, lock result at the port
-  localparam int unsigned StSumRead = StLockIn - 1;
-  localparam int unsigned StSum = StLockIn;  // set in use chosen, coherent sum
-  localparam int unsigned StCopy = StSum + 1;  // set in use copied
+  localparam int unsigned StSumRead = StLockIn;
+  localparam int unsigned StSum = StLockIn + 1;  // coherent sum
+  localparam int unsigned StCopy = StLockIn + 1;  // set in use copied
   localparam int unsigned StPrompt = StSum + 2;  // saturated sum and its shift
   localparam int unsigned StPrevRead = StSum + 2;
   localparam int unsigned StPllIn = StSum + 3;  // normalized arms, PLL into the CORDIC
   localparam int unsigned StFllIn = StSum + 8;  // FLL into the CORDIC, DLL into the divider
   localparam int unsigned CordicLatency = 18;
   localparam int unsigned DivLatency = 17;
-  localparam int unsigned StPll = StPllIn + CordicLatency;  // 40
-  localparam int unsigned StFll = StFllIn + CordicLatency;  // 45
-  localparam int unsigned StDll = StFllIn + DivLatency;  // 44
+  localparam int unsigned StPll = StPllIn + CordicLatency;  // 41
+  localparam int unsigned StFll = StFllIn + CordicLatency;  // 46
+  localparam int unsigned StDll = StFllIn + DivLatency;  // 45
   localparam int unsigned StFilterRead = StPll + 5;
   localparam int unsigned StAid = StPll + 9;
-  localparam int unsigned StWrite = StPll + 13;  // 53, every state write
+  localparam int unsigned StWrite = StPll + 13;  // 54, every state write, update offered
   localparam int unsigned StView = StWrite + 7;  // update response in
   localparam int unsigned StRecord = StView;  // record beats 0 to 7 formed, one a clock
-  localparam int unsigned StLast = StRecord + DumpRecBeats;  // 68, last beat written
+  localparam int unsigned StLast = StRecord + DumpRecBeats;  // 69, last beat written
 
   // ARITHMETIC
   localparam int unsigned SumW = 32;  // coherent sums, saturating

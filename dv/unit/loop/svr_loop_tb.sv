@@ -9,8 +9,8 @@ module svr_loop_tb #(
   localparam svr_cfg_t Cfg = '{Engines, 1, 13, 20, 32, 64, 4};
   localparam int unsigned Channels = SlotsPerSample * Engines;
   localparam int unsigned IssueToSum = 20;  // the set in use is copied
-  localparam int unsigned IssueToWrite = 53;
-  localparam int unsigned IssueToLate = 60;
+  localparam int unsigned IssueToWrite = 54;
+  localparam int unsigned IssueToLate = 61;
   localparam int unsigned LoneBound = 64;
   localparam int unsigned BurstBound = 512;
   localparam longint Watchdog = 4_000_000;
@@ -239,7 +239,7 @@ module svr_loop_tb #(
       e.sent = e.live && e.ctl.hardware && !e.ctl.stopped;
       if (e.sent) begin
         expect_upd_t x;
-        x.clock = cycle + 1;
+        x.clock = cycle;
         x.upd = '0;
         x.upd.channel = ChannelW'(e.channel);
         x.upd.gen = e.dump.gen;
