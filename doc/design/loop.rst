@@ -17,8 +17,9 @@ Pipeline
 * The dump is read from the engine's holding register, which frees it. The
   verdict (live or stale) is taken when the data arrive and passed to
   ``svr_lock`` with the entry one clock later. The lock result comes back 16
-  clocks after that and goes straight into the coherent sum and the choice
-  of the coefficient set in use, which is copied whole in the next clock.
+  clocks after that. It chooses the coefficient set in use, which is copied
+  whole in the next clock, and its mode bits are registered once for each
+  of the six coherent sums formed in that clock.
 * The six arm values are saturated, normalized by one shared shift and enter
   the CORDIC (PLL first, FLL five clocks later) and the restoring divider
   (DLL). The CORDIC does one iteration per clock and takes 18 clocks, the
@@ -29,7 +30,9 @@ Pipeline
   stages.
 * The filters write the integrators in the write-back clock. The base is
   subtracted from the carrier sum at the word's scale, so the aiding operand
-  is ready in the clock of the carrier word.
+  is ready in the clock of the carrier word, and the update register is
+  loaded from the code word's adder, so the update is offered in the
+  write-back clock.
 * The update is held until the engine takes it in its channel's slot clock.
   The record waits for the engine's response, then eight beats are formed
   and written into the record buffer, one per clock.
@@ -50,7 +53,7 @@ Record buffer
 
 Records wait in a buffer of 32 records (a two-port RAM of 256 beats of 128
 bits). A slot is reserved at the issue of a dump, the eight beats are written
-in clocks ``i + 61`` to ``i + 68``, and the record is streamed in issue
+in clocks ``i + 62`` to ``i + 69``, and the record is streamed in issue
 order. The stream never holds up the pipeline. A dump that finds the buffer
 full loses its record, counts it in ``LOOP_DROPPED`` and reports it on
 ``rec_drop_o``.
@@ -147,7 +150,7 @@ figure                        measured    requirement
 lone dump to update taken     63 clocks   64 clocks
 48 dumps, last update taken   432 clocks  512 clocks
 service interval              8 clocks    at most 8 clocks
-issue to update presented     54 clocks   --
+issue to update offered       54 clocks   --
 ============================  ==========  ==========================
 
 The lone-dump figure is the worst over the five seeds, where a dump can

@@ -39,10 +39,10 @@ The head of the queue is issued in clock ``c`` when all of these hold:
 * the head entered the queue in clock ``c - 3`` or earlier;
 * the head is a reseed, or no earlier dump of its channel is in flight. A
   dump is in flight from the clock after its issue to its write-back clock
-  ``i + 53`` inclusive.
+  ``i + 54`` inclusive.
 
 A blocked head holds back the whole queue. Two dumps of one channel less than
-54 clocks apart cannot occur with the code lengths of this specification, so
+55 clocks apart cannot occur with the code lengths of this specification, so
 this wait is never seen in operation. A dump is issued by reading its holding
 register in its issue clock ``i``, and the data and ``dump_info_i`` arrive in
 clock ``i + 2``. A reseed is issued in the same way without a read.
@@ -59,20 +59,21 @@ clock       step
 ``i + 2``   dump data and dump information taken, live verdict
 ``i + 3``   entry to the lock unit (a dump with its data, verdict and the
             channel's lock set, a reseed with its own fields)
-``i + 19``  lock result taken, set in use chosen, coherent sum formed
-``i + 20``  set in use copied
+``i + 19``  lock result taken, set in use chosen
+``i + 20``  set in use copied, coherent sum formed
 ``i + 21``  sum saturated, normalization shift
-``i + 22``  normalized arms, PLL into the CORDIC
-``i + 27``  FLL into the CORDIC, DLL into the divider
-``i + 40``  PLL error
-``i + 44``  DLL error
-``i + 45``  FLL error
-``i + 53``  every state write of the entry (write-back)
-``i + 54``  update offered to the engine
-``i + 60``  loop view written, record beat 0 formed, then one beat a clock
+``i + 22``  normalized arms
+``i + 23``  PLL into the CORDIC
+``i + 28``  FLL into the CORDIC, DLL into the divider
+``i + 41``  PLL error
+``i + 45``  DLL error
+``i + 46``  FLL error
+``i + 54``  every state write of the entry (write-back), update offered
+            to the engine
+``i + 61``  loop view written, record beat 0 formed, then one beat a clock
             up to beat 7, each written to the buffer a clock after it is
             formed
-``i + 69``  record readable by the record stream
+``i + 70``  record readable by the record stream
 ==========  =============================================================
 
 The engine takes an update only in the slot clock of its channel, so the
@@ -117,7 +118,7 @@ the new reseed arrived fails the second.
 A live dump counts, updates the previous prompt and the coherent block,
 writes the filter state and the view, and, in a channel in hardware mode that
 is not stopped, sends exactly one update. A reseed of the channel issued in
-clocks ``i + 1`` to ``i + 53`` comes later in service order, so it cancels
+clocks ``i + 1`` to ``i + 54`` comes later in service order, so it cancels
 every state write of the dump (count, control state, coherent sum, previous
 prompt, filter state). The update, the view and the record of the dump are
 not affected. A dump that is not live still gets its discriminators and its
@@ -307,7 +308,7 @@ offset      name                  fields
 
 ``0x88`` to ``0x94`` read zero until the channel's first written update, and
 ``0x98`` and ``0x9C`` until its first live dump. They are updated in clock
-``i + 60`` of the dump, the words and sample only when the engine answered
+``i + 61`` of the dump, the words and sample only when the engine answered
 the update with ``written`` set.
 
 Dump record, loop words

@@ -3,7 +3,7 @@ pipe
 
 [options]
 mode bmc
-depth 66
+depth 67
 
 [engines]
 abc bmc3

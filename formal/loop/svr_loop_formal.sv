@@ -4,8 +4,8 @@ module svr_loop_formal
 #(
     parameter int unsigned DumpSpacing = 256,  // clocks between two dumps of one channel, 0 for none
     parameter int unsigned AnyBound = 146,  // event to update taken, any dump
-    parameter int unsigned RecordBound = 208,  // event to last record beat taken
-    parameter int unsigned RecordIssueBound = 118  // lock port entry to last record beat taken
+    parameter int unsigned RecordBound = 209,  // event to last record beat taken
+    parameter int unsigned RecordIssueBound = 119  // lock port entry to last record beat taken
 ) (
     input logic clk,
 
@@ -41,7 +41,7 @@ module svr_loop_formal
   // Service schedule of the loop interface, in clocks after a dump is seen
   // on the lock port, which is three clocks after its issue
   localparam int unsigned LastAccept = 53;
-  localparam int unsigned InFlight = 53;  // clocks a channel stays busy after the issue of its dump
+  localparam int unsigned InFlight = 54;  // clocks a channel stays busy after the issue of its dump
 
   // RESET
   logic init_q = 1'b1;

@@ -5,7 +5,7 @@ module svr_loop_formal_tb;
   parameter int unsigned Cycles = 20000;
   parameter int unsigned DumpSpacing = 256;
   parameter int unsigned AnyBound = 146;
-  parameter int unsigned RecordBound = 208;
+  parameter int unsigned RecordBound = 209;
 
   logic clk = 1'b0;
 

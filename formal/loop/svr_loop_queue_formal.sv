@@ -15,7 +15,7 @@ module svr_loop_queue_formal
   localparam svr_cfg_t Cfg = SvrCfgSmall;
   localparam int unsigned Channels = SlotsPerSample * Cfg.Engines;
   localparam int unsigned Interval = 8;
-  localparam int unsigned InFlight = 53;  // clocks a channel stays busy after the issue of its dump
+  localparam int unsigned InFlight = 54;  // clocks a channel stays busy after the issue of its dump
   localparam int unsigned MaxAhead = Channels - 1 + 8;  // other dumps and waiting reseeds
   localparam int unsigned SlackW = 8;
 
