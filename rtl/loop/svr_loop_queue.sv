@@ -7,8 +7,7 @@ module svr_loop_queue
     parameter type eng_event_t = svr_eng_event_t,
     parameter type reseed_t = svr_reseed_t,
     localparam int unsigned Engines = Cfg.Engines,
-    localparam int unsigned Channels = SlotsPerSample * Engines,
-    localparam int unsigned ChanW = $clog2(Channels)
+    localparam int unsigned Channels = SlotsPerSample * Engines
 ) (
     input logic clk,
     input logic rst_n,
