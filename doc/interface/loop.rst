@@ -112,8 +112,8 @@ generation of the control state it is issued with, and no reseed of its
 channel waited in the queue at the start of its issue clock. The verdict
 goes to ``svr_lock`` in the entry's ``live`` field, so both units treat the
 dump alike. A dump of the new generation that overtook its reseed in the
-queue fails the first test, and a dump of the old generation served after
-the new reseed arrived fails the second.
+queue fails the first test. A dump of the old generation fails the second
+while the new reseed waits and the first once that reseed is issued.
 
 A live dump counts, updates the previous prompt and the coherent block,
 writes the filter state and the view, and, in a channel in hardware mode that

@@ -106,8 +106,8 @@ requirements' figures.
 
 | what | target | measured | by |
 |---|---|---|---|
-| loop update after a lone dump | 64 clocks | 51 clocks | `make -C dv/unit/loop test` |
-| last update of 48 dumps in one sample | 512 clocks | 426 clocks | `make -C dv/unit/loop test` |
+| loop update after a lone dump | 64 clocks | 63 clocks | `make -C dv/unit/loop test` |
+| last update of 48 dumps in one sample | 512 clocks | 432 clocks | `make -C dv/unit/loop test` |
 | E1 search, 4 ms, 81 rows, 32,768 points | 33 ms from the last captured sample | 30.70 ms to the last record beat, without the AXI write response | `make -C dv/unit/acq default` |
 | side peaks, 40 dB-Hz | 19 of 20 reach the main peak in 100 ms | 75 of 75 on synthetic correlations, unit level | `make -C dv/unit/lock test` |
 | code noise at 40 and 45 dB-Hz | within 30 % of the formulas | not measured | |
