@@ -27,7 +27,7 @@ from ``make synth``.
      - ``make synth``: -3.048 ns plain, -1.622 ns after ``repair_design``.
    * - The unit misses 98.208 MHz.
      - ``svr_loop``
-     - ``make synth``: -21.589 ns plain, -15.719 ns after ``repair_design``.
+     - ``make -C syn synth UNITS=loop``: -16.748 ns plain, -6.378 ns after ``repair_design``, in the coherent sum RAM read into the sum and the filter's gain multipliers.
    * - The unit misses 98.208 MHz.
      - ``svr_lock``
      - ``make synth``: -10.311 ns plain, -7.777 ns after ``repair_design``.
@@ -139,6 +139,9 @@ from ``make synth``.
    * - The loop and queue proofs and the host record-path proofs time out.
      - formal
      - ``make formal``: 2 passed, 4 failed, every failure a 900 s time-out on a shared machine, none a counterexample. The loop bounds are checked in simulation only.
+   * - The loop queue proof fails induction on its helper invariant of the waiting reseeds since the queue decodes its head in two register stages.
+     - formal
+     - ``sby`` on ``svr_loop_queue.sby``: base case passes to depth 4, induction fails on ``h_reseeds``. The concurrent twins pass 100,000 random clocks. The loop pipeline proof was not rerun.
    * - Hardware loops, bump-jumping, bit and secondary sync, searches and handoffs are not yet run at the top level.
      - top-level tests
      - The unit tests cover them. The end-to-end runs (pull-in, Doppler ramp, 48 dumps into a full ring, search and handoff on the RF model) are not written.

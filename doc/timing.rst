@@ -60,12 +60,14 @@ unit       wns        reg2reg    failing    repaired
 ``loop``   -21.589    -21.589    9,075      -15.719
 =========  =========  =========  =========  ==========
 
-After the fixes (only ``rsmp`` changed, the other rows stand as above):
+After the fixes (only ``rsmp`` and ``loop`` changed, the other rows stand as
+above; the ``loop`` paths are described in its design note):
 
 =========  =========  =========  =========  ==========
 unit       wns        reg2reg    failing    repaired
 =========  =========  =========  =========  ==========
 ``rsmp``   0.216      0.216      0          0.216
+``loop``   -16.748    -16.748    3,903      -6.378
 =========  =========  =========  =========  ==========
 
 Worst paths

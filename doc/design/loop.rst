@@ -18,8 +18,8 @@ Pipeline
   verdict (live or stale) is taken when the data arrive and passed to
   ``svr_lock`` with the entry one clock later. The lock result comes back 16
   clocks after that. It chooses the coefficient set in use, which is copied
-  whole in the next clock, and its mode bits are registered once for each
-  of the six coherent sums formed in that clock.
+  whole in the next clock, and its mode bits are registered for the six
+  coherent sums formed in that clock.
 * The six arm values are saturated, normalized by one shared shift and enter
   the CORDIC (PLL first, FLL five clocks later) and the restoring divider
   (DLL). The CORDIC does one iteration per clock and takes 18 clocks, the
@@ -106,17 +106,35 @@ the head index (-6.8 ns), the record slot counters (-6.5 ns), the view RAM
 index (-5.5 ns), the discriminator multipliers (-4.2 ns), the CORDIC at two
 iterations per clock (-3.5 ns) and the divider step (-1.9 ns).
 
-We removed each of these in the RTL: every read of the entry arrays goes
+We addressed each of these in the RTL: every read of the entry arrays goes
 straight into a register and the reads are spread over the tag stages, the
 coherent sum and its saturation take a clock each, every multiply takes
 registered operands into ``svr_mul``, the queue head and the register read
 select their channel one-hot, the CORDIC does one iteration per clock and
 the divider step is one subtraction. The lone-dump budget paid for the
-longer CORDIC, so the lock result feeds the sum without a register, the
-saturation shares a clock with the shift, the FLL sums share one with their
-shift, and the FLL and DLL gains multiply in parallel.
+longer CORDIC and the registered lock result, so the saturation shares a
+clock with the shift, the FLL sums share one with their shift, the FLL and
+DLL gains multiply in parallel and the update is offered in the write-back
+clock.
 
-AFTER_PLACEHOLDER
+The first synthesis of the new pipeline gave -16.997 ns plain and -8.416 ns
+after repair, set by the lock port's fanout into the six sums, so the lock
+result is now registered. After the second and last synthesis of this work the unit stands at
+-16.748 ns plain and -6.378 ns after repair (3,903 and 1,371 failing
+endpoints). The 20 worst plain paths start at the filter's state read
+register, which drives the read enables of the state RAM macros and 435
+loads, or at the row select of the coherent sum RAM, and end at the state
+RAM macros or the coherent sums. After repair 18 of the 20 worst paths start
+at the coherent sum RAM itself, whose read data arrive 5.2 ns after the
+clock, and cross the row multiplexer and the 33-bit add into the sums. The
+other two, and all remaining failures after repair (-6.0 ns to -2.7 ns), are
+the first and second stages of the filter's gain multipliers, whose error
+and coefficient registers each drive several partial products.
+
+Two fixes remain, neither tried: register the coherent sum RAM's output a
+clock after an earlier read, which costs no latency, and cut the gain
+multipliers' operand fanout. Duplicated registers marked ``keep`` were tried
+and merged by synthesis all the same, so they were taken out again.
 
 Verification
 ~~~~~~~~~~~~

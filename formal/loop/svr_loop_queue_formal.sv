@@ -290,6 +290,25 @@ module svr_loop_queue_formal
   end
 
   // The issue wait counts down from the last issue.
+  // The two head registers hold the current head entry and its decode
+  // whenever they are marked current.
+  logic h_head;
+
+  always_comb begin
+    logic [IndexW-1:0] index;
+    index  = head;
+    h_head = (!u_queue.head_ready_q || u_queue.read_valid_q) &&
+             (!u_queue.read_valid_q ||
+              (level != '0 && u_queue.read_reseed_q == entry_kind[index] &&
+               u_queue.read_mask_q[0] == entry_mask[index] &&
+               u_queue.read_slot_q == entry_slot[index])) &&
+             (!u_queue.head_ready_q ||
+              (u_queue.head_reseed_q == u_queue.read_reseed_q &&
+               u_queue.head_rest_q == '0 &&
+               u_queue.head_channel_q == u_queue.head_channel &&
+               u_queue.head_select_q == Channels'(1) << u_queue.head_channel));
+  end
+
   logic h_wait;
 
   assign h_wait = issued_once_q ? 32'(wait_count) + 32'(since_issue_q) == Interval - 1 ||
@@ -339,6 +358,7 @@ module svr_loop_queue_formal
       h_reseeds : assert (h_payload);
       h_busy_ahead : assert (&h_busy);
       h_issue_wait : assert (h_wait);
+      h_head_regs : assert (h_head);
 `endif
     end
   end
@@ -353,6 +373,7 @@ module svr_loop_queue_formal
   h_reseeds : assert property (@(posedge clk) disable iff (!rst_n) h_payload);
   h_busy_ahead : assert property (@(posedge clk) disable iff (!rst_n) &h_busy);
   h_issue_wait : assert property (@(posedge clk) disable iff (!rst_n) h_wait);
+  h_head_regs : assert property (@(posedge clk) disable iff (!rst_n) h_head);
 `endif
 
 endmodule

@@ -236,8 +236,7 @@ module svr_loop
   // The set in use is chosen with the lock result and copied whole in the
   // next clock. The copy sits in one of four slots by tag, which is free
   // again before the entry four tags later writes it. The sum's mode bits
-  // are registered once per value, kept apart in synthesis, so that no
-  // register drives all six sums.
+  // are registered, so the lock port drives no wide logic.
   localparam int unsigned SnapW = 2;
 
   tag_t                        t_lock;
@@ -279,17 +278,14 @@ module svr_loop
     end
   end
 
-  logic [LoopVals-1:0] sum_extend_q;
-  logic [LoopVals-1:0] sum_negate_q;
-  logic [LoopVals-1:0] sum_open_q;
+  logic sum_extend_q;
+  logic sum_negate_q;
+  logic sum_open_q;
 
-  (* keep *)
   always_ff @(posedge clk) begin
-    for (int unsigned value = 0; value < LoopVals; value++) begin
-      sum_extend_q[value] <= lock_extend;
-      sum_negate_q[value] <= lock_extend && lock_now.sec_chip;
-      sum_open_q[value]   <= e_ctl[t_lock].sum_open;
-    end
+    sum_extend_q <= lock_extend;
+    sum_negate_q <= lock_extend && lock_now.sec_chip;
+    sum_open_q   <= e_ctl[t_lock].sum_open;
   end
 
   always_comb begin

@@ -16,9 +16,9 @@ module svr_loop_disc
     input logic                          sum_i,
     input logic [   BankW-1:0]           sum_write_addr_i,  // the spare copy of the channel
     input logic [LoopVals-1:0][AccW-1:0] acc_i,
-    input logic [LoopVals-1:0]           extend_i,          // one copy per value
-    input logic [LoopVals-1:0]           negate_i,          // secondary chip of the epoch is -1
-    input logic [LoopVals-1:0]           open_i,            // a block is in progress, if extended
+    input logic                          extend_i,
+    input logic                          negate_i,          // secondary chip of the epoch is -1
+    input logic                          open_i,            // a block is in progress, if extended
 
     // PREVIOUS PROMPT
     input logic             prev_read_i,
@@ -121,32 +121,24 @@ module svr_loop_disc
   // one the epoch is wiped by its secondary chip and added, and the sum is
   // saturated a clock later.
   logic signed [  SumW:0] total_q[LoopVals];
-  logic [LoopVals-1:0]    extend_q;
+  logic                   extend_q;
   sum_t                   sum_q  [LoopVals];
   logic        [ShiftW-1:0] shift_q;
   norm_t                  norm_q [LoopVals];
 
-  // The mode bits are copied per value, kept apart in synthesis, so that
-  // no register drives all six sums.
-  (* keep *)
   always_ff @(posedge clk) begin
     if (sum_i) begin
       extend_q <= extend_i;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (sum_i) begin
       for (int unsigned value = 0; value < LoopVals; value++) begin
         logic signed [SumW:0] epoch;
         logic signed [SumW:0] base;
         logic signed [SumW:0] plus;
         logic signed [SumW:0] minus;
         epoch = (SumW + 1)'($signed(acc_i[value]));
-        base  = open_i[value] ? (SumW + 1)'($signed(sum_old[value*SumW+:SumW])) : '0;
+        base  = open_i ? (SumW + 1)'($signed(sum_old[value*SumW+:SumW])) : '0;
         plus  = base + epoch;
         minus = base - epoch;
-        total_q[value] <= !extend_i[value] ? epoch : negate_i[value] ? minus : plus;
+        total_q[value] <= !extend_i ? epoch : negate_i ? minus : plus;
       end
     end
     if (step_q[1]) begin
@@ -155,7 +147,7 @@ module svr_loop_disc
       for (int unsigned value = 0; value < LoopVals; value++) begin
         sum_t value_sat;
         value_sat = SumW'(total_q[value]);
-        if (extend_q[value] && total_q[value][SumW] != total_q[value][SumW-1]) begin
+        if (extend_q && total_q[value][SumW] != total_q[value][SumW-1]) begin
           value_sat = total_q[value][SumW] ? SumMin : SumMax;
         end
         sum_q[value] <= value_sat;

@@ -127,18 +127,13 @@ module svr_loop_filter
   );
 
   // FLL AND DLL PRODUCTS
-  // Both gains of each loop multiply its error in the same clock. Each
-  // multiplier has its own copy of the error register, kept apart in
-  // synthesis, because one copy would drive both multipliers' partial
-  // products.
+  // Both gains of each loop multiply its error in the same clock.
   logic signed [CoefW-1:0] fll_k1_q;
   logic signed [CoefW-1:0] fll_k2_q;
-  logic signed [ ErrW-1:0] fll_err1_q;
-  logic signed [ ErrW-1:0] fll_err2_q;
+  logic signed [ ErrW-1:0] fll_err_q;
   logic signed [CoefW-1:0] dll_k1_q;
   logic signed [CoefW-1:0] dll_k2_q;
-  logic signed [ ErrW-1:0] dll_err1_q;
-  logic signed [ ErrW-1:0] dll_err2_q;
+  logic signed [ ErrW-1:0] dll_err_q;
   logic        [ EffW-1:0] fll_p1;
   logic        [ EffW-1:0] fll_p2;
   logic        [ EffW-1:0] dll_p1;
@@ -146,24 +141,14 @@ module svr_loop_filter
 
   always_ff @(posedge clk) begin
     if (step_q[4]) begin
-      dll_k1_q   <= dll_k1_i;
-      dll_k2_q   <= dll_k2_i;
-      dll_err1_q <= dll_i;
+      dll_k1_q  <= dll_k1_i;
+      dll_k2_q  <= dll_k2_i;
+      dll_err_q <= dll_i;
     end
     if (step_q[5]) begin
-      fll_k1_q   <= fll_k1_i;
-      fll_k2_q   <= fll_k2_i;
-      fll_err1_q <= fll_valid_i ? angle_i : '0;
-    end
-  end
-
-  (* keep *)
-  always_ff @(posedge clk) begin
-    if (step_q[4]) begin
-      dll_err2_q <= dll_i;
-    end
-    if (step_q[5]) begin
-      fll_err2_q <= fll_valid_i ? angle_i : '0;
+      fll_k1_q  <= fll_k1_i;
+      fll_k2_q  <= fll_k2_i;
+      fll_err_q <= fll_valid_i ? angle_i : '0;
     end
   end
 
@@ -175,7 +160,7 @@ module svr_loop_filter
   ) u_fll1_mul (
       .clk(clk),
       .a_i(fll_k1_q),
-      .b_i(fll_err1_q),
+      .b_i(fll_err_q),
       .p_o(fll_p1)
   );
 
@@ -187,7 +172,7 @@ module svr_loop_filter
   ) u_fll2_mul (
       .clk(clk),
       .a_i(fll_k2_q),
-      .b_i(fll_err2_q),
+      .b_i(fll_err_q),
       .p_o(fll_p2)
   );
 
@@ -199,7 +184,7 @@ module svr_loop_filter
   ) u_dll1_mul (
       .clk(clk),
       .a_i(dll_k1_q),
-      .b_i(dll_err1_q),
+      .b_i(dll_err_q),
       .p_o(dll_p1)
   );
 
@@ -211,7 +196,7 @@ module svr_loop_filter
   ) u_dll2_mul (
       .clk(clk),
       .a_i(dll_k2_q),
-      .b_i(dll_err2_q),
+      .b_i(dll_err_q),
       .p_o(dll_p2)
   );
 

@@ -127,7 +127,7 @@ Worst setup slack at the slow corner, per unit of the default build, from
 | svr_fft | -3.048 | -1.622 |
 | svr_acq | -9.953 | -2.771 |
 | svr_lock | -10.311 | -7.777 |
-| svr_loop | -21.589 | -15.719 |
+| svr_loop | -16.748 | -6.378 |
 | svr_code | -778.290 | -29.949 |
 | svr_corr | -859.656 | -42.457 |
 
