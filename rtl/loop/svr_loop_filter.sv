@@ -34,15 +34,14 @@ module svr_loop_filter
     input logic [     ChanW-1:0] write_addr_i,
 
     // RESULTS, THIRTEEN CLOCKS AFTER THE START
-    output logic [CarrPhaseW-1:0] carr_word_o,   // from ten clocks after the start
+    output logic [CarrPhaseW-1:0] carr_word_o,       // from ten clocks after the start
     output logic [ CodeFracW-1:0] code_word_next_o,  // twelve clocks after the start
     output logic [ CodeFracW-1:0] code_word_o,
-    output logic [          31:0] freq_o,       // carrier integrator at NCO scale
-    output logic [          31:0] code_int_o    // code integrator at NCO scale
+    output logic [          31:0] freq_o,            // carrier integrator at NCO scale
+    output logic [          31:0] code_int_o         // code integrator at NCO scale
 );
 
   localparam int unsigned Steps = StWrite - StPll;  // 13
-  localparam int unsigned StateW = 3 * IntW + CarrPhaseW;
   localparam int unsigned EffW = CoefW + ErrW;
 
   // LOCAL STAGES
@@ -63,6 +62,8 @@ module svr_loop_filter
   endfunction
 
   // STATE RAM
+  localparam int unsigned StateW = 3 * IntW + CarrPhaseW;
+
   logic [StateW-1:0] state_rdata;
   logic [StateW-1:0] state_wdata;
 
