@@ -365,9 +365,8 @@ Dump record, 128 bytes
 word   bits       field
 =====  =========  ===========================================================
 0      [20]       no NCO update was written for this dump: a stale dump, a
-                  software-loop or stopped channel, an epoch inside an
-                  extended block, or an update the engine answered with
-                  ``written`` clear
+                  software-loop or stopped channel, or an update the engine
+                  answered with ``written`` clear
 0      [21]       saturation in this integration
 0      [22]       overrun before this dump
 0      [23]       software loop mode
@@ -457,7 +456,10 @@ record writer, which stores them in an on-chip buffer of 128 record slots of
   next TIC.
 
 Every record of a ring is therefore either published once or counted once in
-that ring's ``LOST``.
+that ring's ``LOST``. A dump record that finds the loop unit's record buffer
+full is counted in the dump ring's ``LOST`` (and in ``LOOP_DROPPED``), and
+the measurement records of a TIC cut short by the next TIC in the
+measurement ring's ``LOST``.
 
 Reset
 -----
@@ -500,7 +502,7 @@ refused search submit                   SLVERR, ``REFUSALS``, ``REASON``, ``ERRO
 full ring or record buffer              record dropped, ``LOST`` incremented, interrupt
 AXI error response                      ring stopped at the failed slot, records counted lost
 full loop record buffer                 record dropped, ``LOOP_DROPPED``, ``LOST`` of the dump
-                                        ring, assertion
+                                        ring, ``IRQ_STATUS[7]``
 TIC while measurement records of the    rest of the old TIC not sent, counted in ``LOST`` of
 last one are still being sent           the measurement ring, ``IRQ_STATUS[7]``
 full slew or sync FIFO of the lock      entry dropped, ``LOCK_LOST``, assertion

@@ -15,7 +15,7 @@ module svr_loop_queue_formal
   localparam svr_cfg_t Cfg = SvrCfgSmall;
   localparam int unsigned Channels = SlotsPerSample * Cfg.Engines;
   localparam int unsigned Interval = 8;
-  localparam int unsigned InFlight = 48;  // clocks a channel stays busy after the issue of its dump
+  localparam int unsigned InFlight = 54;  // clocks a channel stays busy after the issue of its dump
   localparam int unsigned MaxAhead = Channels - 1 + 8;  // other dumps and waiting reseeds
   localparam int unsigned SlackW = 8;
 
@@ -45,6 +45,7 @@ module svr_loop_queue_formal
   logic                          issue;
   logic                          issue_reseed;
   logic          [ChannelW-1:0]  issue_channel;
+  logic          [Channels-1:0]  issue_select;
   svr_reseed_t                   issue_data;
   logic                          empty;
 
@@ -61,6 +62,7 @@ module svr_loop_queue_formal
       .issue_o        (issue),
       .issue_reseed_o (issue_reseed),
       .issue_channel_o(issue_channel),
+      .issue_select_o (issue_select),
       .issue_data_o   (issue_data),
       .empty_o        (empty)
   );
@@ -255,7 +257,10 @@ module svr_loop_queue_formal
         end else begin
           h_entry[offset] = entry_mask[index] && slot < 2'(Channels) && held_q[slot] &&
                             held_seeds_q[slot] == seeds_issued_q + seeds_ahead &&
-                            32'(slack_q[slot]) >= Interval * offset + 32'(wait_count) + 1;
+                            32'(slack_q[slot]) >= Interval * offset + 32'(wait_count) + 1 +
+                                                  ((offset == 0 && wait_count == '0) ?
+                                                   32'(!u_queue.read_valid_q) +
+                                                   32'(!u_queue.head_ready_q) : 0);
           dumps_of[slot] = dumps_of[slot] + 1'b1;
         end
       end
@@ -285,6 +290,25 @@ module svr_loop_queue_formal
   end
 
   // The issue wait counts down from the last issue.
+  // The two head registers hold the current head entry and its decode
+  // whenever they are marked current.
+  logic h_head;
+
+  always_comb begin
+    logic [IndexW-1:0] index;
+    index  = head;
+    h_head = (!u_queue.head_ready_q || u_queue.read_valid_q) &&
+             (!u_queue.read_valid_q ||
+              (level != '0 && u_queue.read_reseed_q == entry_kind[index] &&
+               u_queue.read_mask_q[0] == entry_mask[index] &&
+               u_queue.read_slot_q == entry_slot[index])) &&
+             (!u_queue.head_ready_q ||
+              (u_queue.head_reseed_q == u_queue.read_reseed_q &&
+               u_queue.head_rest_q == '0 &&
+               u_queue.head_channel_q == u_queue.head_channel &&
+               u_queue.head_select_q == Channels'(1) << u_queue.head_channel));
+  end
+
   logic h_wait;
 
   assign h_wait = issued_once_q ? 32'(wait_count) + 32'(since_issue_q) == Interval - 1 ||
@@ -334,6 +358,7 @@ module svr_loop_queue_formal
       h_reseeds : assert (h_payload);
       h_busy_ahead : assert (&h_busy);
       h_issue_wait : assert (h_wait);
+      h_head_regs : assert (h_head);
 `endif
     end
   end
@@ -348,6 +373,7 @@ module svr_loop_queue_formal
   h_reseeds : assert property (@(posedge clk) disable iff (!rst_n) h_payload);
   h_busy_ahead : assert property (@(posedge clk) disable iff (!rst_n) &h_busy);
   h_issue_wait : assert property (@(posedge clk) disable iff (!rst_n) h_wait);
+  h_head_regs : assert property (@(posedge clk) disable iff (!rst_n) h_head);
 `endif
 
 endmodule

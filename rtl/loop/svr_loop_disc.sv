@@ -10,7 +10,7 @@ module svr_loop_disc
     input logic clk,
     input logic rst_n,
 
-    // COHERENT SUM, READ ONE CLOCK AHEAD
+    // COHERENT SUM, RAM READ ONE CLOCK AHEAD
     input logic                          sum_read_i,
     input logic [   BankW-1:0]           sum_read_addr_i,
     input logic                          sum_i,
@@ -18,19 +18,19 @@ module svr_loop_disc
     input logic [LoopVals-1:0][AccW-1:0] acc_i,
     input logic                          extend_i,
     input logic                          negate_i,          // secondary chip of the epoch is -1
-    input logic                          open_i,            // a block is in progress
+    input logic                          open_i,            // a block is in progress, if extended
 
     // PREVIOUS PROMPT
     input logic             prev_read_i,
     input logic [BankW-1:0] prev_read_addr_i,
     input logic [BankW-1:0] prev_write_addr_i,
 
-    // MODES, HELD BY THE CALLER FROM THE SUM TO THE FLL INPUT
+    // MODES OF THE SET IN USE, TWO CLOCKS AFTER THE SUM
     input logic four_i,
     input logic emlp_i,
 
     // RESULTS
-    output logic signed [  SumW-1:0] prompt_i_o,  // from the clock after the sum
+    output logic signed [  SumW-1:0] prompt_i_o,  // from two clocks after the sum
     output logic signed [  SumW-1:0] prompt_q_o,
     output logic        [ShiftW-1:0] shift_o,     // from two clocks after the sum
     output logic signed [  ErrW-1:0] angle_o,     // PLL, then FLL five clocks later
@@ -45,29 +45,30 @@ module svr_loop_disc
   localparam int unsigned Lanes = 4;
   localparam int unsigned SumWords = LoopVals * SumW;
   localparam int unsigned PrevWords = 2 * NormW;
-  localparam int unsigned LastLocal = StFllIn - StLockIn;  // 8
+  localparam int unsigned LastLocal = StFllIn - StSum;  // 8
 
-  localparam logic signed [SumW:0] SumMax = (SumW + 1)'((64'd1 << (SumW - 1)) - 1);
-  localparam logic signed [SumW:0] SumMin = -SumMax - 1;
+  localparam logic signed [SumW-1:0] SumMax = SumW'((64'd1 << (SumW - 1)) - 1);
+  localparam logic signed [SumW-1:0] SumMin = ~SumMax;
 
   typedef logic signed [SumW-1:0] sum_t;
   typedef logic signed [NormW-1:0] norm_t;
   typedef logic signed [MulW-1:0] lane_t;
 
-  // Bits needed for the magnitude of a set of one's complement magnitudes
-  function automatic logic [ShiftW:0] lead_width(input logic [63:0] ored);
-    logic [ShiftW:0] width;
-    width = '0;
-    for (int unsigned bit_index = 0; bit_index < 64; bit_index++) begin
-      if (ored[bit_index]) begin
-        width = (ShiftW + 1)'(bit_index + 1);
+  // Shift that brings a set of one's complement magnitudes, ORed together,
+  // below 2^17. Only the bits from 17 up decide it, so the priority encoder
+  // is as wide as the value above the normalized width.
+  function automatic logic [ShiftW-1:0] norm_shift(input logic [FllW-1:0] ored);
+    logic [ShiftW-1:0] shift;
+    logic              above;
+    shift = '0;
+    above = 1'b0;
+    for (int bit_index = FllW - 1; bit_index >= int'(NormW) - 1; bit_index--) begin
+      if (ored[bit_index] && !above) begin
+        shift = shift | ShiftW'(bit_index - (int'(NormW) - 2));
       end
+      above = above | ored[bit_index];
     end
-    return width;
-  endfunction
-
-  function automatic logic [ShiftW-1:0] norm_shift(input logic [ShiftW:0] width);
-    return (width > (ShiftW + 1)'(NormW - 1)) ? ShiftW'(width - (ShiftW + 1)'(NormW - 1)) : '0;
+    return shift;
   endfunction
 
   // LOCAL STAGES
@@ -79,6 +80,17 @@ module svr_loop_disc
       step_q <= '0;
     end else begin
       step_q <= {step_q[LastLocal-1:1], sum_i};
+    end
+  end
+
+  // MODES
+  logic four_q;
+  logic emlp_q;
+
+  always_ff @(posedge clk) begin
+    if (step_q[2]) begin
+      four_q <= four_i;
+      emlp_q <= emlp_i;
     end
   end
 
@@ -106,32 +118,42 @@ module svr_loop_disc
 
   // COHERENT SUM
   // Outside an extended block the loops see the epoch dump as it is. Inside
-  // one the epoch is wiped by its secondary chip and added with saturation.
-  sum_t sum_q[LoopVals];
+  // one the epoch is wiped by its secondary chip and added, and the sum is
+  // saturated a clock later.
+  logic signed [  SumW:0] total_q[LoopVals];
+  logic                   extend_q;
+  sum_t                   sum_q  [LoopVals];
+  logic        [ShiftW-1:0] shift_q;
+  norm_t                  norm_q [LoopVals];
 
   always_ff @(posedge clk) begin
     if (sum_i) begin
+      extend_q <= extend_i;
       for (int unsigned value = 0; value < LoopVals; value++) begin
         logic signed [SumW:0] epoch;
-        logic signed [SumW:0] total;
+        logic signed [SumW:0] base;
+        logic signed [SumW:0] plus;
+        logic signed [SumW:0] minus;
         epoch = (SumW + 1)'($signed(acc_i[value]));
-        if (negate_i) begin
-          epoch = -epoch;
-        end
-        total = epoch;
-        if (open_i) begin
-          total = total + (SumW + 1)'($signed(sum_old[value*SumW+:SumW]));
-        end
-        if (!extend_i) begin
-          sum_q[value] <= SumW'($signed(acc_i[value]));
-        end else if (total > SumMax) begin
-          sum_q[value] <= SumW'(SumMax);
-        end else if (total < SumMin) begin
-          sum_q[value] <= SumW'(SumMin);
-        end else begin
-          sum_q[value] <= SumW'(total);
-        end
+        base  = open_i ? (SumW + 1)'($signed(sum_old[value*SumW+:SumW])) : '0;
+        plus  = base + epoch;
+        minus = base - epoch;
+        total_q[value] <= !extend_i ? epoch : negate_i ? minus : plus;
       end
+    end
+    if (step_q[1]) begin
+      logic [FllW-1:0] ored;
+      ored = '0;
+      for (int unsigned value = 0; value < LoopVals; value++) begin
+        sum_t value_sat;
+        value_sat = SumW'(total_q[value]);
+        if (extend_q && total_q[value][SumW] != total_q[value][SumW-1]) begin
+          value_sat = total_q[value][SumW] ? SumMin : SumMax;
+        end
+        sum_q[value] <= value_sat;
+        ored = ored | FllW'(value_sat ^ {SumW{value_sat[SumW-1]}});
+      end
+      shift_q <= norm_shift(ored);
     end
   end
 
@@ -145,7 +167,7 @@ module svr_loop_disc
     if (!rst_n) begin
       sum_write_q <= 1'b0;
     end else begin
-      sum_write_q <= sum_i;
+      sum_write_q <= step_q[1];
     end
   end
 
@@ -160,19 +182,8 @@ module svr_loop_disc
 
   // NORMALIZATION
   // One shift for all six values keeps their ratios, and every discriminator
-  // is a ratio.
-  logic  [ShiftW-1:0] shift_q;
-  norm_t              norm_q  [LoopVals];
-
+  // is a ratio. The shift is found with the saturation.
   always_ff @(posedge clk) begin
-    if (step_q[1]) begin
-      logic [63:0] ored;
-      ored = '0;
-      for (int unsigned value = 0; value < LoopVals; value++) begin
-        ored = ored | 64'(sum_q[value] ^ {SumW{sum_q[value][SumW-1]}});
-      end
-      shift_q <= norm_shift(lead_width(ored));
-    end
     if (step_q[2]) begin
       for (int unsigned value = 0; value < LoopVals; value++) begin
         norm_q[value] <= NormW'(sum_q[value] >>> shift_q);
@@ -207,69 +218,66 @@ module svr_loop_disc
   assign prev_q = prev_bits[2*NormW-1:NormW];
 
   // PRODUCTS
-  // The lanes take the FLL products three clocks after the sum and the DLL
-  // products one clock later.
-  lane_t                      lane_a         [Lanes];
-  lane_t                      lane_b         [Lanes];
-  logic signed [MulProdW-1:0] lane_p         [Lanes];
-  lane_t                      early_late_i_q;
-  lane_t                      early_late_q_q;
+  // The lanes' operands are registered three clocks after the sum for the
+  // FLL and one clock later for the DLL. Products follow two clocks later.
+  lane_t                      lane_a_q       [Lanes];
+  lane_t                      lane_b_q       [Lanes];
+  logic        [MulProdW-1:0] lane_p         [Lanes];
+  lane_t                      early_late_i;
+  lane_t                      early_late_q;
+
+  assign early_late_i = MulW'(norm_q[ValEI]) - MulW'(norm_q[ValLI]);
+  assign early_late_q = MulW'(norm_q[ValEQ]) - MulW'(norm_q[ValLQ]);
 
   always_ff @(posedge clk) begin
     if (step_q[3]) begin
-      early_late_i_q <= MulW'(norm_q[ValEI]) - MulW'(norm_q[ValLI]);
-      early_late_q_q <= MulW'(norm_q[ValEQ]) - MulW'(norm_q[ValLQ]);
-    end
-  end
-
-  always_comb begin
-    for (int unsigned lane = 0; lane < Lanes; lane++) begin
-      lane_a[lane] = '0;
-      lane_b[lane] = '0;
-    end
-    if (step_q[3]) begin
-      lane_a[0] = MulW'(prev_i);
-      lane_b[0] = MulW'(norm_q[ValPI]);
-      lane_a[1] = MulW'(prev_q);
-      lane_b[1] = MulW'(norm_q[ValPQ]);
-      lane_a[2] = MulW'(prev_i);
-      lane_b[2] = MulW'(norm_q[ValPQ]);
-      lane_a[3] = MulW'(prev_q);
-      lane_b[3] = MulW'(norm_q[ValPI]);
-    end else if (emlp_i) begin
-      lane_a[0] = MulW'(norm_q[ValEI]);
-      lane_b[0] = MulW'(norm_q[ValEI]);
-      lane_a[1] = MulW'(norm_q[ValEQ]);
-      lane_b[1] = MulW'(norm_q[ValEQ]);
-      lane_a[2] = MulW'(norm_q[ValLI]);
-      lane_b[2] = MulW'(norm_q[ValLI]);
-      lane_a[3] = MulW'(norm_q[ValLQ]);
-      lane_b[3] = MulW'(norm_q[ValLQ]);
-    end else begin
-      lane_a[0] = early_late_i_q;
-      lane_b[0] = MulW'(norm_q[ValPI]);
-      lane_a[1] = early_late_q_q;
-      lane_b[1] = MulW'(norm_q[ValPQ]);
-      lane_a[2] = MulW'(norm_q[ValPI]);
-      lane_b[2] = MulW'(norm_q[ValPI]);
-      lane_a[3] = MulW'(norm_q[ValPQ]);
-      lane_b[3] = MulW'(norm_q[ValPQ]);
+      lane_a_q[0] <= MulW'(prev_i);
+      lane_b_q[0] <= MulW'(norm_q[ValPI]);
+      lane_a_q[1] <= MulW'(prev_q);
+      lane_b_q[1] <= MulW'(norm_q[ValPQ]);
+      lane_a_q[2] <= MulW'(prev_i);
+      lane_b_q[2] <= MulW'(norm_q[ValPQ]);
+      lane_a_q[3] <= MulW'(prev_q);
+      lane_b_q[3] <= MulW'(norm_q[ValPI]);
+    end else if (step_q[4]) begin
+      if (emlp_q) begin
+        lane_a_q[0] <= MulW'(norm_q[ValEI]);
+        lane_b_q[0] <= MulW'(norm_q[ValEI]);
+        lane_a_q[1] <= MulW'(norm_q[ValEQ]);
+        lane_b_q[1] <= MulW'(norm_q[ValEQ]);
+        lane_a_q[2] <= MulW'(norm_q[ValLI]);
+        lane_b_q[2] <= MulW'(norm_q[ValLI]);
+        lane_a_q[3] <= MulW'(norm_q[ValLQ]);
+        lane_b_q[3] <= MulW'(norm_q[ValLQ]);
+      end else begin
+        lane_a_q[0] <= early_late_i;
+        lane_b_q[0] <= MulW'(norm_q[ValPI]);
+        lane_a_q[1] <= early_late_q;
+        lane_b_q[1] <= MulW'(norm_q[ValPQ]);
+        lane_a_q[2] <= MulW'(norm_q[ValPI]);
+        lane_b_q[2] <= MulW'(norm_q[ValPI]);
+        lane_a_q[3] <= MulW'(norm_q[ValPQ]);
+        lane_b_q[3] <= MulW'(norm_q[ValPQ]);
+      end
     end
   end
 
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
-    svr_loop_mul #(
-        .AW(MulW),
-        .BW(MulW)
+    svr_mul #(
+        .AW    (MulW),
+        .BW    (MulW),
+        .Signed(1'b1),
+        .Slices(4)
     ) u_mul (
         .clk(clk),
-        .a_i(lane_a[lane]),
-        .b_i(lane_b[lane]),
+        .a_i(lane_a_q[lane]),
+        .b_i(lane_b_q[lane]),
         .p_o(lane_p[lane])
     );
   end
 
   // FLL CROSS AND DOT
+  // The shift is found in the clock of the sums.
   logic signed [  FllW-1:0] cross_q;
   logic signed [  FllW-1:0] dot_q;
   logic        [ShiftW-1:0] fll_shift_q;
@@ -277,14 +285,16 @@ module svr_loop_disc
   norm_t                    fll_y_q;
 
   always_ff @(posedge clk) begin
-    if (step_q[5]) begin
-      dot_q   <= FllW'(lane_p[0]) + FllW'(lane_p[1]);
-      cross_q <= FllW'(lane_p[2]) - FllW'(lane_p[3]);
-    end
     if (step_q[6]) begin
-      logic [63:0] ored;
-      ored = 64'(dot_q ^ {FllW{dot_q[FllW-1]}}) | 64'(cross_q ^ {FllW{cross_q[FllW-1]}});
-      fll_shift_q <= norm_shift(lead_width(ored));
+      logic signed [FllW-1:0] dot_sum;
+      logic signed [FllW-1:0] cross_sum;
+      logic        [FllW-1:0] ored;
+      dot_sum   = FllW'($signed(lane_p[0])) + FllW'($signed(lane_p[1]));
+      cross_sum = FllW'($signed(lane_p[2])) - FllW'($signed(lane_p[3]));
+      ored      = (dot_sum ^ {FllW{dot_sum[FllW-1]}}) | (cross_sum ^ {FllW{cross_sum[FllW-1]}});
+      dot_q       <= dot_sum;
+      cross_q     <= cross_sum;
+      fll_shift_q <= norm_shift(ored);
     end
     if (step_q[7]) begin
       fll_x_q <= NormW'(dot_q >>> fll_shift_q);
@@ -293,23 +303,21 @@ module svr_loop_disc
   end
 
   // DLL NUMERATOR AND DENOMINATOR
-  logic signed [NumW-1:0] pair_a_q;
-  logic signed [NumW-1:0] pair_b_q;
   logic signed [NumW-1:0] num_q;
   logic        [DenW-1:0] den_q;
 
   always_ff @(posedge clk) begin
-    if (step_q[6]) begin
-      pair_a_q <= NumW'(lane_p[0]) + NumW'(lane_p[1]);
-      pair_b_q <= NumW'(lane_p[2]) + NumW'(lane_p[3]);
-    end
     if (step_q[7]) begin
-      if (emlp_i) begin
-        num_q <= pair_a_q - pair_b_q;
-        den_q <= DenW'(pair_a_q + pair_b_q);
+      logic signed [NumW-1:0] pair_a;
+      logic signed [NumW-1:0] pair_b;
+      pair_a = NumW'($signed(lane_p[0])) + NumW'($signed(lane_p[1]));
+      pair_b = NumW'($signed(lane_p[2])) + NumW'($signed(lane_p[3]));
+      if (emlp_q) begin
+        num_q <= pair_a - pair_b;
+        den_q <= DenW'(pair_a + pair_b);
       end else begin
-        num_q <= pair_a_q;
-        den_q <= DenW'(pair_b_q);
+        num_q <= pair_a;
+        den_q <= DenW'(pair_b);
       end
     end
   end
@@ -318,13 +326,17 @@ module svr_loop_disc
   norm_t cordic_x;
   norm_t cordic_y;
 
+  logic  cordic_four;
+
   always_comb begin
-    if (step_q[8]) begin
-      cordic_x = fll_x_q;
-      cordic_y = fll_y_q;
+    if (step_q[LastLocal]) begin
+      cordic_x    = fll_x_q;
+      cordic_y    = fll_y_q;
+      cordic_four = four_q;
     end else begin
-      cordic_x = norm_q[ValPI];
-      cordic_y = norm_q[ValPQ];
+      cordic_x    = norm_q[ValPI];
+      cordic_y    = norm_q[ValPQ];
+      cordic_four = four_q;
     end
   end
 
@@ -332,7 +344,7 @@ module svr_loop_disc
       .clk    (clk),
       .x_i    (cordic_x),
       .y_i    (cordic_y),
-      .four_i (four_i),
+      .four_i (cordic_four),
       .angle_o(angle_o)
   );
 

@@ -16,10 +16,13 @@ module svr_loop_filter
     // OPERANDS, EACH VALID IN ITS OWN CLOCK
     input logic signed [ ErrW-1:0] angle_i,      // PLL at the start, FLL five clocks later
     input logic                    fll_valid_i,  // with the FLL error
-    input logic signed [ ErrW-1:0] dll_i,        // twelve clocks after the start
-    input logic signed [CoefW-1:0] carr_coef_i,  // PLL K1, K2, K3, then FLL K1, K2
-    input logic signed [CoefW-1:0] code_coef_i,  // DLL K1, K2
-    input logic signed [CoefW-1:0] aid_coef_i,
+    input logic signed [ ErrW-1:0] dll_i,        // four clocks after the start
+    input logic signed [CoefW-1:0] pll_coef_i,   // PLL K1, K2, K3 in the first three clocks
+    input logic signed [CoefW-1:0] fll_k1_i,     // with the FLL error
+    input logic signed [CoefW-1:0] fll_k2_i,
+    input logic signed [CoefW-1:0] dll_k1_i,     // with the DLL error
+    input logic signed [CoefW-1:0] dll_k2_i,
+    input logic signed [CoefW-1:0] aid_coef_i,   // nine clocks after the start
 
     // STATE
     input logic                  read_i,
@@ -30,19 +33,16 @@ module svr_loop_filter
     input logic                  write_i,
     input logic [     ChanW-1:0] write_addr_i,
 
-    // RESULTS, SIXTEEN CLOCKS AFTER THE START
-    output logic [CarrPhaseW-1:0] carr_word_o,
+    // RESULTS, THIRTEEN CLOCKS AFTER THE START
+    output logic [CarrPhaseW-1:0] carr_word_o,       // from ten clocks after the start
+    output logic [ CodeFracW-1:0] code_word_next_o,  // twelve clocks after the start
     output logic [ CodeFracW-1:0] code_word_o,
-    output logic [          31:0] freq_o,       // carrier integrator at NCO scale
-    output logic [          31:0] code_int_o    // code integrator at NCO scale
+    output logic [          31:0] freq_o,            // carrier integrator at NCO scale
+    output logic [          31:0] code_int_o         // code integrator at NCO scale
 );
 
-  localparam int unsigned Steps = StWrite - StPll;  // 16
-  localparam int unsigned StateW = 3 * IntW + CarrPhaseW;
+  localparam int unsigned Steps = StWrite - StPll;  // 13
   localparam int unsigned EffW = CoefW + ErrW;
-  localparam int unsigned AidW = 2 * CoefW;
-
-  typedef logic signed [IntW-1:0] int_t;
 
   // LOCAL STAGES
   logic [Steps:1] step_q;
@@ -55,7 +55,15 @@ module svr_loop_filter
     end
   end
 
+  typedef logic signed [IntW-1:0] int_t;
+
+  function automatic int_t widen(input logic [EffW-1:0] product);
+    return IntW'($signed(product));
+  endfunction
+
   // STATE RAM
+  localparam int unsigned StateW = 3 * IntW + CarrPhaseW;
+
   logic [StateW-1:0] state_rdata;
   logic [StateW-1:0] state_wdata;
 
@@ -75,72 +83,146 @@ module svr_loop_filter
       .rdata_o(state_rdata)
   );
 
-  // CARRIER PRODUCTS
-  logic signed [ErrW-1:0] pll_err_q;
-  logic signed [ErrW-1:0] fll_err_q;
-  logic signed [ErrW-1:0] carr_err;
-  logic signed [EffW-1:0] carr_prod;
-
-  always_comb begin
-    carr_err = pll_err_q;
-    if (start_i) begin
-      carr_err = angle_i;
-    end else if (step_q[5]) begin
-      carr_err = fll_valid_i ? angle_i : '0;
-    end else if (step_q[6]) begin
-      carr_err = fll_err_q;
-    end
-  end
-
-  svr_loop_mul #(
-      .AW(CoefW),
-      .BW(ErrW)
-  ) u_carr_mul (
-      .clk(clk),
-      .a_i(carr_coef_i),
-      .b_i(carr_err),
-      .p_o(carr_prod)
-  );
-
-  int_t pll_p1_q;
-  int_t pll_p2_q;
-  int_t pll_p3_q;
-  int_t fll_f1_q;
+  // PLL PRODUCTS
+  // One multiplier serves the three PLL gains, with operands registered in
+  // the first three clocks. Each product arrives three clocks after its
+  // operands are taken.
+  logic signed [ ErrW-1:0] pll_err_q;
+  logic signed [CoefW-1:0] pll_a_q;
+  logic signed [ ErrW-1:0] pll_b_q;
+  logic        [ EffW-1:0] pll_prod;
+  int_t                    pll_p1_q;
+  int_t                    pll_p2_q;
+  int_t                    pll_p3_q;
 
   always_ff @(posedge clk) begin
     if (start_i) begin
       pll_err_q <= angle_i;
-    end
-    if (step_q[5]) begin
-      fll_err_q <= fll_valid_i ? angle_i : '0;
-    end
-    if (step_q[2]) begin
-      pll_p1_q <= IntW'(carr_prod);
+      pll_a_q   <= pll_coef_i;
+      pll_b_q   <= angle_i;
+    end else if (step_q[1] || step_q[2]) begin
+      pll_a_q <= pll_coef_i;
+      pll_b_q <= pll_err_q;
     end
     if (step_q[3]) begin
-      pll_p2_q <= IntW'(carr_prod);
+      pll_p1_q <= widen(pll_prod);
     end
     if (step_q[4]) begin
-      pll_p3_q <= IntW'(carr_prod);
+      pll_p2_q <= widen(pll_prod);
     end
-    if (step_q[7]) begin
-      fll_f1_q <= IntW'(carr_prod);
+    if (step_q[5]) begin
+      pll_p3_q <= widen(pll_prod);
     end
   end
 
-  // CARRIER INTEGRATORS
+  svr_mul #(
+      .AW    (CoefW),
+      .BW    (ErrW),
+      .Signed(1'b1),
+      .Slices(4)
+  ) u_pll_mul (
+      .clk(clk),
+      .a_i(pll_a_q),
+      .b_i(pll_b_q),
+      .p_o(pll_prod)
+  );
+
+  // FLL AND DLL PRODUCTS
+  // Both gains of each loop multiply its error in the same clock.
+  logic signed [CoefW-1:0] fll_k1_q;
+  logic signed [CoefW-1:0] fll_k2_q;
+  logic signed [ ErrW-1:0] fll_err_q;
+  logic signed [CoefW-1:0] dll_k1_q;
+  logic signed [CoefW-1:0] dll_k2_q;
+  logic signed [ ErrW-1:0] dll_err_q;
+  logic        [ EffW-1:0] fll_p1;
+  logic        [ EffW-1:0] fll_p2;
+  logic        [ EffW-1:0] dll_p1;
+  logic        [ EffW-1:0] dll_p2;
+
+  always_ff @(posedge clk) begin
+    if (step_q[4]) begin
+      dll_k1_q  <= dll_k1_i;
+      dll_k2_q  <= dll_k2_i;
+      dll_err_q <= dll_i;
+    end
+    if (step_q[5]) begin
+      fll_k1_q  <= fll_k1_i;
+      fll_k2_q  <= fll_k2_i;
+      fll_err_q <= fll_valid_i ? angle_i : '0;
+    end
+  end
+
+  svr_mul #(
+      .AW    (CoefW),
+      .BW    (ErrW),
+      .Signed(1'b1),
+      .Slices(4)
+  ) u_fll1_mul (
+      .clk(clk),
+      .a_i(fll_k1_q),
+      .b_i(fll_err_q),
+      .p_o(fll_p1)
+  );
+
+  svr_mul #(
+      .AW    (CoefW),
+      .BW    (ErrW),
+      .Signed(1'b1),
+      .Slices(4)
+  ) u_fll2_mul (
+      .clk(clk),
+      .a_i(fll_k2_q),
+      .b_i(fll_err_q),
+      .p_o(fll_p2)
+  );
+
+  svr_mul #(
+      .AW    (CoefW),
+      .BW    (ErrW),
+      .Signed(1'b1),
+      .Slices(4)
+  ) u_dll1_mul (
+      .clk(clk),
+      .a_i(dll_k1_q),
+      .b_i(dll_err_q),
+      .p_o(dll_p1)
+  );
+
+  svr_mul #(
+      .AW    (CoefW),
+      .BW    (ErrW),
+      .Signed(1'b1),
+      .Slices(4)
+  ) u_dll2_mul (
+      .clk(clk),
+      .a_i(dll_k2_q),
+      .b_i(dll_err_q),
+      .p_o(dll_p2)
+  );
+
+  // INTEGRATORS
   // A channel whose filters were never seeded starts from the words the dump
-  // ran with and a zero rate.
-  int_t                         rate_q;
-  int_t                         freq_q;
-  int_t                         rate_new_q;
-  int_t                         freq_new_q;
-  int_t                         code_q;
-  int_t                         code_held_q;
-  logic        [CarrPhaseW-1:0] base_q;
-  logic        [CarrPhaseW-1:0] base_held_q;
-  logic        [CarrPhaseW-1:0] carr_word_q;
-  logic signed [CarrPhaseW-1:0] delta_q;
+  // ran with and a zero rate. The aiding operand is the new carrier word
+  // minus the base, taken from the same sum with the base subtracted at the
+  // word's scale.
+  int_t                        rate_q;
+  int_t                        freq_q;
+  int_t                        code_q;
+  logic       [CarrPhaseW-1:0] base_q;
+  int_t                        rate_new_q;
+  int_t                        freq_part_q;
+  int_t                        freq_new_q;
+  int_t                        code_pre_q;
+  int_t                        code_new_q;
+  logic       [CarrPhaseW-1:0] carr_word_q;
+  logic       [ CodeFracW-1:0] code_word_q;
+  logic       [ CodeFracW-1:0] code_word_next;
+  logic signed [    CoefW-1:0] aid_a_q;
+  logic signed [CarrPhaseW-1:0] aid_b_q;
+  /* verilator lint_off UNUSEDSIGNAL */  // the aiding product is kept modulo 2^60
+  logic       [   2*CoefW-1:0] aid_prod;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always_ff @(posedge clk) begin
     if (step_q[6]) begin
@@ -156,72 +238,45 @@ module svr_loop_filter
         base_q <= state_rdata[3*IntW+:CarrPhaseW];
       end
     end
+    if (step_q[7]) begin
+      code_pre_q <= code_q + widen(dll_p1) + widen(dll_p2);
+      code_new_q <= code_q + widen(dll_p2);
+    end
     if (step_q[8]) begin
-      rate_new_q  <= rate_q + pll_p3_q + IntW'(carr_prod);
-      code_held_q <= code_q;
+      rate_new_q  <= rate_q + pll_p3_q + widen(fll_p2);
+      freq_part_q <= freq_q + pll_p2_q + widen(fll_p1);
     end
     if (step_q[9]) begin
-      freq_new_q <= freq_q + rate_new_q + pll_p2_q + fll_f1_q;
+      freq_new_q  <= freq_part_q + rate_new_q;
+      carr_word_q <= CarrPhaseW'((freq_part_q + rate_new_q + pll_p1_q) >> IntFracW);
+      aid_a_q     <= aid_coef_i;
+      aid_b_q     <= CarrPhaseW'((freq_part_q + rate_new_q + pll_p1_q - {base_q, IntFracW'(0)}) >>
+                                 IntFracW);
     end
-    if (step_q[10]) begin
-      carr_word_q <= CarrPhaseW'((freq_new_q + pll_p1_q) >> IntFracW);
-    end
-    if (step_q[11]) begin
-      delta_q     <= carr_word_q - base_q;
-      base_held_q <= base_q;
+    if (step_q[12]) begin
+      code_word_q <= code_word_next;
     end
   end
 
-  // CODE PRODUCTS
-  logic signed [     ErrW-1:0] dll_err_q;
-  logic signed [     EffW-1:0] code_prod;
-  /* verilator lint_off UNUSEDSIGNAL */  // the aiding product is kept modulo 2^60
-  logic signed [     AidW-1:0] aid_prod;
-  /* verilator lint_on UNUSEDSIGNAL */
-  int_t                        dll_d1_q;
-  int_t                        aid_q;
-  int_t                        code_new_q;
-  logic        [CodeFracW-1:0] code_word_q;
-
-  svr_loop_mul #(
-      .AW(CoefW),
-      .BW(ErrW)
-  ) u_code_mul (
-      .clk(clk),
-      .a_i(code_coef_i),
-      .b_i(step_q[13] ? dll_err_q : dll_i),
-      .p_o(code_prod)
-  );
-
-  svr_loop_mul #(
-      .AW(CoefW),
-      .BW(CoefW)
+  svr_mul #(
+      .AW    (CoefW),
+      .BW    (CarrPhaseW),
+      .Signed(1'b1),
+      .Slices(8)
   ) u_aid_mul (
       .clk(clk),
-      .a_i(aid_coef_i),
-      .b_i(delta_q),
+      .a_i(aid_a_q),
+      .b_i(aid_b_q),
       .p_o(aid_prod)
   );
 
-  // CODE INTEGRATOR
-  always_ff @(posedge clk) begin
-    if (step_q[12]) begin
-      dll_err_q <= dll_i;
-    end
-    if (step_q[14]) begin
-      dll_d1_q <= IntW'(code_prod);
-      aid_q    <= IntW'(aid_prod);
-    end
-    if (step_q[15]) begin
-      code_new_q  <= code_held_q + IntW'(code_prod);
-      code_word_q <= CodeFracW'((code_held_q + IntW'(code_prod) + dll_d1_q + aid_q) >> IntFracW);
-    end
-  end
+  assign code_word_next = CodeFracW'((code_pre_q + IntW'(aid_prod)) >> IntFracW);
 
   // WRITE-BACK AND RESULTS
-  assign state_wdata = {base_held_q, code_new_q, freq_new_q, rate_new_q};
+  assign state_wdata = {base_q, code_new_q, freq_new_q, rate_new_q};
   assign carr_word_o = carr_word_q;
-  assign code_word_o = code_word_q;
+  assign code_word_o      = code_word_q;
+  assign code_word_next_o = code_word_next;
   assign freq_o      = freq_new_q[IntW-1:IntFracW];
   assign code_int_o  = code_new_q[IntW-1:IntFracW];
 
