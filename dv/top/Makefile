@@ -14,7 +14,9 @@ full_PARAMS := -GEngines=16 -GBands=2 -GFftLog2Max=15
 
 # TEST LIST
 # build:test:seed
+# The longest runs come first, because xargs starts the list in order.
 RUNS := \
+  small:track_hw_bpsk1:40 full:loop_burst_full_ring:42 small:loop_mode_mix:41 \
   full:engines_fast:31 full:start_live:32 full:bpsk10_slew:33 full:regs:34 \
   small:track_bpsk1:8 small:slew_epoch:10 small:blank_dump:11 small:tic_epoch:12 small:refusals:15 \
   small:commit_slew_dump:9 small:reset_traffic:14 small:stale_write_flag:16 small:stop:17 \
@@ -31,7 +33,8 @@ KNOWN_FAIL := small:dump_epoch_counts small:stale_write_flag small:stop
 
 RTL_LIST ?= -F rtl/svr.f
 SOURCES := $(shell cat $(ROOT)/dv/tb/svr_tb_bus.f $(ROOT)/dv/tb/svr_tb_rf.f) dv/top/svr_tb_top.sv
-MODEL_SOURCES := $(ROOT)/dv/top/model/svr_model.cpp $(ROOT)/dv/top/model/svr_model_dpi.cpp
+MODEL_NAMES := svr_model svr_model_dpi svr_loop_model
+MODEL_SOURCES := $(MODEL_NAMES:%=$(ROOT)/dv/top/model/%.cpp)
 MODEL_LIB := $(BUILD)/model/libsvr_model.a
 DEPS := $(addprefix $(ROOT)/,$(SOURCES)) $(wildcard $(ROOT)/dv/top/*.svh) $(MODEL_LIB) \
   $(wildcard $(ROOT)/rtl/*.sv $(ROOT)/rtl/*/*.sv $(ROOT)/rtl/*.f $(ROOT)/rtl/*/*.f)
@@ -68,11 +71,12 @@ test: build
 
 build: $(addprefix $(BUILD)/,$(addsuffix /svr_tb_top,$(BUILDS)))
 
-$(MODEL_LIB): $(MODEL_SOURCES) $(ROOT)/dv/top/model/svr_model.h
+$(MODEL_LIB): $(MODEL_SOURCES) $(wildcard $(ROOT)/dv/top/model/*.h)
 	@mkdir -p $(BUILD)/model
-	g++ -std=c++17 -O2 -Wall -c $(ROOT)/dv/top/model/svr_model.cpp -o $(BUILD)/model/svr_model.o
-	g++ -std=c++17 -O2 -Wall -c $(ROOT)/dv/top/model/svr_model_dpi.cpp -o $(BUILD)/model/svr_model_dpi.o
-	ar rcs $@ $(BUILD)/model/svr_model.o $(BUILD)/model/svr_model_dpi.o
+	for name in $(MODEL_NAMES); do \
+	  g++ -std=c++17 -O2 -Wall -c $(ROOT)/dv/top/model/$$name.cpp -o $(BUILD)/model/$$name.o; \
+	done
+	ar rcs $@ $(MODEL_NAMES:%=$(BUILD)/model/%.o)
 
 $(BUILD)/%/svr_tb_top: $(DEPS)
 	@mkdir -p $(BUILD)/$*

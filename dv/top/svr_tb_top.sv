@@ -44,6 +44,11 @@ module svr_tb_top #(
   import "DPI-C" function int svr_model_counter(int band, int which);
   import "DPI-C" function int svr_model_checked();
   import "DPI-C" function int svr_model_dumps();
+  import "DPI-C" function void svr_model_reseed(longint cycle, int channel, int gen, int hardware, int coef_set,
+                                                int lock_set, int stop);
+  import "DPI-C" function void svr_model_update(longint cycle, int channel, int gen, int carr_inc, int code_inc);
+  import "DPI-C" function int svr_model_updates();
+  import "DPI-C" function void svr_model_command(longint cycle, int channel, int carrier);
 
   // CLOCK AND RESETS
   logic clk = 1'b0;
@@ -228,10 +233,17 @@ module svr_tb_top #(
     if (failures <= 40) $display("%0t CHECK FAILED: %s", $time, text);
   endfunction
 
+  longint latency_worst = 0;  // loop update latencies, see LOOP LATENCY
+  longint latency_worst_alone = 0;
+  int latency_count = 0;
+
   function automatic void finish_test(string reason = "");
     int model_errors = svr_model_errors();
     if (verdict_given) return;
     verdict_given = 1'b1;
+    if (latency_count != 0)
+      $display("loop latency: %0d updates, worst %0d clocks, worst %0d clocks for a dump alone", latency_count,
+               latency_worst, latency_worst_alone);
     if (reason == "" && failures == 0 && model_errors == 0 && sb.errors == 0) begin
       $display("TEST %s PASS (%0d clocks, %0d records checked, %0d dumps predicted)", test_name, clocks,
                svr_model_checked(), svr_model_dumps());
@@ -262,6 +274,53 @@ module svr_tb_top #(
         fail($sformatf("a ready is high in reset or %0d clocks after it", released_for));
       if ({m_axi_awvalid, m_axi_wvalid, s_axil_bvalid, s_axil_rvalid, irq} != 0)
         fail($sformatf("a valid or irq_o is high in reset or %0d clocks after it", released_for));
+    end
+  end
+
+  // LOOP LATENCY
+  // Every update the engines take is timed from the engine event of its channel's last
+  // dump. A dump counts as alone when no other dump or reseed entered the loop queue in
+  // the 512 clocks before it, which leaves the queue empty.
+  localparam longint LatencyAlone = 64;
+  localparam longint LatencyAny = 512;
+  longint dump_clock[Channels];
+  bit dump_alone[Channels];
+  longint last_entry = -LatencyAny - 1;
+
+  always @(posedge clk) begin
+    if (rst_n !== 1'b1) begin
+      foreach (dump_clock[c]) dump_clock[c] = -1;
+    end else begin
+      int entries;
+      longint now;
+      entries = 0;
+      now = longint'(clocks);
+      for (int e = 0; e < Engines; e++) if (u_dut.engine_events[e].valid && u_dut.engine_events[e].dump) entries++;
+      if (u_dut.reseed_valid && u_dut.reseed_ready) entries++;
+      for (int e = 0; e < Engines; e++)
+        if (u_dut.engine_events[e].valid && u_dut.engine_events[e].dump) begin
+          dump_clock[3*e+int'(u_dut.engine_events[e].slot)] = now;
+          dump_alone[3*e+int'(u_dut.engine_events[e].slot)] = entries == 1 && now - last_entry > LatencyAny;
+        end
+      if (u_dut.upd_valid && u_dut.upd_ready) begin
+        int c;
+        longint latency;
+        c = int'(u_dut.upd_req.channel);
+        if (c >= Channels || dump_clock[c] < 0) begin
+          fail($sformatf("update of channel %0d taken with no dump of it waiting", c));
+        end else begin
+          latency = now - dump_clock[c];
+          latency_count++;
+          if (latency > latency_worst) latency_worst = latency;
+          if (dump_alone[c] && latency > latency_worst_alone) latency_worst_alone = latency;
+          if (latency > LatencyAny)
+            fail($sformatf("update of channel %0d taken %0d clocks after its dump", c, latency));
+          else if (dump_alone[c] && latency > LatencyAlone)
+            fail($sformatf("update of channel %0d taken %0d clocks after a dump alone", c, latency));
+          dump_clock[c] = -1;
+        end
+      end
+      if (entries != 0) last_entry = now;
     end
   end
 
@@ -329,6 +388,26 @@ module svr_tb_top #(
     end
   endfunction
 
+  // The model takes reseeds and immediate writes at the handshakes the interconnect shows,
+  // and checks every update the engines take. Dump events must sit at T0 + 2 of their sample.
+  function automatic void monitor_loop_ports();
+    longint clock = cycle - origin;
+    if (u_dut.reseed_valid && u_dut.reseed_ready)
+      svr_model_reseed(cycle, int'(u_dut.reseed.channel), int'(u_dut.reseed.gen), int'(u_dut.reseed.hardware),
+                       int'(u_dut.reseed.coef_set), int'(u_dut.reseed.lock_set), int'(u_dut.reseed.stop));
+    if (u_dut.upd_valid && u_dut.upd_ready)
+      svr_model_update(cycle, int'(u_dut.upd_req.channel), int'(u_dut.upd_req.gen), int'(u_dut.upd_req.carr_inc),
+                       int'(u_dut.upd_req.code_inc));
+    if (u_dut.corr_cmd_valid && u_dut.corr_cmd_ready &&
+        (u_dut.corr_cmd.op == CmdImmCarr || u_dut.corr_cmd.op == CmdImmCode))
+      svr_model_command(cycle, int'(u_dut.corr_cmd.channel), int'(u_dut.corr_cmd.op == CmdImmCarr));
+    for (int e = 0; e < Engines; e++)
+      if (u_dut.engine_events[e].valid && u_dut.engine_events[e].dump &&
+          clock != 3 * longint'(u_dut.engine_events[e].sample) + longint'(u_dut.engine_events[e].slot) + 2)
+        fail($sformatf("engine %0d dump event of sample %0d slot %0d in clock %0d of the grid", e,
+                       u_dut.engine_events[e].sample, u_dut.engine_events[e].slot, clock));
+  endfunction
+
   always @(posedge clk) begin
     if (rst_n !== 1'b1) begin
       history.delete();
@@ -345,6 +424,7 @@ module svr_tb_top #(
       now.agc = agc_gain;
       for (int b = 0; b < Bands; b++) now.rf_index[b] = u_rf.smp_index[b];
       history.push_back(now);
+      if (origin >= 0) monitor_loop_ports();
       if (origin < 0 && agc_gain[0] != AgcW'(32)) begin
         origin = cycle - 3 * FirstAgcStep;
         svr_model_origin(origin);
@@ -619,6 +699,7 @@ module svr_tb_top #(
         if (error > truth_limit)
           fail($sformatf("channel %0d dump at sample %0d: prompt %.4f chips from the true code phase",
                          channel, sample, error));
+        track_record(channel, sample, words, error);
         for (int arm = 0; arm < 3; arm++) begin
           real i = real'(words[7+2*arm]);
           real q = real'(words[8+2*arm]);

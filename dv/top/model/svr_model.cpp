@@ -13,12 +13,6 @@ int64_t saturate(int64_t value, int bits) {
   return std::clamp(value, low, high);
 }
 
-static int64_t sign_extend(uint64_t value, int bits) {
-  const uint64_t sign = uint64_t(1) << (bits - 1);
-  value &= (sign << 1) - 1;
-  return int64_t(value ^ sign) - int64_t(sign);
-}
-
 static uint32_t merge(uint32_t old_value, uint32_t value, uint32_t strb) {
   uint32_t keep = 0;
   for (int b = 0; b < 4; b++)
@@ -232,17 +226,23 @@ void Model::reset() {
   for (int c = 0; c < kMaxChannels; c++) {
     channels_[c] = Channel();
     channels_[c].index = c;
-    lock_[c] = LockState();
-    loop_[c] = LoopControl();
-    gen_marks_[c].clear();
-    gen_marks_[c].push_back({-1000000, 0});
+    notes_[c].clear();
   }
-  for (auto& set : lock_sets_) set = LockSet();
-  for (auto& set : loop_sets_)
-    for (auto& word : set) word = 0;
+  loop_ = std::make_unique<svr_loop_model>(channel_count_);
+  loop_->set_secondary_source(
+      [this](int slot, int component) { return int(code_.slots[slot & 63][1 + (component & 1)] & 0xFF); },
+      [this](int slot, int component, int index) {
+        return int((code_.secondary[slot & 63][component & 1][(index >> 5) & 3] >> (index & 31)) & 1);
+      });
+  loop_ticked_ = -1;
+  expected_reseeds_.clear();
+  seen_reseeds_.clear();
+  seen_updates_.clear();
+  seen_commands_.clear();
+  due_updates_.clear();
+  due_slews_.clear();
+  due_syncs_.clear();
   writes_.clear();
-  queue_.clear();
-  last_issue_ = -1000;
   tic_period_ = 32736;
   tic_enabled_ = false;
   meas_enable_[0] = meas_enable_[1] = 0;
@@ -276,6 +276,13 @@ void Model::write(uint32_t addr, uint32_t data, uint32_t strb, int resp, int64_t
   auto place = writes_.end();
   while (place != writes_.begin() && std::prev(place)->hi > write.hi) --place;
   writes_.insert(place, write);
+
+  // The loop model runs on clocks and takes its register writes directly.
+  const uint32_t offset = addr & 0xFFFFF;
+  if (resp == 0 && offset >= 0x04000 && offset < 0x05000) {
+    const int64_t clock = std::max<int64_t>(hi_cycle - origin_ - kRegisterTaken, loop_ticked_ + 1);
+    loop_->write_register(uint64_t(std::max<int64_t>(clock, 0)), offset, data, strb);
+  }
 }
 
 void Model::apply_write(const PendingWrite& write) {
@@ -335,15 +342,9 @@ void Model::apply_write(const PendingWrite& write) {
       case 0x018: meas_enable_[1] = merge(meas_enable_[1], write.data, write.strb) & 0xFFFF; break;
       default: break;
     }
-  } else if (addr >= 0x04000 && addr < 0x04100) {
-    const int set = (addr - 0x04000) >> 6;
-    const int word = (addr & 0x3F) >> 2;
-    if (word < 9) loop_sets_[set][word] = merge(loop_sets_[set][word], write.data, write.strb);
-  } else if (addr >= 0x04800 && addr < 0x04900) {
-    LockSet& set = lock_sets_[(addr - 0x04800) >> 6];
-    uint32_t* words[8] = {&set.ctrl, &set.bump, &set.phase, &set.code, &set.misc, &set.cn0, &set.bit, &set.sec};
-    const int word = (addr & 0x3F) >> 2;
-    if (word < 8) *words[word] = merge(*words[word], write.data, write.strb);
+  } else if (addr >= 0x06000 && addr < 0x06800) {
+    uint32_t& word = code_.secondary[(addr - 0x06000) >> 5][(addr >> 4) & 1][(addr >> 2) & 3];
+    word = merge(word, write.data, write.strb);
   }
 }
 
@@ -420,8 +421,8 @@ void Model::channel_write(Channel& channel, uint32_t offset, uint32_t value, uin
       return;
     }
     case 0x30: command_slew(channel, write); return;
-    case 0x38: command_immediate(channel, write, true); return;
-    case 0x3C: command_immediate(channel, write, false); return;
+    case 0x38: command_immediate(channel, write, true, false); return;
+    case 0x3C: command_immediate(channel, write, false, false); return;
     default: return;
   }
   if (okay) *reg = merge(*reg, value, strb);
@@ -461,7 +462,7 @@ void Model::command_start(Channel& channel, const PendingWrite& write) {
   channel.pending = 0;
   channel.armed = false;
   channel.loops = channel.start_loops;
-  add_reseed(channel.index, channel.gen, false, channel.start_loops, 3 * write.hi + 2);
+  add_reseed(channel.index, channel.gen, false, channel.start_loops, 3 * write.lo, 3 * write.hi + 2 + kReseedWindow);
 }
 
 void Model::command_arm(Channel& channel, const PendingWrite& write) {
@@ -495,7 +496,7 @@ void Model::command_stop(Channel& channel, const PendingWrite& write) {
   channel.mode = Mode::Idle;
   set_gen(channel, channel.gen + 1, write.hi);
   channel.armed = false;
-  add_reseed(channel.index, channel.gen, true, channel.loops, 3 * write.hi + 2);
+  add_reseed(channel.index, channel.gen, true, channel.loops, 3 * write.lo, 3 * write.hi + 2 + kReseedWindow);
 }
 
 void Model::command_slew(Channel& channel, const PendingWrite& write) {
@@ -518,7 +519,9 @@ void Model::command_slew(Channel& channel, const PendingWrite& write) {
   channel.pending = saturate(channel.pending + amount, 44);
 }
 
-void Model::command_immediate(Channel& channel, const PendingWrite& write, bool carrier) {
+// An accepted immediate write is applied in the sample in which the engine took its
+// command, which the interconnect shows. A refused one is judged at the end of its window.
+void Model::command_immediate(Channel& channel, const PendingWrite& write, bool carrier, bool taken) {
   const int wanted = channel.stage.cmd_gen & 0xFF;
   const bool stale_lo = wanted != gen_at_sample(channel, write.lo);
   const bool stale_hi = wanted != channel.gen;
@@ -534,6 +537,10 @@ void Model::command_immediate(Channel& channel, const PendingWrite& write, bool 
     }
     return;
   }
+  if (!taken) {
+    fail(name + " answered OKAY but no engine command was seen for it");
+    return;
+  }
   if (stale_hi) return;
   if (carrier) {
     channel.words.carr_inc = write.data;
@@ -541,6 +548,34 @@ void Model::command_immediate(Channel& channel, const PendingWrite& write, bool 
   } else {
     channel.words.code_inc = write.data;
     channel.bank_code = write.data;
+  }
+}
+
+void Model::command_seen(int64_t cycle, int channel, bool carrier) {
+  seen_commands_.push_back({cycle - origin_, channel, carrier});
+}
+
+// Immediate writes whose engine command was taken in sample n, applied after its step 5
+void Model::take_immediates(int64_t n) {
+  while (!seen_commands_.empty() && seen_commands_.front().clock < 3 * n + 3) {
+    const SeenCommand seen = seen_commands_.front();
+    seen_commands_.pop_front();
+    if (seen.clock < 3 * n) {
+      fail("immediate command of channel " + std::to_string(seen.channel) + " reached the model after its sample");
+      continue;
+    }
+    const uint32_t address = 0x08000 + 0x100 * uint32_t(seen.channel) + (seen.carrier ? 0x38 : 0x3C);
+    auto write = std::find_if(writes_.begin(), writes_.end(), [&](const PendingWrite& w) {
+      return (w.addr & 0xFFFFF) == address && w.resp == 0;
+    });
+    if (write == writes_.end() || write->lo > n) {
+      fail("immediate command of channel " + std::to_string(seen.channel) + " in sample " + std::to_string(n) +
+           " with no accepted write around it");
+      continue;
+    }
+    const PendingWrite taken = *write;
+    writes_.erase(write);
+    command_immediate(channels_[seen.channel], taken, seen.carrier, true);
   }
 }
 
@@ -574,8 +609,9 @@ void Model::step(const int agc_seen[kMaxBands]) {
       run_channel(channel, n, input[band]);
     }
 
+  take_immediates(n);
   take_tic(n);
-  serve_queue(3 * n + 2, false);
+  run_loop(n);
   next_sample_++;
 }
 
@@ -724,23 +760,7 @@ void Model::run_channel(Channel& channel, int64_t n, const BusSample& sample) {
   channel.behind = false;
   channel.primary = (channel.primary + 1) % channel.modulus1;
   if (channel.primary == 0) channel.secondary = (channel.secondary + 1) % channel.modulus2;
-  Dump dump;
-  dump.channel = channel.index;
-  dump.slot = channel.index % 3;
-  dump.engine = channel.index / 3;
-  dump.gen = channel.gen;
-  dump.sample = n;
-  std::copy(std::begin(channel.acc), std::end(channel.acc), dump.acc);
-  dump.blanked = channel.blanked;
-  dump.saturated = channel.saturated;
-  dump.overrun = channel.overrun;
-  dump.stale_write = channel.stale_write;
-  dump.carr_inc = channel.words.carr_inc;
-  dump.code_inc = channel.words.code_inc;
-  dump.primary = channel.primary;
-  dump.secondary = channel.secondary;
-  dump.prompt_chips = prompt_chips;
-  add_dump(dump);
+  add_dump(channel, n, prompt_chips);
   dumps_made++;
   std::fill(std::begin(channel.acc), std::end(channel.acc), 0);
   channel.blanked = 0;
@@ -775,7 +795,8 @@ void Model::run_channel(Channel& channel, int64_t n, const BusSample& sample) {
     channel.bank_carr = channel.words.carr_inc;
     channel.bank_code = channel.words.code_inc;
     set_gen(channel, channel.gen + 1, n);
-    add_reseed(channel.index, channel.gen, false, channel.loops, 3 * n + channel.index % 3 + 3);
+    const int64_t event = 3 * n + channel.index % 3 + kEventDelay;
+    add_reseed(channel.index, channel.gen, false, channel.loops, event, event + kReseedWindow);
   } else {
     channel.remainder = saturate(channel.remainder + channel.pending, 44);
     channel.pending = 0;
@@ -843,271 +864,238 @@ void Model::make_measurement(int channel, int64_t n, const Snapshot& snap, int64
   emit(record);
 }
 
-// LOOP QUEUE
-void Model::add_reseed(int channel, int gen, bool stop, const LoopConfig& loops, int64_t clock) {
-  QueueEntry entry;
-  entry.reseed = true;
-  entry.entry_clock = clock;
-  entry.channel = channel;
-  entry.gen = gen;
-  entry.stop = stop;
-  entry.loops = loops;
-  gen_marks_[channel].push_back({clock, gen});
-  auto place = queue_.end();
-  while (place != queue_.begin() && std::prev(place)->entry_clock > clock) --place;
-  queue_.insert(place, entry);
+// LOOP UNIT
+// The loop and lock units run in their own clock-level model. Dumps enter it at their
+// engine event, reseeds at the handshake the interconnect showed, and its updates come
+// back to the channels in the slot clock that takes them.
+void Model::add_dump(const Channel& channel, int64_t n, double prompt_chips) {
+  svr_loop_dump dump;
+  dump.channel = channel.index;
+  dump.gen = uint8_t(channel.gen);
+  dump.sample = uint64_t(n);
+  for (int k = 0; k < kNumAccs; k++) dump.acc[k] = uint32_t(channel.acc[k]) & 0x3FFFFFF;
+  dump.blanked = uint16_t(channel.blanked);
+  dump.saturated = channel.saturated;
+  dump.overrun = channel.overrun;
+  dump.carr_inc = channel.words.carr_inc;
+  dump.code_inc = channel.words.code_inc;
+  loop_->dump(uint64_t(3 * n + channel.index % 3 + kEventDelay), dump);
+
+  Dump note;
+  note.channel = channel.index;
+  note.gen = channel.gen;
+  note.sample = n;
+  note.primary = channel.primary;
+  note.secondary = channel.secondary;
+  note.stale_write = channel.stale_write;
+  note.prompt_chips = prompt_chips;
+  notes_[channel.index].push_back(note);
 }
 
-void Model::add_dump(const Dump& dump) {
-  QueueEntry entry;
-  entry.dump = dump;
-  entry.channel = dump.channel;
-  entry.gen = dump.gen;
-  entry.entry_clock = 3 * dump.sample + dump.slot + 2;
-  auto place = queue_.end();
-  while (place != queue_.begin() && std::prev(place)->entry_clock > entry.entry_clock) --place;
-  queue_.insert(place, entry);
+void Model::add_reseed(int channel, int gen, bool stop, const LoopConfig& loops, int64_t first, int64_t last) {
+  ExpectedReseed expected;
+  expected.channel = channel;
+  expected.gen = gen & 0xFF;
+  expected.hardware = loops.hardware;
+  expected.coef_set = loops.coef_set;
+  expected.lock_set = loops.lock_set;
+  expected.stop = stop;
+  expected.first = first;
+  expected.last = last;
+  expected_reseeds_.push_back(expected);
 }
 
-int Model::gen_at(int channel, int64_t clock) const {
-  int gen = 0;
-  for (const auto& mark : gen_marks_[channel])
-    if (mark.clock <= clock) gen = mark.gen;
-  return gen;
+void Model::reseed_seen(int64_t cycle, const svr_loop_reseed& seed) {
+  const int64_t clock = cycle - origin_;
+  if (clock <= loop_ticked_) {
+    fail("reseed of channel " + std::to_string(seed.channel) + " reached the model after its clock");
+    return;
+  }
+  loop_->reseed(uint64_t(clock), seed);
+  seen_reseeds_.push_back({clock, seed, false});
 }
 
-void Model::serve_queue(int64_t clock, bool drain) {
-  constexpr int64_t kWriteBack = 48;
-  constexpr int64_t kMargin = 30;
-  while (!queue_.empty()) {
-    QueueEntry& entry = queue_.front();
-    const int64_t issue = std::max(entry.entry_clock + 1, last_issue_ + 8);
-    if (!drain && issue + kWriteBack + kMargin > clock) return;
-    entry.issue_clock = issue;
-    last_issue_ = issue;
-    const int c = entry.channel;
+void Model::update_seen(int64_t cycle, int channel, int gen, uint32_t carr_inc, uint32_t code_inc) {
+  seen_updates_.push_back({cycle - origin_, channel, gen & 0xFF, carr_inc, code_inc});
+}
 
-    if (entry.reseed) {
-      lock_reseed(entry);
-      LoopControl& control = loop_[c];
-      control = LoopControl();
-      control.hardware = entry.loops.hardware;
-      control.coef_set = entry.loops.coef_set;
-      control.lock_set = entry.loops.lock_set;
-      control.stopped = entry.stop;
-      queue_.pop_front();
+// Every reseed the channels call for must be seen once, with their content, inside its window
+void Model::match_reseeds(int64_t clock) {
+  for (auto it = expected_reseeds_.begin(); it != expected_reseeds_.end();) {
+    const ExpectedReseed& want = *it;
+    auto seen = std::find_if(seen_reseeds_.begin(), seen_reseeds_.end(), [&](const SeenReseed& s) {
+      return !s.matched && s.seed.channel == want.channel && s.seed.gen == want.gen;
+    });
+    const std::string name = "reseed of channel " + std::to_string(want.channel) + " generation " +
+                             std::to_string(want.gen);
+    if (seen == seen_reseeds_.end()) {
+      if (clock > want.last) {
+        fail(name + " not seen by clock " + std::to_string(want.last));
+        it = expected_reseeds_.erase(it);
+      } else {
+        ++it;
+      }
       continue;
     }
+    seen->matched = true;
+    if (seen->clock < want.first || seen->clock > want.last)
+      fail(name + " seen in clock " + std::to_string(seen->clock) + ", expected in " + std::to_string(want.first) +
+           " to " + std::to_string(want.last));
+    if (seen->seed.hardware != want.hardware || seen->seed.coef_set != want.coef_set ||
+        seen->seed.lock_set != want.lock_set || seen->seed.stop != want.stop)
+      fail(name + " carries hardware " + std::to_string(seen->seed.hardware) + ", sets " +
+           std::to_string(seen->seed.coef_set) + " and " + std::to_string(seen->seed.lock_set) + ", stop " +
+           std::to_string(seen->seed.stop) + ", expected " + std::to_string(want.hardware) + ", " +
+           std::to_string(want.coef_set) + ", " + std::to_string(want.lock_set) + ", " + std::to_string(want.stop));
+    it = expected_reseeds_.erase(it);
+  }
+  while (!seen_reseeds_.empty() && seen_reseeds_.front().clock + 3 * kCommandSettle + 600 < clock) {
+    if (!seen_reseeds_.front().matched)
+      fail("reseed of channel " + std::to_string(seen_reseeds_.front().seed.channel) + " generation " +
+           std::to_string(seen_reseeds_.front().seed.gen) + " in clock " +
+           std::to_string(seen_reseeds_.front().clock) + " that no command called for");
+    seen_reseeds_.pop_front();
+  }
+}
 
-    // A dump is live when no reseed of its channel reached the loop between its arrival
-    // and its write-back and its generation is the newest one there.
-    const int64_t write_back = issue + kWriteBack;
-    bool reseed_after = false;
-    for (const auto& mark : gen_marks_[c]) {
-      if (mark.clock > entry.entry_clock && mark.clock <= write_back) reseed_after = true;
-      if (std::llabs(mark.clock - write_back) < 12 && mark.clock > entry.entry_clock + 12)
-        fail("channel " + std::to_string(c) + " reseed within 12 clocks of the write-back of the dump of sample " +
-             std::to_string(entry.dump.sample) + " (ambiguous test timing)");
+void Model::run_loop(int64_t n) {
+  const int64_t end = 3 * n + 2;
+  match_reseeds(end);
+  loop_->tick(uint64_t(end));
+  loop_ticked_ = end;
+
+  std::string text;
+  while (loop_->next_error(text)) fail("loop model: " + text);
+  svr_loop_service service;
+  while (loop_->next_service(service)) {
+  }
+  svr_lock_result result;
+  while (loop_->next_lock(result)) {
+  }
+  svr_loop_update update;
+  while (loop_->next_update(update)) take_update(update);
+  apply_updates(n);
+
+  svr_lock_slew slew;
+  while (loop_->next_slew(slew)) due_slews_.push_back(slew);
+  svr_lock_sync sync;
+  while (loop_->next_sync(sync)) due_syncs_.push_back(sync);
+  apply_lock_commands(n);
+
+  svr_loop_record record;
+  while (loop_->next_record(record)) make_dump_record(record);
+
+  while (!seen_updates_.empty() && seen_updates_.front().clock + 12 < end) {
+    const SeenUpdate& seen = seen_updates_.front();
+    fail("update of channel " + std::to_string(seen.channel) + " taken in clock " + std::to_string(seen.clock) +
+         " that the model did not send");
+    seen_updates_.pop_front();
+  }
+}
+
+// The engine takes an update in the first slot clock of its channel from the offer on
+void Model::take_update(const svr_loop_update& update) {
+  const int c = update.channel;
+  int64_t take = int64_t(update.clock);
+  while (take % 3 != c % 3) take++;
+  auto seen = std::find_if(seen_updates_.begin(), seen_updates_.end(),
+                           [&](const SeenUpdate& s) { return s.channel == c; });
+  char text[240];
+  if (seen == seen_updates_.end()) {
+    std::snprintf(text, sizeof text, "update of channel %d for clock %lld (dump issued in %lld) was not taken", c,
+                  (long long)take, (long long)update.issue);
+    fail(text);
+  } else {
+    const bool words_differ = !update.uncertain && (seen->carr_inc != update.carr_inc ||
+                                                    seen->code_inc != update.code_inc);
+    if (seen->clock != take || seen->gen != update.gen || words_differ) {
+      std::snprintf(text, sizeof text,
+                    "update of channel %d taken in clock %lld generation %d words %08x %08x, expected clock %lld "
+                    "generation %d words %08x %08x",
+                    c, (long long)seen->clock, seen->gen, seen->carr_inc, seen->code_inc, (long long)take,
+                    int(update.gen), update.carr_inc, update.code_inc);
+      fail(text);
     }
-    const bool live = !reseed_after && entry.dump.gen == gen_at(c, write_back);
-    const LockResult lock = lock_dump(entry.dump);
-    make_dump_record(entry, lock, live);
-    queue_.pop_front();
+    seen_updates_.erase(seen);
   }
+  updates_checked_++;
+  due_updates_.push_back({take, update});
 }
 
-// LOCK DETECTORS
-static const int kLogTable[64] = {0,   23,  45,  68,  90,  111, 132, 153, 174, 194, 214, 234, 254,
-                                  273, 292, 311, 330, 348, 366, 384, 402, 419, 436, 454, 470, 487,
-                                  504, 520, 536, 552, 568, 584, 599, 614, 629, 644, 659, 674, 689,
-                                  703, 717, 731, 745, 759, 773, 787, 800, 813, 827, 840, 853, 866,
-                                  879, 891, 904, 916, 929, 941, 953, 965, 977, 989, 1001, 1012};
-
-int lock_log2(uint64_t x) {
-  if (x == 0) return 0;
-  const int e = bit_length(x) - 1;
-  const int64_t m = (e >= 6 ? int64_t(x >> (e - 6)) : int64_t(x << (6 - e))) - 64;
-  return 1024 * e + kLogTable[m];
-}
-
-void Model::lock_reseed(const QueueEntry& entry) {
-  LockState& state = lock_[entry.channel];
-  state = LockState();
-  state.gen = entry.gen;
-  state.reseeded = true;
-  state.active = !entry.stop;
-  state.set = entry.loops.lock_set;
-}
-
-LockResult Model::lock_dump(const Dump& dump) {
-  LockState& state = lock_[dump.channel];
-  LockResult result;
-  if (!state.reseeded || !state.active || state.gen != dump.gen) return result;
-  const LockSet& set = lock_sets_[state.set];
-
-  const int64_t ip = dump.acc[4], qp = dump.acc[5];
-  const int64_t in = dump.acc[12], qn = dump.acc[13];
-  const int64_t pow_p = ip * ip + qp * qp;
-  const int64_t pow_n = in * in + qn * qn;
-  const int64_t nbd = ip * ip - qp * qp;
-  const int phase_shift = (set.phase >> 16) & 0xF;
-  const int power_shift = (set.code >> 16) & 0xF;
-  if (state.count == 0) {
-    state.fd = nbd;
-    state.fw = pow_p;
-    state.fp = pow_p;
-    state.fn = pow_n;
-  } else {
-    state.fd += (nbd - state.fd) >> phase_shift;
-    state.fw += (pow_p - state.fw) >> phase_shift;
-    state.fp += (pow_p - state.fp) >> power_shift;
-    state.fn += (pow_n - state.fn) >> power_shift;
-  }
-  state.count = std::min(state.count + 1, 255);
-  const int lock_min = set.misc & 0xFF;
-  const __int128 pl_on = set.phase & 0xFF, pl_off = (set.phase >> 8) & 0xFF;
-  const __int128 cl_on = set.code & 0xFF, cl_off = (set.code >> 8) & 0xFF;
-  if (state.count < lock_min) {
-    state.pl = false;
-    state.cl = false;
-  } else {
-    state.pl = state.pl ? __int128(256) * state.fd >= pl_off * state.fw
-                        : __int128(256) * state.fd > pl_on * state.fw;
-    state.cl = state.cl ? __int128(16) * state.fp >= cl_off * state.fn
-                        : __int128(16) * state.fp > cl_on * state.fn;
-  }
-
-  const int64_t d = state.fp - state.fn;
-  int64_t cn0 = 0;
-  if (d > 0) {
-    const int64_t delta = lock_log2(uint64_t(d)) - lock_log2(uint64_t(state.fn));
-    cn0 = ((771 * delta) >> 10) + int64_t(set.cn0 & 0xFFFF);
-    cn0 = std::clamp<int64_t>(cn0, 0, 65535);
-  }
-  result.phase_lock = state.pl;
-  result.code_lock = state.cl;
-  result.cn0 = int(cn0);
-  return result;
-}
-
-// DISCRIMINATORS
-static const int kAtanTable[16] = {131072, 77376, 40884, 20753, 10417, 5213, 2607, 1304,
-                                   652,    326,   163,   81,    41,    20,    10,   5};
-
-int atan2q(int64_t x, int64_t y, bool four) {
-  if (x == 0 && y == 0) return 0;
-  int64_t z = 0;
-  if (x < 0) {
-    x = -x;
-    y = -y;
-    z = four ? (int64_t(1) << 19) : 0;
-  }
-  int64_t big_x = 8 * x, big_y = 8 * y;
-  for (int k = 0; k < 16; k++) {
-    const int64_t old_x = big_x;
-    if (big_y >= 0) {
-      big_x += big_y >> k;
-      big_y -= old_x >> k;
-      z += kAtanTable[k];
-    } else {
-      big_x -= big_y >> k;
-      big_y += old_x >> k;
-      z -= kAtanTable[k];
+// An update taken in sample n is checked against the generation after step 5 of n and
+// drives the NCOs from n + 1.
+void Model::apply_updates(int64_t n) {
+  for (auto it = due_updates_.begin(); it != due_updates_.end();) {
+    if (it->take > 3 * n + 2) {
+      ++it;
+      continue;
     }
-    big_x = sign_extend(uint64_t(big_x), 24);
-    big_y = sign_extend(uint64_t(big_y), 24);
-    z &= 0xFFFFF;
+    const svr_loop_update& update = it->update;
+    Channel& channel = channels_[update.channel];
+    if (it->take < 3 * n)
+      fail("update of channel " + std::to_string(update.channel) + " reached the model after its sample");
+    const bool written = update.gen == channel.gen;
+    if (written) {
+      channel.words.carr_inc = update.carr_inc;
+      channel.words.code_inc = update.code_inc;
+    }
+    loop_->update_response(uint64_t(it->take + kUpdateResponseDelay), update.channel, written, uint64_t(n + 1));
+    it = due_updates_.erase(it);
   }
-  return int(sign_extend(uint64_t(((z + 8) & 0xFFFFF) >> 4), 16));
 }
 
-int normalize_shift(const int64_t* values, int count) {
-  uint64_t merged = 0;
-  for (int i = 0; i < count; i++) merged |= uint64_t(values[i] >= 0 ? values[i] : -values[i] - 1);
-  return std::max(0, bit_length(merged) - 17);
+// Bump-jump slews and syncs pass through svr_ctx in a few clocks. They are applied
+// kCommandSettle samples after they leave the lock unit, and a test that puts an epoch
+// or a generation change inside that time is reported as ambiguous.
+void Model::apply_lock_commands(int64_t n) {
+  while (!due_slews_.empty() && int64_t(due_slews_.front().clock) / 3 + kCommandSettle <= n) {
+    const svr_lock_slew slew = due_slews_.front();
+    due_slews_.pop_front();
+    Channel& channel = channels_[slew.channel];
+    const int64_t left = int64_t(slew.clock) / 3;
+    if (epoch_between(channel, left - 1, n, true) || gen_at_sample(channel, left) != channel.gen)
+      fail("bump-jump slew of channel " + std::to_string(slew.channel) +
+           ": an epoch or a generation change falls in its transfer (ambiguous test timing)");
+    if (slew.gen == channel.gen) channel.pending = saturate(channel.pending + slew.slew, 44);
+  }
+  while (!due_syncs_.empty() && int64_t(due_syncs_.front().clock) / 3 + kCommandSettle <= n) {
+    const svr_lock_sync sync = due_syncs_.front();
+    due_syncs_.pop_front();
+    Channel& channel = channels_[sync.channel];
+    const int64_t left = int64_t(sync.clock) / 3;
+    if (epoch_between(channel, left - 1, n, true) || gen_at_sample(channel, left) != channel.gen)
+      fail("sync of channel " + std::to_string(sync.channel) +
+           ": an epoch or a generation change falls in its transfer (ambiguous test timing)");
+    if (sync.gen == channel.gen) channel.primary = sync.primary;
+  }
 }
 
-void Model::make_dump_record(const QueueEntry& entry, const LockResult& lock, bool live) {
-  const Dump& dump = entry.dump;
-  LoopControl& control = loop_[dump.channel];
-  const uint32_t loop_ctrl = loop_sets_[control.coef_set][0];
-  const bool four = (loop_ctrl & 2) && lock.sec_sync;
-
-  // Normalized arms E, P and L
-  int64_t values[6];
-  for (int i = 0; i < 6; i++) values[i] = dump.acc[2 + i];
-  const int shift = normalize_shift(values, 6);
-  int64_t norm[6];
-  for (int i = 0; i < 6; i++) norm[i] = values[i] >> shift;
-  const int64_t ei = norm[0], eq = norm[1], pi = norm[2], pq = norm[3], li = norm[4], lq = norm[5];
-
-  const int e_p = atan2q(pi, pq, four);
-  int e_f = 0;
-  if (control.prev_valid) {
-    int64_t pair[2] = {control.prev_i * pi + control.prev_q * pq, control.prev_i * pq - control.prev_q * pi};
-    const int fll_shift = normalize_shift(pair, 2);
-    e_f = atan2q(pair[0] >> fll_shift, pair[1] >> fll_shift, four);
+void Model::make_dump_record(const svr_loop_record& loop_record) {
+  const int c = loop_record.channel;
+  const int64_t sample = int64_t(loop_record.word[2]) | (int64_t(loop_record.word[3] & 0xFFFF) << 32);
+  if (notes_[c].empty() || notes_[c].front().sample != sample) {
+    fail("dump record of channel " + std::to_string(c) + " sample " + std::to_string(sample) +
+         " does not follow the channel's dumps");
+    return;
   }
-  int64_t num, den;
-  if (loop_ctrl & 1) {
-    const int64_t early = ei * ei + eq * eq, late = li * li + lq * lq;
-    num = early - late;
-    den = early + late;
-  } else {
-    num = (ei - li) * pi + (eq - lq) * pq;
-    den = pi * pi + pq * pq;
-  }
-  int64_t e_d = 0;
-  if (den != 0) {
-    const int64_t magnitude = std::min<int64_t>((std::llabs(num) << 12) / den, 32767);
-    e_d = num < 0 ? -magnitude : magnitude;
-  }
-
-  const bool held = control.prev_valid;
-  if (live) {
-    control.count = std::min(control.count + 1, 0xFFFF);
-    control.prev_valid = true;
-    control.prev_i = int32_t(pi);
-    control.prev_q = int32_t(pq);
-  }
-  const int count = control.count;
+  const Dump note = notes_[c].front();
+  notes_[c].pop_front();
 
   Record record;
   record.ring = 0;
-  record.channel = dump.channel;
-  record.sample = dump.sample;
-  record.prompt_chips = dump.prompt_chips;
-  record.stale = !live;
+  record.channel = c;
+  record.sample = sample;
+  record.prompt_chips = note.prompt_chips;
+  record.stale = (loop_record.word[22] >> 27) & 1;
   uint32_t* w = record.words;
-  w[0] = 1 | (uint32_t(dump.channel) << 4) | (uint32_t(dump.gen) << 12);
-  w[0] |= 1u << 20;  // no update: software loops or stale
-  w[0] |= uint32_t(dump.saturated) << 21;
-  w[0] |= uint32_t(dump.overrun) << 22;
-  w[0] |= uint32_t(!control.hardware) << 23;
-  w[0] |= uint32_t(lock.phase_lock) << 24 | uint32_t(lock.code_lock) << 25;
-  w[0] |= uint32_t(lock.bit_sync) << 26 | uint32_t(lock.sec_sync) << 27;
-  w[0] |= uint32_t(dump.stale_write) << 28;
-  w[1] = uint32_t(count & 0xFFFF) << 16;
-  w[2] = uint32_t(dump.sample);
-  w[3] = uint32_t((dump.sample >> 32) & 0xFFFF) | (uint32_t(dump.primary & 0xFF) << 16) |
-         (uint32_t(dump.secondary & 0xFF) << 24);
-  w[4] = uint32_t(dump.blanked);
-  for (int i = 0; i < kNumAccs; i++) w[5 + i] = uint32_t(dump.acc[i]);
-  w[19] = dump.carr_inc;
-  w[20] = dump.code_inc;
-  w[21] = (uint32_t(e_p) & 0xFFFF) | (uint32_t(e_f) << 16);
-  w[22] = (uint32_t(e_d) & 0xFFFF) | (uint32_t(shift) << 16) | (uint32_t(four) << 21) | (uint32_t(held) << 22) |
-          (uint32_t(lock.block_end) << 24) | (uint32_t(lock.sec_chip) << 25) | (uint32_t(lock.jumped) << 26) |
-          (uint32_t(!live) << 27) | (uint32_t(control.coef_set) << 28) | (uint32_t(control.stopped) << 30);
-  w[26] = uint32_t(lock.cn0) << 16;
-  w[27] = uint32_t(lock.epoch_index & 0xFF) | (1u << 8);
-  w[28] = uint32_t(values[2]);
-  w[29] = uint32_t(values[3]);
+  std::copy(std::begin(loop_record.word), std::end(loop_record.word), w);
+  w[0] |= uint32_t(note.stale_write) << 28;
+  w[3] |= (uint32_t(note.primary & 0xFF) << 16) | (uint32_t(note.secondary & 0xFF) << 24);
   for (int i = 0; i < kRecordWords; i++) record.mask[i] = 0xFFFFFFFF;
   record.mask[1] = 0xFFFF0000;
-  if (control.hardware) {
-    // Hardware loops are outside this model: only the correlator words are compared.
-    record.mask[0] &= ~((1u << 20) | (1u << 29));
+  if (loop_record.uncertain) {
+    // A coefficient or lock set was written while this dump used it.
+    record.mask[0] &= ~((1u << 20) | (0x3Fu << 24));
     for (int i = 21; i < kRecordWords; i++) record.mask[i] = 0;
   }
   emit(record);
@@ -1189,6 +1177,8 @@ int Model::final_check(int ring, uint32_t published, uint32_t lost, int64_t cuto
   std::printf("model ring %d: %llu produced, %llu matched, %llu skipped, %zu not yet due; WR_INDEX %u LOST %u\n",
               ring, (unsigned long long)produced_[ring], (unsigned long long)matched_[ring],
               (unsigned long long)skipped_[ring], expected_[ring].size(), published, lost);
+  if (ring == 0) std::printf("model loop: %llu updates checked against the interconnect\n",
+                             (unsigned long long)updates_checked_);
   if (missing > lost) {
     char text[200];
     std::snprintf(text, sizeof text, "ring %d: %llu records neither seen nor counted in LOST %u", ring,

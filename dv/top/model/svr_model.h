@@ -7,6 +7,8 @@
 #include <string>
 #include <vector>
 
+#include "svr_loop_model.h"
+
 namespace svr {
 
 // FIXED NUMBERS
@@ -79,6 +81,7 @@ class CodeStore {
  public:
   std::vector<uint32_t> memory = std::vector<uint32_t>(16384, 0);
   uint32_t slots[64][16] = {};
+  uint32_t secondary[64][2][4] = {};  // 1 means -1
 
   std::shared_ptr<const CodeImage> image(int slot) const;
 
@@ -176,65 +179,50 @@ struct Channel {
 };
 
 // LOOP AND LOCK
-struct LockSet {
-  uint32_t ctrl = 0, bump = 0x0201'0810, phase = 0x0004'4D80, code = 0x0006'2028;
-  uint32_t misc = 0x0000'0108, cn0 = 0x0000'1E00, bit = 0x0040'0306, sec = 0x0014'0000;
-};
-
-struct LockState {
-  int gen = 0;
-  bool reseeded = false;
-  bool active = false;
-  int set = 0;
-  int64_t fd = 0, fw = 0, fp = 0, fn = 0;
-  int count = 0;
-  bool pl = false, cl = false;
-};
-
-struct LockResult {
-  bool phase_lock = false, code_lock = false, bit_sync = false, sec_sync = false;
-  int cn0 = 0;
-  int epoch_index = 0;
-  bool sec_chip = false;
-  bool block_end = true;
-  bool jumped = false;
-};
-
-struct LoopControl {
-  bool hardware = false;
-  bool stopped = false;
-  int coef_set = 0;
-  int lock_set = 0;
-  bool prev_valid = false;
-  int32_t prev_i = 0, prev_q = 0;
-  int count = 0;
-};
+// Top-level timing of the loop unit's ports, in clocks from the slot clock T0 of a
+// channel's sample. The service schedule inside the unit is in svr_loop_model.cpp.
+constexpr int64_t kEventDelay = 2;           // engine event of sample n at T0 + 2
+constexpr int64_t kUpdateResponseDelay = 3;  // response after the update is taken
+constexpr int64_t kReseedWindow = 64;        // reseed handshake after its command or commit epoch
+constexpr int64_t kCommandSettle = 24;       // samples a loop slew or sync may take to reach the channel
+constexpr int64_t kRegisterTaken = 2;        // a loop or lock register is taken this long before its response
 
 struct Dump {
   int channel = 0;
-  int slot = 0;
-  int engine = 0;
   int gen = 0;
   int64_t sample = 0;
-  int32_t acc[kNumAccs] = {};
-  int blanked = 0;
-  bool saturated = false;
-  bool overrun = false;
-  bool stale_write = false;
-  uint32_t carr_inc = 0, code_inc = 0;
   int primary = 0, secondary = 0;
+  bool stale_write = false;
   double prompt_chips = 0;  // prompt phase used for the epoch sample
 };
 
-struct QueueEntry {
-  bool reseed = false;
-  int64_t entry_clock = 0;
-  int64_t issue_clock = 0;
-  Dump dump;
+struct ExpectedReseed {
   int channel = 0;
   int gen = 0;
+  bool hardware = false;
+  int coef_set = 0;
+  int lock_set = 0;
   bool stop = false;
-  LoopConfig loops;
+  int64_t first = 0;  // clocks
+  int64_t last = 0;
+};
+
+struct SeenReseed {
+  int64_t clock = 0;
+  svr_loop_reseed seed;
+  bool matched = false;
+};
+
+struct SeenUpdate {
+  int64_t clock = 0;
+  int channel = 0;
+  int gen = 0;
+  uint32_t carr_inc = 0, code_inc = 0;
+};
+
+struct DueUpdate {
+  int64_t take = 0;  // clock the engine takes it
+  svr_loop_update update;
 };
 
 // RECORDS
@@ -287,6 +275,12 @@ class Model {
   int agc(int band) const { return dfe_[band].gain; }
   uint32_t dfe_counter(int band, int which) const;
 
+  // What the interconnect showed, by cycle: reseed handshakes and updates taken
+  void reseed_seen(int64_t cycle, const svr_loop_reseed& seed);
+  void update_seen(int64_t cycle, int channel, int gen, uint32_t carr_inc, uint32_t code_inc);
+  void command_seen(int64_t cycle, int channel, bool carrier);
+  uint64_t updates_checked() const { return updates_checked_; }
+
   void mask_word(int ring, int word, uint32_t bits) { masks_[ring][word] |= bits; }
 
   int errors = 0;
@@ -313,17 +307,22 @@ class Model {
   Channel channels_[kMaxChannels];
   std::deque<PendingWrite> writes_;
 
-  LockSet lock_sets_[4];
-  uint32_t loop_sets_[4][9] = {};
-  LockState lock_[kMaxChannels];
-  LoopControl loop_[kMaxChannels];
-  std::deque<QueueEntry> queue_;
-  int64_t last_issue_ = -1000;
-  struct GenMark {
-    int64_t clock;
-    int gen;
+  std::unique_ptr<svr_loop_model> loop_;
+  int64_t loop_ticked_ = -1;  // last clock the loop model has run
+  std::deque<Dump> notes_[kMaxChannels];
+  std::deque<ExpectedReseed> expected_reseeds_;
+  std::deque<SeenReseed> seen_reseeds_;
+  std::deque<SeenUpdate> seen_updates_;
+  struct SeenCommand {
+    int64_t clock = 0;
+    int channel = 0;
+    bool carrier = false;
   };
-  std::vector<GenMark> gen_marks_[kMaxChannels];
+  std::deque<SeenCommand> seen_commands_;  // immediate writes taken by the engines
+  std::deque<DueUpdate> due_updates_;
+  std::deque<svr_lock_slew> due_slews_;
+  std::deque<svr_lock_sync> due_syncs_;
+  uint64_t updates_checked_ = 0;
 
   uint32_t tic_period_ = 32736;
   bool tic_enabled_ = false;
@@ -345,7 +344,8 @@ class Model {
   void command_arm(Channel& channel, const PendingWrite& write);
   void command_stop(Channel& channel, const PendingWrite& write);
   void command_slew(Channel& channel, const PendingWrite& write);
-  void command_immediate(Channel& channel, const PendingWrite& write, bool carrier);
+  void command_immediate(Channel& channel, const PendingWrite& write, bool carrier, bool taken);
+  void take_immediates(int64_t n);
   bool epoch_between(const Channel& channel, int64_t lo, int64_t hi, bool commits_too) const;
   int gen_at_sample(const Channel& channel, int64_t sample) const;
   void set_gen(Channel& channel, int gen, int64_t sample);
@@ -355,20 +355,16 @@ class Model {
   Snapshot snapshot(const Channel& channel) const;
   void take_tic(int64_t n);
 
-  void add_reseed(int channel, int gen, bool stop, const LoopConfig& loops, int64_t clock);
-  void add_dump(const Dump& dump);
-  void serve_queue(int64_t clock, bool drain);
-  LockResult lock_dump(const Dump& dump);
-  void lock_reseed(const QueueEntry& entry);
-  int gen_at(int channel, int64_t clock) const;
-  void make_dump_record(const QueueEntry& entry, const LockResult& lock, bool live);
+  void add_reseed(int channel, int gen, bool stop, const LoopConfig& loops, int64_t first, int64_t last);
+  void match_reseeds(int64_t clock);
+  void add_dump(const Channel& channel, int64_t n, double prompt_chips);
+  void run_loop(int64_t n);
+  void take_update(const svr_loop_update& update);
+  void apply_updates(int64_t n);
+  void apply_lock_commands(int64_t n);
+  void make_dump_record(const svr_loop_record& record);
   void make_measurement(int channel, int64_t n, const Snapshot& snap, int64_t seq);
   void emit(Record& record);
 };
-
-// Loop arithmetic shared with the unit rules
-int atan2q(int64_t x, int64_t y, bool four);
-int normalize_shift(const int64_t* values, int count);
-int lock_log2(uint64_t x);
 
 }  // namespace svr

@@ -65,4 +65,23 @@ int svr_model_counter(int band, int which) { return int(model->dfe_counter(band,
 int svr_model_checked() { return model->records_checked; }
 
 int svr_model_dumps() { return model->dumps_made; }
+
+void svr_model_reseed(long long cycle, int channel, int gen, int hardware, int coef_set, int lock_set, int stop) {
+  svr_loop_reseed seed;
+  seed.channel = channel;
+  seed.gen = uint8_t(gen);
+  seed.hardware = hardware != 0;
+  seed.coef_set = coef_set;
+  seed.lock_set = lock_set;
+  seed.stop = stop != 0;
+  model->reseed_seen(cycle, seed);
+}
+
+void svr_model_update(long long cycle, int channel, int gen, int carr_inc, int code_inc) {
+  model->update_seen(cycle, channel, gen, uint32_t(carr_inc), uint32_t(code_inc));
+}
+
+void svr_model_command(long long cycle, int channel, int carrier) { model->command_seen(cycle, channel, carrier != 0); }
+
+int svr_model_updates() { return int(model->updates_checked()); }
 }
