@@ -16,7 +16,7 @@ full_PARAMS := -GEngines=16 -GBands=2 -GFftLog2Max=15
 # build:test:seed
 # The longest runs come first, because xargs starts the list in order.
 RUNS := \
-  small:track_hw_bpsk1:40 full:loop_burst_full_ring:42 small:loop_mode_mix:41 \
+  small:track_hw_bpsk1:40 small:track_hw_bpsk1:43 full:loop_burst_full_ring:42 small:loop_mode_mix:41 \
   full:engines_fast:31 full:start_live:32 full:bpsk10_slew:33 full:regs:34 \
   small:track_bpsk1:8 small:slew_epoch:10 small:blank_dump:11 small:tic_epoch:12 small:refusals:15 \
   small:commit_slew_dump:9 small:reset_traffic:14 small:stale_write_flag:16 small:stop:17 \

@@ -117,9 +117,9 @@ task automatic report_tracking(int channel, longint start);
 endtask
 
 // BPSK(1) pull-in and tracking
-// An L1 C/A channel started 0.24 chip and 150 Hz off an RF satellite at 45 dB-Hz pulls in with
-// the FLL and tracks a Doppler ramp of 100 Hz/s with jerk on the PLL. The wide PLL shortens the
-// transient that the FLL pull-in leaves in the rate integrator.
+// An L1 C/A channel started 0.24 chip and 150 Hz off an RF satellite at 45 dB-Hz, in directions
+// taken from the seed, pulls in with the FLL and tracks a Doppler ramp of 100 Hz/s with jerk on
+// the PLL. The wide PLL shortens the transient that the FLL pull-in leaves in the rate integrator.
 task automatic test_track_hw_bpsk1();
   svr_rf_sat sat;
   longint start;
@@ -135,7 +135,7 @@ task automatic test_track_hw_bpsk1();
   wait_clocks(600);
   start = period_now() + 400;
   truth_limit = 0.3;
-  start_off_truth(0, sat, 0, start, 0.24, 150.0, loop_word(1'b1, 1, 0));
+  start_off_truth(0, sat, 0, start, seed[0] ? -0.24 : 0.24, seed[1] ? -150.0 : 150.0, loop_word(1'b1, 1, 0));
   track_settled = start + 120 * 32736;
   track_locked = start + 130 * 32736;
   track_code_limit = 0.08;

@@ -47,7 +47,6 @@ module svr_tb_top #(
   import "DPI-C" function void svr_model_reseed(longint cycle, int channel, int gen, int hardware, int coef_set,
                                                 int lock_set, int stop);
   import "DPI-C" function void svr_model_update(longint cycle, int channel, int gen, int carr_inc, int code_inc);
-  import "DPI-C" function int svr_model_updates();
   import "DPI-C" function void svr_model_command(longint cycle, int channel, int carrier);
 
   // CLOCK AND RESETS

@@ -82,6 +82,4 @@ void svr_model_update(long long cycle, int channel, int gen, int carr_inc, int c
 }
 
 void svr_model_command(long long cycle, int channel, int carrier) { model->command_seen(cycle, channel, carrier != 0); }
-
-int svr_model_updates() { return int(model->updates_checked()); }
 }
