@@ -118,16 +118,16 @@ module svr_corr_formal
   logic [ChipW-1:0]     state_start_chip;
   logic [SampleW-1:0]   state_start_sample;
 
-  assign state_mode         = u_corr.g_engine[0].u_engine.chan_s0.mode;
-  assign state_gen          = u_corr.g_engine[0].u_engine.chan_s0.gen;
-  assign state_armed        = u_corr.g_engine[0].u_engine.chan_s0.armed;
-  assign state_guard        = u_corr.g_engine[0].u_engine.chan_s0.guard;
-  assign state_chip         = u_corr.g_engine[0].u_engine.chan_s0.chip;
-  assign state_frac         = u_corr.g_engine[0].u_engine.chan_s0.frac;
-  assign state_inc          = u_corr.g_engine[0].u_engine.chan_s0.code_inc;
-  assign state_length       = u_corr.g_engine[0].u_engine.chan_s0.length;
-  assign state_start_chip   = u_corr.g_engine[0].u_engine.chan_s0.start_chip;
-  assign state_start_sample = u_corr.g_engine[0].u_engine.chan_s0.start_sample;
+  assign state_mode         = u_corr.g_engine[0].u_engine.chan_s0_q.mode;
+  assign state_gen          = u_corr.g_engine[0].u_engine.chan_s0_q.gen;
+  assign state_armed        = u_corr.g_engine[0].u_engine.chan_s0_q.armed;
+  assign state_guard        = u_corr.g_engine[0].u_engine.chan_s0_q.guard;
+  assign state_chip         = u_corr.g_engine[0].u_engine.chan_s0_q.chip;
+  assign state_frac         = u_corr.g_engine[0].u_engine.chan_s0_q.frac;
+  assign state_inc          = u_corr.g_engine[0].u_engine.chan_s0_q.code_inc;
+  assign state_length       = u_corr.g_engine[0].u_engine.chan_s0_q.length;
+  assign state_start_chip   = u_corr.g_engine[0].u_engine.chan_s0_q.start_chip;
+  assign state_start_sample = u_corr.g_engine[0].u_engine.chan_s0_q.start_sample;
 
   // COMMANDS AND UPDATES
   // Each is held until taken. A start leads its handshake by at least

@@ -54,24 +54,29 @@ module svr_corr
 );
 
   localparam int unsigned Engines = Cfg.Engines;
-  localparam int unsigned EngineSelW = EngineW + 1;  // channels 48 to 63 map past the last engine
+  localparam int unsigned Slots = SlotsPerSample;
+  localparam int unsigned MissSumW = $clog2(Engines + 1);
 
-  // Channel c runs on engine c / 3 in slot c % 3. For c below 64,
-  // floor(43 c / 128) equals c / 3.
-  function automatic logic [EngineSelW-1:0] channel_engine(input logic [ChannelW-1:0] channel);
-    logic [ChannelW+6:0] scaled;
-    scaled = (ChannelW + 7)'(channel) * (ChannelW + 7)'(43);
-    return EngineSelW'(scaled >> 7);
+  // Slot of a channel, as a table so that no divider is built.
+  function automatic logic [SlotW-1:0] channel_slot(input logic [ChannelW-1:0] channel);
+    logic [SlotW-1:0] slot;
+    slot = '0;
+    for (int unsigned index = 0; index < 2 ** ChannelW; index++) begin
+      slot = slot | ((channel == ChannelW'(index)) ? SlotW'(index % Slots) : '0);
+    end
+    return slot;
   endfunction
 
-  function automatic logic [SlotW-1:0] channel_slot(input logic [ChannelW-1:0] channel);
-    logic [ChannelW-1:0] base;
-    base = ChannelW'(channel_engine(channel)) * ChannelW'(SlotsPerSample);
-    return SlotW'(channel - base);
+  function automatic logic [Engines-1:0] channel_engine(input logic [ChannelW-1:0] channel);
+    logic [Engines-1:0] hit;
+    for (int unsigned engine = 0; engine < Engines; engine++) begin
+      hit[engine] = channel >= ChannelW'(Slots * engine) && channel < ChannelW'(Slots * engine + Slots);
+    end
+    return hit;
   endfunction
 
   function automatic logic channel_present(input logic [ChannelW-1:0] channel);
-    return channel < ChannelW'(SlotsPerSample * Engines);
+    return channel < ChannelW'(Slots * Engines);
   endfunction
 
   // TIME PIPELINE
@@ -94,14 +99,13 @@ module svr_corr
   // COMMAND AND UPDATE ROUTING
   // A command or update is taken only in a clock of its channel's slot and
   // reaches the engine two clocks later, when that channel is in stage 2.
-  logic                      cmd_accept;
-  logic                      upd_accept;
-  logic                      cmd_valid_q [2];
-  logic     [EngineSelW-1:0] cmd_engine_q[2];
-  chcmd_t                    cmd_q       [2];
-  logic                      upd_valid_q [2];
-  logic     [EngineSelW-1:0] upd_engine_q[2];
-  upd_req_t                  upd_q       [2];
+  logic                   cmd_accept;
+  logic                   upd_accept;
+  logic     [Engines-1:0] cmd_engine_q[2];  // valid and decoded
+  chcmd_t                 cmd_q       [2];
+  logic     [Engines-1:0] upd_engine_q[2];
+  logic                   upd_valid_q [2];
+  upd_req_t               upd_q       [2];
 
   assign cmd_ready_o = alive_q && channel_slot(cmd_i.channel) == time_i.slot;
   assign upd_ready_o = alive_q && channel_slot(upd_i.channel) == time_i.slot;
@@ -111,41 +115,47 @@ module svr_corr
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int unsigned stage = 0; stage < 2; stage++) begin
-        cmd_valid_q[stage] <= 1'b0;
-        upd_valid_q[stage] <= 1'b0;
+        cmd_engine_q[stage] <= '0;
+        upd_engine_q[stage] <= '0;
+        upd_valid_q[stage]  <= 1'b0;
       end
     end else begin
-      cmd_valid_q[0] <= cmd_accept;
-      cmd_valid_q[1] <= cmd_valid_q[0];
-      upd_valid_q[0] <= upd_accept;
-      upd_valid_q[1] <= upd_valid_q[0];
+      cmd_engine_q[0] <= cmd_accept ? channel_engine(cmd_i.channel) : '0;
+      cmd_engine_q[1] <= cmd_engine_q[0];
+      upd_engine_q[0] <= upd_accept ? channel_engine(upd_i.channel) : '0;
+      upd_engine_q[1] <= upd_engine_q[0];
+      upd_valid_q[0]  <= upd_accept;
+      upd_valid_q[1]  <= upd_valid_q[0];
     end
   end
 
   always_ff @(posedge clk) begin
-    cmd_engine_q[0] <= channel_engine(cmd_i.channel);
-    cmd_engine_q[1] <= cmd_engine_q[0];
     cmd_q[0] <= cmd_i;
     cmd_q[1] <= cmd_q[0];
-    upd_engine_q[0] <= channel_engine(upd_i.channel);
-    upd_engine_q[1] <= upd_engine_q[0];
     upd_q[0] <= upd_i;
     upd_q[1] <= upd_q[0];
   end
 
   // READ ROUTING
-  logic [EngineSelW-1:0] dump_rd_engine;
-  logic [SlotW-1:0] dump_rd_slot;
-  logic [EngineSelW-1:0] dump_rd_engine_q;
-  logic [SlotW-1:0] dump_rd_slot_q;
-  logic [EngineSelW-1:0] snap_rd_engine_q;
-  logic [SlotW-1:0] snap_rd_slot_q;
+  // The dump read frees its holding register in the clock of the request,
+  // so its engine and slot are decoded from the port. The data is selected
+  // from registered one-hot engine flags one clock later.
+  logic [Engines-1:0] dump_rd_engine;
+  logic [  SlotW-1:0] dump_rd_slot;
+  logic [  Slots-1:0] dump_rd_free;
+  logic [Engines-1:0] dump_rd_engine_q;
+  logic [  SlotW-1:0] dump_rd_slot_q;
+  logic [Engines-1:0] snap_rd_engine_q;
+  logic [  SlotW-1:0] snap_rd_slot_q;
 
-  assign dump_rd_engine = channel_engine(dump_rd_channel_i);
-  assign dump_rd_slot   = channel_slot(dump_rd_channel_i);
+  always_comb begin
+    dump_rd_engine = dump_rd_valid_i ? channel_engine(dump_rd_channel_i) : '0;
+    dump_rd_slot   = channel_slot(dump_rd_channel_i);
+    dump_rd_free   = Slots'(1) << dump_rd_slot;
+  end
 
   always_ff @(posedge clk) begin
-    dump_rd_engine_q <= dump_rd_engine;
+    dump_rd_engine_q <= channel_engine(dump_rd_channel_i);
     dump_rd_slot_q   <= dump_rd_slot;
     snap_rd_engine_q <= channel_engine(snap_rd_channel_i);
     snap_rd_slot_q   <= channel_slot(snap_rd_channel_i);
@@ -180,14 +190,13 @@ module svr_corr
         .time_s2_i       (time_s2_q),
         .smp_i           (smp_i),
         .window_i        (window_i[engine]),
-        .cmd_valid_i     (cmd_valid_q[1] && cmd_engine_q[1] == EngineSelW'(engine)),
+        .cmd_valid_i     (cmd_engine_q[1][engine]),
         .cmd_i           (cmd_q[1]),
-        .upd_valid_i     (upd_valid_q[1] && upd_engine_q[1] == EngineSelW'(engine)),
+        .upd_valid_i     (upd_engine_q[1][engine]),
         .upd_i           (upd_q[1]),
         .upd_written_o   (upd_written[engine]),
         .event_o         (event_o[engine]),
-        .dump_free_i     (dump_rd_valid_i && dump_rd_engine == EngineSelW'(engine)),
-        .dump_free_slot_i(dump_rd_slot),
+        .dump_free_i     (dump_rd_engine[engine] ? dump_rd_free : '0),
         .dump_read_slot_i(dump_rd_slot_q),
         .dump_read_data_o(engine_dump[engine]),
         .snap_read_slot_i(snap_rd_slot_q),
@@ -214,29 +223,36 @@ module svr_corr
   end
 
   // READ DATA
-  always_ff @(posedge clk) begin
-    dump_rd_data_o <= '0;
-    snap_rd_data_o <= '0;
+  dump_t     dump_selected;
+  snapshot_t snap_selected;
+
+  always_comb begin
+    dump_selected = '0;
+    snap_selected = '0;
     for (int unsigned engine = 0; engine < Engines; engine++) begin
-      if (dump_rd_engine_q == EngineSelW'(engine)) begin
-        dump_rd_data_o <= engine_dump[engine];
-      end
-      if (snap_rd_engine_q == EngineSelW'(engine)) begin
-        snap_rd_data_o <= engine_snap[engine];
-      end
+      dump_selected = dump_selected | (dump_rd_engine_q[engine] ? engine_dump[engine] : '0);
+      snap_selected = snap_selected | (snap_rd_engine_q[engine] ? engine_snap[engine] : '0);
     end
   end
 
+  always_ff @(posedge clk) begin
+    dump_rd_data_o <= dump_selected;
+    snap_rd_data_o <= snap_selected;
+  end
+
   // EVENT PULSES
-  logic [EngineSelW-1:0] missing_engines;
-  logic [  MissCountW:0] misses_next;
+  // The misses of the engines are counted one clock after their pulse, to
+  // keep the adder tree and the count in separate clocks.
+  logic [MissSumW-1:0] missing;
+  logic [MissSumW-1:0] missing_q;
+  logic [MissCountW:0] misses_next;
 
   always_comb begin
-    missing_engines = '0;
+    missing = '0;
     for (int unsigned engine = 0; engine < Engines; engine++) begin
-      missing_engines = missing_engines + EngineSelW'(engine_miss[engine]);
+      missing = missing + MissSumW'(engine_miss[engine]);
     end
-    misses_next = (MissCountW + 1)'(window_misses_o) + (MissCountW + 1)'(missing_engines);
+    misses_next = (MissCountW + 1)'(window_misses_o) + (MissCountW + 1)'(missing_q);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -244,11 +260,13 @@ module svr_corr
       overrun_o <= 1'b0;
       saturation_o <= 1'b0;
       window_miss_o <= 1'b0;
+      missing_q <= '0;
       window_misses_o <= '0;
     end else begin
       overrun_o <= |engine_overrun;
       saturation_o <= |engine_saturation;
       window_miss_o <= |engine_miss;
+      missing_q <= missing;
       window_misses_o <= misses_next[MissCountW] ? '1 : misses_next[MissCountW-1:0];
     end
   end
@@ -279,6 +297,11 @@ module svr_corr
       snap_rd_channel_i
   ))
   else $error("snapshot read of a channel this build lacks");
+
+  a_slot_sequence :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    alive_q |-> time_i.slot == (time_s1_q.slot == SlotW'(Slots - 1) ? '0 : time_s1_q.slot + 1'b1))
+  else $error("slot counter out of step with the engine state rings");
 
   a_one_response_per_update :
   assert property (@(posedge clk) disable iff (!rst_n) upd_accept |-> ##3 upd_rsp_valid_o)

@@ -3,6 +3,7 @@ module svr_corr_accum
   import svr_pkg::*;
 #(
     parameter type dump_t = svr_dump_t,
+    localparam int unsigned Slots = SlotsPerSample,
     localparam int unsigned ProductW = 13
 ) (
     input logic clk,
@@ -17,6 +18,7 @@ module svr_corr_accum
     input  logic                                    blank_i,      // correlating, blanked
     input  logic                                    close_i,      // integration ends here
     output logic                                    dump_o,       // the dump will be held
+    output logic                                    drop_o,       // the dump will be dropped
 
     // STAGE 2
     input logic [     SlotW-1:0] slot_s2_i,
@@ -27,29 +29,38 @@ module svr_corr_accum
     input logic [ CodeFracW-1:0] code_inc_i,
 
     // HOLDING READ
-    input  logic              free_i,
-    input  logic  [SlotW-1:0] free_slot_i,
-    input  logic  [SlotW-1:0] read_slot_i,
-    output dump_t             read_data_o,
+    input  logic [Slots-1:0] free_i,       // a read of the slot's channel in this clock
+    input  logic [SlotW-1:0] read_slot_i,
+    output dump_t            read_data_o,
 
+    output logic saturated_o,  // stage 2, the dump written in this clock saturated
     output logic overrun_o,
     output logic saturation_o
 );
 
-  localparam int unsigned Slots = SlotsPerSample;
   localparam int unsigned SumW = AccW + 1;
   localparam logic signed [AccW-1:0] AccMax = {1'b0, {(AccW - 1) {1'b1}}};
   localparam logic signed [AccW-1:0] AccMin = {1'b1, {(AccW - 1) {1'b0}}};
 
   typedef logic signed [NumAccs-1:0][AccW-1:0] acc_set_t;
 
+  // One integration in flight per channel. It travels around the barrel with
+  // the channel, so the adders take their operand from one register.
+  typedef struct packed {
+    acc_set_t               acc;
+    logic [BlankCountW-1:0] blanked;
+    logic                   saturated;  // some accumulator clipped
+    logic                   overrun;    // a dump was dropped since the last one written
+  } integ_t;
+
   // HOLDING CHECK
-  logic hold_valid_q[Slots];
-  logic hold_full;
+  logic [Slots-1:0] hold_valid_q;
+  logic             hold_full;
 
   always_comb begin
-    hold_full = hold_valid_q[slot_s1_i] && !(free_i && free_slot_i == slot_s1_i);
-    dump_o = close_i && !hold_full;
+    hold_full = hold_valid_q[slot_s1_i] && !free_i[slot_s1_i];
+    dump_o    = close_i && !hold_full;
+    drop_o    = close_i && hold_full;
   end
 
   // STAGE 1 REGISTERS
@@ -80,19 +91,17 @@ module svr_corr_accum
       blank_q <= blank_i;
       close_q <= close_i;
       write_q <= dump_o;
-      drop_q  <= close_i && hold_full;
+      drop_q  <= drop_o;
     end
   end
 
   // ACCUMULATE
-  acc_set_t                   acc_q         [Slots];
-  logic     [BlankCountW-1:0] blanked_q     [Slots];
-  logic                       saturated_q   [Slots];
-  logic                       overrun_q     [Slots];
-  acc_set_t                   acc_sum;
-  logic     [    NumAccs-1:0] acc_clipped;
-  logic     [BlankCountW-1:0] blanked_sum;
-  logic                       saturated_sum;
+  integ_t               integ_s0_q;
+  integ_t               integ_s1_q;
+  integ_t               integ_s2_q;
+  integ_t               integ_sum;
+  integ_t               integ_next;
+  logic   [NumAccs-1:0] acc_clipped;
 
   always_comb begin
     for (int unsigned arm = 0; arm < NumArms; arm++) begin
@@ -108,48 +117,47 @@ module svr_corr_accum
         if (!add_q) begin
           addend = '0;
         end
-        total = SumW'($signed(acc_q[slot_s2_i][2*arm+rail])) + addend;
+        total = SumW'($signed(integ_s2_q.acc[2*arm+rail])) + addend;
         acc_clipped[2*arm+rail] = total[SumW-1] != total[SumW-2];
         if (!acc_clipped[2*arm+rail]) begin
-          acc_sum[2*arm+rail] = total[AccW-1:0];
+          integ_sum.acc[2*arm+rail] = total[AccW-1:0];
         end else if (total[SumW-1]) begin
-          acc_sum[2*arm+rail] = AccMin;
+          integ_sum.acc[2*arm+rail] = AccMin;
         end else begin
-          acc_sum[2*arm+rail] = AccMax;
+          integ_sum.acc[2*arm+rail] = AccMax;
         end
       end
     end
 
-    blanked_sum = blanked_q[slot_s2_i];
-    if (blank_q && blanked_sum != '1) begin
-      blanked_sum = blanked_sum + 1'b1;
+    integ_sum.blanked = integ_s2_q.blanked;
+    if (blank_q && integ_s2_q.blanked != '1) begin
+      integ_sum.blanked = integ_s2_q.blanked + 1'b1;
     end
-    saturated_sum = saturated_q[slot_s2_i] || |acc_clipped;
+    integ_sum.saturated = integ_s2_q.saturated || |acc_clipped;
+    integ_sum.overrun   = integ_s2_q.overrun;
+
+    integ_next = integ_sum;
+    if (close_q || clear_i) begin
+      integ_next.acc       = '0;
+      integ_next.blanked   = '0;
+      integ_next.saturated = 1'b0;
+    end
+    if (write_q) begin
+      integ_next.overrun = 1'b0;
+    end else if (drop_q) begin
+      integ_next.overrun = 1'b1;
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int unsigned slot = 0; slot < Slots; slot++) begin
-        acc_q[slot] <= '0;
-        blanked_q[slot] <= '0;
-        saturated_q[slot] <= 1'b0;
-        overrun_q[slot] <= 1'b0;
-      end
+      integ_s0_q <= '0;
+      integ_s1_q <= '0;
+      integ_s2_q <= '0;
     end else begin
-      if (close_q || clear_i) begin
-        acc_q[slot_s2_i] <= '0;
-        blanked_q[slot_s2_i] <= '0;
-        saturated_q[slot_s2_i] <= 1'b0;
-      end else begin
-        acc_q[slot_s2_i] <= acc_sum;
-        blanked_q[slot_s2_i] <= blanked_sum;
-        saturated_q[slot_s2_i] <= saturated_sum;
-      end
-      if (write_q) begin
-        overrun_q[slot_s2_i] <= 1'b0;
-      end else if (drop_q) begin
-        overrun_q[slot_s2_i] <= 1'b1;
-      end
+      integ_s0_q <= integ_next;
+      integ_s1_q <= integ_s0_q;
+      integ_s2_q <= integ_s1_q;
     end
   end
 
@@ -158,10 +166,10 @@ module svr_corr_accum
 
   always_ff @(posedge clk) begin
     if (write_q) begin
-      hold_q[slot_s2_i].acc <= acc_sum;
-      hold_q[slot_s2_i].blanked <= blanked_sum;
-      hold_q[slot_s2_i].saturated <= saturated_sum;
-      hold_q[slot_s2_i].overrun <= overrun_q[slot_s2_i];
+      hold_q[slot_s2_i].acc <= integ_sum.acc;
+      hold_q[slot_s2_i].blanked <= integ_sum.blanked;
+      hold_q[slot_s2_i].saturated <= integ_sum.saturated;
+      hold_q[slot_s2_i].overrun <= integ_s2_q.overrun;
       hold_q[slot_s2_i].gen <= gen_i;
       hold_q[slot_s2_i].sample <= sample_i;
       hold_q[slot_s2_i].carr_inc <= carr_inc_i;
@@ -174,12 +182,10 @@ module svr_corr_accum
   // returns that dump.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int unsigned slot = 0; slot < Slots; slot++) begin
-        hold_valid_q[slot] <= 1'b0;
-      end
+      hold_valid_q <= '0;
     end else begin
       for (int unsigned slot = 0; slot < Slots; slot++) begin
-        if (free_i && free_slot_i == SlotW'(slot)) begin
+        if (free_i[slot]) begin
           hold_valid_q[slot] <= 1'b0;
         end else if (write_q && slot_s2_i == SlotW'(slot)) begin
           hold_valid_q[slot] <= 1'b1;
@@ -189,24 +195,31 @@ module svr_corr_accum
   end
 
   assign read_data_o  = hold_q[read_slot_i];
+  assign saturated_o  = write_q && integ_sum.saturated;
   assign overrun_o    = drop_q;
-  assign saturation_o = close_q && saturated_sum;
+  assign saturation_o = close_q && integ_sum.saturated;
 
 `ifndef SYNTHESIS
   // ASSERTIONS
+  /* verilator lint_off SYNCASYNCNET */  // checks sample rst_n only to disable themselves
   a_no_overrun :
   assert property (@(posedge clk) disable iff (!rst_n) !drop_q)
   else $error("dump dropped on a full holding register");
 
   a_read_holds_dump :
   assert property (@(posedge clk) disable iff (!rst_n)
-    free_i |-> hold_valid_q[free_slot_i] || write_q && slot_s2_i == free_slot_i)
+    (free_i & ~hold_valid_q & ~(Slots'(write_q) << slot_s2_i)) == '0)
   else $error("holding register read while empty");
+
+  a_one_read_per_clock :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(free_i))
+  else $error("two holding registers freed in one clock");
 
   a_slot_in_range :
   assert property (@(posedge clk) disable iff (!rst_n)
     slot_s1_i < SlotW'(Slots) && slot_s2_i < SlotW'(Slots) && read_slot_i < SlotW'(Slots))
   else $error("slot index out of range");
+  /* verilator lint_on SYNCASYNCNET */
 `endif
 
 endmodule

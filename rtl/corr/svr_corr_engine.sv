@@ -2,17 +2,18 @@
 module svr_corr_engine
   import svr_pkg::*;
 #(
-    parameter svr_cfg_t    Cfg         = SvrCfgDefault,
-    parameter int unsigned EngineIndex = 0,
-    parameter type         smp_t       = svr_smp_t,
-    parameter type         time_t      = svr_time_t,
-    parameter type         chcmd_t     = svr_chcmd_t,
-    parameter type         upd_req_t   = svr_upd_req_t,
-    parameter type         dump_t      = svr_dump_t,
-    parameter type         snapshot_t  = svr_snapshot_t,
-    parameter type         eng_event_t = svr_eng_event_t,
-    parameter type         window_t    = svr_window_t,
-    parameter type         win_word_t  = svr_win_word_t
+    parameter  svr_cfg_t    Cfg         = SvrCfgDefault,
+    parameter  int unsigned EngineIndex = 0,
+    parameter  type         smp_t       = svr_smp_t,
+    parameter  type         time_t      = svr_time_t,
+    parameter  type         chcmd_t     = svr_chcmd_t,
+    parameter  type         upd_req_t   = svr_upd_req_t,
+    parameter  type         dump_t      = svr_dump_t,
+    parameter  type         snapshot_t  = svr_snapshot_t,
+    parameter  type         eng_event_t = svr_eng_event_t,
+    parameter  type         window_t    = svr_window_t,
+    parameter  type         win_word_t  = svr_win_word_t,
+    localparam int unsigned Slots       = SlotsPerSample
 ) (
     input logic clk,
     input logic rst_n,
@@ -40,8 +41,7 @@ module svr_corr_engine
     output eng_event_t event_o,
 
     // READ PORTS
-    input  logic                  dump_free_i,
-    input  logic      [SlotW-1:0] dump_free_slot_i,
+    input  logic      [Slots-1:0] dump_free_i,       // a dump read of the slot in this clock
     input  logic      [SlotW-1:0] dump_read_slot_i,
     output dump_t                 dump_read_data_o,
     input  logic      [SlotW-1:0] snap_read_slot_i,
@@ -52,7 +52,6 @@ module svr_corr_engine
     output logic window_miss_o
 );
 
-  localparam int unsigned Slots = SlotsPerSample;
   localparam int unsigned LengthW = ChipW + 1;
   localparam int unsigned GuardW = $clog2(CommitGuardChips) + 1;
   localparam int unsigned NoiseW = 15;
@@ -106,22 +105,37 @@ module svr_corr_engine
     return {state[NoiseW-2:0], state[NoiseW-1] ^ state[NoiseW-2]};
   endfunction
 
-  chan_t               chan_q    [Slots];
+  // CHANNEL STATE
+  // The state of each channel travels around a ring of three registers with
+  // its channel, so every stage works on the register of the slot in flight
+  // and no stage selects among the three channels.
+  /* verilator lint_off UNUSEDSIGNAL */  // each stage reads its own fields of the state
+  chan_t chan_s0_q;  // channel of the slot clock, before its sample
+  chan_t chan_s1_q;
+  chan_t chan_s2_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  chan_t next_s2;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chan_s0_q <= '0;
+      chan_s1_q <= '0;
+      chan_s2_q <= '0;
+    end else begin
+      chan_s1_q <= chan_s0_q;
+      chan_s2_q <= chan_s1_q;
+      chan_s0_q <= next_s2;
+    end
+  end
 
   // STAGE 0
-  /* verilator lint_off UNUSEDSIGNAL */  // each stage reads its own fields of the state
-  chan_t               chan_s0;
-  /* verilator lint_on UNUSEDSIGNAL */
-  smp_t                sample_s0;
-  logic                start_s0;
-  logic  [LengthW-1:0] length_s0;
+  smp_t sample_s0;
+  logic start_s0;
 
-  assign chan_s0   = chan_q[time_i.slot];
-  assign start_s0  = chan_s0.mode == ModeWait && time_i.sample == chan_s0.start_sample;
-  assign length_s0 = chan_s0.length;
+  assign start_s0 = chan_s0_q.mode == ModeWait && time_i.sample == chan_s0_q.start_sample;
 
   if (Cfg.Bands > 1) begin : g_two_bands
-    assign sample_s0 = smp_i[chan_s0.band];
+    assign sample_s0 = smp_i[chan_s0_q.band];
   end else begin : g_one_band
     assign sample_s0 = smp_i[0];
   end
@@ -160,14 +174,14 @@ module svr_corr_engine
   svr_corr_nco u_nco (
       .clk            (clk),
       .rst_n          (rst_n),
-      .chip_i         (chan_s0.chip),
-      .frac_i         (chan_s0.frac),
-      .code_inc_i     (chan_s0.code_inc),
-      .remainder_i    (chan_s0.remainder),
-      .length_i       (length_s0),
-      .carr_phase_i   (chan_s0.carr_phase),
-      .carr_inc_i     (chan_s0.carr_inc),
-      .carr_cycles_i  (chan_s0.carr_cycles),
+      .chip_i         (chan_s0_q.chip),
+      .frac_i         (chan_s0_q.frac),
+      .code_inc_i     (chan_s0_q.code_inc),
+      .remainder_i    (chan_s0_q.remainder),
+      .length_i       (chan_s0_q.length),
+      .carr_phase_i   (chan_s0_q.carr_phase),
+      .carr_inc_i     (chan_s0_q.carr_inc),
+      .carr_cycles_i  (chan_s0_q.carr_cycles),
       .crossed_o      (nco_crossed),
       .chips_crossed_o(nco_chips_crossed),
       .epoch_o        (nco_epoch),
@@ -189,7 +203,7 @@ module svr_corr_engine
       .blank_i(sample_s0.blank),
       .i_i    (sample_s0.i),
       .q_i    (sample_s0.q),
-      .phase_i(chan_s0.carr_phase[CarrPhaseW-1-:4]),
+      .phase_i(chan_s0_q.carr_phase[CarrPhaseW-1-:4]),
       .blank_o(wiped_blank),
       .i_o    (wiped_i),
       .q_o    (wiped_q)
@@ -203,9 +217,9 @@ module svr_corr_engine
 
   always_comb begin
     for (int unsigned chips = 0; chips < 3; chips++) begin
-      guard_ahead[chips] = chan_s0.guard;
-      if (chan_s0.armed && !chan_s0.guard[GuardW-1]) begin
-        guard_ahead[chips] = chan_s0.guard + GuardW'(chips);
+      guard_ahead[chips] = chan_s0_q.guard;
+      if (chan_s0_q.armed && !chan_s0_q.guard[GuardW-1]) begin
+        guard_ahead[chips] = chan_s0_q.guard + GuardW'(chips);
         if (guard_ahead[chips] > GuardW'(CommitGuardChips)) begin
           guard_ahead[chips] = GuardW'(CommitGuardChips);
         end
@@ -218,35 +232,31 @@ module svr_corr_engine
   end
 
   // STAGE 1
-  /* verilator lint_off UNUSEDSIGNAL */  // each stage reads its own fields of the state
-  chan_t              chan_s1;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic               running_s1;
-  logic               track_s1;
-  logic               epoch_s1;
-  logic               dry_epoch_s1;
-  logic               commit_s1;
-  logic               close_s1;
-  logic  [GuardW-1:0] guard_s1;
-  logic  [NoiseW-1:0] noise_s1;
-  logic               dump_s1;
-  logic               miss_s1;
-
-  assign chan_s1 = chan_q[time_s1_i.slot];
+  logic              running_s1;
+  logic              track_s1;
+  logic              epoch_s1;
+  logic              dry_epoch_s1;
+  logic              commit_s1;
+  logic              close_s1;
+  logic [GuardW-1:0] guard_s1;
+  logic [NoiseW-1:0] noise_s1;
+  logic              dump_s1;
+  logic              drop_s1;
+  logic              miss_s1;
 
   always_comb begin
-    running_s1 = (chan_s1.mode == ModeDry || chan_s1.mode == ModeTrack) && !start_s1_q;
-    track_s1   = chan_s1.mode == ModeTrack && !start_s1_q;
+    running_s1 = (chan_s1_q.mode == ModeDry || chan_s1_q.mode == ModeTrack) && !start_s1_q;
+    track_s1   = chan_s1_q.mode == ModeTrack && !start_s1_q;
     epoch_s1   = running_s1 && nco_epoch;
     unique case (nco_chips_crossed)
       2'd0: guard_s1 = guard_ahead_q[0];
       2'd1: guard_s1 = guard_ahead_q[1];
       default: guard_s1 = guard_ahead_q[2];
     endcase
-    dry_epoch_s1 = epoch_s1 && chan_s1.mode == ModeDry;
-    commit_s1 = epoch_s1 && track_s1 && chan_s1.armed && guard_s1[GuardW-1];
+    dry_epoch_s1 = epoch_s1 && chan_s1_q.mode == ModeDry;
+    commit_s1 = epoch_s1 && track_s1 && chan_s1_q.armed && guard_s1[GuardW-1];
     close_s1 = epoch_s1 && track_s1;
-    noise_s1 = nco_crossed ? noise_step(chan_s1.noise) : chan_s1.noise;
+    noise_s1 = nco_crossed ? noise_step(chan_s1_q.noise) : chan_s1_q.noise;
   end
 
   // ARMS
@@ -259,16 +269,16 @@ module svr_corr_engine
   ) u_arms (
       .clk         (clk),
       .rst_n       (rst_n),
-      .chip_i      (chan_s0.chip),
-      .frac_i      (chan_s0.frac),
-      .length_i    (length_s0),
-      .offsets_i   (chan_s0.offsets),
+      .chip_i      (chan_s0_q.chip),
+      .frac_i      (chan_s0_q.frac),
+      .length_i    (chan_s0_q.length),
+      .offsets_i   (chan_s0_q.offsets),
       .pilot_i     (pilot_s1_q),
       .data_i      (data_s1_q),
-      .modulation_i(chan_s1.modulation),
-      .sinboc_i    (chan_s1.sinboc),
-      .new_code_i  (chan_s1.new_code),
-      .noise_i     (chan_s1.noise[NoiseW-1]),
+      .modulation_i(chan_s1_q.modulation),
+      .sinboc_i    (chan_s1_q.sinboc),
+      .new_code_i  (chan_s1_q.new_code),
+      .noise_i     (chan_s1_q.noise[NoiseW-1]),
       .enable_i    (track_s1),
       .wiped_i_i   (wiped_i),
       .wiped_q_i   (wiped_q),
@@ -293,6 +303,7 @@ module svr_corr_engine
   logic        [   LengthW-1:0] length_next_s2_q;
   eng_event_t                   event_q;
   logic                         miss_q;
+  logic                         dump_saturated;
 
   always_ff @(posedge clk) begin
     chip_s2_q <= nco_chip;
@@ -323,46 +334,49 @@ module svr_corr_engine
       event_q.epoch <= epoch_s1;
       event_q.dump <= dump_s1;
       event_q.committed <= dry_epoch_s1 || commit_s1;
-      event_q.chip <= start_s1_q ? chan_s1.start_chip : nco_chip;
+      event_q.overrun <= drop_s1;
+      event_q.chip <= start_s1_q ? chan_s1_q.start_chip : nco_chip;
       event_q.sample <= time_s1_i.sample;
       miss_q <= miss_s1;
     end
   end
 
-  assign event_o = event_q;
+  // The last sample of an integration is added in the clock of its event, so
+  // the saturation flag of the dump joins the registered event here.
+  always_comb begin
+    event_o = event_q;
+    event_o.saturated = dump_saturated;
+  end
+
   assign window_miss_o = miss_q;
 
   // STAGE 2
-  chan_t chan_s2;
   chan_t sampled_s2;  // state after the sample, its epoch and any commit
   chan_t ordered_s2;  // after the command of the sample
-  chan_t next_s2;  // after the loop update of the sample
   logic  cmd_current;
   logic  clear_s2;
 
-  assign chan_s2 = chan_q[time_s2_i.slot];
-
   // SAMPLE, EPOCH AND COMMIT
   always_comb begin
-    sampled_s2 = chan_s2;
+    sampled_s2 = chan_s2_q;
     if (start_s2_q) begin
       sampled_s2.mode = ModeDry;
       sampled_s2.armed = 1'b0;
       sampled_s2.new_code = 1'b0;
-      sampled_s2.modulation = chan_s2.staged.modulation;
-      sampled_s2.sinboc = chan_s2.staged.sinboc_replica;
-      sampled_s2.band = chan_s2.staged.band;
-      sampled_s2.carr_inc = chan_s2.staged.carr_inc;
-      sampled_s2.code_inc = chan_s2.staged.code_inc;
-      sampled_s2.offsets = chan_s2.staged.offsets;
+      sampled_s2.modulation = chan_s2_q.staged.modulation;
+      sampled_s2.sinboc = chan_s2_q.staged.sinboc_replica;
+      sampled_s2.band = chan_s2_q.staged.band;
+      sampled_s2.carr_inc = chan_s2_q.staged.carr_inc;
+      sampled_s2.code_inc = chan_s2_q.staged.code_inc;
+      sampled_s2.offsets = chan_s2_q.staged.offsets;
       sampled_s2.carr_phase = '0;
       sampled_s2.carr_cycles = '0;
-      sampled_s2.chip = chan_s2.start_chip;
-      sampled_s2.frac = chan_s2.start_frac;
+      sampled_s2.chip = chan_s2_q.start_chip;
+      sampled_s2.frac = chan_s2_q.start_frac;
       sampled_s2.length = length_next_s2_q;
       sampled_s2.remainder = '0;
       sampled_s2.noise = NoiseW'(Slots * EngineIndex + 1) + NoiseW'(time_s2_i.slot);
-    end else if (chan_s2.mode == ModeDry || chan_s2.mode == ModeTrack) begin
+    end else if (chan_s2_q.mode == ModeDry || chan_s2_q.mode == ModeTrack) begin
       sampled_s2.carr_phase = carr_phase_s2_q;
       sampled_s2.carr_cycles = carr_cycles_s2_q;
       sampled_s2.chip = chip_s2_q;
@@ -377,20 +391,20 @@ module svr_corr_engine
         sampled_s2.mode = ModeTrack;
         sampled_s2.new_code = 1'b1;
       end else if (commit_s2_q) begin
-        sampled_s2.gen = chan_s2.gen + 1'b1;
+        sampled_s2.gen = chan_s2_q.gen + 1'b1;
         sampled_s2.armed = 1'b0;
         sampled_s2.new_code = 1'b1;
-        sampled_s2.modulation = chan_s2.staged.modulation;
-        sampled_s2.sinboc = chan_s2.staged.sinboc_replica;
-        sampled_s2.band = chan_s2.staged.band;
-        sampled_s2.carr_inc = chan_s2.staged.carr_inc;
-        sampled_s2.code_inc = chan_s2.staged.code_inc;
-        sampled_s2.offsets = chan_s2.staged.offsets;
+        sampled_s2.modulation = chan_s2_q.staged.modulation;
+        sampled_s2.sinboc = chan_s2_q.staged.sinboc_replica;
+        sampled_s2.band = chan_s2_q.staged.band;
+        sampled_s2.carr_inc = chan_s2_q.staged.carr_inc;
+        sampled_s2.code_inc = chan_s2_q.staged.code_inc;
+        sampled_s2.offsets = chan_s2_q.staged.offsets;
         sampled_s2.length = length_next_s2_q;
         sampled_s2.remainder = '0;
         sampled_s2.pending = '0;
       end else if (epoch_s2_q) begin
-        sampled_s2.remainder = slew_add(remainder_s2_q, chan_s2.pending);
+        sampled_s2.remainder = slew_add(remainder_s2_q, chan_s2_q.pending);
         sampled_s2.pending   = '0;
       end
     end
@@ -461,16 +475,6 @@ module svr_corr_engine
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int unsigned slot = 0; slot < Slots; slot++) begin
-        chan_q[slot] <= '0;
-      end
-    end else begin
-      chan_q[time_s2_i.slot] <= next_s2;
-    end
-  end
-
   // ACCUMULATORS
   svr_corr_accum #(
       .dump_t(dump_t)
@@ -485,16 +489,17 @@ module svr_corr_engine
       .blank_i     (track_s1 && wiped_blank),
       .close_i     (close_s1),
       .dump_o      (dump_s1),
+      .drop_o      (drop_s1),
       .slot_s2_i   (time_s2_i.slot),
       .clear_i     (clear_s2),
-      .gen_i       (chan_s2.gen),
+      .gen_i       (chan_s2_q.gen),
       .sample_i    (time_s2_i.sample),
-      .carr_inc_i  (chan_s2.carr_inc),
-      .code_inc_i  (chan_s2.code_inc),
+      .carr_inc_i  (chan_s2_q.carr_inc),
+      .code_inc_i  (chan_s2_q.code_inc),
       .free_i      (dump_free_i),
-      .free_slot_i (dump_free_slot_i),
       .read_slot_i (dump_read_slot_i),
       .read_data_o (dump_read_data_o),
+      .saturated_o (dump_saturated),
       .overrun_o   (overrun_o),
       .saturation_o(saturation_o)
   );
@@ -515,6 +520,8 @@ module svr_corr_engine
       snap_q[time_s2_i.slot].frac <= snap_running ? sampled_s2.frac : '0;
       snap_q[time_s2_i.slot].carr_phase <= snap_running ? sampled_s2.carr_phase : '0;
       snap_q[time_s2_i.slot].carr_cycles <= snap_running ? sampled_s2.carr_cycles : '0;
+      snap_q[time_s2_i.slot].carr_inc <= snap_running ? next_s2.carr_inc : '0;
+      snap_q[time_s2_i.slot].code_inc <= snap_running ? next_s2.code_inc : '0;
       snap_q[time_s2_i.slot].gen <= sampled_s2.gen;
       snap_q[time_s2_i.slot].running <= snap_running;
     end
@@ -532,17 +539,17 @@ module svr_corr_engine
 
   a_no_arm_while_waiting :
   assert property (@(posedge clk) disable iff (!rst_n)
-    cmd_valid_i && cmd_i.op == CmdArm |-> chan_s2.mode != ModeWait)
+    cmd_valid_i && cmd_i.op == CmdArm |-> chan_s2_q.mode != ModeWait)
   else $error("commit armed while a start is pending");
 
   a_chip_in_code :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (chan_s0.mode == ModeDry || chan_s0.mode == ModeTrack) |-> LengthW'(chan_s0.chip) < chan_s0.length)
+    (chan_s0_q.mode == ModeDry || chan_s0_q.mode == ModeTrack) |-> LengthW'(chan_s0_q.chip) < chan_s0_q.length)
   else $error("prompt chip outside the code");
 
   a_start_chip_in_code :
   assert property (@(posedge clk) disable iff (!rst_n)
-    start_s2_q |-> LengthW'(chan_s2.start_chip) < length_next_s2_q)
+    start_s2_q |-> LengthW'(chan_s2_q.start_chip) < length_next_s2_q)
   else $error("start chip outside the started code");
 
   a_code_long_enough :

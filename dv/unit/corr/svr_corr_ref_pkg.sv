@@ -61,6 +61,8 @@ package svr_corr_ref_pkg;
     bit epoch;
     bit dump;
     bit committed;
+    bit overrun;
+    bit saturated;
     int unsigned chip;
   } ref_event_t;
 
@@ -334,6 +336,8 @@ package svr_corr_ref_pkg;
             bit written;
             close_integration(sample, written);
             event_out.dump = written;
+            event_out.overrun = !written;
+            event_out.saturated = written && hold.saturated;
             if (armed && guard >= CommitGuardChips) begin
               take_words(staged, staged_code);
               gen++;
@@ -363,6 +367,8 @@ package svr_corr_ref_pkg;
         value.frac = position[31:0];
         value.carr_phase = carr_phase;
         value.carr_cycles = carr_cycles;
+        value.carr_inc = carr_inc;
+        value.code_inc = code_inc;
       end
       return value;
     endfunction

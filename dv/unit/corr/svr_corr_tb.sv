@@ -368,9 +368,10 @@ module svr_corr_tb #(
       end else if (expected.valid) begin
         if (seen.slot !== SlotW'(slot) || seen.sample !== SampleW'(sample) ||
             seen.epoch !== expected.epoch || seen.dump !== expected.dump ||
-            seen.committed !== expected.committed || seen.chip !== ChipW'(expected.chip)) begin
+            seen.committed !== expected.committed || seen.overrun !== expected.overrun ||
+            seen.saturated !== expected.saturated || seen.chip !== ChipW'(expected.chip)) begin
           fail($sformatf(
-               "channel %0d sample %0d event slot %0d sample %0d epoch %0b dump %0b committed %0b chip %0d, model epoch %0b dump %0b committed %0b chip %0d",
+               "channel %0d sample %0d event slot %0d sample %0d epoch %0b dump %0b committed %0b overrun %0b saturated %0b chip %0d, model epoch %0b dump %0b committed %0b overrun %0b saturated %0b chip %0d",
                channel,
                sample,
                seen.slot,
@@ -378,10 +379,14 @@ module svr_corr_tb #(
                seen.epoch,
                seen.dump,
                seen.committed,
+               seen.overrun,
+               seen.saturated,
                seen.chip,
                expected.epoch,
                expected.dump,
                expected.committed,
+               expected.overrun,
+               expected.saturated,
                expected.chip
                ));
         end
@@ -421,6 +426,17 @@ module svr_corr_tb #(
           model[channel].update(item.upd.gen, item.upd.carr_inc, item.upd.code_inc);
       rsp_expected[(slot_cycle+3)%4].rsp.sample = SampleW'(sample + 1);
       if (!rsp_expected[(slot_cycle+3)%4].rsp.written) stale_updates++;
+    end
+
+    // a snapshot shows the increments after the command and update of its sample
+    if (tic_samples.exists(sample)) begin
+      for (int unsigned engine = 0; engine < Engines; engine++) begin
+        int unsigned channel = SlotsPerSample * engine + slot;
+        if (snap_model[channel].running) begin
+          snap_model[channel].carr_inc = model[channel].carr_inc;
+          snap_model[channel].code_inc = model[channel].code_inc;
+        end
+      end
     end
 
     pulse_overrun[(slot_cycle+3)%4] = any_drop;
@@ -499,17 +515,21 @@ module svr_corr_tb #(
       snaps_checked++;
       if (snap_rd_data_o !== snap_expected[index]) begin
         fail($sformatf(
-             "snapshot chip %0d frac %h phase %h cycles %h gen %0d run %0b, model %0d %h %h %h %0d %0b",
+             "snapshot chip %0d frac %h phase %h cycles %h incs %h %h gen %0d run %0b, model %0d %h %h %h %h %h %0d %0b",
              snap_rd_data_o.chip,
              snap_rd_data_o.frac,
              snap_rd_data_o.carr_phase,
              snap_rd_data_o.carr_cycles,
+             snap_rd_data_o.carr_inc,
+             snap_rd_data_o.code_inc,
              snap_rd_data_o.gen,
              snap_rd_data_o.running,
              snap_expected[index].chip,
              snap_expected[index].frac,
              snap_expected[index].carr_phase,
              snap_expected[index].carr_cycles,
+             snap_expected[index].carr_inc,
+             snap_expected[index].code_inc,
              snap_expected[index].gen,
              snap_expected[index].running
              ));
