@@ -24,6 +24,8 @@ update response                             3 clocks after the update was
 dump of sample ``n`` written                end of ``T0 + 2``
 TIC snapshot of sample ``n`` written        end of ``T0 + 2``
 overrun, saturation and window miss pulses  ``T0 + 3``
+window miss count including sample ``n``    ``T0 + 4``
+dump or snapshot read presented in ``t``    data in ``t + 2``
 ==========================================  ==================================
 
 Commands and updates are taken only in the slot clock of their channel. The
@@ -63,5 +65,15 @@ Rules
    or dropped. Engines that fire in the same clock give one pulse.
 8. **Missing channels.** A command for a channel the build lacks is taken
    and dropped. An update for it is answered with ``written`` clear.
-9. **Offsets.** Arm offsets above 4,096 (one chip) are handled the same way
-   up to 8,191, as long as the window holds the words.
+9. **Event flags.** ``overrun`` in the event of sample ``n`` is set when the
+   dump of that sample was dropped on a full holding register. ``saturated``
+   is set when the dump written in sample ``n`` carries the saturation flag.
+   Both are clear in a sample in which no integration closes, and ``dump``
+   and ``overrun`` are never set together.
+10. **Snapshot increments.** ``carr_inc`` and ``code_inc`` of the snapshot of
+    sample ``n`` are the increments the channel runs sample ``n + 1`` with.
+    They include a start or commit applied in sample ``n`` and an immediate
+    write or loop update taken in the slot clock of sample ``n``. Like the
+    phases, they are zero when ``running`` is clear.
+11. **Offsets.** Arm offsets above 4,096 (one chip) are handled the same way
+    up to 8,191, as long as the window holds the words.

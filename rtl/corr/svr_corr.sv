@@ -98,14 +98,15 @@ module svr_corr
 
   // COMMAND AND UPDATE ROUTING
   // A command or update is taken only in a clock of its channel's slot and
-  // reaches the engine two clocks later, when that channel is in stage 2.
+  // reaches the engine one clock later, when that channel is in stage 1.
   logic                   cmd_accept;
   logic                   upd_accept;
-  logic     [Engines-1:0] cmd_engine_q[2];  // valid and decoded
-  chcmd_t                 cmd_q       [2];
-  logic     [Engines-1:0] upd_engine_q[2];
+  logic     [Engines-1:0] cmd_engine_q;  // valid and decoded
+  chcmd_t                 cmd_q;
+  logic     [Engines-1:0] upd_engine_q;
   logic                   upd_valid_q [2];
-  upd_req_t               upd_q       [2];
+  upd_req_t               upd_q;
+  logic     [ChannelW-1:0] upd_channel_q;
 
   assign cmd_ready_o = alive_q && channel_slot(cmd_i.channel) == time_i.slot;
   assign upd_ready_o = alive_q && channel_slot(upd_i.channel) == time_i.slot;
@@ -114,51 +115,49 @@ module svr_corr
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int unsigned stage = 0; stage < 2; stage++) begin
-        cmd_engine_q[stage] <= '0;
-        upd_engine_q[stage] <= '0;
-        upd_valid_q[stage]  <= 1'b0;
-      end
+      cmd_engine_q   <= '0;
+      upd_engine_q   <= '0;
+      upd_valid_q[0] <= 1'b0;
+      upd_valid_q[1] <= 1'b0;
     end else begin
-      cmd_engine_q[0] <= cmd_accept ? channel_engine(cmd_i.channel) : '0;
-      cmd_engine_q[1] <= cmd_engine_q[0];
-      upd_engine_q[0] <= upd_accept ? channel_engine(upd_i.channel) : '0;
-      upd_engine_q[1] <= upd_engine_q[0];
-      upd_valid_q[0]  <= upd_accept;
-      upd_valid_q[1]  <= upd_valid_q[0];
+      cmd_engine_q   <= cmd_accept ? channel_engine(cmd_i.channel) : '0;
+      upd_engine_q   <= upd_accept ? channel_engine(upd_i.channel) : '0;
+      upd_valid_q[0] <= upd_accept;
+      upd_valid_q[1] <= upd_valid_q[0];
     end
   end
 
   always_ff @(posedge clk) begin
-    cmd_q[0] <= cmd_i;
-    cmd_q[1] <= cmd_q[0];
-    upd_q[0] <= upd_i;
-    upd_q[1] <= upd_q[0];
+    cmd_q <= cmd_i;
+    upd_q <= upd_i;
+    upd_channel_q <= upd_q.channel;
   end
 
   // READ ROUTING
   // The dump read frees its holding register in the clock of the request,
   // so its engine and slot are decoded from the port. The data is selected
-  // from registered one-hot engine flags one clock later.
-  logic [Engines-1:0] dump_rd_engine;
-  logic [  SlotW-1:0] dump_rd_slot;
-  logic [  Slots-1:0] dump_rd_free;
-  logic [Engines-1:0] dump_rd_engine_q;
-  logic [  SlotW-1:0] dump_rd_slot_q;
-  logic [Engines-1:0] snap_rd_engine_q;
-  logic [  SlotW-1:0] snap_rd_slot_q;
+  // one clock later by a registered one-hot flag per engine and slot, so no
+  // flop drives the data select of more than one holding register.
+  logic [Engines-1:0]            dump_rd_engine;
+  logic [  Slots-1:0]            dump_rd_free;
+  logic [  Slots-1:0]            dump_rd_select_q[Engines];
+  logic [  Slots-1:0]            snap_rd_select_q[Engines];
+
+  logic [Engines-1:0]            snap_rd_engine;
+  logic [  Slots-1:0]            snap_rd_slot;
 
   always_comb begin
-    dump_rd_engine = dump_rd_valid_i ? channel_engine(dump_rd_channel_i) : '0;
-    dump_rd_slot   = channel_slot(dump_rd_channel_i);
-    dump_rd_free   = Slots'(1) << dump_rd_slot;
+    dump_rd_engine = channel_engine(dump_rd_channel_i);
+    dump_rd_free   = Slots'(1) << channel_slot(dump_rd_channel_i);
+    snap_rd_engine = channel_engine(snap_rd_channel_i);
+    snap_rd_slot   = Slots'(1) << channel_slot(snap_rd_channel_i);
   end
 
   always_ff @(posedge clk) begin
-    dump_rd_engine_q <= channel_engine(dump_rd_channel_i);
-    dump_rd_slot_q   <= dump_rd_slot;
-    snap_rd_engine_q <= channel_engine(snap_rd_channel_i);
-    snap_rd_slot_q   <= channel_slot(snap_rd_channel_i);
+    for (int unsigned engine = 0; engine < Engines; engine++) begin
+      dump_rd_select_q[engine] <= dump_rd_engine[engine] ? dump_rd_free : '0;
+      snap_rd_select_q[engine] <= snap_rd_engine[engine] ? snap_rd_slot : '0;
+    end
   end
 
   // ENGINES
@@ -183,27 +182,27 @@ module svr_corr
         .window_t   (window_t),
         .win_word_t (win_word_t)
     ) u_engine (
-        .clk             (clk),
-        .rst_n           (rst_n),
-        .time_i          (time_i),
-        .time_s1_i       (time_s1_q),
-        .time_s2_i       (time_s2_q),
-        .smp_i           (smp_i),
-        .window_i        (window_i[engine]),
-        .cmd_valid_i     (cmd_engine_q[1][engine]),
-        .cmd_i           (cmd_q[1]),
-        .upd_valid_i     (upd_engine_q[1][engine]),
-        .upd_i           (upd_q[1]),
-        .upd_written_o   (upd_written[engine]),
-        .event_o         (event_o[engine]),
-        .dump_free_i     (dump_rd_engine[engine] ? dump_rd_free : '0),
-        .dump_read_slot_i(dump_rd_slot_q),
-        .dump_read_data_o(engine_dump[engine]),
-        .snap_read_slot_i(snap_rd_slot_q),
-        .snap_read_data_o(engine_snap[engine]),
-        .overrun_o       (engine_overrun[engine]),
-        .saturation_o    (engine_saturation[engine]),
-        .window_miss_o   (engine_miss[engine])
+        .clk               (clk),
+        .rst_n             (rst_n),
+        .time_i            (time_i),
+        .time_s1_i         (time_s1_q),
+        .time_s2_i         (time_s2_q),
+        .smp_i             (smp_i),
+        .window_i          (window_i[engine]),
+        .cmd_valid_i       (cmd_engine_q[engine]),
+        .cmd_i             (cmd_q),
+        .upd_valid_i       (upd_engine_q[engine]),
+        .upd_i             (upd_q),
+        .upd_written_o     (upd_written[engine]),
+        .event_o           (event_o[engine]),
+        .dump_free_i       (dump_rd_valid_i && dump_rd_engine[engine] ? dump_rd_free : '0),
+        .dump_read_select_i(dump_rd_select_q[engine]),
+        .dump_read_data_o  (engine_dump[engine]),
+        .snap_read_select_i(snap_rd_select_q[engine]),
+        .snap_read_data_o  (engine_snap[engine]),
+        .overrun_o         (engine_overrun[engine]),
+        .saturation_o      (engine_saturation[engine]),
+        .window_miss_o     (engine_miss[engine])
     );
   end
 
@@ -217,12 +216,13 @@ module svr_corr
   end
 
   always_ff @(posedge clk) begin
-    upd_rsp_o.channel <= upd_q[1].channel;
+    upd_rsp_o.channel <= upd_channel_q;
     upd_rsp_o.written <= |upd_written;
     upd_rsp_o.sample  <= time_s2_q.sample + 1'b1;
   end
 
   // READ DATA
+  // Engines not read drive zeros.
   dump_t     dump_selected;
   snapshot_t snap_selected;
 
@@ -230,8 +230,8 @@ module svr_corr
     dump_selected = '0;
     snap_selected = '0;
     for (int unsigned engine = 0; engine < Engines; engine++) begin
-      dump_selected = dump_selected | (dump_rd_engine_q[engine] ? engine_dump[engine] : '0);
-      snap_selected = snap_selected | (snap_rd_engine_q[engine] ? engine_snap[engine] : '0);
+      dump_selected = dump_selected | engine_dump[engine];
+      snap_selected = snap_selected | engine_snap[engine];
     end
   end
 

@@ -11,9 +11,8 @@ module svr_corr_accum
 
     // STAGE 1
     input  logic        [  SlotW-1:0]               slot_s1_i,
-    input  logic signed [NumArms-1:0][ProductW-1:0] product_i_i,
+    input  logic signed [NumArms-1:0][ProductW-1:0] product_i_i,  // replica sign applied
     input  logic signed [NumArms-1:0][ProductW-1:0] product_q_i,
-    input  logic        [NumArms-1:0]               negative_i,
     input  logic                                    add_i,        // correlating, not blanked
     input  logic                                    blank_i,      // correlating, blanked
     input  logic                                    close_i,      // integration ends here
@@ -21,7 +20,6 @@ module svr_corr_accum
     output logic                                    drop_o,       // the dump will be dropped
 
     // STAGE 2
-    input logic [     SlotW-1:0] slot_s2_i,
     input logic                  clear_i,     // start or stop after the sample
     input logic [      GenW-1:0] gen_i,
     input logic [   SampleW-1:0] sample_i,
@@ -29,8 +27,8 @@ module svr_corr_accum
     input logic [ CodeFracW-1:0] code_inc_i,
 
     // HOLDING READ
-    input  logic [Slots-1:0] free_i,       // a read of the slot's channel in this clock
-    input  logic [SlotW-1:0] read_slot_i,
+    input  logic [Slots-1:0] free_i,         // a read of the slot's channel in this clock
+    input  logic [Slots-1:0] read_select_i,  // one-hot, a clock after the read
     output dump_t            read_data_o,
 
     output logic saturated_o,  // stage 2, the dump written in this clock saturated
@@ -66,17 +64,16 @@ module svr_corr_accum
   // STAGE 1 REGISTERS
   logic signed [NumArms-1:0][ProductW-1:0] product_i_q;
   logic signed [NumArms-1:0][ProductW-1:0] product_q_q;
-  logic        [NumArms-1:0]               negative_q;
   logic                                    add_q;
   logic                                    blank_q;
   logic                                    close_q;
   logic                                    write_q;
+  logic        [   Slots-1:0]              write_slot_q;
   logic                                    drop_q;
 
   always_ff @(posedge clk) begin
     product_i_q <= product_i_i;
     product_q_q <= product_q_i;
-    negative_q  <= negative_i;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -85,12 +82,14 @@ module svr_corr_accum
       blank_q <= 1'b0;
       close_q <= 1'b0;
       write_q <= 1'b0;
+      write_slot_q <= '0;
       drop_q  <= 1'b0;
     end else begin
       add_q   <= add_i;
       blank_q <= blank_i;
       close_q <= close_i;
       write_q <= dump_o;
+      write_slot_q <= dump_o ? Slots'(1) << slot_s1_i : '0;
       drop_q  <= drop_o;
     end
   end
@@ -111,9 +110,6 @@ module svr_corr_accum
         logic signed [SumW-1:0] total;
         product = rail == 0 ? product_i_q[arm] : product_q_q[arm];
         addend  = SumW'(product);
-        if (negative_q[arm]) begin
-          addend = -addend;
-        end
         if (!add_q) begin
           addend = '0;
         end
@@ -165,15 +161,17 @@ module svr_corr_accum
   dump_t hold_q[Slots];
 
   always_ff @(posedge clk) begin
-    if (write_q) begin
-      hold_q[slot_s2_i].acc <= integ_sum.acc;
-      hold_q[slot_s2_i].blanked <= integ_sum.blanked;
-      hold_q[slot_s2_i].saturated <= integ_sum.saturated;
-      hold_q[slot_s2_i].overrun <= integ_s2_q.overrun;
-      hold_q[slot_s2_i].gen <= gen_i;
-      hold_q[slot_s2_i].sample <= sample_i;
-      hold_q[slot_s2_i].carr_inc <= carr_inc_i;
-      hold_q[slot_s2_i].code_inc <= code_inc_i;
+    for (int unsigned slot = 0; slot < Slots; slot++) begin
+      if (write_slot_q[slot]) begin
+        hold_q[slot].acc <= integ_sum.acc;
+        hold_q[slot].blanked <= integ_sum.blanked;
+        hold_q[slot].saturated <= integ_sum.saturated;
+        hold_q[slot].overrun <= integ_s2_q.overrun;
+        hold_q[slot].gen <= gen_i;
+        hold_q[slot].sample <= sample_i;
+        hold_q[slot].carr_inc <= carr_inc_i;
+        hold_q[slot].code_inc <= code_inc_i;
+      end
     end
   end
 
@@ -184,17 +182,17 @@ module svr_corr_accum
     if (!rst_n) begin
       hold_valid_q <= '0;
     end else begin
-      for (int unsigned slot = 0; slot < Slots; slot++) begin
-        if (free_i[slot]) begin
-          hold_valid_q[slot] <= 1'b0;
-        end else if (write_q && slot_s2_i == SlotW'(slot)) begin
-          hold_valid_q[slot] <= 1'b1;
-        end
-      end
+      hold_valid_q <= (hold_valid_q | write_slot_q) & ~free_i;
     end
   end
 
-  assign read_data_o  = hold_q[read_slot_i];
+  always_comb begin
+    read_data_o = '0;
+    for (int unsigned slot = 0; slot < Slots; slot++) begin
+      read_data_o = read_data_o | (read_select_i[slot] ? hold_q[slot] : '0);
+    end
+  end
+
   assign saturated_o  = write_q && integ_sum.saturated;
   assign overrun_o    = drop_q;
   assign saturation_o = close_q && integ_sum.saturated;
@@ -208,7 +206,7 @@ module svr_corr_accum
 
   a_read_holds_dump :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (free_i & ~hold_valid_q & ~(Slots'(write_q) << slot_s2_i)) == '0)
+    (free_i & ~hold_valid_q & ~write_slot_q) == '0)
   else $error("holding register read while empty");
 
   a_one_read_per_clock :
@@ -217,7 +215,7 @@ module svr_corr_accum
 
   a_slot_in_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-    slot_s1_i < SlotW'(Slots) && slot_s2_i < SlotW'(Slots) && read_slot_i < SlotW'(Slots))
+    slot_s1_i < SlotW'(Slots) && $onehot0(read_select_i))
   else $error("slot index out of range");
   /* verilator lint_on SYNCASYNCNET */
 `endif

@@ -27,9 +27,8 @@ module svr_corr_arms
     input logic signed [  WipedW-1:0] wiped_i_i,
     input logic signed [  WipedW-1:0] wiped_q_i,
 
-    output logic signed [NumArms-1:0][ProductW-1:0] product_i_o,
+    output logic signed [NumArms-1:0][ProductW-1:0] product_i_o,  // replica sign applied
     output logic signed [NumArms-1:0][ProductW-1:0] product_q_o,
-    output logic        [NumArms-1:0]               negative_o,
     output logic                                    miss_o
 );
 
@@ -191,8 +190,12 @@ module svr_corr_arms
   assign miss_o = enable_i && |(arm_needed & ~arm_hit);
 
   // PRODUCTS
+  // Every signed multiple of the wiped sample is formed beside the chip
+  // lookup, so the replica only selects one and the accumulator adds it.
   logic signed [ProductW-1:0] multiple_i[ScaleTwentyFive+1];
   logic signed [ProductW-1:0] multiple_q[ScaleTwentyFive+1];
+  logic signed [ProductW-1:0] negated_i [ScaleTwentyFive+1];
+  logic signed [ProductW-1:0] negated_q [ScaleTwentyFive+1];
 
   always_comb begin
     multiple_i[ScaleZero] = '0;
@@ -205,11 +208,19 @@ module svr_corr_arms
     multiple_q[ScaleNineteen] = ProductW'(wiped_q_i) * 13'sd19;
     multiple_i[ScaleTwentyFive] = ProductW'(wiped_i_i) * 13'sd25;
     multiple_q[ScaleTwentyFive] = ProductW'(wiped_q_i) * 13'sd25;
+    for (int unsigned scale = 0; scale <= ScaleTwentyFive; scale++) begin
+      negated_i[scale] = -multiple_i[scale];
+      negated_q[scale] = -multiple_q[scale];
+    end
 
     for (int unsigned arm = 0; arm < NumArms; arm++) begin
-      product_i_o[arm] = multiple_i[replica_scale[arm]];
-      product_q_o[arm] = multiple_q[replica_scale[arm]];
-      negative_o[arm]  = replica_negative[arm] && replica_scale[arm] != ScaleZero;
+      if (replica_negative[arm]) begin
+        product_i_o[arm] = negated_i[replica_scale[arm]];
+        product_q_o[arm] = negated_q[replica_scale[arm]];
+      end else begin
+        product_i_o[arm] = multiple_i[replica_scale[arm]];
+        product_q_o[arm] = multiple_q[replica_scale[arm]];
+      end
     end
   end
 

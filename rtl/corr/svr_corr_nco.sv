@@ -12,6 +12,7 @@ module svr_corr_nco
     input logic        [ CodeFracW-1:0] frac_i,
     input logic        [ CodeFracW-1:0] code_inc_i,
     input logic signed [     SlewW-1:0] remainder_i,
+    input logic signed [     SlewW-1:0] pending_i,
     input logic        [   LengthW-1:0] length_i,
     input logic        [CarrPhaseW-1:0] carr_phase_i,
     input logic        [CarrPhaseW-1:0] carr_inc_i,
@@ -24,6 +25,7 @@ module svr_corr_nco
     output logic        [     ChipW-1:0] chip_o,
     output logic        [ CodeFracW-1:0] frac_o,
     output logic signed [     SlewW-1:0] remainder_o,
+    output logic signed [     SlewW-1:0] merged_o,         // remainder plus the pending slew, saturated
     output logic        [CarrPhaseW-1:0] carr_phase_o,
     output logic        [CarrCycleW-1:0] carr_cycles_o
 );
@@ -31,6 +33,9 @@ module svr_corr_nco
   localparam int unsigned StepW = CodeFracW + 2;  // signed, -(2^32 - 1) to +2^28
   localparam int unsigned SumW = CodeFracW + 3;
   localparam int unsigned Candidates = 3;  // the prompt moves 0, 1 or 2 chips a sample
+  localparam int unsigned MergeW = SlewW + 2;
+  localparam logic signed [SlewW-1:0] SlewMax = {1'b0, {(SlewW - 1) {1'b1}}};
+  localparam logic signed [SlewW-1:0] SlewMin = {1'b1, {(SlewW - 1) {1'b0}}};
 
   // SLEW STEP
   logic signed [  SlewW:0] remainder_wide;
@@ -81,6 +86,7 @@ module svr_corr_nco
   logic signed [     StepW-1:0]              step_q;
   logic        [   CodeFracW:0]              frac_sum_q;  // fraction plus increment
   logic signed [     SlewW-1:0]              remainder_q;
+  logic signed [    MergeW-1:0]              merge_sum_q;  // remainder plus pending slew
   logic        [Candidates-1:0][LengthW-1:0] candidate_q;
   logic        [Candidates-1:0]              candidate_wraps_q;
   logic        [CarrPhaseW-1:0]              carr_phase_q;
@@ -92,6 +98,7 @@ module svr_corr_nco
     step_q <= step;
     frac_sum_q <= {1'b0, frac_i} + {1'b0, code_inc_i};
     remainder_q <= remainder_i;
+    merge_sum_q <= MergeW'(remainder_i) + MergeW'(pending_i);
     candidate_q <= candidate;
     candidate_wraps_q <= candidate_wraps;
     carr_phase_q <= carr_sum[CarrPhaseW-1:0];
@@ -119,6 +126,22 @@ module svr_corr_nco
       end
     end
     remainder_o = remainder_q - SlewW'(step_q);
+  end
+
+  // SLEW MERGE
+  // The pending slew joins the remainder at an epoch. The sum is formed here
+  // for every sample, so the write-back only selects it.
+  logic signed [MergeW-1:0] merged_wide;
+
+  always_comb begin
+    merged_wide = merge_sum_q - MergeW'(step_q);
+    if (merged_wide > MergeW'(SlewMax)) begin
+      merged_o = SlewMax;
+    end else if (merged_wide < MergeW'(SlewMin)) begin
+      merged_o = SlewMin;
+    end else begin
+      merged_o = merged_wide[SlewW-1:0];
+    end
   end
 
   // CYCLE COUNT

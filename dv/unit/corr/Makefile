@@ -1,21 +1,35 @@
 ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))../../..)
 BUILD := $(ROOT)/build/corr
-THREADS ?= 0
-ENGINES ?= 1 2 16
+THREADS ?= 1
+JOBS ?= 2
 TESTS := bpsk start commit slew blank tic boc overrun limits miss mixed
+SEEDS := 1 2 3
+
+# RUNS
+# Every test runs with three seeds on one engine (three channels, one band) and
+# on two engines (six channels, two bands). The 16-engine build adds the
+# command, update and read routing of every engine, the channel map up to 47
+# and misses of several engines in one clock, so it runs only the tests that
+# use those, with one seed. Its per-channel behaviour is the same as on two
+# engines.
+WIDE_TESTS := bpsk tic overrun miss mixed
+RUNS := $(foreach engines,1 2,$(foreach test,$(TESTS),$(foreach seed,$(SEEDS),e$(engines)-$(test)-$(seed)))) \
+  $(foreach test,$(WIDE_TESTS),e16-$(test)-1)
 
 SOURCES := $(ROOT)/rtl/svr_pkg.sv $(addprefix $(ROOT)/rtl/corr/,$(shell cat $(ROOT)/rtl/corr/svr_corr.f)) \
   $(addprefix $(ROOT)/,$(filter %.sv,$(shell cat $(ROOT)/dv/unit/corr/svr_corr_tb.f)))
-RUNS := $(foreach engines,$(ENGINES),$(addprefix e$(engines)-,$(TESTS)))
 
 .PHONY: all test mutant-build mutant-test $(RUNS)
 
 all: test
 
 test:
-	@passed=0; failed=0; for check in $(RUNS); do \
-	  if $(MAKE) --no-print-directory $$check; then passed=$$((passed + 1)); else failed=$$((failed + 1)); fi; \
-	done; echo "$$passed passed, $$failed failed"; [ $$failed -eq 0 ]
+	@rm -f $(BUILD)/results/*.result
+	@$(MAKE) --no-print-directory -k -j$(JOBS) $(RUNS) || true
+	@passed=0; failed=0; for run in $(RUNS); do \
+	  if grep -qs '^PASS' $(BUILD)/results/$$run.result; then passed=$$((passed + 1)); \
+	  else failed=$$((failed + 1)); echo "FAIL $$run (see $(BUILD)/results/$$run.log)"; fi; \
+	done; echo "corr: $$passed passed, $$failed failed"; [ $$failed -eq 0 ]
 
 $(BUILD)/e%/svr_corr_tb: $(SOURCES)
 	@mkdir -p $(@D)
@@ -26,23 +40,26 @@ $(BUILD)/e%/svr_corr_tb: $(SOURCES)
 # The overrun and missing-word assertions must fire exactly as often as the
 # model predicts, and no other assertion may fire.
 .SECONDEXPANSION:
-$(RUNS): e%: $$(BUILD)/e$$(firstword $$(subst -, ,$$*))/svr_corr_tb
-	@engines=$(firstword $(subst -, ,$*)); test=$(lastword $(subst -, ,$*)); log=$(BUILD)/e$$engines/$$test.log; \
-	verdict=PASS; \
-	$< +test=$$test +seed=1 +verilator+error+limit+1000000 > $$log 2>&1 && grep -q "^RESULT PASS" $$log || verdict=FAIL; \
+$(RUNS): e%: $$(BUILD)/e$$(word 1,$$(subst -, ,$$*))/svr_corr_tb
+	@mkdir -p $(BUILD)/results
+	@engines=$(word 1,$(subst -, ,$*)); test=$(word 2,$(subst -, ,$*)); seed=$(word 3,$(subst -, ,$*)); \
+	log=$(BUILD)/results/$@.log; verdict=PASS; \
+	$< +test=$$test +seed=$$seed +verilator+seed+$$seed +verilator+error+limit+1000000 > $$log 2>&1 \
+	  && grep -q "^RESULT PASS" $$log || verdict=FAIL; \
 	for name in a_no_overrun a_window_word_present; do \
 	  expected=$$(sed -n "s/^EXPECT $$name \([0-9]*\)$$/\1/p" $$log); \
 	  seen=$$(grep -c "Assertion failed in .*\.$$name:" $$log); \
 	  if [ -z "$$expected" ] || [ "$$seen" -ne "$$expected" ]; then \
-	    verdict=FAIL; echo "  $$name fired $$seen times, expected $${expected:-unknown}"; \
+	    verdict=FAIL; echo "  $$name fired $$seen times, expected $${expected:-unknown}" >> $$log; \
 	  fi; \
 	done; \
 	others=$$(grep "Assertion failed" $$log | grep -cv "\.a_no_overrun:\|\.a_window_word_present:"); \
-	if [ "$$others" -ne 0 ]; then verdict=FAIL; echo "  $$others other assertion failures"; fi; \
-	[ $$verdict = PASS ] || grep -E "ERROR|FAIL|%Error|%Fatal" $$log | head -5; \
-	echo "$$verdict engines=$$engines test=$$test"; [ $$verdict = PASS ]
+	if [ "$$others" -ne 0 ]; then verdict=FAIL; echo "  $$others other assertion failures" >> $$log; fi; \
+	[ $$verdict = PASS ] || grep -E "ERROR|FAIL|%Error|%Fatal|fired|other assertion" $$log | head -5; \
+	echo "$$verdict engines=$$engines test=$$test seed=$$seed" | tee $(BUILD)/results/$@.result; \
+	[ $$verdict = PASS ]
 
 # MUTANTS
 mutant-build: $(BUILD)/e2/svr_corr_tb
 
-mutant-test: $(addprefix e2-,$(TESTS))
+mutant-test: $(addsuffix -1,$(addprefix e2-,$(TESTS)))

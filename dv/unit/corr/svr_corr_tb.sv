@@ -142,6 +142,7 @@ module svr_corr_tb #(
   int unsigned commits_seen = 0;
   int unsigned full_blank_dumps = 0;  // blanked count at its limit
   int unsigned sticky_dumps = 0;  // saturated, with the prompt back off the rail
+  int unsigned races_checked = 0;
 
   function automatic void fail(string text);
     errors++;
@@ -937,18 +938,22 @@ module svr_corr_tb #(
     for (int unsigned channel = 1; channel < Channels; channel += 2) withhold[channel] = 1'b1;
     if (Channels == 3) withhold[2] = 1'b1;
     drain(1500);
-    // a read one clock after the slot clock of an epoch still frees the register for
-    // that epoch, and a read two clocks after it does not
-    for (int offset = 1; offset <= 2; offset++) begin
+    // A read of a full holding register at every offset from the slot clock of an
+    // epoch sample, from two clocks before it to six after. Reads up to one clock
+    // after the slot clock free the register for that epoch's dump, later ones do not.
+    for (int offset = -2; offset <= 6; offset++) begin
+      int unsigned channel = offset % 2 == 0 ? 1 : Channels - 1;
       longint epoch;
-      while (!model[1].hold_full) drain(1);
-      epoch = next_epoch(1);
-      while (epoch < now_sample + 3) begin
+      withhold[channel] = 1'b1;
+      while (!model[channel].hold_full) drain(1);
+      epoch = next_epoch(channel);
+      while (epoch < now_sample + 4) begin
         drain(1);
-        epoch = next_epoch(1);
+        epoch = next_epoch(channel);
       end
-      timed_read[1] = SlotsPerSample * epoch + 1 + offset;
-      wait_sample(epoch + 2);
+      timed_read[channel] = SlotsPerSample * epoch + channel % SlotsPerSample + offset;
+      wait_sample(epoch + 3);
+      races_checked++;
     end
     for (int unsigned channel = 0; channel < Channels; channel++) begin
       if (withhold[channel] && model[channel].hold_full) dump_reads.push_back(channel);
@@ -994,6 +999,13 @@ module svr_corr_tb #(
     drain(200);
     absent_from[channel] = now_sample + 10;
     absent_to[channel]   = now_sample + 29;
+    drain(600);
+    // the same slot of every engine without its window at once, so the count
+    // takes several misses in one clock
+    for (int unsigned engine = 0; engine < Engines; engine++) begin
+      absent_from[SlotsPerSample*engine+1] = now_sample + 10 + engine % 2;
+      absent_to[SlotsPerSample*engine+1]   = now_sample + 15;
+    end
     drain(600);
   endtask
 
@@ -1082,7 +1094,9 @@ module svr_corr_tb #(
       fail($sformatf("window miss count %0d, model %0d", window_misses_o, misses_expected));
     end
     if (dumps_checked == 0 || events_checked == 0) fail("nothing was checked");
-    if (test_name == "overrun" && drops_expected == 0) fail("no overrun was produced");
+    if (test_name == "overrun" && (drops_expected == 0 || races_checked != 9)) begin
+      fail($sformatf("overrun: %0d drops, %0d read offsets", drops_expected, races_checked));
+    end
     if (test_name == "limits" && (saturations_seen == 0 || full_blank_dumps == 0 || sticky_dumps == 0)) begin
       fail($sformatf(
            "limits not reached: %0d saturations, %0d fully blanked, %0d sticky",
