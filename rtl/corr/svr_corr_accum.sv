@@ -36,7 +36,6 @@ module svr_corr_accum
     output logic saturation_o
 );
 
-  localparam int unsigned SumW = AccW + 1;
   localparam logic signed [AccW-1:0] AccMax = {1'b0, {(AccW - 1) {1'b1}}};
   localparam logic signed [AccW-1:0] AccMin = {1'b1, {(AccW - 1) {1'b0}}};
 
@@ -64,28 +63,32 @@ module svr_corr_accum
   // STAGE 1 REGISTERS
   logic signed [NumArms-1:0][ProductW-1:0] product_i_q;
   logic signed [NumArms-1:0][ProductW-1:0] product_q_q;
-  logic                                    add_q;
   logic                                    blank_q;
   logic                                    close_q;
   logic                                    write_q;
   logic        [   Slots-1:0]              write_slot_q;
   logic                                    drop_q;
 
-  always_ff @(posedge clk) begin
-    product_i_q <= product_i_i;
-    product_q_q <= product_q_i;
+  // Products of a sample that adds nothing are registered as zero, so the
+  // adders of stage 2 take the product register alone.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      product_i_q <= '0;
+      product_q_q <= '0;
+    end else begin
+      product_i_q <= add_i ? product_i_i : '0;
+      product_q_q <= add_i ? product_q_i : '0;
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      add_q   <= 1'b0;
       blank_q <= 1'b0;
       close_q <= 1'b0;
       write_q <= 1'b0;
       write_slot_q <= '0;
       drop_q  <= 1'b0;
     end else begin
-      add_q   <= add_i;
       blank_q <= blank_i;
       close_q <= close_i;
       write_q <= dump_o;
@@ -95,29 +98,44 @@ module svr_corr_accum
   end
 
   // ACCUMULATE
-  integ_t               integ_s0_q;
-  integ_t               integ_s1_q;
-  integ_t               integ_s2_q;
-  integ_t               integ_sum;
-  integ_t               integ_next;
-  logic   [NumAccs-1:0] acc_clipped;
+  // A product is below 2^12 in magnitude, so a sum clips only when the upper
+  // 14 bits of the accumulator sit at a rail and the lower 12 bits carry or
+  // borrow. The rail flags are taken from the ring one stage early, which
+  // keeps the clip, and with it the event's saturation flag, off the full
+  // carry chain.
+  localparam int unsigned LowW = 12;
+  localparam int unsigned HighW = AccW - LowW;
+
+  integ_t                 integ_s0_q;
+  integ_t                 integ_s1_q;
+  integ_t                 integ_s2_q;
+  integ_t                 integ_sum;
+  integ_t                 integ_next;
+  logic   [  NumAccs-1:0] at_top_q;  // upper bits at the positive rail
+  logic   [  NumAccs-1:0] at_bottom_q;
+  logic   [  NumAccs-1:0] acc_clipped;
+
+  always_ff @(posedge clk) begin
+    for (int unsigned acc = 0; acc < NumAccs; acc++) begin
+      at_top_q[acc] <= integ_s1_q.acc[acc][AccW-1-:HighW] == {1'b0, {(HighW - 1) {1'b1}}};
+      at_bottom_q[acc] <= integ_s1_q.acc[acc][AccW-1-:HighW] == {1'b1, {(HighW - 1) {1'b0}}};
+    end
+  end
 
   always_comb begin
     for (int unsigned arm = 0; arm < NumArms; arm++) begin
       for (int unsigned rail = 0; rail < 2; rail++) begin
         logic signed [ProductW-1:0] product;
-        logic signed [SumW-1:0] addend;
-        logic signed [SumW-1:0] total;
+        logic signed [LowW+1:0] low_sum;
+        logic signed [AccW-1:0] total;
         product = rail == 0 ? product_i_q[arm] : product_q_q[arm];
-        addend  = SumW'(product);
-        if (!add_q) begin
-          addend = '0;
-        end
-        total = SumW'($signed(integ_s2_q.acc[2*arm+rail])) + addend;
-        acc_clipped[2*arm+rail] = total[SumW-1] != total[SumW-2];
+        low_sum = $signed({2'b00, integ_s2_q.acc[2*arm+rail][LowW-1:0]}) + (LowW + 2)'(product);
+        acc_clipped[2*arm+rail] = at_top_q[2*arm+rail] && low_sum[LowW+1-:2] == 2'b01 ||
+                                  at_bottom_q[2*arm+rail] && low_sum[LowW+1];
+        total = integ_s2_q.acc[2*arm+rail] + AccW'(product);
         if (!acc_clipped[2*arm+rail]) begin
-          integ_sum.acc[2*arm+rail] = total[AccW-1:0];
-        end else if (total[SumW-1]) begin
+          integ_sum.acc[2*arm+rail] = total;
+        end else if (at_bottom_q[2*arm+rail]) begin
           integ_sum.acc[2*arm+rail] = AccMin;
         end else begin
           integ_sum.acc[2*arm+rail] = AccMax;

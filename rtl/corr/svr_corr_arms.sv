@@ -47,6 +47,9 @@ module svr_corr_arms
   } scale_e;
 
   // ARM PHASES
+  // The phase and the phase wrapped by one code length are summed side by
+  // side, and the sign of the wrapped sum picks one, so no compare waits for
+  // the first sum.
   logic [Phases-1:0][   ChipW-1:0] phase_chip;
   logic [Phases-1:0][FracTopW-1:0] phase_frac;
   logic [Phases-1:0]               phase_behind;
@@ -55,31 +58,28 @@ module svr_corr_arms
     for (int unsigned phase = 0; phase < Phases; phase++) begin
       logic [ArmOffW-1:0] offset;
       logic [TopW:0] moved;
-      logic [LengthW-1:0] moved_chip;
+      logic [TopW+1:0] wrapped;
+      logic [TopW+1:0] span;
 
       unique case (svr_arm_e'(phase))
         ArmVe, ArmVl: offset = offsets_i.very;
         ArmE, ArmL: offset = offsets_i.early_late;
         default: offset = '0;
       endcase
+      span = {1'b0, length_i, {FracTopW{1'b0}}};
 
       if (phase < ArmP) begin
         moved = {1'b0, chip_i, frac_i[CodeFracW-1-:FracTopW]} + (TopW + 1)'(offset);
-        moved_chip = moved[TopW-:LengthW];
+        wrapped = {2'b00, chip_i, frac_i[CodeFracW-1-:FracTopW]} + (TopW + 2)'(offset) - span;
         phase_behind[phase] = 1'b0;
-        if (moved_chip >= length_i) begin
-          moved_chip = moved_chip - length_i;
-        end
+        phase_chip[phase] = wrapped[TopW+1] ? moved[TopW-1-:ChipW] : wrapped[TopW-1-:ChipW];
       end else begin
         moved = {1'b0, chip_i, frac_i[CodeFracW-1-:FracTopW]} - (TopW + 1)'(offset);
-        moved_chip = moved[TopW-:LengthW];
+        wrapped = {2'b00, chip_i, frac_i[CodeFracW-1-:FracTopW]} - (TopW + 2)'(offset) + span;
         phase_behind[phase] = moved[TopW];
-        if (moved[TopW]) begin
-          moved_chip = moved_chip + length_i;
-        end
+        phase_chip[phase] = moved[TopW] ? wrapped[TopW-1-:ChipW] : moved[TopW-1-:ChipW];
       end
 
-      phase_chip[phase] = moved_chip[ChipW-1:0];
       phase_frac[phase] = moved[FracTopW-1:0];
     end
   end

@@ -108,15 +108,12 @@ module svr_corr_engine
   // CHANNEL STATE
   // The state of each channel travels around a ring of three registers with
   // its channel, so every stage works on the register of the slot in flight
-  // and no stage selects among the three channels. Stage 1 applies the
-  // sample's own advance, epoch and commit, and stage 2 the command and the
-  // update.
+  // and no stage selects among the three channels.
   /* verilator lint_off UNUSEDSIGNAL */  // each stage reads its own fields of the state
   chan_t chan_s0_q;  // channel of the slot clock, before its sample
   chan_t chan_s1_q;
-  chan_t chan_s2_q;  // after the sample, its epoch and any commit
+  chan_t chan_s2_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  chan_t sampled_s1;
   chan_t next_s2;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -126,7 +123,7 @@ module svr_corr_engine
       chan_s2_q <= '0;
     end else begin
       chan_s1_q <= chan_s0_q;
-      chan_s2_q <= sampled_s1;
+      chan_s2_q <= chan_s1_q;
       chan_s0_q <= next_s2;
     end
   end
@@ -292,120 +289,102 @@ module svr_corr_engine
       .miss_o      (miss_s1)
   );
 
-  // SAMPLE, EPOCH AND COMMIT
-  logic clear_pending_s1;  // the pending slew moved into the remainder or was dropped
-
-  always_comb begin
-    sampled_s1 = chan_s1_q;
-    clear_pending_s1 = 1'b0;
-    if (start_s1_q) begin
-      sampled_s1.mode = ModeDry;
-      sampled_s1.armed = 1'b0;
-      sampled_s1.new_code = 1'b0;
-      sampled_s1.modulation = chan_s1_q.staged.modulation;
-      sampled_s1.sinboc = chan_s1_q.staged.sinboc_replica;
-      sampled_s1.band = chan_s1_q.staged.band;
-      sampled_s1.carr_inc = chan_s1_q.staged.carr_inc;
-      sampled_s1.code_inc = chan_s1_q.staged.code_inc;
-      sampled_s1.offsets = chan_s1_q.staged.offsets;
-      sampled_s1.carr_phase = '0;
-      sampled_s1.carr_cycles = '0;
-      sampled_s1.chip = chan_s1_q.start_chip;
-      sampled_s1.frac = chan_s1_q.start_frac;
-      sampled_s1.length = length_next_s1_q;
-      sampled_s1.remainder = '0;
-      sampled_s1.noise = NoiseW'(Slots * EngineIndex + 1) + NoiseW'(time_s1_i.slot);
-    end else if (running_s1) begin
-      sampled_s1.carr_phase = nco_carr_phase;
-      sampled_s1.carr_cycles = nco_carr_cycles;
-      sampled_s1.chip = nco_chip;
-      sampled_s1.frac = nco_frac;
-      sampled_s1.remainder = nco_remainder;
-      sampled_s1.noise = noise_s1;
-      sampled_s1.guard = guard_s1;
-      if (epoch_s1) begin
-        sampled_s1.new_code = 1'b0;
-      end
-      if (dry_epoch_s1) begin
-        sampled_s1.mode = ModeTrack;
-        sampled_s1.new_code = 1'b1;
-      end else if (commit_s1) begin
-        sampled_s1.gen = chan_s1_q.gen + 1'b1;
-        sampled_s1.armed = 1'b0;
-        sampled_s1.new_code = 1'b1;
-        sampled_s1.modulation = chan_s1_q.staged.modulation;
-        sampled_s1.sinboc = chan_s1_q.staged.sinboc_replica;
-        sampled_s1.band = chan_s1_q.staged.band;
-        sampled_s1.carr_inc = chan_s1_q.staged.carr_inc;
-        sampled_s1.code_inc = chan_s1_q.staged.code_inc;
-        sampled_s1.offsets = chan_s1_q.staged.offsets;
-        sampled_s1.length = length_next_s1_q;
-        sampled_s1.remainder = '0;
-        sampled_s1.pending = '0;
-        clear_pending_s1 = 1'b1;
-      end else if (epoch_s1) begin
-        sampled_s1.remainder = nco_merged;
-        sampled_s1.pending = '0;
-        clear_pending_s1 = 1'b1;
-      end
-    end
-  end
-
   // COMMAND AND UPDATE OPERANDS
-  // The generation compares and the slew sum of stage 2 are formed here
-  // against both possible generations and pending slews, and the late
-  // commit and epoch decisions only select among them.
-  logic                    cmd_current_s1;
-  logic                    upd_current_s1;
+  // The generation compares and the slew sum of stage 2 are formed here for
+  // both generations a commit can leave, so stage 2 only selects.
+  logic                    cmd_gen_same_s1;
+  logic                    cmd_gen_next_s1;
+  logic                    upd_gen_same_s1;
+  logic                    upd_gen_next_s1;
+  logic                    upd_gen_cmd_s1;
+  logic                    cmd_restarts_s1;
   logic signed [SlewW-1:0] slewed_s1;
 
   always_comb begin
-    logic cmd_restarts;
-    logic upd_sampled;
-    cmd_restarts = cmd_valid_i && (cmd_i.op == CmdStart || cmd_i.op == CmdStop);
-    cmd_current_s1 = commit_s1 ? cmd_i.gen == chan_s1_q.gen + 1'b1 : cmd_i.gen == chan_s1_q.gen;
-    upd_sampled = commit_s1 ? upd_i.gen == chan_s1_q.gen + 1'b1 : upd_i.gen == chan_s1_q.gen;
-    upd_current_s1 = cmd_restarts ? upd_i.gen == cmd_i.gen : upd_sampled;
-    slewed_s1 = clear_pending_s1 ? cmd_i.slew : slew_add(chan_s1_q.pending, cmd_i.slew);
+    cmd_restarts_s1 = cmd_valid_i && (cmd_i.op == CmdStart || cmd_i.op == CmdStop);
+    cmd_gen_same_s1 = cmd_i.gen == chan_s1_q.gen;
+    cmd_gen_next_s1 = cmd_i.gen == chan_s1_q.gen + 1'b1;
+    upd_gen_same_s1 = upd_i.gen == chan_s1_q.gen;
+    upd_gen_next_s1 = upd_i.gen == chan_s1_q.gen + 1'b1;
+    upd_gen_cmd_s1  = upd_i.gen == cmd_i.gen;
+    slewed_s1       = slew_add(chan_s1_q.pending, cmd_i.slew);
   end
 
   // STAGE 1 REGISTERS
   eng_event_t                   event_q;
   logic                         miss_q;
   logic                         dump_saturated;
+  logic                         start_s2_q;
+  logic                         running_s2_q;
+  logic                         epoch_s2_q;
+  logic                         dry_epoch_s2_q;
+  logic                         commit_s2_q;
+  logic        [     ChipW-1:0] chip_s2_q;
+  logic        [ CodeFracW-1:0] frac_s2_q;
+  logic signed [     SlewW-1:0] remainder_s2_q;
+  logic signed [     SlewW-1:0] merged_s2_q;
+  logic        [CarrPhaseW-1:0] carr_phase_s2_q;
+  logic        [CarrCycleW-1:0] carr_cycles_s2_q;
+  logic        [    GuardW-1:0] guard_s2_q;
+  logic        [    NoiseW-1:0] noise_s2_q;
+  logic        [   LengthW-1:0] length_next_s2_q;
   logic                         cmd_valid_s2_q;
   /* verilator lint_off UNUSEDSIGNAL */  // the channel was decoded and the slew summed
   chcmd_t                       cmd_s2_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                         cmd_current_s2_q;
+  logic                         cmd_restarts_s2_q;
+  logic                         cmd_gen_same_s2_q;
+  logic                         cmd_gen_next_s2_q;
   logic signed [     SlewW-1:0] slewed_s2_q;
-  logic                         upd_written_s2_q;
+  logic                         upd_valid_s2_q;
+  logic                         upd_gen_same_s2_q;
+  logic                         upd_gen_next_s2_q;
+  logic                         upd_gen_cmd_s2_q;
   logic        [CarrPhaseW-1:0] upd_carr_inc_s2_q;
   logic        [ CodeFracW-1:0] upd_code_inc_s2_q;
-  logic        [      GenW-1:0] dump_gen_s2_q;  // words of the integration that closes
-  logic        [CarrPhaseW-1:0] dump_carr_inc_s2_q;
-  logic        [ CodeFracW-1:0] dump_code_inc_s2_q;
 
   always_ff @(posedge clk) begin
+    chip_s2_q <= nco_chip;
+    frac_s2_q <= nco_frac;
+    remainder_s2_q <= nco_remainder;
+    merged_s2_q <= nco_merged;
+    carr_phase_s2_q <= nco_carr_phase;
+    carr_cycles_s2_q <= nco_carr_cycles;
+    guard_s2_q <= guard_s1;
+    noise_s2_q <= noise_s1;
+    length_next_s2_q <= length_next_s1_q;
     cmd_s2_q <= cmd_i;
-    cmd_current_s2_q <= cmd_current_s1;
+    cmd_gen_same_s2_q <= cmd_gen_same_s1;
+    cmd_gen_next_s2_q <= cmd_gen_next_s1;
     slewed_s2_q <= slewed_s1;
+    upd_gen_same_s2_q <= upd_gen_same_s1;
+    upd_gen_next_s2_q <= upd_gen_next_s1;
+    upd_gen_cmd_s2_q <= upd_gen_cmd_s1;
     upd_carr_inc_s2_q <= upd_i.carr_inc;
     upd_code_inc_s2_q <= upd_i.code_inc;
-    dump_gen_s2_q <= chan_s1_q.gen;
-    dump_carr_inc_s2_q <= chan_s1_q.carr_inc;
-    dump_code_inc_s2_q <= chan_s1_q.code_inc;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      start_s2_q <= 1'b0;
+      running_s2_q <= 1'b0;
+      epoch_s2_q <= 1'b0;
+      dry_epoch_s2_q <= 1'b0;
+      commit_s2_q <= 1'b0;
       cmd_valid_s2_q <= 1'b0;
-      upd_written_s2_q <= 1'b0;
+      cmd_restarts_s2_q <= 1'b0;
+      upd_valid_s2_q <= 1'b0;
       event_q <= '0;
       miss_q <= 1'b0;
     end else begin
+      start_s2_q <= start_s1_q;
+      running_s2_q <= running_s1;
+      epoch_s2_q <= epoch_s1;
+      dry_epoch_s2_q <= dry_epoch_s1;
+      commit_s2_q <= commit_s1;
       cmd_valid_s2_q <= cmd_valid_i;
-      upd_written_s2_q <= upd_valid_i && upd_current_s1;
+      cmd_restarts_s2_q <= cmd_restarts_s1;
+      upd_valid_s2_q <= upd_valid_i;
       event_q.valid <= running_s1 || start_s1_q;
       event_q.slot <= time_s1_i.slot;
       event_q.epoch <= epoch_s1;
@@ -428,12 +407,74 @@ module svr_corr_engine
   assign window_miss_o = miss_q;
 
   // STAGE 2
+  chan_t sampled_s2;  // state after the sample, its epoch and any commit
   chan_t ordered_s2;  // after the command of the sample
+  logic  clear_pending_s2;  // the pending slew moved into the remainder or was dropped
+  logic  cmd_current;
+  logic  upd_written;
   logic  clear_s2;
+
+  // SAMPLE, EPOCH AND COMMIT
+  always_comb begin
+    sampled_s2 = chan_s2_q;
+    clear_pending_s2 = 1'b0;
+    if (start_s2_q) begin
+      sampled_s2.mode = ModeDry;
+      sampled_s2.armed = 1'b0;
+      sampled_s2.new_code = 1'b0;
+      sampled_s2.modulation = chan_s2_q.staged.modulation;
+      sampled_s2.sinboc = chan_s2_q.staged.sinboc_replica;
+      sampled_s2.band = chan_s2_q.staged.band;
+      sampled_s2.carr_inc = chan_s2_q.staged.carr_inc;
+      sampled_s2.code_inc = chan_s2_q.staged.code_inc;
+      sampled_s2.offsets = chan_s2_q.staged.offsets;
+      sampled_s2.carr_phase = '0;
+      sampled_s2.carr_cycles = '0;
+      sampled_s2.chip = chan_s2_q.start_chip;
+      sampled_s2.frac = chan_s2_q.start_frac;
+      sampled_s2.length = length_next_s2_q;
+      sampled_s2.remainder = '0;
+      sampled_s2.noise = NoiseW'(Slots * EngineIndex + 1) + NoiseW'(time_s2_i.slot);
+    end else if (running_s2_q) begin
+      sampled_s2.carr_phase = carr_phase_s2_q;
+      sampled_s2.carr_cycles = carr_cycles_s2_q;
+      sampled_s2.chip = chip_s2_q;
+      sampled_s2.frac = frac_s2_q;
+      sampled_s2.remainder = remainder_s2_q;
+      sampled_s2.noise = noise_s2_q;
+      sampled_s2.guard = guard_s2_q;
+      if (epoch_s2_q) begin
+        sampled_s2.new_code = 1'b0;
+      end
+      if (dry_epoch_s2_q) begin
+        sampled_s2.mode = ModeTrack;
+        sampled_s2.new_code = 1'b1;
+      end else if (commit_s2_q) begin
+        sampled_s2.gen = chan_s2_q.gen + 1'b1;
+        sampled_s2.armed = 1'b0;
+        sampled_s2.new_code = 1'b1;
+        sampled_s2.modulation = chan_s2_q.staged.modulation;
+        sampled_s2.sinboc = chan_s2_q.staged.sinboc_replica;
+        sampled_s2.band = chan_s2_q.staged.band;
+        sampled_s2.carr_inc = chan_s2_q.staged.carr_inc;
+        sampled_s2.code_inc = chan_s2_q.staged.code_inc;
+        sampled_s2.offsets = chan_s2_q.staged.offsets;
+        sampled_s2.length = length_next_s2_q;
+        sampled_s2.remainder = '0;
+        sampled_s2.pending = '0;
+        clear_pending_s2 = 1'b1;
+      end else if (epoch_s2_q) begin
+        sampled_s2.remainder = merged_s2_q;
+        sampled_s2.pending = '0;
+        clear_pending_s2 = 1'b1;
+      end
+    end
+  end
 
   // COMMAND
   always_comb begin
-    ordered_s2 = chan_s2_q;
+    ordered_s2 = sampled_s2;
+    cmd_current = commit_s2_q ? cmd_gen_next_s2_q : cmd_gen_same_s2_q;
     clear_s2 = 1'b0;
     if (cmd_valid_s2_q) begin
       unique case (cmd_s2_q.op)
@@ -465,17 +506,17 @@ module svr_corr_engine
           ordered_s2.staged = cmd_s2_q.words;
         end
         CmdSlew: begin
-          if (cmd_current_s2_q) begin
-            ordered_s2.pending = slewed_s2_q;
+          if (cmd_current) begin
+            ordered_s2.pending = clear_pending_s2 ? cmd_s2_q.slew : slewed_s2_q;
           end
         end
         CmdImmCarr: begin
-          if (cmd_current_s2_q) begin
+          if (cmd_current) begin
             ordered_s2.carr_inc = cmd_s2_q.words.carr_inc;
           end
         end
         CmdImmCode: begin
-          if (cmd_current_s2_q) begin
+          if (cmd_current) begin
             ordered_s2.code_inc = cmd_s2_q.words.code_inc;
           end
         end
@@ -487,14 +528,21 @@ module svr_corr_engine
 
   // LOOP UPDATE
   always_comb begin
+    logic gen_matches;
+    if (cmd_valid_s2_q && cmd_restarts_s2_q) begin
+      gen_matches = upd_gen_cmd_s2_q;
+    end else begin
+      gen_matches = commit_s2_q ? upd_gen_next_s2_q : upd_gen_same_s2_q;
+    end
+    upd_written = upd_valid_s2_q && gen_matches;
     next_s2 = ordered_s2;
-    if (upd_written_s2_q) begin
+    if (upd_written) begin
       next_s2.carr_inc = upd_carr_inc_s2_q;
       next_s2.code_inc = upd_code_inc_s2_q;
     end
   end
 
-  assign upd_written_o = upd_written_s2_q;
+  assign upd_written_o = upd_written;
 
   // ACCUMULATORS
   svr_corr_accum #(
@@ -511,10 +559,10 @@ module svr_corr_engine
       .dump_o      (dump_s1),
       .drop_o      (drop_s1),
       .clear_i     (clear_s2),
-      .gen_i       (dump_gen_s2_q),
+      .gen_i       (chan_s2_q.gen),
       .sample_i    (time_s2_i.sample),
-      .carr_inc_i  (dump_carr_inc_s2_q),
-      .code_inc_i  (dump_code_inc_s2_q),
+      .carr_inc_i  (chan_s2_q.carr_inc),
+      .code_inc_i  (chan_s2_q.code_inc),
       .free_i      (dump_free_i),
       .read_select_i(dump_read_select_i),
       .read_data_o (dump_read_data_o),
@@ -527,7 +575,7 @@ module svr_corr_engine
   snapshot_t snap_q       [Slots];
   logic      snap_running;
 
-  assign snap_running = chan_s2_q.mode == ModeDry || chan_s2_q.mode == ModeTrack;
+  assign snap_running = sampled_s2.mode == ModeDry || sampled_s2.mode == ModeTrack;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -535,13 +583,13 @@ module svr_corr_engine
         snap_q[slot] <= '0;
       end
     end else if (time_s2_i.tic) begin
-      snap_q[time_s2_i.slot].chip <= snap_running ? chan_s2_q.chip : '0;
-      snap_q[time_s2_i.slot].frac <= snap_running ? chan_s2_q.frac : '0;
-      snap_q[time_s2_i.slot].carr_phase <= snap_running ? chan_s2_q.carr_phase : '0;
-      snap_q[time_s2_i.slot].carr_cycles <= snap_running ? chan_s2_q.carr_cycles : '0;
+      snap_q[time_s2_i.slot].chip <= snap_running ? sampled_s2.chip : '0;
+      snap_q[time_s2_i.slot].frac <= snap_running ? sampled_s2.frac : '0;
+      snap_q[time_s2_i.slot].carr_phase <= snap_running ? sampled_s2.carr_phase : '0;
+      snap_q[time_s2_i.slot].carr_cycles <= snap_running ? sampled_s2.carr_cycles : '0;
       snap_q[time_s2_i.slot].carr_inc <= snap_running ? next_s2.carr_inc : '0;
       snap_q[time_s2_i.slot].code_inc <= snap_running ? next_s2.code_inc : '0;
-      snap_q[time_s2_i.slot].gen <= chan_s2_q.gen;
+      snap_q[time_s2_i.slot].gen <= sampled_s2.gen;
       snap_q[time_s2_i.slot].running <= snap_running;
     end
   end
@@ -563,7 +611,7 @@ module svr_corr_engine
 
   a_no_arm_while_waiting :
   assert property (@(posedge clk) disable iff (!rst_n)
-    cmd_valid_i && cmd_i.op == CmdArm |-> chan_s1_q.mode != ModeWait)
+    cmd_valid_s2_q && cmd_s2_q.op == CmdArm |-> chan_s2_q.mode != ModeWait)
   else $error("commit armed while a start is pending");
 
   a_chip_in_code :

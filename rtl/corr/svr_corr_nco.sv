@@ -65,9 +65,11 @@ module svr_corr_nco
   always_comb begin
     for (int unsigned moved = 0; moved < Candidates; moved++) begin
       logic [LengthW-1:0] ahead;
+      logic [  LengthW:0] beyond;  // ahead minus the length, negative when inside the code
       ahead = LengthW'(chip_i) + LengthW'(moved);
-      candidate_wraps[moved] = ahead >= length_i;
-      candidate[moved] = candidate_wraps[moved] ? ahead - length_i : ahead;
+      beyond = (LengthW + 1)'(chip_i) + (LengthW + 1)'(moved) - (LengthW + 1)'(length_i);
+      candidate_wraps[moved] = !beyond[LengthW];
+      candidate[moved] = candidate_wraps[moved] ? beyond[LengthW-1:0] : ahead;
     end
   end
 
