@@ -3,26 +3,36 @@ Correlator engines (svr_corr)
 
 ``svr_corr`` holds ``Cfg.Engines`` identical engines. Each engine is a barrel
 pipeline that serves the three channels of its slots, one channel sample per
-clock. The state of the three channels sits in three-entry register arrays
-indexed by slot. An entry is read in the clock of its slot, stays untouched
-for the next two clocks and is written back at the end of the third, so
-every recurrence closes once per sample period and no bypass is needed.
+clock. The state of a channel travels with it around a ring of three stage
+registers: the stage 0 register holds the channel of the slot clock, stage 1
+and stage 2 hold the channels of the two slot clocks before, and stage 2
+writes the state after its sample back into stage 0 for the channel's next
+slot clock. Every recurrence (code phase, carrier phase, slew remainder,
+guard, noise generator, accumulators) therefore closes once per sample
+period, and no stage selects among the three channels. The running
+integrations travel around a second ring in the accumulator, so the adders
+of stage 2 also read one register.
 
-Each stage reads the fields it needs straight from the array with its own
-slot index instead of carrying the channel state down the pipeline, and only
-computed values are registered between stages. Commands and loop updates are
-registered once in ``svr_corr`` and reach the engine in stage 2, where they
-are merged into the write-back after the sample's own advance.
+Only what must be addressed from outside the barrel stays in per-slot
+arrays: the dump holding registers and their valid flags, which the loop
+unit reads by channel, and the TIC snapshots, which the context unit reads
+by channel. Commands and loop updates are registered once in
+``svr_corr`` and reach the engine in stage 1, where their generation
+compares and slew sum are formed. Stage 2 merges them into the write-back
+after the sample's own advance.
 
 ==========================  ==================================================
 file                        contents
 ==========================  ==================================================
-``svr_corr.sv``             engines, command and update routing, read muxes
-``svr_corr_engine.sv``      state arrays, start, commit, write-back, snapshots
+``svr_corr.sv``             engines, command and update routing, read muxes,
+                            pulses and the miss count
+``svr_corr_engine.sv``      state ring, start, commit, write-back, event,
+                            snapshots
 ``svr_corr_nco.sv``         slew step, code advance, epoch, carrier and cycles
 ``svr_corr_arms.sv``        arm phases, window lookup, replicas, products
 ``svr_corr_wipe.sv``        16-phase carrier wipe-off
-``svr_corr_accum.sv``       saturating accumulators and dump holding registers
+``svr_corr_accum.sv``       integration ring, saturating accumulate, dump
+                            holding registers
 ==========================  ==================================================
 
 Pipeline
@@ -34,37 +44,228 @@ registered at its end.
 =====  ========  ===========================================================
 stage  clock     work
 =====  ========  ===========================================================
-0      T0        read the channel state, match the start sample, clamp the
-                 slew step, add the fraction and the code increment, form
-                 the chip index after 0, 1 and 2 chips with its wrap, form
-                 the guard after 0, 1 and 2 chips, add the carrier
-                 increment, form the five arm phases modulo the code length,
-                 wipe the band sample
+0      T0        from the stage 0 register: match the start sample, clamp
+                 the slew step, add the fraction and the code increment,
+                 add the pending slew to the remainder, form the chip index
+                 after 0, 1 and 2 chips with its wrap and the guard after 0,
+                 1 and 2 chips, add the carrier increment, form the five arm
+                 phases modulo the code length, select and wipe the band
+                 sample
 1      T0+1      add the slew step and select the chip by the carry, detect
-                 the epoch, step the noise generator, decide dump, drop,
+                 the epoch, subtract the step from the merged remainder with
+                 saturation, step the noise generator, decide dump, drop,
                  commit and dry-run epoch, look the arm chips up in the
-                 window, form subcarriers, replicas and products, register
-                 the event
-2      T0+2      accumulate with saturation, write or drop the dump, write
-                 the channel state back (sample, epoch and commit, then the
-                 command, then the update), take the TIC snapshot
+                 window, form subcarriers and replicas, select the signed
+                 product of every arm, take the rail flags of the
+                 integration, sum the pending slew and the command's slew,
+                 compare the command and update generations, register the
+                 event
+2      T0+2      add the products into the integration from the ring with
+                 saturation, write or drop the dump, select the state after
+                 the sample, its epoch and commit, apply the command and the
+                 update and write the result into stage 0, take the TIC
+                 snapshot, and form the saturation flag of the event
 =====  ========  ===========================================================
 
-Per channel the engine keeps the mode (idle, waiting for the start sample,
+Per channel the ring carries the mode (idle, waiting for the start sample,
 dry run, tracking), generation, carrier phase, increment and cycle count,
 code chip, fraction, increment and length, slew remainder and pending slew,
 arm offsets, modulation, band, noise generator state, the staged words of a
-start or commit with the start sample and phase, the commit guard, the 14
-accumulators with the blanked count and flags, the dump holding register and
-the TIC snapshot.
+start or commit with the start sample and phase, and the commit guard. The
+integration ring carries the 14 accumulators, the blanked count, the
+saturation flag and the overrun flag.
+
+The event of sample ``n`` leaves a register in ``T0 + 2``, except its
+``saturated`` bit. The last sample of an integration is added in ``T0 + 2``,
+so that bit is formed from the accumulator adders of the same clock and
+reaches the port through one AND gate.
+
+The products of every arm are registered with the replica sign already
+applied. The 18 signed multiples of the wiped sample (0, ±1, ±13, ±19, ±25
+for each rail) are formed in parallel with the window lookup, so the replica
+only selects one, and the accumulate of stage 2 is a single add and clip.
 
 Because the engine event arrives in ``T0 + 2``, ``svr_code`` has one clock to
 present the new code's words in the slot clock of sample ``n + 1`` after a
 committed event.
 
-The longest path found by Yosys on generic gates (``synth -noabc``, one
-engine) is 32 cells, on the stage 0 arm phase. ``make synth`` has no figure
-for the unit yet.
+Routing
+~~~~~~~
+
+``svr_corr`` decodes the channel of a command, update or read into a
+one-hot engine vector and a slot. The slot comes from a 64-entry table and
+the engine from two compares per engine, so no divider is built. A command
+or update is accepted when its slot is the slot of the clock, and its
+one-hot vector is registered with the accept, so each engine sees a plain
+valid bit in stage 2. A dump read frees the holding register of its channel
+in the clock of the request, as the holding-register rule requires, so the
+free is decoded straight from the port. The read data is selected one clock
+later by registered one-hot flags as an AND-OR over the engines and
+registered again, which gives the two-clock read latency.
+
+The overrun, saturation and window-miss pulses are the OR of the engines,
+registered once. The miss count adds the number of engines that missed in
+a clock one clock after the pulse, so the sum over 16 engines and the
+16-bit saturating count sit in separate clocks.
+
+Timing
+~~~~~~
+
+All figures are setup slack in nanoseconds at the slow corner, plain and
+after ``repair_design`` (the ``repaired`` column of ``make synth``), as
+``doc/timing.rst`` describes. Paths were read from the netlist with
+OpenSTA: the start and end register, the cells on the path (buffers
+included) and the largest fanout along it.
+
+Before the restructure the state of the three channels sat in per-slot
+arrays, read by three 3:1 selects of the 580-bit channel word (one per
+stage) and written through a slot decode. ``make -C syn synth UNITS=corr``
+gave these figures for the default build:
+
+=============================  =========  =========  =========
+build                          wns        repaired   failing
+=============================  =========  =========  =========
+16 engines, arrays             -859.656   -42.457    83,657
+=============================  =========  =========  =========
+
+Its worst plain path starts at an engine event flop and fans into the
+engines. We did not have the path reports of that run, and a new run of
+the unchanged 16-engine tree had not finished when this was written, so the
+reading below rests on a 1-engine netlist of the unchanged RTL (47,731
+cells) and on the 4-engine runs further down.
+
+The plain figure is set by one flop of the time pipeline. Yosys merges
+``time_s2_q`` with the identical ``event_q.slot`` and ``event_q.sample``
+flops of the engines (the 1-engine netlist shows the merged flop under the
+name ``event_o``), so one flop selects the state arrays, accumulators,
+holding registers and snapshots of all 16 engines, tens of thousands of
+pins without a buffer. ``repair_design`` without placement
+splits nets of a few hundred pins but leaves very wide flop-driven nets
+nearly as they are (a one-hot flop of 1,506 pins kept its fanout and took
+10.5 ns alone in the 4-engine run below), so the repaired figure is still
+several periods negative. Neither figure is a logic-depth problem. The
+engine logic itself had 2.6 ns of plain slack in the 1-engine netlist,
+with the stage 0 arm phases behind the slot select as its longest internal
+path (40 cells).
+
+We therefore removed the wide selects and decodes rather than the depth:
+
+* The channel state rides a ring of three stage registers, so no stage
+  selects a channel and the write-back has no slot decode. The same holds
+  for the integrations in the accumulator.
+* Dump and snapshot reads select through one registered one-hot flag per
+  engine and slot. Each flag drives one holding register (502 bits)
+  instead of three in every engine.
+* The holding-register write enable is one registered flag per slot.
+* Commands, updates and reads are decoded into a one-hot engine vector by
+  compares, not by a multiply and a subtract.
+* The miss count adds in the clock after the pulse.
+
+The first restructure (state ring, one-hot read flags per engine, no
+write-back change) was timed on a 4-engine wrapper of the same flow
+(``svr_corr`` with ``Engines = 4``, 197,061 cells):
+
+=============================  =========  =========  =========
+build                          wns        repaired   failing
+=============================  =========  =========  =========
+4 engines, first restructure   -16.109    -4.016     1,007
+=============================  =========  =========  =========
+
+=========  =====  =======  ====================================================
+repaired   cells  fanout   path
+=========  =====  =======  ====================================================
+-4.016     9      1,506    dump read flag of one engine into the read data
+                           (``dump_rd_engine_q`` to ``dump_rd_data_o``)
+-1.468     70     24       product sign, negate, 27-bit add, clip and OR into
+                           the event's ``saturated`` output
+-1.285     62     227      stage 2 write-back: start flag, sample and commit
+                           select, the 45-bit slew sums, command and update
+                           into ``chan_s0_q``
+-0.632     38     227      the same selects into the snapshot registers
+-0.571     11     807      snapshot read slot into ``snap_rd_data_o``
+0.907      73     15       stage 0 arm phases, ``chan_s0_q`` to
+                           ``phase_chip_q``
+=========  =====  =======  ====================================================
+
+The second restructure moved work out of the clocks that were short:
+
+* The pending slew is added to the remainder in stage 0 and the step
+  subtracted in stage 1 with saturation, so the epoch only selects the
+  merged remainder. The pending slew plus a command's slew, and the
+  generation compares of commands and updates against both the current
+  and the committed generation, are formed in stage 1 from the command
+  and update, which now reach the engine one clock after they are taken.
+  Stage 2 selects among registered values: the sample's advance, epoch and
+  commit, then the command, then the update.
+* Products are registered with the replica sign applied and zero when the
+  sample adds nothing, so the accumulate is one add from one register.
+* A product is below 2^12 in magnitude, so an accumulator clips only when
+  its upper 14 bits sit at a rail, which is registered one stage early from
+  the integration ring, and its lower 12 bits carry or borrow. The clip
+  flags, and the event's ``saturated`` output with them, come from a 14-bit
+  add instead of the 26-bit carry chain.
+* The wrapped arm phases and chip candidates are summed beside the plain
+  ones (phase plus offset minus the code length), and the sign of the
+  wrapped sum selects, instead of a compare after the first sum and a
+  subtract after the compare.
+
+The second restructure was timed on the same 4-engine wrapper twice. The
+first version wrote the sample's advance, epoch and commit back in stage 1
+behind the commit decision, did not zero idle products, took the clips
+from the 26-bit sums and wrapped the arm phases after a compare. The final
+version is as described above.
+
+=============================  =========  =========  =========  =========  =======
+build (4 engines)              wns        repaired   reg2reg    failing    cells
+=============================  =========  =========  =========  =========  =======
+write-back in stage 1          -8.161     -2.017     -1.018     264        199,266
+final                          -7.598     -0.507     0.354      3          196,398
+=============================  =========  =========  =========  =========  =======
+
+The ``reg2reg`` and ``failing`` columns are after the repair here.
+
+In the first version the worst paths were the event's ``saturated``
+output behind the zero gate of idle samples (fanout 245) and the 26-bit
+add (-2.017), and the stage 1 write-back from ``step_q`` through the code
+sum, the epoch and commit decision and the 500-bit sample select into the
+ring (-1.018, 71 cells).
+
+The worst paths of the final RTL on 4 engines:
+
+=========  =====  =======  ====================================================
+slack      cells  fanout   path
+=========  =====  =======  ====================================================
+-0.507     52     4        repaired: low 12 accumulator bits and the product,
+                           the 14-bit carry, the rail AND, the OR of 14 clips
+                           and the write AND into the ``saturated`` bit of
+                           ``event_o``, against the 3 ns output budget
+0.354      48     17       repaired: the shared command register ``cmd_q``
+                           into the 45-bit saturating sum of the pending and
+                           the command's slew (``slewed_s2_q``)
+0.623      41     64       plain: stage 1 arms, ``phase_chip_q`` through the
+                           window word compare, chip select, replica and
+                           product select into ``product_q_q``
+1.470      52     12       plain: stage 0 slew clamp into ``step_q``
+1.777      52     14       plain: stage 0 arm phases into ``phase_chip_q``
+2.173      56     4        plain: stage 2 accumulate into ``integ_s0_q``
+-7.598     7      831      plain only: holding-register write flag into the
+                           502 enables of its register, closed by the repair
+=========  =====  =======  ====================================================
+
+ABC maps against the clock period and does not see the 3 ns output budget,
+so it builds the carry of the ``saturated`` bit as a ripple with buffers
+after every cell. That bit is the one output not taken from a register.
+The fix we see is to form the arm phases of a sample in stage 2 of the
+sample before, from the state written back, look the chips up in stage 0
+from the port, and register the product a clock earlier, so the clip of
+the last sample is known in stage 1 and the whole event is registered.
+That is a third restructure and was not attempted.
+
+The 16-engine ``make -C syn synth UNITS=corr`` of the second restructure
+had not finished when this was written, so no 16-engine figure after the
+restructure is given here. In 16 engines the shared ``cmd_q`` drives 16
+engines instead of four, so its 0.354 ns path is the reg2reg path most
+likely to change.
 
 Ports
 ~~~~~
@@ -88,7 +289,9 @@ port                     dir  meaning
 =======================  ===  ===============================================
 
 ``cmd_ready_o`` and ``upd_ready_o`` depend on the channel field of the
-request, so the sender must not make the request depend on ready.
+request, so the sender must not make the request depend on ready. The slot
+counter of ``time_i`` must advance by one every clock, because the state
+rings rotate every clock. ``a_slot_sequence`` checks it.
 
 Verification
 ~~~~~~~~~~~~
@@ -99,8 +302,9 @@ every channel. A behavioral window source builds each window from the
 model's code phase: the words around the prompt, placed in the ring by word
 index, with the words behind chip 0 left out after a start or commit and
 nothing presented outside tracking. The bits past the end of a code are
-random. Every clock the testbench checks each engine's event, every update
-response, every dump read and every snapshot read bit for bit, and the three
+random. Every clock the testbench checks each engine's event (with its
+overrun and saturation flags), every update response, every dump read and
+every snapshot read (with its increments) bit for bit, and the three
 pulses. The run also checks that ``a_no_overrun`` and
 ``a_window_word_present`` fire exactly as often as the model predicts drops
 and misses, and that no other assertion fires.
@@ -125,34 +329,47 @@ test           contents
 ``boc``        SinBOC(1,1), CBOC with and without the SinBOC option,
                BPSK(10), offsets of 0.5 and 1/6 chip and the largest offsets,
                commits to CBOC
-``overrun``    withheld reads, drops and the overrun flag, a read one and two
-               clocks after the slot clock of an epoch
+``overrun``    withheld reads, drops and the overrun flag, and a read of a
+               full holding register at every offset from two clocks before
+               the slot clock of an epoch to six clocks after it
 ``limits``     accumulator saturation with the sticky flag, and a whole
                integration blanked past the range of the count
-``miss``       twenty samples of one channel without its window
+``miss``       twenty samples of one channel without its window, then the
+               same slot of every engine without its window at once
 ``mixed``      random starts, stops, commits, slews, writes, updates and TICs
 =============  ==============================================================
 
-The testbench is built for 1, 2 and 16 engines (Verilator, ``--timing
---assert``) and every test runs with seed 1. All 33 runs pass. The checked
-counts of the 16-engine build are:
+Every test runs with seeds 1, 2 and 3 on the 1-engine build (one band) and
+the 2-engine build (two bands). The 16-engine build runs ``bpsk``, ``tic``,
+``overrun``, ``miss`` and ``mixed`` with seed 1, because only the routing of
+commands, updates and reads over 16 engines, the channel map up to 47 and
+misses of many engines in one clock differ from the 2-engine build. The
+other six tests exercise one channel at a time and gain nothing from more
+engines. Each build is made once per run of the target.
 
-=============  =========  ======  =========  =======  =======  =====  ======
-test           events     dumps   snapshots  updates  commits  drops  misses
-=============  =========  ======  =========  =======  =======  =====  ======
-``bpsk``       298,384    1,322   0          60       0        0      0
-``start``      237,664    1,046   48         0        0        0      0
-``commit``     562,432    1,835   0          570      288      0      0
-``slew``       960,064    3,926   0          0        0        0      0
-``blank``      283,552    1,100   0          20       0        0      0
-``tic``        199,264    757     2,208      0        1        0      0
-``boc``        145,456    831     0          0        48       0      0
-``overrun``    162,496    433     0          0        0        174    0
-``limits``     6,602,656  24,604  0          0        0        0      0
-``miss``       84,592     311     0          0        0        0      20
-``mixed``      206,800    757     1,152      129      29       0      0
-=============  =========  ======  =========  =======  =======  =====  ======
+All 71 runs pass. The checked counts, summed over the runs of each test:
+
+=============  ====  =========  ======  =========  =======  =======  =====  ======
+test           runs  events     dumps   snapshots  updates  commits  drops  misses
+=============  ====  =========  ======  =========  =======  =======  =====  ======
+``bpsk``       7     458,278    1,884   0          420      0        0      0
+``start``      6     114,333    362     27         0        0        0      0
+``commit``     6     208,926    620     0          316      162      0      0
+``slew``       6     241,185    1,015   0          0        0        0      0
+``blank``      6     150,804    719     0          120      0        0      0
+``tic``        7     308,101    1,223   3,450      0        7        0      0
+``boc``        6     77,454     348     0          0        27       0      0
+``overrun``    7     423,838    1,163   0          0        0        556    0
+``limits``     6     3,713,697  9,207   0          0        0        0      0
+``miss``       7     168,733    587     0          0        0        0      279
+``mixed``      7     313,270    1,135   2,016      841      79       0      0
+=============  ====  =========  ======  =========  =======  =======  =====  ======
+
+``make -C dv/unit/corr test JOBS=2`` took 9 min 30 s of wall time on a
+shared machine with the 1- and 2-engine builds already made. The 66 runs
+on one and two engines took about 1 min, the five 16-engine runs 13 s and
+the 16-engine build (Verilator on one thread) about 8 min. The 1- and
+2-engine builds take about 1.5 min each.
 
 Codes of 16,384 chips are decoded but not simulated, because one period
-takes too long at test rates. The holding-register race is tested with reads
-one and two clocks after the slot clock only.
+takes too long at test rates.

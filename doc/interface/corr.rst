@@ -59,7 +59,9 @@ Rules
    the register is left empty.
 6. **Window miss.** An arm whose window word is missing gets a zero replica,
    and the channel sample is counted as a miss. A late arm blocked after a
-   start or commit is not a miss.
+   start or commit is not a miss. A tracking channel needs its windows up
+   to and including the sample in whose slot clock the engine takes its
+   stop, so the window source must not release a channel before then.
 7. **Pulses.** The overrun pulse marks a dropped dump and the saturation
    pulse the close of an integration with the saturation flag set, written
    or dropped. Engines that fire in the same clock give one pulse.
