@@ -54,24 +54,29 @@ module svr_corr
 );
 
   localparam int unsigned Engines = Cfg.Engines;
-  localparam int unsigned EngineSelW = EngineW + 1;  // channels 48 to 63 map past the last engine
+  localparam int unsigned Slots = SlotsPerSample;
+  localparam int unsigned MissSumW = $clog2(Engines + 1);
 
-  // Channel c runs on engine c / 3 in slot c % 3. For c below 64,
-  // floor(43 c / 128) equals c / 3.
-  function automatic logic [EngineSelW-1:0] channel_engine(input logic [ChannelW-1:0] channel);
-    logic [ChannelW+6:0] scaled;
-    scaled = (ChannelW + 7)'(channel) * (ChannelW + 7)'(43);
-    return EngineSelW'(scaled >> 7);
+  // Slot of a channel, as a table so that no divider is built.
+  function automatic logic [SlotW-1:0] channel_slot(input logic [ChannelW-1:0] channel);
+    logic [SlotW-1:0] slot;
+    slot = '0;
+    for (int unsigned index = 0; index < 2 ** ChannelW; index++) begin
+      slot = slot | ((channel == ChannelW'(index)) ? SlotW'(index % Slots) : '0);
+    end
+    return slot;
   endfunction
 
-  function automatic logic [SlotW-1:0] channel_slot(input logic [ChannelW-1:0] channel);
-    logic [ChannelW-1:0] base;
-    base = ChannelW'(channel_engine(channel)) * ChannelW'(SlotsPerSample);
-    return SlotW'(channel - base);
+  function automatic logic [Engines-1:0] channel_engine(input logic [ChannelW-1:0] channel);
+    logic [Engines-1:0] hit;
+    for (int unsigned engine = 0; engine < Engines; engine++) begin
+      hit[engine] = channel >= ChannelW'(Slots * engine) && channel < ChannelW'(Slots * engine + Slots);
+    end
+    return hit;
   endfunction
 
   function automatic logic channel_present(input logic [ChannelW-1:0] channel);
-    return channel < ChannelW'(SlotsPerSample * Engines);
+    return channel < ChannelW'(Slots * Engines);
   endfunction
 
   // TIME PIPELINE
@@ -93,15 +98,15 @@ module svr_corr
 
   // COMMAND AND UPDATE ROUTING
   // A command or update is taken only in a clock of its channel's slot and
-  // reaches the engine two clocks later, when that channel is in stage 2.
-  logic                      cmd_accept;
-  logic                      upd_accept;
-  logic                      cmd_valid_q [2];
-  logic     [EngineSelW-1:0] cmd_engine_q[2];
-  chcmd_t                    cmd_q       [2];
-  logic                      upd_valid_q [2];
-  logic     [EngineSelW-1:0] upd_engine_q[2];
-  upd_req_t                  upd_q       [2];
+  // reaches the engine one clock later, when that channel is in stage 1.
+  logic                   cmd_accept;
+  logic                   upd_accept;
+  logic     [Engines-1:0] cmd_engine_q;  // valid and decoded
+  chcmd_t                 cmd_q;
+  logic     [Engines-1:0] upd_engine_q;
+  logic                   upd_valid_q [2];
+  upd_req_t               upd_q;
+  logic     [ChannelW-1:0] upd_channel_q;
 
   assign cmd_ready_o = alive_q && channel_slot(cmd_i.channel) == time_i.slot;
   assign upd_ready_o = alive_q && channel_slot(upd_i.channel) == time_i.slot;
@@ -110,45 +115,49 @@ module svr_corr
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int unsigned stage = 0; stage < 2; stage++) begin
-        cmd_valid_q[stage] <= 1'b0;
-        upd_valid_q[stage] <= 1'b0;
-      end
+      cmd_engine_q   <= '0;
+      upd_engine_q   <= '0;
+      upd_valid_q[0] <= 1'b0;
+      upd_valid_q[1] <= 1'b0;
     end else begin
-      cmd_valid_q[0] <= cmd_accept;
-      cmd_valid_q[1] <= cmd_valid_q[0];
+      cmd_engine_q   <= cmd_accept ? channel_engine(cmd_i.channel) : '0;
+      upd_engine_q   <= upd_accept ? channel_engine(upd_i.channel) : '0;
       upd_valid_q[0] <= upd_accept;
       upd_valid_q[1] <= upd_valid_q[0];
     end
   end
 
   always_ff @(posedge clk) begin
-    cmd_engine_q[0] <= channel_engine(cmd_i.channel);
-    cmd_engine_q[1] <= cmd_engine_q[0];
-    cmd_q[0] <= cmd_i;
-    cmd_q[1] <= cmd_q[0];
-    upd_engine_q[0] <= channel_engine(upd_i.channel);
-    upd_engine_q[1] <= upd_engine_q[0];
-    upd_q[0] <= upd_i;
-    upd_q[1] <= upd_q[0];
+    cmd_q <= cmd_i;
+    upd_q <= upd_i;
+    upd_channel_q <= upd_q.channel;
   end
 
   // READ ROUTING
-  logic [EngineSelW-1:0] dump_rd_engine;
-  logic [SlotW-1:0] dump_rd_slot;
-  logic [EngineSelW-1:0] dump_rd_engine_q;
-  logic [SlotW-1:0] dump_rd_slot_q;
-  logic [EngineSelW-1:0] snap_rd_engine_q;
-  logic [SlotW-1:0] snap_rd_slot_q;
+  // The dump read frees its holding register in the clock of the request,
+  // so its engine and slot are decoded from the port. The data is selected
+  // one clock later by a registered one-hot flag per engine and slot, so no
+  // flop drives the data select of more than one holding register.
+  logic [Engines-1:0]            dump_rd_engine;
+  logic [  Slots-1:0]            dump_rd_free;
+  logic [  Slots-1:0]            dump_rd_select_q[Engines];
+  logic [  Slots-1:0]            snap_rd_select_q[Engines];
 
-  assign dump_rd_engine = channel_engine(dump_rd_channel_i);
-  assign dump_rd_slot   = channel_slot(dump_rd_channel_i);
+  logic [Engines-1:0]            snap_rd_engine;
+  logic [  Slots-1:0]            snap_rd_slot;
+
+  always_comb begin
+    dump_rd_engine = channel_engine(dump_rd_channel_i);
+    dump_rd_free   = Slots'(1) << channel_slot(dump_rd_channel_i);
+    snap_rd_engine = channel_engine(snap_rd_channel_i);
+    snap_rd_slot   = Slots'(1) << channel_slot(snap_rd_channel_i);
+  end
 
   always_ff @(posedge clk) begin
-    dump_rd_engine_q <= dump_rd_engine;
-    dump_rd_slot_q   <= dump_rd_slot;
-    snap_rd_engine_q <= channel_engine(snap_rd_channel_i);
-    snap_rd_slot_q   <= channel_slot(snap_rd_channel_i);
+    for (int unsigned engine = 0; engine < Engines; engine++) begin
+      dump_rd_select_q[engine] <= dump_rd_engine[engine] ? dump_rd_free : '0;
+      snap_rd_select_q[engine] <= snap_rd_engine[engine] ? snap_rd_slot : '0;
+    end
   end
 
   // ENGINES
@@ -173,28 +182,27 @@ module svr_corr
         .window_t   (window_t),
         .win_word_t (win_word_t)
     ) u_engine (
-        .clk             (clk),
-        .rst_n           (rst_n),
-        .time_i          (time_i),
-        .time_s1_i       (time_s1_q),
-        .time_s2_i       (time_s2_q),
-        .smp_i           (smp_i),
-        .window_i        (window_i[engine]),
-        .cmd_valid_i     (cmd_valid_q[1] && cmd_engine_q[1] == EngineSelW'(engine)),
-        .cmd_i           (cmd_q[1]),
-        .upd_valid_i     (upd_valid_q[1] && upd_engine_q[1] == EngineSelW'(engine)),
-        .upd_i           (upd_q[1]),
-        .upd_written_o   (upd_written[engine]),
-        .event_o         (event_o[engine]),
-        .dump_free_i     (dump_rd_valid_i && dump_rd_engine == EngineSelW'(engine)),
-        .dump_free_slot_i(dump_rd_slot),
-        .dump_read_slot_i(dump_rd_slot_q),
-        .dump_read_data_o(engine_dump[engine]),
-        .snap_read_slot_i(snap_rd_slot_q),
-        .snap_read_data_o(engine_snap[engine]),
-        .overrun_o       (engine_overrun[engine]),
-        .saturation_o    (engine_saturation[engine]),
-        .window_miss_o   (engine_miss[engine])
+        .clk               (clk),
+        .rst_n             (rst_n),
+        .time_i            (time_i),
+        .time_s1_i         (time_s1_q),
+        .time_s2_i         (time_s2_q),
+        .smp_i             (smp_i),
+        .window_i          (window_i[engine]),
+        .cmd_valid_i       (cmd_engine_q[engine]),
+        .cmd_i             (cmd_q),
+        .upd_valid_i       (upd_engine_q[engine]),
+        .upd_i             (upd_q),
+        .upd_written_o     (upd_written[engine]),
+        .event_o           (event_o[engine]),
+        .dump_free_i       (dump_rd_valid_i && dump_rd_engine[engine] ? dump_rd_free : '0),
+        .dump_read_select_i(dump_rd_select_q[engine]),
+        .dump_read_data_o  (engine_dump[engine]),
+        .snap_read_select_i(snap_rd_select_q[engine]),
+        .snap_read_data_o  (engine_snap[engine]),
+        .overrun_o         (engine_overrun[engine]),
+        .saturation_o      (engine_saturation[engine]),
+        .window_miss_o     (engine_miss[engine])
     );
   end
 
@@ -208,35 +216,43 @@ module svr_corr
   end
 
   always_ff @(posedge clk) begin
-    upd_rsp_o.channel <= upd_q[1].channel;
+    upd_rsp_o.channel <= upd_channel_q;
     upd_rsp_o.written <= |upd_written;
     upd_rsp_o.sample  <= time_s2_q.sample + 1'b1;
   end
 
   // READ DATA
-  always_ff @(posedge clk) begin
-    dump_rd_data_o <= '0;
-    snap_rd_data_o <= '0;
+  // Engines not read drive zeros.
+  dump_t     dump_selected;
+  snapshot_t snap_selected;
+
+  always_comb begin
+    dump_selected = '0;
+    snap_selected = '0;
     for (int unsigned engine = 0; engine < Engines; engine++) begin
-      if (dump_rd_engine_q == EngineSelW'(engine)) begin
-        dump_rd_data_o <= engine_dump[engine];
-      end
-      if (snap_rd_engine_q == EngineSelW'(engine)) begin
-        snap_rd_data_o <= engine_snap[engine];
-      end
+      dump_selected = dump_selected | engine_dump[engine];
+      snap_selected = snap_selected | engine_snap[engine];
     end
   end
 
+  always_ff @(posedge clk) begin
+    dump_rd_data_o <= dump_selected;
+    snap_rd_data_o <= snap_selected;
+  end
+
   // EVENT PULSES
-  logic [EngineSelW-1:0] missing_engines;
-  logic [  MissCountW:0] misses_next;
+  // The misses of the engines are counted one clock after their pulse, to
+  // keep the adder tree and the count in separate clocks.
+  logic [MissSumW-1:0] missing;
+  logic [MissSumW-1:0] missing_q;
+  logic [MissCountW:0] misses_next;
 
   always_comb begin
-    missing_engines = '0;
+    missing = '0;
     for (int unsigned engine = 0; engine < Engines; engine++) begin
-      missing_engines = missing_engines + EngineSelW'(engine_miss[engine]);
+      missing = missing + MissSumW'(engine_miss[engine]);
     end
-    misses_next = (MissCountW + 1)'(window_misses_o) + (MissCountW + 1)'(missing_engines);
+    misses_next = (MissCountW + 1)'(window_misses_o) + (MissCountW + 1)'(missing_q);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -244,11 +260,13 @@ module svr_corr
       overrun_o <= 1'b0;
       saturation_o <= 1'b0;
       window_miss_o <= 1'b0;
+      missing_q <= '0;
       window_misses_o <= '0;
     end else begin
       overrun_o <= |engine_overrun;
       saturation_o <= |engine_saturation;
       window_miss_o <= |engine_miss;
+      missing_q <= missing;
       window_misses_o <= misses_next[MissCountW] ? '1 : misses_next[MissCountW-1:0];
     end
   end
@@ -279,6 +297,11 @@ module svr_corr
       snap_rd_channel_i
   ))
   else $error("snapshot read of a channel this build lacks");
+
+  a_slot_sequence :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    alive_q |-> time_i.slot == (time_s1_q.slot == SlotW'(Slots - 1) ? '0 : time_s1_q.slot + 1'b1))
+  else $error("slot counter out of step with the engine state rings");
 
   a_one_response_per_update :
   assert property (@(posedge clk) disable iff (!rst_n) upd_accept |-> ##3 upd_rsp_valid_o)

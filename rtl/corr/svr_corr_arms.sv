@@ -27,9 +27,8 @@ module svr_corr_arms
     input logic signed [  WipedW-1:0] wiped_i_i,
     input logic signed [  WipedW-1:0] wiped_q_i,
 
-    output logic signed [NumArms-1:0][ProductW-1:0] product_i_o,
+    output logic signed [NumArms-1:0][ProductW-1:0] product_i_o,  // replica sign applied
     output logic signed [NumArms-1:0][ProductW-1:0] product_q_o,
-    output logic        [NumArms-1:0]               negative_o,
     output logic                                    miss_o
 );
 
@@ -48,6 +47,9 @@ module svr_corr_arms
   } scale_e;
 
   // ARM PHASES
+  // The phase and the phase wrapped by one code length are summed side by
+  // side, and the sign of the wrapped sum picks one, so no compare waits for
+  // the first sum.
   logic [Phases-1:0][   ChipW-1:0] phase_chip;
   logic [Phases-1:0][FracTopW-1:0] phase_frac;
   logic [Phases-1:0]               phase_behind;
@@ -56,31 +58,28 @@ module svr_corr_arms
     for (int unsigned phase = 0; phase < Phases; phase++) begin
       logic [ArmOffW-1:0] offset;
       logic [TopW:0] moved;
-      logic [LengthW-1:0] moved_chip;
+      logic [TopW+1:0] wrapped;
+      logic [TopW+1:0] span;
 
       unique case (svr_arm_e'(phase))
         ArmVe, ArmVl: offset = offsets_i.very;
         ArmE, ArmL: offset = offsets_i.early_late;
         default: offset = '0;
       endcase
+      span = {1'b0, length_i, {FracTopW{1'b0}}};
 
       if (phase < ArmP) begin
         moved = {1'b0, chip_i, frac_i[CodeFracW-1-:FracTopW]} + (TopW + 1)'(offset);
-        moved_chip = moved[TopW-:LengthW];
+        wrapped = {2'b00, chip_i, frac_i[CodeFracW-1-:FracTopW]} + (TopW + 2)'(offset) - span;
         phase_behind[phase] = 1'b0;
-        if (moved_chip >= length_i) begin
-          moved_chip = moved_chip - length_i;
-        end
+        phase_chip[phase] = wrapped[TopW+1] ? moved[TopW-1-:ChipW] : wrapped[TopW-1-:ChipW];
       end else begin
         moved = {1'b0, chip_i, frac_i[CodeFracW-1-:FracTopW]} - (TopW + 1)'(offset);
-        moved_chip = moved[TopW-:LengthW];
+        wrapped = {2'b00, chip_i, frac_i[CodeFracW-1-:FracTopW]} - (TopW + 2)'(offset) + span;
         phase_behind[phase] = moved[TopW];
-        if (moved[TopW]) begin
-          moved_chip = moved_chip + length_i;
-        end
+        phase_chip[phase] = moved[TopW] ? wrapped[TopW-1-:ChipW] : moved[TopW-1-:ChipW];
       end
 
-      phase_chip[phase] = moved_chip[ChipW-1:0];
       phase_frac[phase] = moved[FracTopW-1:0];
     end
   end
@@ -191,8 +190,12 @@ module svr_corr_arms
   assign miss_o = enable_i && |(arm_needed & ~arm_hit);
 
   // PRODUCTS
+  // Every signed multiple of the wiped sample is formed beside the chip
+  // lookup, so the replica only selects one and the accumulator adds it.
   logic signed [ProductW-1:0] multiple_i[ScaleTwentyFive+1];
   logic signed [ProductW-1:0] multiple_q[ScaleTwentyFive+1];
+  logic signed [ProductW-1:0] negated_i [ScaleTwentyFive+1];
+  logic signed [ProductW-1:0] negated_q [ScaleTwentyFive+1];
 
   always_comb begin
     multiple_i[ScaleZero] = '0;
@@ -205,11 +208,19 @@ module svr_corr_arms
     multiple_q[ScaleNineteen] = ProductW'(wiped_q_i) * 13'sd19;
     multiple_i[ScaleTwentyFive] = ProductW'(wiped_i_i) * 13'sd25;
     multiple_q[ScaleTwentyFive] = ProductW'(wiped_q_i) * 13'sd25;
+    for (int unsigned scale = 0; scale <= ScaleTwentyFive; scale++) begin
+      negated_i[scale] = -multiple_i[scale];
+      negated_q[scale] = -multiple_q[scale];
+    end
 
     for (int unsigned arm = 0; arm < NumArms; arm++) begin
-      product_i_o[arm] = multiple_i[replica_scale[arm]];
-      product_q_o[arm] = multiple_q[replica_scale[arm]];
-      negative_o[arm]  = replica_negative[arm] && replica_scale[arm] != ScaleZero;
+      if (replica_negative[arm]) begin
+        product_i_o[arm] = negated_i[replica_scale[arm]];
+        product_q_o[arm] = negated_q[replica_scale[arm]];
+      end else begin
+        product_i_o[arm] = multiple_i[replica_scale[arm]];
+        product_q_o[arm] = multiple_q[replica_scale[arm]];
+      end
     end
   end
 

@@ -142,6 +142,7 @@ module svr_corr_tb #(
   int unsigned commits_seen = 0;
   int unsigned full_blank_dumps = 0;  // blanked count at its limit
   int unsigned sticky_dumps = 0;  // saturated, with the prompt back off the rail
+  int unsigned races_checked = 0;
 
   function automatic void fail(string text);
     errors++;
@@ -368,9 +369,10 @@ module svr_corr_tb #(
       end else if (expected.valid) begin
         if (seen.slot !== SlotW'(slot) || seen.sample !== SampleW'(sample) ||
             seen.epoch !== expected.epoch || seen.dump !== expected.dump ||
-            seen.committed !== expected.committed || seen.chip !== ChipW'(expected.chip)) begin
+            seen.committed !== expected.committed || seen.overrun !== expected.overrun ||
+            seen.saturated !== expected.saturated || seen.chip !== ChipW'(expected.chip)) begin
           fail($sformatf(
-               "channel %0d sample %0d event slot %0d sample %0d epoch %0b dump %0b committed %0b chip %0d, model epoch %0b dump %0b committed %0b chip %0d",
+               "channel %0d sample %0d event slot %0d sample %0d epoch %0b dump %0b committed %0b overrun %0b saturated %0b chip %0d, model epoch %0b dump %0b committed %0b overrun %0b saturated %0b chip %0d",
                channel,
                sample,
                seen.slot,
@@ -378,10 +380,14 @@ module svr_corr_tb #(
                seen.epoch,
                seen.dump,
                seen.committed,
+               seen.overrun,
+               seen.saturated,
                seen.chip,
                expected.epoch,
                expected.dump,
                expected.committed,
+               expected.overrun,
+               expected.saturated,
                expected.chip
                ));
         end
@@ -421,6 +427,17 @@ module svr_corr_tb #(
           model[channel].update(item.upd.gen, item.upd.carr_inc, item.upd.code_inc);
       rsp_expected[(slot_cycle+3)%4].rsp.sample = SampleW'(sample + 1);
       if (!rsp_expected[(slot_cycle+3)%4].rsp.written) stale_updates++;
+    end
+
+    // a snapshot shows the increments after the command and update of its sample
+    if (tic_samples.exists(sample)) begin
+      for (int unsigned engine = 0; engine < Engines; engine++) begin
+        int unsigned channel = SlotsPerSample * engine + slot;
+        if (snap_model[channel].running) begin
+          snap_model[channel].carr_inc = model[channel].carr_inc;
+          snap_model[channel].code_inc = model[channel].code_inc;
+        end
+      end
     end
 
     pulse_overrun[(slot_cycle+3)%4] = any_drop;
@@ -499,17 +516,21 @@ module svr_corr_tb #(
       snaps_checked++;
       if (snap_rd_data_o !== snap_expected[index]) begin
         fail($sformatf(
-             "snapshot chip %0d frac %h phase %h cycles %h gen %0d run %0b, model %0d %h %h %h %0d %0b",
+             "snapshot chip %0d frac %h phase %h cycles %h incs %h %h gen %0d run %0b, model %0d %h %h %h %h %h %0d %0b",
              snap_rd_data_o.chip,
              snap_rd_data_o.frac,
              snap_rd_data_o.carr_phase,
              snap_rd_data_o.carr_cycles,
+             snap_rd_data_o.carr_inc,
+             snap_rd_data_o.code_inc,
              snap_rd_data_o.gen,
              snap_rd_data_o.running,
              snap_expected[index].chip,
              snap_expected[index].frac,
              snap_expected[index].carr_phase,
              snap_expected[index].carr_cycles,
+             snap_expected[index].carr_inc,
+             snap_expected[index].code_inc,
              snap_expected[index].gen,
              snap_expected[index].running
              ));
@@ -917,18 +938,22 @@ module svr_corr_tb #(
     for (int unsigned channel = 1; channel < Channels; channel += 2) withhold[channel] = 1'b1;
     if (Channels == 3) withhold[2] = 1'b1;
     drain(1500);
-    // a read one clock after the slot clock of an epoch still frees the register for
-    // that epoch, and a read two clocks after it does not
-    for (int offset = 1; offset <= 2; offset++) begin
+    // A read of a full holding register at every offset from the slot clock of an
+    // epoch sample, from two clocks before it to six after. Reads up to one clock
+    // after the slot clock free the register for that epoch's dump, later ones do not.
+    for (int offset = -2; offset <= 6; offset++) begin
+      int unsigned channel = offset % 2 == 0 ? 1 : Channels - 1;
       longint epoch;
-      while (!model[1].hold_full) drain(1);
-      epoch = next_epoch(1);
-      while (epoch < now_sample + 3) begin
+      withhold[channel] = 1'b1;
+      while (!model[channel].hold_full) drain(1);
+      epoch = next_epoch(channel);
+      while (epoch < now_sample + 4) begin
         drain(1);
-        epoch = next_epoch(1);
+        epoch = next_epoch(channel);
       end
-      timed_read[1] = SlotsPerSample * epoch + 1 + offset;
-      wait_sample(epoch + 2);
+      timed_read[channel] = SlotsPerSample * epoch + channel % SlotsPerSample + offset;
+      wait_sample(epoch + 3);
+      races_checked++;
     end
     for (int unsigned channel = 0; channel < Channels; channel++) begin
       if (withhold[channel] && model[channel].hold_full) dump_reads.push_back(channel);
@@ -974,6 +999,13 @@ module svr_corr_tb #(
     drain(200);
     absent_from[channel] = now_sample + 10;
     absent_to[channel]   = now_sample + 29;
+    drain(600);
+    // the same slot of every engine without its window at once, so the count
+    // takes several misses in one clock
+    for (int unsigned engine = 0; engine < Engines; engine++) begin
+      absent_from[SlotsPerSample*engine+1] = now_sample + 10 + engine % 2;
+      absent_to[SlotsPerSample*engine+1]   = now_sample + 15;
+    end
     drain(600);
   endtask
 
@@ -1062,7 +1094,9 @@ module svr_corr_tb #(
       fail($sformatf("window miss count %0d, model %0d", window_misses_o, misses_expected));
     end
     if (dumps_checked == 0 || events_checked == 0) fail("nothing was checked");
-    if (test_name == "overrun" && drops_expected == 0) fail("no overrun was produced");
+    if (test_name == "overrun" && (drops_expected == 0 || races_checked != 9)) begin
+      fail($sformatf("overrun: %0d drops, %0d read offsets", drops_expected, races_checked));
+    end
     if (test_name == "limits" && (saturations_seen == 0 || full_blank_dumps == 0 || sticky_dumps == 0)) begin
       fail($sformatf(
            "limits not reached: %0d saturations, %0d fully blanked, %0d sticky",
