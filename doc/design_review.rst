@@ -132,3 +132,173 @@ test it needs and says so.
        code phase and retries.
      - context unit test, late start refused; search unit test, late
        handoff retried
+
+Review of the restructured units
+--------------------------------
+
+The units restructured for the clock and for the earlier faults (``svr_loop``,
+``svr_lock``, ``svr_ctx``, ``svr_host``, ``svr_code``, ``svr_acq`` and
+``svr_fft``) were put through the same kind of review. We worked cases
+through the specification and the design notes only. The RTL and the
+testbenches were not read. Clocks below count from ``t``, the clock in
+which the engine event of the dump appears, as the loop specification
+does.
+
+We recomputed the budgets from the stated schedule as follows.
+
+* Lone dump into an empty queue: issue in ``t + 3`` to ``t + 7``, update
+  offered 54 clocks later and taken in the channel's next slot clock, so it
+  is taken by ``t + 61``. The stated ``t + 63`` holds. It does not hold
+  when a reseed waits (first row below).
+* 48 dumps in one sample: the last is issued in ``t + 379`` and taken in
+  ``t + 435``, or ``t + 438`` when an entry was issued in ``t - 1``. This
+  holds.
+* 48 dumps with 8 reseeds waiting: taken by ``t + 504``, which is 502 clocks
+  after that dump's own event. This is within 512 clocks, but above the
+  stated 499 (second row).
+* Secondary-code searches: 48 searches of 128 chips take
+  ``48 x (2 x 128 + 7 + 17) = 13,440`` clocks, inside the stated 13,500.
+* Code SRAM and Gold generators: 0.375 word per clock of 1, and 0.75 chip per
+  clock of 2. For a Gold start at the minimum lead, word 0 is written about
+  114 clocks after the request (14 to apply, up to 22 held behind a code
+  memory write, 6 to load, one 48-clock job, 24 for the word), against about
+  190 clocks to a first epoch one sample after the start sample. Word 1 is
+  first needed about 80 samples after that epoch, which is after the stated
+  64. This holds.
+* Search: ``2 x (32,768 + 32,821) + 86 x 32,768 + 2 x 32,821 = 3,014,868``
+  clocks (30.70 ms) from the end of the capture, with every held mode change
+  of ``svr_fft`` counted as one drain. That leaves 2.3 ms of the 33 ms for
+  the record's AXI write, which no run measures yet.
+* Loop record buffer: the dump stream waits at most one four-beat record per
+  dump record, so a 48-dump burst holds at most about 23 of the 32 slots and
+  no record is dropped.
+
+The record accounting held in the cases we worked through: a loop buffer
+drop, a TIC cut short, an AXI error with drops on the disabled ring, and a
+reset, which by specification drops unpublished records and clears
+``LOST``. The rows below are the faults we could show.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A lone dump meets a reseed of another channel. Channel 9 dumped two
+       samples earlier and is issued in ``t - 4``. A start of channel 21
+       completes its reseed handshake in ``t - 2``. Channel 0 dumps alone,
+       announced in ``t``. The reseed is issued in ``t + 4`` and the dump in
+       ``t + 12``. The update is offered in ``t + 66`` and taken in channel
+       0's slot clock ``t + 67``, over the 64-clock requirement. The
+       specification states the bound only for a dump into an empty queue.
+     - medium
+     - Proposed: issue waiting dumps ahead of reseeds of other channels (a
+       reseed still waits for the dumps of its own channel that entered
+       before it), and cut the issue-to-update latency from 54 to at most
+       50 clocks. A dump that arrives just after a reseed's issue is then
+       issued by ``t + 10`` and taken by ``t + 62``.
+     - not yet written: loop unit case, a lone dump two clocks after a
+       reseed of another channel entered the queue, under the 64-clock
+       assertion
+   * - 48 dumps in one sample with 8 reseeds waiting. One reseed is issued
+       in ``t``, so a ninth is taken in ``t + 1``, ahead of the slot-2 dumps
+       of ``t + 2``. The last dump has 55 entries ahead, the first issued
+       in ``t + 8``, so it is issued in ``t + 448`` and taken in ``t + 504``.
+       The stated bound is ``3 + 55 x 8 + 56 = 499``.
+     - low
+     - Proposed: state the bound as ``8 + 55 x 8 + 56 = 504`` clocks. No
+       design change is needed, because 504 clocks are within 512.
+     - not yet written: loop unit case, 48 dumps in one sample with 8
+       reseeds waiting and one issued in the clock of the first event
+   * - The live verdict of a commit epoch's dump depends on when the reseed
+       from ``svr_ctx`` enters the loop queue, which the specification does
+       not give. Channel 10 reaches a commit epoch announced in ``t``.
+       ``svr_ctx`` takes the event in ``t + 1``, and the reseed reaches the
+       queue a few clocks later. With an idle queue the dump is issued in
+       ``t + 3`` and is live. ``svr_lock`` then updates the channel and can
+       send a jump slew, which ``svr_ctx`` drops as stale. The record shows
+       word 0 [29], the dump in the count and its lock bits. With an entry
+       issued in ``t - 1`` the dump is issued in ``t + 7`` behind the waiting
+       reseed. It is then stale, with quiet lock bits and no slew. A model
+       written from the specification cannot tell which. The same holds for
+       a dump of the previous use announced just before a start is applied.
+     - medium
+     - Proposed: give in the ``svr_ctx`` specification the clock in which
+       the reseed of a commit epoch (from its engine event) and of a start
+       (from its application) completes its handshake while
+       ``reseed_ready_o`` is high. The alternative is to fix the verdict of
+       the dump that closes a generation, through a flag that the engine
+       sets on a commit epoch's dump.
+     - not yet written: top-level commit epoch with the loop queue idle and
+       with an entry issued one clock before the event, records and
+       ``SLEW_DROPS`` checked against the model
+   * - A write to a secondary code that ``svr_lock`` reads is accepted. Lock
+       set 1 names secondary slot 63, which holds the E1-C code and is no
+       channel's code slot. Channels 0 to 11 track E1 under set 1 and are
+       synchronized with ``L = 25``, taken at their reseeds. Software reuses
+       slot 63 for the L5 pilot and writes ``PILOT_SEC = 20`` and 20 new
+       chips. The in-use check compares only channel code slots, commands
+       and the replica stream, so the writes answer OKAY. From the next live
+       dump ``sec_chip`` comes from the new chips, with indexes up to 24,
+       and a search in progress loads a mix of both codes. This breaks the
+       rule that a write which changes a code while it is read is refused.
+     - medium
+     - Proposed: ``svr_lock`` exports a mask of the secondary slots held by
+       its active channels in secondary mode. The slot write check of
+       ``svr_code`` then also refuses those slots' secondary words and
+       ``PILOT_SEC`` and ``DATA_SEC``. If that is not built, the
+       specification gives the rule to software and drops the general
+       claim.
+     - not yet written: code and lock case, a write to a lock set's
+       secondary slot while a channel of the set is synchronized, expecting
+       SLVERR
+   * - A second start while the first waits. Channel 3 has start A waiting
+       for sample ``S``, with a 4,092-chip code and ``START_CHIP`` 1,022.
+       Start B, with a 1,023-chip code and a later sample, is accepted.
+       ``svr_code`` takes B first and replaces its pending code, and the
+       engine takes B one or more clocks later. When the slot clock of ``S``
+       falls between the two, the engine loads A with ``length_next`` of the
+       window, which is B's 1,023 chips. A's dry-run epoch then comes at
+       ``S + 1`` on the wrong code, and ``svr_code`` takes it as the first
+       epoch of B's pending code. The specification says that A loads the
+       channel in this case. If A's start chip is at or above B's length,
+       the engine is loaded against its rule that the start chip is below
+       the code length. A due commit epoch in the same window does the same.
+       We did not work out what ``svr_code`` then does at B's own first
+       epoch.
+     - low
+     - Proposed: refuse a start while an earlier start of the channel waits
+       with a start sample fewer than 64 samples (``StartLead``) after the
+       new request, so that the engine always takes the later start first.
+       For a start onto a channel with an armed commit, ``svr_code``
+       replaces its pending code only when the engine takes the command.
+     - not yet written: top-level case, the later start taken by
+       ``svr_code`` in the clock before the earlier start sample's slot
+       clock, and the same with a due commit
+   * - A sync or a start in the TIC sample splits channels by strobe group.
+       The TIC copies of the epoch counts are taken 0 to 3 clocks into the
+       TIC sample, by group. The TIC sample starts in clock ``X``, and a
+       sync for channel 47 is taken in ``X + 1``, which sets its primary
+       count from 13 to 5. A channel copied in ``X`` records 13, and one
+       copied in ``X + 2`` or ``X + 3`` records 5. The specification says
+       only that a sync does not change the copy, and gives no groups. A
+       start applied in those clocks, which leaves the counts at zero,
+       splits the same way.
+     - low
+     - Proposed: hold a sync or a start application that falls in clocks
+       ``X`` to ``X + 3`` until ``X + 4``, so that every copy is taken
+       before it, and state that rule in the specification.
+     - not yet written: context unit case, a sync and a start in each clock
+       of a TIC sample for a channel of each strobe group
+
+We did not get to these:
+
+* a request in an engine's code request register that is granted after
+  its channel's start or commit (the design note lists the epoch tag on
+  requests as not made);
+* a TIC that arrives in the clock in which a measurement record's first
+  beat is taken;
+* the widths of the handoff arithmetic and the Doppler interpolation;
+* the front-end changes.
