@@ -255,14 +255,15 @@ reset, which by specification drops unpublished records and clears
        secondary slot while a channel of the set is synchronized, expecting
        SLVERR
    * - A second start while the first waits. Channel 3 has start A waiting
-       for sample ``S``, with a 4,092-chip code and ``START_CHIP`` 1,022.
-       Start B, with a 1,023-chip code and a later sample, is accepted.
+       for sample ``S``, with a 4,092-chip code, ``START_CHIP`` 1,022 and a
+       ``START_FRAC`` close to one chip. Start B, with a 1,023-chip code and
+       a later sample, is accepted.
        ``svr_code`` takes B first and replaces its pending code, and the
        engine takes B one or more clocks later. When the slot clock of ``S``
        falls between the two, the engine loads A with ``length_next`` of the
        window, which is B's 1,023 chips. A's dry-run epoch then comes at
-       ``S + 1`` on the wrong code, and ``svr_code`` takes it as the first
-       epoch of B's pending code. The specification says that A loads the
+       ``S + 1`` on the wrong code, and ``svr_code`` can only read it as the
+       first epoch of B's pending code. The specification says that A loads the
        channel in this case. If A's start chip is at or above B's length,
        the engine is loaded against its rule that the start chip is below
        the code length. A due commit epoch in the same window does the same.
