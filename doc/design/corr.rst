@@ -261,11 +261,38 @@ from the port, and register the product a clock earlier, so the clip of
 the last sample is known in stage 1 and the whole event is registered.
 That is a third restructure and was not attempted.
 
-The 16-engine ``make -C syn synth UNITS=corr`` of the second restructure
-had not finished when this was written, so no 16-engine figure after the
-restructure is given here. In 16 engines the shared ``cmd_q`` drives 16
-engines instead of four, so its 0.354 ns path is the reg2reg path most
-likely to change.
+``make -C syn synth UNITS=corr`` ran on the first version of the second
+restructure only, because one 16-engine synthesis takes over an hour here:
+
+=============================  =========  =========  =========  =========  =======
+build (16 engines)             wns        reg2reg    repaired   reg2reg    cells
+                                                                repaired
+=============================  =========  =========  =========  =========  =======
+write-back in stage 1          -9.221     -7.765     -3.229     -1.773     784,466
+=============================  =========  =========  =========  =========  =======
+
+It has 33,097 failing endpoints plain and 3,539 after the repair. The worst
+repaired endpoints, by group:
+
+=========  ==========================================================
+repaired   endpoint and what the path crosses
+=========  ==========================================================
+-3.229     ``saturated`` bit of ``event_o``, the zero gate of idle
+           samples (fanout 241), the 26-bit add and the clip OR
+-1.773     ``saturation_o``, the same clips ORed over 16 engines
+-1.742     ``step_q``, the stage 0 slew clamp (84 cells, fanout 13)
+-1.607     ``slewed_s2_q``, ``cmd_q`` into 16 engines and the 45-bit
+           slew sum
+-1.507     ``chan_s2_q``, the stage 1 write-back behind the commit
+-1.341     ``phase_chip_q``, the stage 0 arm phases
+=========  ==========================================================
+
+The same engine paths are 0.5 to 3 ns worse in the 16-engine netlist
+than in the 4-engine one of the same RTL, with more cells on the same
+path (the slew clamp has 69 cells and 0.15 ns of plain slack at 4
+engines, and 84 cells and -1.74 ns after the repair at 16). The 4-engine
+figures of the final version above are therefore optimistic by up to that
+amount. The final version had no 16-engine run.
 
 Ports
 ~~~~~
