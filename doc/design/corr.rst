@@ -162,8 +162,11 @@ We therefore removed the wide selects and decodes rather than the depth:
 * The miss count adds in the clock after the pulse.
 
 The first restructure (state ring, one-hot read flags per engine, no
-write-back change) was timed on a 4-engine wrapper of the same flow
-(``svr_corr`` with ``Engines = 4``, 197,061 cells):
+write-back change) was timed on a 4-engine build (197,061 cells). The
+1- and 4-engine figures come from ``syn/synth.tcl`` and ``syn/sta.tcl``,
+the scripts behind ``make synth``, run by hand on a wrapper that sets
+``Engines``. No make target builds that wrapper, and it is not part of the
+repository.
 
 =============================  =========  =========  =========
 build                          wns        repaired   failing
