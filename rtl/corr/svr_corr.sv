@@ -99,13 +99,13 @@ module svr_corr
   // COMMAND AND UPDATE ROUTING
   // A command or update is taken only in a clock of its channel's slot and
   // reaches the engine one clock later, when that channel is in stage 1.
-  logic                   cmd_accept;
-  logic                   upd_accept;
-  logic     [Engines-1:0] cmd_engine_q;  // valid and decoded
-  chcmd_t                 cmd_q;
-  logic     [Engines-1:0] upd_engine_q;
-  logic                   upd_valid_q [2];
-  upd_req_t               upd_q;
+  logic                    cmd_accept;
+  logic                    upd_accept;
+  logic     [ Engines-1:0] cmd_engine_q;  // valid and decoded
+  chcmd_t                  cmd_q;
+  logic     [ Engines-1:0] upd_engine_q;
+  logic                    upd_valid_q                        [2];
+  upd_req_t                upd_q;
   logic     [ChannelW-1:0] upd_channel_q;
 
   assign cmd_ready_o = alive_q && channel_slot(cmd_i.channel) == time_i.slot;
@@ -138,13 +138,13 @@ module svr_corr
   // so its engine and slot are decoded from the port. The data is selected
   // one clock later by a registered one-hot flag per engine and slot, so no
   // flop drives the data select of more than one holding register.
-  logic [Engines-1:0]            dump_rd_engine;
-  logic [  Slots-1:0]            dump_rd_free;
-  logic [  Slots-1:0]            dump_rd_select_q[Engines];
-  logic [  Slots-1:0]            snap_rd_select_q[Engines];
+  logic [Engines-1:0] dump_rd_engine;
+  logic [  Slots-1:0] dump_rd_free;
+  logic [  Slots-1:0] dump_rd_select_q[Engines];
+  logic [  Slots-1:0] snap_rd_select_q[Engines];
 
-  logic [Engines-1:0]            snap_rd_engine;
-  logic [  Slots-1:0]            snap_rd_slot;
+  logic [Engines-1:0] snap_rd_engine;
+  logic [  Slots-1:0] snap_rd_slot;
 
   always_comb begin
     dump_rd_engine = channel_engine(dump_rd_channel_i);

@@ -27,9 +27,9 @@ module svr_corr_accum
     input logic [ CodeFracW-1:0] code_inc_i,
 
     // HOLDING READ
-    input  logic [Slots-1:0] free_i,         // a read of the slot's channel in this clock
-    input  logic [Slots-1:0] read_select_i,  // one-hot, a clock after the read
-    output dump_t            read_data_o,
+    input  logic  [Slots-1:0] free_i,         // a read of the slot's channel in this clock
+    input  logic  [Slots-1:0] read_select_i,  // one-hot, a clock after the read
+    output dump_t             read_data_o,
 
     output logic saturated_o,  // stage 2, the dump written in this clock saturated
     output logic overrun_o,
@@ -66,7 +66,7 @@ module svr_corr_accum
   logic                                    blank_q;
   logic                                    close_q;
   logic                                    write_q;
-  logic        [   Slots-1:0]              write_slot_q;
+  logic        [  Slots-1:0]               write_slot_q;
   logic                                    drop_q;
 
   // Products of a sample that adds nothing are registered as zero, so the
@@ -87,13 +87,13 @@ module svr_corr_accum
       close_q <= 1'b0;
       write_q <= 1'b0;
       write_slot_q <= '0;
-      drop_q  <= 1'b0;
+      drop_q <= 1'b0;
     end else begin
       blank_q <= blank_i;
       close_q <= close_i;
       write_q <= dump_o;
       write_slot_q <= dump_o ? Slots'(1) << slot_s1_i : '0;
-      drop_q  <= drop_o;
+      drop_q <= drop_o;
     end
   end
 
@@ -106,14 +106,14 @@ module svr_corr_accum
   localparam int unsigned LowW = 12;
   localparam int unsigned HighW = AccW - LowW;
 
-  integ_t                 integ_s0_q;
-  integ_t                 integ_s1_q;
-  integ_t                 integ_s2_q;
-  integ_t                 integ_sum;
-  integ_t                 integ_next;
-  logic   [  NumAccs-1:0] at_top_q;  // upper bits at the positive rail
-  logic   [  NumAccs-1:0] at_bottom_q;
-  logic   [  NumAccs-1:0] acc_clipped;
+  integ_t               integ_s0_q;
+  integ_t               integ_s1_q;
+  integ_t               integ_s2_q;
+  integ_t               integ_sum;
+  integ_t               integ_next;
+  logic   [NumAccs-1:0] at_top_q;  // upper bits at the positive rail
+  logic   [NumAccs-1:0] at_bottom_q;
+  logic   [NumAccs-1:0] acc_clipped;
 
   always_ff @(posedge clk) begin
     for (int unsigned acc = 0; acc < NumAccs; acc++) begin
@@ -148,7 +148,7 @@ module svr_corr_accum
       integ_sum.blanked = integ_s2_q.blanked + 1'b1;
     end
     integ_sum.saturated = integ_s2_q.saturated || |acc_clipped;
-    integ_sum.overrun   = integ_s2_q.overrun;
+    integ_sum.overrun = integ_s2_q.overrun;
 
     integ_next = integ_sum;
     if (close_q || clear_i) begin
@@ -232,8 +232,9 @@ module svr_corr_accum
   else $error("two holding registers freed in one clock");
 
   a_slot_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    slot_s1_i < SlotW'(Slots) && $onehot0(read_select_i))
+  assert property (@(posedge clk) disable iff (!rst_n) slot_s1_i < SlotW'(Slots) && $onehot0(
+      read_select_i
+  ))
   else $error("slot index out of range");
   /* verilator lint_on SYNCASYNCNET */
 `endif

@@ -36,7 +36,7 @@ module svr_corr_engine
     input  logic     upd_valid_i,
     input  upd_req_t upd_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic     upd_written_o,  // stage 2
+    output logic     upd_written_o, // stage 2
 
     output eng_event_t event_o,
 
@@ -548,27 +548,27 @@ module svr_corr_engine
   svr_corr_accum #(
       .dump_t(dump_t)
   ) u_accum (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .slot_s1_i   (time_s1_i.slot),
-      .product_i_i (product_i),
-      .product_q_i (product_q),
-      .add_i       (track_s1 && !wiped_blank),
-      .blank_i     (track_s1 && wiped_blank),
-      .close_i     (close_s1),
-      .dump_o      (dump_s1),
-      .drop_o      (drop_s1),
-      .clear_i     (clear_s2),
-      .gen_i       (chan_s2_q.gen),
-      .sample_i    (time_s2_i.sample),
-      .carr_inc_i  (chan_s2_q.carr_inc),
-      .code_inc_i  (chan_s2_q.code_inc),
-      .free_i      (dump_free_i),
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .slot_s1_i    (time_s1_i.slot),
+      .product_i_i  (product_i),
+      .product_q_i  (product_q),
+      .add_i        (track_s1 && !wiped_blank),
+      .blank_i      (track_s1 && wiped_blank),
+      .close_i      (close_s1),
+      .dump_o       (dump_s1),
+      .drop_o       (drop_s1),
+      .clear_i      (clear_s2),
+      .gen_i        (chan_s2_q.gen),
+      .sample_i     (time_s2_i.sample),
+      .carr_inc_i   (chan_s2_q.carr_inc),
+      .code_inc_i   (chan_s2_q.code_inc),
+      .free_i       (dump_free_i),
       .read_select_i(dump_read_select_i),
-      .read_data_o (dump_read_data_o),
-      .saturated_o (dump_saturated),
-      .overrun_o   (overrun_o),
-      .saturation_o(saturation_o)
+      .read_data_o  (dump_read_data_o),
+      .saturated_o  (dump_saturated),
+      .overrun_o    (overrun_o),
+      .saturation_o (saturation_o)
   );
 
   // SNAPSHOTS

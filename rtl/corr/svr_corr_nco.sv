@@ -19,15 +19,15 @@ module svr_corr_nco
     input logic        [CarrCycleW-1:0] carr_cycles_i,
 
     // STAGE 1
-    output logic                         crossed_o,        // prompt crossed a chip boundary
-    output logic        [           1:0] chips_crossed_o,
-    output logic                         epoch_o,
-    output logic        [     ChipW-1:0] chip_o,
-    output logic        [ CodeFracW-1:0] frac_o,
-    output logic signed [     SlewW-1:0] remainder_o,
-    output logic signed [     SlewW-1:0] merged_o,         // remainder plus the pending slew, saturated
-    output logic        [CarrPhaseW-1:0] carr_phase_o,
-    output logic        [CarrCycleW-1:0] carr_cycles_o
+    output logic crossed_o,  // prompt crossed a chip boundary
+    output logic [1:0] chips_crossed_o,
+    output logic epoch_o,
+    output logic [ChipW-1:0] chip_o,
+    output logic [CodeFracW-1:0] frac_o,
+    output logic signed [SlewW-1:0] remainder_o,
+    output logic signed [SlewW-1:0] merged_o,  // remainder plus the pending slew, saturated
+    output logic [CarrPhaseW-1:0] carr_phase_o,
+    output logic [CarrCycleW-1:0] carr_cycles_o
 );
 
   localparam int unsigned StepW = CodeFracW + 2;  // signed, -(2^32 - 1) to +2^28
