@@ -1,33 +1,50 @@
+#include <algorithm>
 #include <cstdint>
 #include <memory>
 
 #include "svr_model.h"
+#include "svr_search_model.h"
 
 namespace {
 std::unique_ptr<svr::Model> model;
+std::unique_ptr<svr::SearchModel> search;
+int64_t search_origin = 0;
 }  // namespace
 
 extern "C" {
 
 void svr_model_init(int engines, int bands) {
   model = std::make_unique<svr::Model>(engines, bands);
+  search = std::make_unique<svr::SearchModel>(3 * engines, bands, 13);
 }
 
-void svr_model_reset() { model->reset(); }
+void svr_model_reset() {
+  model->reset();
+  search->reset();
+}
 
-void svr_model_origin(long long cycle) { model->set_origin(cycle); }
+void svr_model_origin(long long cycle) {
+  model->set_origin(cycle);
+  search->set_origin(cycle);
+  search_origin = cycle;
+}
 
-void svr_model_port(int band, int strobes, int xi, int xq) { model->port(band, strobes, xi, xq); }
+void svr_model_port(int band, int strobes, int xi, int xq) {
+  model->port(band, strobes, xi, xq);
+  search->port(band, strobes, xi, xq);
+}
 
 void svr_model_step(int agc0, int agc1) {
   const int seen[svr::kMaxBands] = {agc0, agc1};
   model->step(seen);
+  search->step();
 }
 
 long long svr_model_now() { return model->now(); }
 
 void svr_model_write(int addr, int data, int strb, int resp, long long lo, long long hi) {
   model->write(uint32_t(addr), uint32_t(data), uint32_t(strb), resp, lo, hi);
+  search->write(uint32_t(addr), uint32_t(data), uint32_t(strb), resp, lo, hi);
 }
 
 int svr_model_check(int ring, int index, const int* words) {
@@ -48,7 +65,7 @@ int svr_model_next(int* ring, int* words, long long* sample, int* channel, doubl
   return 1;
 }
 
-int svr_model_errors() { return model->errors; }
+int svr_model_errors() { return model->errors + search->errors; }
 
 int svr_model_final(int ring, int published, int lost, long long cutoff) {
   return model->final_check(ring, uint32_t(published), uint32_t(lost), cutoff);
@@ -65,4 +82,51 @@ int svr_model_counter(int band, int which) { return int(model->dfe_counter(band,
 int svr_model_checked() { return model->records_checked; }
 
 int svr_model_dumps() { return model->dumps_made; }
+
+// SEARCH
+void svr_search_init(int fft_log2_max) { search->set_fft_log2_max(fft_log2_max); }
+
+// Checks a search record read in the given clock. An accepted handoff is passed to the
+// tracking model as the stage writes and start it stands for, taken in the clock of the
+// handoff or, if the model has already run past it, in the next sample it runs.
+int svr_search_check(const int* words, long long read_cycle, int* started) {
+  uint32_t copy[16];
+  for (int i = 0; i < 16; i++) copy[i] = uint32_t(words[i]);
+  const int64_t read_at = (read_cycle - search_origin) / 3;
+  svr::SearchJob job;
+  svr::SearchResult result;
+  bool accepted = false;
+  const int channel = search->front_channel();
+  const int gen_after = channel >= 0 ? model->generation(channel) + 1 : 0;
+  const int differences = search->check(copy, read_at, gen_after, accepted, job, result);
+  *started = accepted ? 1 : 0;
+  if (accepted) {
+    const uint32_t handoff = job.regs.handoff;
+    const int64_t begun = result.ts - int64_t(job.regs.margin & 0xFFFF);
+    const int64_t lo = begun, hi = std::max<int64_t>(begun + 2, model->now());
+    const long long lo_cycle = search_origin + 3 * lo, hi_cycle = search_origin + 3 * hi;
+    const uint32_t base = 0x08000 + 0x100 * (handoff & 0x3F);
+    const uint32_t loop = ((handoff >> 12) & 1) | (((handoff >> 16) & 3) << 4) | (((handoff >> 20) & 3) << 8);
+    const uint32_t writes[10][2] = {{0x00, job.regs.code & 0x333F},
+                                    {0x04, result.carr_inc},
+                                    {0x08, result.code_inc},
+                                    {0x0C, job.regs.arms},
+                                    {0x10, loop},
+                                    {0x18, uint32_t(result.ts)},
+                                    {0x1C, uint32_t(result.ts >> 32) & 0xFFFF},
+                                    {0x20, uint32_t(result.start_chip)},
+                                    {0x24, result.start_frac},
+                                    {0x28, 1}};
+    for (const auto& write : writes) model->write(base + write[0], write[1], 0xF, 0, lo_cycle, hi_cycle);
+  }
+  return differences;
+}
+
+int svr_search_refusals() { return int(search->refusals()); }
+
+int svr_search_reason() { return int(search->reason()); }
+
+int svr_search_accepted() { return search->accepted(); }
+
+int svr_search_dump(const char* path) { return search->dump(path) ? 1 : 0; }
 }
