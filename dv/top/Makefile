@@ -24,7 +24,7 @@ RUNS := \
   small:regs:1 small:regs_timebase_gap:1 \
   two:track_bpsk1:22 two:track_all:23 two:slip:25 two:start_live:24 two:engines_fast:26 two:regs:21 \
   small:search_l1:41 small:search_bin_offsets:44 small:search_refusals:42 small:search_ncoh2:43 \
-  two:dual_band:45 wide:search_time_e1:46
+  small:search_handoff_live:47 two:dual_band:45 wide:search_time_e1:46 wide:search_periods:48
 
 # Known failures, each with its reason. They are run and reported but do not fail the target.
 #   small:dump_epoch_counts  the dump record carries zero epoch counts (loop unit limitation)

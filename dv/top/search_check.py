@@ -93,8 +93,10 @@ def main(path, sig_mask=0x03FF, store_shift=6, inv_mask=0x7F80):
         record = d["record"]
         if int(np.argmax(d["peak_row"])) != tau or int(np.max(d["peak_row"])) != int(record[0]):
             failures.append("the record's peak is not the largest value of its row")
-        if abs(int(np.argmax(power)) - tau) > 1:
-            failures.append(f"NumPy puts the peak at lag {int(np.argmax(power))}, the record at {tau}")
+        # Noise rows hold near-equal maxima, so the record's lag is held to the largest value.
+        if np.max(power) - power[tau] > limit:
+            failures.append(f"NumPy's largest value {np.max(power):.1f} at lag {int(np.argmax(power))} is above "
+                            f"{power[tau]:.1f} at the record's lag {tau} by more than the bound")
 
     for text in failures:
         print("SEARCH CHECK FAILED:", text)

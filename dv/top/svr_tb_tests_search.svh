@@ -103,6 +103,8 @@ real search_worst_doppler = 0.0;  // Hz
 
 task automatic search_setup();
   svr_search_init(FftLog2Max);
+  ring_setup(0, 32'h1000_0000, 16);
+  svr_model_mask(0, 3, 32'hFFFF_0000);
   ring_setup(2, SearchRingBase, 12);
   search_response_clock.delete();
 endtask
@@ -214,7 +216,9 @@ task automatic search_satellite(search_cfg_t cfg, svr_rf_sat sat, output int wor
   if (cfg.handoff && words[0][22] && !started)
     fail($sformatf("search of slot %0d: handoff attempted but not accepted", cfg.slot));
   if (words[0][22]) check_handoff_truth(words, sat, cfg.band, cfg.coh_ms, 0.0, cfg.rate);
+  // Dumps of the channel's previous use leave the model before the truth changes hands.
   if (started) begin
+    check_ring(0);
     truth_sat[cfg.channel] = sat;
     truth_band[cfg.channel] = cfg.band;
   end
@@ -230,8 +234,6 @@ task automatic test_search_l1();
   int handed = 0;
   bring_up();
   search_setup();
-  ring_setup(0, 32'h1000_0000, 16);
-  svr_model_mask(0, 3, 32'hFFFF_0000);
   for (int k = 0; k < 3; k++) begin
     sat[k] = add_satellite(0, SVR_RF_L1CA, 300 + k, doppler[k], cn0[k], 97.3 + 311.0 * k);
     load_satellite_code(sat[k], k, 40 * k);
@@ -412,8 +414,6 @@ task automatic test_search_ncoh2();
   longint frames;
   bring_up();
   search_setup();
-  ring_setup(0, 32'h1000_0000, 16);
-  svr_model_mask(0, 3, 32'hFFFF_0000);
   sat = add_satellite(0, SVR_RF_L1CA, 500, -2470.0, 44.0, 812.6);
   load_satellite_code(sat, 5, 200);
   release_input();
@@ -436,6 +436,52 @@ task automatic test_search_ncoh2();
   end
 endtask
 
+// A handoff onto a channel that tracks another satellite
+task automatic test_search_handoff_live();
+  svr_rf_sat old_sat, new_sat;
+  search_cfg_t cfg;
+  int words[16];
+  bit started;
+  bring_up();
+  search_setup();
+  old_sat = add_satellite(0, SVR_RF_L1CA, 800, 1500.0, 48.0, 333.3);
+  new_sat = add_satellite(0, SVR_RF_L1CA, 801, -2750.0, 50.0, 901.7);
+  load_satellite_code(old_sat, 0, 0);
+  load_satellite_code(new_sat, 1, 40);
+  release_input();
+  wait_clocks(600);
+  start_on_satellite(0, old_sat, 0, period_now() + 400);
+  run_and_check(2 * 98208, 98208);
+  cfg = l1_search(1, 0);
+  search_satellite(cfg, new_sat, words, started);
+  if (!started) fail("the handoff onto the tracking channel was not made");
+  run_and_check(4 * 98208, 98208);
+  final_ring(0);
+  check_prompt_power(0);
+endtask
+
+// L1 C/A in 4 ms blocks, four code periods each, so the rows take every fourth bin and
+// the handoff spans several code periods
+task automatic test_search_periods();
+  svr_rf_sat sat;
+  search_cfg_t cfg;
+  int words[16];
+  bit started;
+  bring_up();
+  search_setup();
+  sat = add_satellite(0, SVR_RF_L1CA, 900, 1234.0, 45.0, 612.4);
+  load_satellite_code(sat, 3, 64);
+  release_input();
+  wait_clocks(600);
+  cfg = l1_search(3, 2);
+  cfg.coh_ms = 4;
+  search_satellite(cfg, sat, words, started);
+  if (!started) fail("the 4 ms L1 C/A search made no handoff");
+  run_and_check(4 * 98208, 98208);
+  final_ring(0);
+  check_prompt_power(2);
+endtask
+
 // SEARCH TIME
 // The E1 pilot over +-10 kHz in 250 Hz rows with a SinBOC replica, 4 ms coherent
 task automatic test_search_time_e1();
@@ -446,8 +492,6 @@ task automatic test_search_time_e1();
   bit chips[];
   bring_up();
   search_setup();
-  ring_setup(0, 32'h1000_0000, 16);
-  svr_model_mask(0, 3, 32'hFFFF_0000);
   sat = add_satellite(0, SVR_RF_E1, 600, 1830.0, 48.0, 2011.3);
   chips = sat.pilot_code;
   load_memory_code(7, 0, chips, 1'b1);
@@ -471,6 +515,8 @@ endtask
 `SVR_TEST(search_refusals)
 `SVR_TEST(search_ncoh2)
 `SVR_TEST(search_time_e1)
+`SVR_TEST(search_handoff_live)
+`SVR_TEST(search_periods)
 
 // SECOND BAND
 // Chips of a Gold pair by the rules of the code section, 1 meaning -1
@@ -583,6 +629,11 @@ task automatic test_dual_band();
     wait_clocks(4001);
   end
   run_and_check(4 * 98208, 98208);
+
+  // The counters are read once the pulses and their hold are over, so the model's count is
+  // that of the read whatever its lag.
+  band1.pulse_on = 1'b0;
+  wait_clocks(3000);
   wait_model();
   for (int b = 0; b < 2; b++) begin
     rd(20'h0_2014 + 20'(b * 'h100), data);
@@ -595,7 +646,6 @@ task automatic test_dual_band();
   if (svr_model_counter(1, 0) == 0) fail("the band 1 pulses blanked no sample");
   final_ring(0);
   for (int c = 0; c < 6; c++) if (truth_sat[c] != null) check_prompt_power(c);
-  rd(20'h0_2050, data);
   $display("gain codes: band 0 %0d, band 1 %0d", agc_gain[0], agc_gain[Bands-1]);
 endtask
 `SVR_TEST(dual_band)

@@ -444,6 +444,7 @@ void SearchModel::run(const SearchJob& job, int64_t t_cap, int64_t ts, SearchRes
     const uint64_t rho = rate >= 2 ? uint64_t(kRatio[rate]) + (uint64_t(1) << 32) : kRatio[rate];
     const uint64_t rho_clamped = std::max<uint64_t>(rho, uint64_t(1) << 30);
     const uint64_t step = uint64_t(((unsigned __int128)1 << 64) / rho_clamped);
+    r.step = step;
     const int64_t n0 = t_cap + 8;
     r.stored_i.assign(size_t(buffer), 0);
     r.stored_q.assign(size_t(buffer), 0);
@@ -672,7 +673,7 @@ int SearchModel::check(const uint32_t words[16], int64_t read_at, int gen_after_
          ") plus 12 and the record read at " + std::to_string(read_at));
   run(job, t_cap, ts, r);
   const bool abandoned = r.abandoned;
-  const int64_t capture_end = t_cap + 8 + (int64_t(r.count) * 1023) / 256;
+  const int64_t capture_end = t_cap + 8 + int64_t((uint64_t(r.count) * r.step) >> 32);
   const int64_t now = ts - int64_t(job.regs.margin & 0xFFFF);
   if (!abandoned && (now < capture_end || now > read_at))
     fail("handoff time Ts " + std::to_string(ts) + " minus the margin is not between the end of the capture " +

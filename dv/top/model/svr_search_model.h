@@ -55,6 +55,7 @@ struct SearchResult {
   uint32_t carr_inc = 0, code_inc = 0;
   int64_t t_cap = 0;
   int count = 0;
+  uint64_t step = 0;  // input samples per output, 2^-32
   std::vector<int8_t> stored_i, stored_q;  // capture buffer
   std::vector<uint32_t> row;               // statistics row, by lag
   std::vector<uint32_t> peak_row;          // sweep row of the peak, by lag
