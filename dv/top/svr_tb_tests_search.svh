@@ -645,7 +645,7 @@ task automatic test_dual_band();
   end
   if (svr_model_counter(1, 0) == 0) fail("the band 1 pulses blanked no sample");
   final_ring(0);
-  for (int c = 0; c < 6; c++) if (truth_sat[c] != null) check_prompt_power(c);
+  for (int c = 0; c < 6; c++) check_prompt_power(c);
   $display("gain codes: band 0 %0d, band 1 %0d", agc_gain[0], agc_gain[Bands-1]);
 endtask
 `SVR_TEST(dual_band)
