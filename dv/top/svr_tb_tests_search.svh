@@ -630,9 +630,10 @@ task automatic test_dual_band();
   end
   run_and_check(4 * 98208, 98208);
 
-  // The counters are read once the pulses and their hold are over, so the model's count is
-  // that of the read whatever its lag.
+  // Noise alone crosses the band 1 threshold, so blanking is switched off before the counters
+  // are read. The model's count is then that of the read whatever its lag.
   band1.pulse_on = 1'b0;
+  wr(20'h0_2108, 0);
   wait_clocks(3000);
   wait_model();
   for (int b = 0; b < 2; b++) begin
