@@ -1,10 +1,4 @@
 #!/usr/bin/env python3
-"""Checks one search of the reference model against NumPy's FFT.
-
-The model dump holds the capture buffer, the replica rail, the stored replica and
-block spectra and the sweep row of the peak. Each is recomputed in floating point
-and compared within the error bound of the search transform section.
-"""
 import sys
 
 import numpy as np

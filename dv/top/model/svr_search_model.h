@@ -127,7 +127,7 @@ class SearchModel {
   BusSample bus(int band, int64_t n) const;
 };
 
-// Search arithmetic of the specification, shared with the self checks
+// SEARCH ARITHMETIC
 struct Rail {
   int32_t re = 0, im = 0;
 };
