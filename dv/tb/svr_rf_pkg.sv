@@ -498,6 +498,10 @@ package svr_rf_pkg;
     real             cw_hz;
     real             cw_jn_db;              // tone power over complex noise power
     real             cw_phase0;             // cycles
+    real             cw_rate;               // Hz/s
+    bit              cw2_on;                // second tone, fixed frequency
+    real             cw2_hz;
+    real             cw2_jn_db;
 
     bit              pulse_on;
     longint          pulse_start;           // samples
@@ -582,7 +586,14 @@ package svr_rf_pkg;
       // Interferers
       if (cw_on) begin
         real amplitude = noise_sigma * $sqrt(2.0 * 10.0 ** (cw_jn_db / 10.0));
-        rotor(wrap_cycles(cw_phase0 + cw_hz * real'(n) / SampleRate), first, second);
+        real t = real'(n) / SampleRate;
+        rotor(wrap_cycles(cw_phase0 + cw_hz * t + cw_rate * t * t / 2.0), first, second);
+        sum_i += amplitude * first;
+        sum_q += amplitude * second;
+      end
+      if (cw2_on) begin
+        real amplitude = noise_sigma * $sqrt(2.0 * 10.0 ** (cw2_jn_db / 10.0));
+        rotor(wrap_cycles(0.6 + cw2_hz * real'(n) / SampleRate), first, second);
         sum_i += amplitude * first;
         sum_q += amplitude * second;
       end

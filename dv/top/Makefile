@@ -7,9 +7,10 @@ export TMPDIR := /tmp
 
 # BUILDS
 # name, engines, bands, log2 of the largest FFT
-BUILDS := small two full
+BUILDS := small two mid full
 small_PARAMS := -GEngines=1 -GBands=1 -GFftLog2Max=13
 two_PARAMS := -GEngines=2 -GBands=2 -GFftLog2Max=13
+mid_PARAMS := -GEngines=4 -GBands=1 -GFftLog2Max=14
 full_PARAMS := -GEngines=16 -GBands=2 -GFftLog2Max=15
 
 # TEST LIST
@@ -21,7 +22,9 @@ RUNS := \
   small:dfe_requant:18 small:ring_wrap:2 small:ring_full:3 small:ring_error:4 small:irq:5 \
   small:reset_burst:6 small:reset_quiesce:7 small:dump_epoch_counts:13 small:engines_fast:19 \
   small:regs:1 small:regs_timebase_gap:1 small:second_start:27 \
-  two:track_bpsk1:22 two:track_all:23 two:slip:25 two:start_live:24 two:engines_fast:26 two:regs:21
+  two:track_bpsk1:22 two:track_all:23 two:slip:25 two:start_live:24 two:engines_fast:26 two:regs:21 \
+  mid:track_range:41 mid:regs:47 mid:engines_fast:48 full:track_range:42 \
+  two:notch_cw:43 two:notch_off:44 two:blank_bands:45 small:agc_step:46
 
 # Known failures, each with its reason. They are run and reported but do not fail the target.
 #   small:dump_epoch_counts  the dump record carries zero epoch counts (loop unit limitation)

@@ -1,1 +1,380 @@
 // FRONT END AND BUILD RANGE
+localparam logic [19:0] DfeBase = 20'h0_2000;
+localparam int AgcWindow = 4096;  // reset value of AGC_WINDOW
+localparam int ShortCode = 255;   // chips, a dump every 8,184 samples at 1.023 Mchip/s
+localparam int NotchPolls = 160;
+localparam real NotchTolerance = 30.0e3;  // Hz, one estimate
+localparam real NotchBias = 8.0e3;        // Hz, mean of the last quarter
+
+function automatic logic [19:0] dfe_reg(int band, int offset);
+  return DfeBase + 20'(band * 'h100 + offset);
+endfunction
+
+// A satellite whose primary code is cut to a short random one, so dumps come four times as often
+function automatic svr_rf_sat add_short_satellite(int band, longint unsigned sat_seed, real doppler,
+                                                  real phase0);
+  svr_rf_sat sat = add_satellite(band, SVR_RF_L1CA, sat_seed, doppler, 48.0, phase0);
+  bit chips[] = new[ShortCode];
+  foreach (chips[k]) chips[k] = 1'($urandom);
+  sat.code_length = ShortCode;
+  sat.set_code(SVR_RF_DATA, chips);
+  return sat;
+endfunction
+
+// BUILD RANGE
+// The first channel on band 0 and the last channel of the build on the last band
+task automatic test_track_range();
+  svr_rf_sat sat[2];
+  int last = Channels - 1;
+  bring_up();
+  ring_setup(0, 32'h1000_0000, 16);
+  sat[0] = add_short_satellite(0, 401, 1800.0, 20.5);
+  sat[1] = add_short_satellite(Bands - 1, 402, -2600.0, 131.25);
+  load_satellite_code(sat[0], 0, 0);
+  load_satellite_code(sat[1], 1, 20);
+  release_input();
+  wait_clocks(600);
+  start_on_satellite(0, sat[0], 0, period_now() + 400, 0.02);
+  if (last != 0) start_on_satellite(last, sat[1], 1, period_now() + 400, -0.03, Bands - 1);
+  run_and_check(5 * 3 * 8184, 3 * 8184);
+  final_ring(0);
+  check_prompt_power(0);
+  if (last != 0) check_prompt_power(last);
+  if (truth_count < (last != 0 ? 6 : 3))
+    fail($sformatf("only %0d dumps checked against the RF truth", truth_count));
+endtask
+
+// NOTCHES
+// Every read of a zero is checked against the model once the model has run its window.
+typedef struct {
+  int          band;
+  int          notch;
+  longint      lo;
+  longint      hi;
+  logic [31:0] value;
+} zero_read_t;
+
+zero_read_t zero_reads[$];
+int zero_checked = 0;
+
+function automatic real zero_hz(logic [31:0] value);
+  real re = real'(signed'(value[15:0]));
+  real im = real'(signed'(value[31:16]));
+  if (re == 0.0 && im == 0.0) return 0.0;
+  return $atan2(im, re) * SampleRate / (2.0 * Pi);
+endfunction
+
+function automatic real zero_magnitude(logic [31:0] value);
+  real re = real'(signed'(value[15:0]));
+  real im = real'(signed'(value[31:16]));
+  return $sqrt(re * re + im * im) / 16384.0;
+endfunction
+
+task automatic read_zero(int band, int notch, output logic [31:0] value);
+  longint lo = period_now();
+  rd(dfe_reg(band, notch == 0 ? 'h24 : 'h2C), value);
+  zero_reads.push_back('{band, notch, lo, period_now(), value});
+endtask
+
+// NOTCH0_ZERO returns the zero of sample j and NOTCH1_ZERO that of sample j - 1
+function automatic void check_zero_reads();
+  while (zero_reads.size() != 0 && zero_reads[0].hi + 2 < svr_model_now()) begin
+    zero_read_t read = zero_reads.pop_front();
+    bit hit = 1'b0;
+    for (longint j = read.lo; j <= read.hi && !hit; j++)
+      if (svr_model_notch_zero(read.band, read.notch, j - read.notch) == int'(read.value)) hit = 1'b1;
+    if (!hit)
+      fail($sformatf("band %0d NOTCH%0d_ZERO %08h read in periods %0d to %0d, model %08h at the first",
+                     read.band, read.notch, read.value, read.lo, read.hi,
+                     svr_model_notch_zero(read.band, read.notch, read.lo - read.notch)));
+    zero_checked++;
+  end
+endfunction
+
+// Frequency of a tone of a band at an RF sample
+function automatic real tone_hz(int band, int tone, longint rf_index);
+  svr_rf_band rf_band = u_rf.band(band);
+  if (tone == 0) return rf_band.cw_hz + rf_band.cw_rate * real'(rf_index) / SampleRate;
+  return rf_band.cw2_hz;
+endfunction
+
+// One tone 20 dB over the noise on band 0 and two on band 1, the first of them sweeping at 250 kHz/s,
+// with a channel tracking on each band. Band 0 runs one notch, band 1 both. The port LSB is left
+// free, because forced odd samples leave a 3-bit converter that the tone fills.
+task automatic notch_scene(bit notches_on);
+  svr_rf_sat sat[2];
+  svr_rf_band rf_band;
+  int tones[2];
+  longint released;
+  longint read_at[2][2][NotchPolls];
+  real estimate[2][2][NotchPolls];
+  real offset_hz[2][2][NotchPolls];
+  int chosen[2][2];
+  bring_up();
+  odd_input = 1'b0;
+  for (int b = 0; b < Bands; b++) begin
+    rf_band = u_rf.band(b);
+    rf_band.cw_on = 1'b1;
+    rf_band.cw_jn_db = 20.0;
+    rf_band.cw_hz = b == 0 ? 310.0e3 : 770.0e3;
+    tones[b] = 1;
+    if (b == 1) begin
+      rf_band.cw_rate = 250.0e3;
+      rf_band.cw2_on = 1'b1;
+      rf_band.cw2_hz = -420.0e3;
+      rf_band.cw2_jn_db = 20.0;
+      tones[b] = 2;
+    end
+  end
+  sat[0] = add_satellite(0, SVR_RF_L1CA, 501, 600.0, 48.0, 200.0);
+  sat[1] = add_satellite(Bands - 1, SVR_RF_L1CA, 502, -900.0, 48.0, 700.5);
+  ring_setup(0, 32'h1000_0000, 16);
+  load_satellite_code(sat[0], 0, 0);
+  load_satellite_code(sat[1], 1, 40);
+  if (notches_on)
+    for (int b = 0; b < Bands; b++) begin
+      wr(dfe_reg(b, 'h20), 32'h0004_0601);
+      if (tones[b] == 2) wr(dfe_reg(b, 'h28), 32'h0004_0601);
+    end
+  release_input();
+  released = period_now();
+  wait_clocks(600);
+  start_on_satellite(0, sat[0], 0, period_now() + 400);
+  if (Channels > 1) start_on_satellite(1, sat[1], 1, period_now() + 400, 0.0, Bands - 1);
+
+  // Poll every zero through four dumps
+  for (int poll = 0; poll < NotchPolls; poll++) begin
+    wait_clocks(4 * 98208 / NotchPolls);
+    if (notches_on)
+      for (int b = 0; b < Bands; b++)
+        for (int k = 0; k < tones[b]; k++) begin
+          logic [31:0] value;
+          longint rf_index = u_rf.smp_index[b];
+          read_zero(b, k, value);
+          read_at[b][k][poll] = period_now() - released;
+          estimate[b][k][poll] = zero_hz(value);
+          offset_hz[b][k][poll] = estimate[b][k][poll] - tone_hz(b, 0, rf_index);
+          if (tones[b] == 2) begin
+            real other = estimate[b][k][poll] - tone_hz(b, 1, rf_index);
+            if ((other < 0 ? -other : other) < (offset_hz[b][k][poll] < 0 ? -offset_hz[b][k][poll] : offset_hz[b][k][poll])) begin
+              offset_hz[b][k][poll] = other;
+              chosen[b][k] = 1;
+            end else chosen[b][k] = 0;
+          end else chosen[b][k] = 0;
+          if (poll == NotchPolls - 1 || $test$plusargs("show_notch"))
+            $display("band %0d notch %0d: zero %08h, |z| %.4f, %.1f Hz, tone %0d at %.1f Hz", b, k, value,
+                     zero_magnitude(value), estimate[b][k][poll], chosen[b][k],
+                     tone_hz(b, chosen[b][k], rf_index));
+        end
+    check_zero_reads();
+    if (poll % (NotchPolls / 4) == NotchPolls / 4 - 1) check_ring(0);
+  end
+  final_ring(0);
+  check_zero_reads();
+
+  // Each notch on a tone of its own. A single estimate jitters by about 20 kHz at step 6, so the
+  // mean of the last quarter of the polls is held to the tone and convergence is the first poll
+  // after which every estimate stays within the wider tolerance.
+  if (notches_on) begin
+    for (int b = 0; b < Bands; b++) begin
+      for (int k = 0; k < tones[b]; k++) begin
+        int settled = -1;
+        real mean = 0.0;
+        for (int poll = 3 * NotchPolls / 4; poll < NotchPolls; poll++) mean += offset_hz[b][k][poll];
+        mean /= NotchPolls / 4;
+        for (int poll = NotchPolls - 1; poll >= 0 && settled < 0; poll--)
+          if (offset_hz[b][k][poll] > NotchTolerance || offset_hz[b][k][poll] < -NotchTolerance) settled = poll + 1;
+        if (settled < 0) settled = 0;
+        if (mean > NotchBias || mean < -NotchBias || settled >= NotchPolls)
+          fail($sformatf("band %0d notch %0d ends %.1f Hz off tone %0d on average", b, k, mean, chosen[b][k]));
+        else
+          $display("band %0d notch %0d: mean offset %.1f Hz, within %.0f Hz of tone %0d from sample %0d (%.1f us)",
+                   b, k, mean, NotchTolerance, chosen[b][k], read_at[b][k][settled],
+                   read_at[b][k][settled] / SampleRate * 1.0e6);
+      end
+      if (tones[b] == 2 && chosen[b][0] == chosen[b][1])
+        fail($sformatf("both notches of band %0d sit on tone %0d", b, chosen[b][0]));
+    end
+    if (zero_checked == 0) fail("no zero read was checked against the model");
+  end
+
+  // Losses are reported, the notched channels must keep the prompt above early and late
+  for (int c = 0; c < (Channels > 1 ? 2 : 1); c++) begin
+    $display("channel %0d, notches %s: mean C/N0 %.2f dB-Hz over %0d dumps, prompt power %.4g", c,
+             notches_on ? "on" : "off", cn0_count[c] != 0 ? cn0_sum[c] / cn0_count[c] : 0.0, cn0_count[c],
+             power_sum[c][1]);
+    if (notches_on) check_prompt_power(c);
+  end
+endtask
+
+task automatic test_notch_cw();
+  notch_scene(1'b1);
+endtask
+
+task automatic test_notch_off();
+  notch_scene(1'b0);
+endtask
+
+// PULSE BLANKING
+// BLANK_COUNT is read only where the pulse pattern leaves no blanked sample near the read, so
+// the count cannot depend on the sample the read was taken in.
+task automatic check_blank_count(int band, int hold);
+  svr_rf_band rf_band = u_rf.band(band);
+  longint position;
+  logic [31:0] value;
+  int waited = 0;
+  do begin
+    @(posedge clk);
+    position = (u_rf.smp_index[band] - rf_band.pulse_start) % rf_band.pulse_period;
+    waited++;
+  end while (!(position > rf_band.pulse_width + hold + 50 && position < rf_band.pulse_period - 500) &&
+             waited < 30000);
+  rd(dfe_reg(band, 'h10), value);
+  wait_model();
+  if (value !== 32'(svr_model_counter(band, 0)))
+    fail($sformatf("band %0d BLANK_COUNT %0d, model %0d", band, value, svr_model_counter(band, 0)));
+endtask
+
+// Pulses of different shape, threshold and hold on each band, across dumps of a channel per band.
+// The gain is held at code 28 (noise 1.26 LSB), because the pulses alone would drive the
+// automatic gain down until noise crossed the thresholds.
+task automatic test_blank_bands();
+  svr_rf_sat sat[2];
+  svr_rf_band rf_band;
+  int hold[2] = '{40, 200};
+  int threshold[2] = '{96, 100};
+  longint released;
+  bring_up();
+  for (int b = 0; b < Bands; b++) begin
+    rf_band = u_rf.band(b);
+    rf_band.pulse_on = 1'b1;
+    rf_band.pulse_start = 30000 + 1000 * b;
+    rf_band.pulse_period = b == 0 ? 2719 : 4001;
+    rf_band.pulse_width = b == 0 ? 150 : 60;
+    rf_band.pulse_amplitude = b == 0 ? 30.0 : 25.0;
+    rf_band.pulse_hz = b == 0 ? 1.5e6 : -2.0e6;
+    wr(dfe_reg(b, 'h0C), threshold[b]);
+    wr(dfe_reg(b, 'h08), (32'(hold[b]) << 16) | 1);
+    wr(dfe_reg(b, 'h40), 32'h0003_1C01);
+  end
+  sat[0] = add_satellite(0, SVR_RF_L1CA, 601, 1100.0, 48.0, 300.0);
+  sat[1] = add_satellite(Bands - 1, SVR_RF_L1CA, 602, -450.0, 48.0, 812.75);
+  ring_setup(0, 32'h1000_0000, 16);
+  load_satellite_code(sat[0], 0, 0);
+  load_satellite_code(sat[1], 1, 40);
+  release_input();
+  released = period_now();
+  wait_clocks(600);
+  start_on_satellite(0, sat[0], 0, period_now() + 400);
+  if (Channels > 1) start_on_satellite(1, sat[1], 1, period_now() + 400, 0.0, Bands - 1);
+  for (int round = 0; round < 5; round++) begin
+    wait_clocks(98208 - 20000);
+    for (int b = 0; b < Bands; b++) check_blank_count(b, hold[b]);
+    check_ring(0);
+  end
+  final_ring(0);
+  for (int b = 0; b < Bands; b++) begin
+    real pulses;
+    rf_band = u_rf.band(b);
+    pulses = real'(period_now() + rf_offset[b] - rf_band.pulse_start) / rf_band.pulse_period;
+    if (svr_model_counter(b, 0) == 0) fail($sformatf("band %0d blanked no sample", b));
+    $display("band %0d: %0d samples blanked in about %.1f pulses, %.1f per pulse of %0d samples and hold %0d", b,
+             svr_model_counter(b, 0), pulses, svr_model_counter(b, 0) / pulses, rf_band.pulse_width, hold[b]);
+  end
+  for (int c = 0; c < (Channels > 1 ? 2 : 1); c++) check_prompt_power(c);
+endtask
+
+// GAIN CONTROL
+// The code on agc_gain_o is sampled once a window until it has stood for four windows.
+task automatic agc_settle(string what, longint since, output int code);
+  int steady = 0;
+  longint changed = since;
+  code = int'(agc_gain[0]);
+  for (int window = 0; window < 40 && steady < 4; window++) begin
+    wait_clocks(3 * AgcWindow);
+    if (int'(agc_gain[0]) != code) begin
+      code = int'(agc_gain[0]);
+      changed = period_now();
+      steady = 0;
+    end else steady++;
+    if (window % 8 == 7) check_ring(0);
+  end
+  if (steady < 4) fail($sformatf("gain code still moving 40 windows after %s", what));
+  $display("agc: code %0d after %s, last change %0d samples (%.1f us) after it", code, what, changed - since,
+           (changed - since) / SampleRate * 1.0e6);
+endtask
+
+// Waits for a point far from a window end, so a mode change cannot meet a gain step
+task automatic wait_mid_window();
+  while (period_now() % AgcWindow < 1000 || period_now() % AgcWindow > 3000) @(posedge clk);
+endtask
+
+task automatic check_agc_status(int code, bit in_band);
+  logic [31:0] value;
+  rd(dfe_reg(0, 'h50), value);
+  if (int'(value[5:0]) != code) fail($sformatf("AGC_STATUS code %0d, agc_gain_o %0d", value[5:0], code));
+  if (in_band && (value[31:8] < 512 || value[31:8] > 768))
+    fail($sformatf("AGC_STATUS count %0d outside the marks 512 and 768 with the code settled", value[31:8]));
+  $display("agc: AGC_STATUS code %0d, window count %0d", value[5:0], value[31:8]);
+endtask
+
+// Closed gain loop through the RF model: a 6 dB step up in automatic mode, a step back down
+// held off in manual mode, and the climb back once automatic mode resumes
+task automatic test_agc_step();
+  svr_rf_sat sat;
+  svr_rf_band rf_band;
+  int code[4];
+  longint step_at;
+  bring_up();
+  rf_band = u_rf.band(0);
+  sat = add_satellite(0, SVR_RF_L1CA, 701, -1500.0, 48.0, 600.0);
+  ring_setup(0, 32'h1000_0000, 16);
+  load_satellite_code(sat, 0, 0);
+  release_input();
+  step_at = period_now();
+  wait_clocks(600);
+  start_on_satellite(0, sat, 0, period_now() + 400);
+  agc_settle("release", step_at, code[0]);
+  check_agc_status(code[0], 1'b1);
+
+  // Noise and satellite 6 dB up together, so the C/N0 stays
+  wait_mid_window();
+  rf_band.noise_sigma = 2.0;
+  sat.noise_sigma = 2.0;
+  sat.commit();
+  step_at = period_now();
+  agc_settle("a 6 dB step up", step_at, code[1]);
+  check_agc_status(code[1], 1'b1);
+  if (code[0] - code[1] < 5 || code[0] - code[1] > 7)
+    fail($sformatf("code moved from %0d to %0d for a 6 dB step", code[0], code[1]));
+
+  // Manual mode at the current code, then the power comes back down
+  wait_mid_window();
+  code[2] = int'(agc_gain[0]);
+  wr(dfe_reg(0, 'h40), 32'h0003_0001 | (32'(code[2]) << 8));
+  rf_band.noise_sigma = 1.0;
+  sat.noise_sigma = 1.0;
+  sat.commit();
+  wait_clocks(5 * 3 * AgcWindow);
+  if (int'(agc_gain[0]) != code[2]) fail($sformatf("code %0d in manual mode at %0d", agc_gain[0], code[2]));
+  check_agc_status(code[2], 1'b0);
+  check_ring(0);
+
+  // Automatic mode climbs back from the manual code
+  wait_mid_window();
+  wr(dfe_reg(0, 'h40), 32'h0003_2000);
+  step_at = period_now();
+  agc_settle("automatic mode resumed 6 dB lower", step_at, code[3]);
+  check_agc_status(code[3], 1'b1);
+  if (code[3] - code[2] < 5 || code[3] - code[2] > 7)
+    fail($sformatf("code moved from %0d to %0d after a 6 dB step down", code[2], code[3]));
+  final_ring(0);
+  check_prompt_power(0);
+endtask
+
+// DISPATCH
+`SVR_TEST(track_range)
+`SVR_TEST(notch_cw)
+`SVR_TEST(notch_off)
+`SVR_TEST(blank_bands)
+`SVR_TEST(agc_step)

@@ -42,6 +42,7 @@ module svr_tb_top #(
   import "DPI-C" function int svr_model_gen(int channel);
   import "DPI-C" function void svr_model_mask(int ring, int word, int bits);
   import "DPI-C" function int svr_model_counter(int band, int which);
+  import "DPI-C" function int svr_model_notch_zero(int band, int notch, longint sample);
   import "DPI-C" function int svr_model_checked();
   import "DPI-C" function int svr_model_dumps();
 
@@ -586,6 +587,8 @@ module svr_tb_top #(
   real truth_worst = 0.0;
   int truth_count = 0;
   real power_sum[Channels][3];  // E, P and L
+  real cn0_sum[Channels];       // dB-Hz, from dump word 26
+  int cn0_count[Channels];
 
   function automatic real wrap_chips(real value, int length);
     while (value > length / 2.0) value -= length;
@@ -619,6 +622,8 @@ module svr_tb_top #(
         if (error > truth_limit)
           fail($sformatf("channel %0d dump at sample %0d: prompt %.4f chips from the true code phase",
                          channel, sample, error));
+        cn0_sum[channel] += real'(words[26] >>> 16 & 'hFFFF) / 256.0;
+        cn0_count[channel]++;
         for (int arm = 0; arm < 3; arm++) begin
           real i = real'(words[7+2*arm]);
           real q = real'(words[8+2*arm]);

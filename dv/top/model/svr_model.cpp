@@ -266,6 +266,12 @@ uint32_t Model::dfe_counter(int band, int which) const {
   return std::min<uint32_t>(dfe.missing, 0xFFFF) | (std::min<uint32_t>(dfe.dropped, 0xFFFF) << 16);
 }
 
+// Zero used for a sample within the last kZeroLog samples run, as NOTCHx_ZERO packs it
+uint32_t Model::notch_zero(int band, int notch, int64_t sample) const {
+  if (sample < 0 || sample >= next_sample_ || sample < next_sample_ - kZeroLog) return 0xDEADBEEFu;
+  return zero_log_[band][notch][sample % kZeroLog];
+}
+
 // REGISTER WRITES
 void Model::write(uint32_t addr, uint32_t data, uint32_t strb, int resp, int64_t lo_cycle, int64_t hi_cycle) {
   PendingWrite write{addr, data, strb, resp, std::max<int64_t>(sample_of(lo_cycle), 0),
@@ -560,6 +566,10 @@ void Model::step(const int agc_seen[kMaxBands]) {
     if (agc_seen[b] >= 0 && agc_seen[b] != expected)
       fail("band " + std::to_string(b) + " agc_gain_o " + std::to_string(agc_seen[b]) + ", expected " +
            std::to_string(expected));
+    for (int k = 0; k < 2; k++) {
+      const Notch& notch = dfe_[b].notch[k];
+      zero_log_[b][k][n % kZeroLog] = (uint32_t(notch.zr) & 0xFFFF) | (uint32_t(notch.zi) << 16);
+    }
     bus_[b].push_back(dfe_[b].step(port_[b].strobes, port_[b].xi, port_[b].xq));
     agc_due_[b].push_back(dfe_[b].gain);
     input[b] = bus_[b].front();

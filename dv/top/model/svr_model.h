@@ -286,6 +286,7 @@ class Model {
   int generation(int channel) const { return channels_[channel].gen; }
   int agc(int band) const { return dfe_[band].gain; }
   uint32_t dfe_counter(int band, int which) const;
+  uint32_t notch_zero(int band, int notch, int64_t sample) const;
 
   void mask_word(int ring, int word, uint32_t bits) { masks_[ring][word] |= bits; }
 
@@ -308,6 +309,8 @@ class Model {
   Dfe dfe_[kMaxBands];
   std::deque<BusSample> bus_[kMaxBands];
   std::deque<int> agc_due_[kMaxBands];
+  static constexpr int kZeroLog = 8192;  // samples of notch zeros kept for register reads
+  uint32_t zero_log_[kMaxBands][2][kZeroLog] = {};
 
   CodeStore code_;
   Channel channels_[kMaxChannels];

@@ -62,6 +62,10 @@ void svr_model_mask(int ring, int word, int bits) { model->mask_word(ring, word,
 
 int svr_model_counter(int band, int which) { return int(model->dfe_counter(band, which)); }
 
+int svr_model_notch_zero(int band, int notch, long long sample) {
+  return int(model->notch_zero(band, notch, sample));
+}
+
 int svr_model_checked() { return model->records_checked; }
 
 int svr_model_dumps() { return model->dumps_made; }
