@@ -21,6 +21,15 @@ function automatic svr_rf_sat add_short_satellite(int band, longint unsigned sat
   return sat;
 endfunction
 
+// Manual gain codes take effect in the sample the write lands in, which the testbench knows
+// only within the write window, so agc_gain_o is not compared until the model is past it.
+task automatic manual_gain(int band, int code);
+  check_agc = 1'b0;
+  wr(dfe_reg(band, 'h40), 32'h0003_0001 | (32'(code) << 8));
+  wait_model();
+  check_agc = 1'b1;
+endtask
+
 // BUILD RANGE
 // The first channel on band 0 and the last channel of the build on the last band
 task automatic test_track_range();
@@ -100,7 +109,9 @@ endfunction
 
 // One tone 20 dB over the noise on band 0 and two on band 1, the first of them sweeping at 250 kHz/s,
 // with a channel tracking on each band. Band 0 runs one notch, band 1 both. The port LSB is left
-// free, because forced odd samples leave a 3-bit converter that the tone fills.
+// free, because forced odd samples leave a 3-bit converter that the tone fills. The gain is held
+// near the code the automatic loop settles at (16 for one tone, 11 for two), so the time a notch
+// takes is not hidden behind 20 windows of gain steps.
 task automatic notch_scene(bit notches_on);
   svr_rf_sat sat[2];
   svr_rf_band rf_band;
@@ -131,6 +142,7 @@ task automatic notch_scene(bit notches_on);
   ring_setup(0, 32'h1000_0000, 16);
   load_satellite_code(sat[0], 0, 0);
   load_satellite_code(sat[1], 1, 40);
+  for (int b = 0; b < Bands; b++) manual_gain(b, tones[b] == 2 ? 11 : 16);
   if (notches_on)
     for (int b = 0; b < Bands; b++) begin
       wr(dfe_reg(b, 'h20), 32'h0004_0601);
@@ -180,8 +192,15 @@ task automatic notch_scene(bit notches_on);
       for (int k = 0; k < tones[b]; k++) begin
         int settled = -1;
         real mean = 0.0;
-        for (int poll = 3 * NotchPolls / 4; poll < NotchPolls; poll++) mean += offset_hz[b][k][poll];
+        real lowest = 1.0e9;
+        real highest = -1.0e9;
+        for (int poll = 3 * NotchPolls / 4; poll < NotchPolls; poll++) begin
+          mean += offset_hz[b][k][poll];
+          if (offset_hz[b][k][poll] < lowest) lowest = offset_hz[b][k][poll];
+          if (offset_hz[b][k][poll] > highest) highest = offset_hz[b][k][poll];
+        end
         mean /= NotchPolls / 4;
+        $display("band %0d notch %0d: offsets of the last quarter from %.1f to %.1f Hz", b, k, lowest, highest);
         for (int poll = NotchPolls - 1; poll >= 0 && settled < 0; poll--)
           if (offset_hz[b][k][poll] > NotchTolerance || offset_hz[b][k][poll] < -NotchTolerance) settled = poll + 1;
         if (settled < 0) settled = 0;
@@ -200,9 +219,9 @@ task automatic notch_scene(bit notches_on);
 
   // Losses are reported, the notched channels must keep the prompt above early and late
   for (int c = 0; c < (Channels > 1 ? 2 : 1); c++) begin
-    $display("channel %0d, notches %s: mean C/N0 %.2f dB-Hz over %0d dumps, prompt power %.4g", c,
+    $display("channel %0d, notches %s: mean C/N0 %.2f dB-Hz over %0d dumps, powers E %.4g P %.4g L %.4g", c,
              notches_on ? "on" : "off", cn0_count[c] != 0 ? cn0_sum[c] / cn0_count[c] : 0.0, cn0_count[c],
-             power_sum[c][1]);
+             power_sum[c][0], power_sum[c][1], power_sum[c][2]);
     if (notches_on) check_prompt_power(c);
   end
 endtask
@@ -255,7 +274,7 @@ task automatic test_blank_bands();
     rf_band.pulse_hz = b == 0 ? 1.5e6 : -2.0e6;
     wr(dfe_reg(b, 'h0C), threshold[b]);
     wr(dfe_reg(b, 'h08), (32'(hold[b]) << 16) | 1);
-    wr(dfe_reg(b, 'h40), 32'h0003_1C01);
+    manual_gain(b, 28);
   end
   sat[0] = add_satellite(0, SVR_RF_L1CA, 601, 1100.0, 48.0, 300.0);
   sat[1] = add_satellite(Bands - 1, SVR_RF_L1CA, 602, -450.0, 48.0, 812.75);
