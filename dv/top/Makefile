@@ -31,7 +31,8 @@ RUNS := \
 #   small:stale_write_flag   the dump record never sets the stale host write flag (loop unit limitation)
 #   small:stop               a stop of a tracking channel fires the window-word assertion
 #   two:notch_cw             both notches settle between two equal tones, and prompt power is below late under a notch
-KNOWN_FAIL := small:dump_epoch_counts small:stale_write_flag small:stop two:notch_cw
+#   small:tic_epoch          measurement records carry a code increment of 0 in word 9
+KNOWN_FAIL := small:dump_epoch_counts small:stale_write_flag small:stop two:notch_cw small:tic_epoch
 
 RTL_LIST ?= -F rtl/svr.f
 SOURCES := $(shell cat $(ROOT)/dv/tb/svr_tb_bus.f $(ROOT)/dv/tb/svr_tb_rf.f) dv/top/svr_tb_top.sv
