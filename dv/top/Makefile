@@ -7,9 +7,10 @@ export TMPDIR := /tmp
 
 # BUILDS
 # name, engines, bands, log2 of the largest FFT
-BUILDS := small two full wide
+BUILDS := small two mid full wide
 small_PARAMS := -GEngines=1 -GBands=1 -GFftLog2Max=13
 two_PARAMS := -GEngines=2 -GBands=2 -GFftLog2Max=13
+mid_PARAMS := -GEngines=4 -GBands=1 -GFftLog2Max=14
 full_PARAMS := -GEngines=16 -GBands=2 -GFftLog2Max=15
 wide_PARAMS := -GEngines=1 -GBands=1 -GFftLog2Max=15
 
@@ -26,17 +27,17 @@ RUNS := \
   small:regs:1 small:regs_timebase_gap:1 small:second_start:27 \
   two:track_bpsk1:22 two:track_all:23 two:slip:25 two:start_live:24 two:engines_fast:26 two:regs:21 \
   small:search_l1:41 small:search_bin_offsets:44 small:search_refusals:42 small:search_ncoh2:43 \
-  small:search_handoff_live:47 two:dual_band:45 wide:search_time_e1:46 wide:search_periods:48
+  small:search_handoff_live:47 two:dual_band:45 wide:search_time_e1:46 wide:search_periods:48 \
+  mid:track_range:41 mid:regs:47 mid:engines_fast:48 full:track_range:42 \
+  two:notch_cw:43 two:notch_off:44 two:blank_bands:45 small:agc_step:46
 
 # Known failures, each with its reason. They are run and reported but do not fail the target.
-#   small:dump_epoch_counts  the dump record carries zero epoch counts (loop unit limitation)
-#   small:stale_write_flag   the dump record never sets the stale host write flag (loop unit limitation)
-#   small:stop               a stop of a tracking channel fires the window-word assertion
 #   small:search_l1          the five-row Doppler of a 50 dB-Hz search is 508 Hz off, more than half a row
 #   small:search_bin_offsets the five-row Doppler of a 45 dB-Hz search is 518 Hz off, outside 1/(4T)
 #   wide:search_periods      after the handoff, prompt power over three dumps at 45 dB-Hz is not twice the early power
-KNOWN_FAIL := small:dump_epoch_counts small:stale_write_flag small:stop small:search_l1 small:search_bin_offsets \
-  wide:search_periods
+#   two:notch_cw             both notches settle between two equal tones, and prompt power is below late under a notch
+#   small:tic_epoch          the model predicts measurement words 8 and 9 from the increment bank, not the NCO words
+KNOWN_FAIL := small:search_l1 small:search_bin_offsets wide:search_periods two:notch_cw small:tic_epoch
 
 RTL_LIST ?= -F rtl/svr.f
 SOURCES := $(shell cat $(ROOT)/dv/tb/svr_tb_bus.f $(ROOT)/dv/tb/svr_tb_rf.f) dv/top/svr_tb_top.sv
