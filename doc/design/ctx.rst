@@ -78,9 +78,13 @@ the channel waits for the first epoch of the later start.
 Commands
 ~~~~~~~~
 
-Starts, arms and stops go to ``svr_code`` first, and the engine command is
-loaded only after ``svr_code`` has taken it, so the code unit holds the
-pending code at least one clock before the engine can use it. Commands from
+Starts and arms go to ``svr_code`` first, and the engine command is loaded
+only after ``svr_code`` has taken it, so the code unit holds the pending
+code at least one clock before the engine can use it. A stop goes to the
+engine first and to ``svr_code`` only once the engine has taken it in the
+channel's slot clock. ``svr_code`` releases the windows as soon as it takes a
+stop, and the engine correlates until its slot clock, so the other order let
+the engine read empty windows for up to four clocks. Commands from
 the register block go ahead of queued loop slews. Loop slews enter the queue
 unchecked and are checked against the generation at its head, which keeps
 the generation select out of the path from the slew port to the queue. The engine output holds one

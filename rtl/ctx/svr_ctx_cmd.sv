@@ -40,9 +40,13 @@ module svr_ctx_cmd #(
   logic                   head_stale;
   logic                   drop_head;
 
-  logic                   ctl_needs_code;
+  logic                   ctl_code_first;
+  logic                   ctl_stop;
   logic                   code_done_q;
   logic                   code_clear;
+  logic                   stop_sent_q;  // the stop is in the engine output
+  logic                   stop_taken_q;  // and the engine has taken it
+  logic                   code_take;
   logic                   corr_free;
   logic                   load_ctl;
   logic                   load_slew;
@@ -76,29 +80,35 @@ module svr_ctx_cmd #(
       .level_o    (fifo_level)
   );
 
-  assign head_stale       = fifo_head.gen != gen_i[ChanIndexW'(fifo_head.channel)];
+  assign head_stale = fifo_head.gen != gen_i[ChanIndexW'(fifo_head.channel)];
 
-  // CODE UNIT FIRST
-  // Starts, arms and stops go to svr_code and only then to the engine, so
-  // the code unit holds the pending code before the engine can use it.
-  assign ctl_needs_code   = ctl_cmd_i.op inside {CmdStart, CmdArm, CmdStop};
-  assign code_cmd_valid_o = ctl_valid_i && ctl_needs_code && !code_done_q;
-  assign code_cmd_o       = ctl_cmd_i;
-  assign code_clear       = !ctl_needs_code || code_done_q;
+  // CODE UNIT ORDER
+  // Starts and arms go to svr_code first, so the code unit holds the
+  // pending code before the engine can use it. A stop goes the other way.
+  // svr_code releases the windows as soon as it takes a stop, while the
+  // engine keeps correlating until its slot clock takes the command.
+  assign ctl_code_first = ctl_cmd_i.op inside {CmdStart, CmdArm};
+  assign ctl_stop = ctl_cmd_i.op == CmdStop;
+  assign code_cmd_valid_o = ctl_valid_i && (ctl_code_first ? !code_done_q : ctl_stop && stop_taken_q);
+  assign code_cmd_o = ctl_cmd_i;
+  assign code_take = code_cmd_valid_o && code_cmd_ready_i;
+  assign code_clear = ctl_code_first ? code_done_q : !(ctl_stop && stop_sent_q);
 
   // ENGINE OUTPUT
   // Host commands go ahead of loop slews. The output holds one command until
   // the engine takes it in the channel's slot.
-  assign corr_free        = !corr_valid_q || corr_cmd_ready_i;
-  assign load_ctl         = corr_free && ctl_valid_i && code_clear;
-  assign load_slew        = corr_free && !load_ctl && fifo_valid && !head_stale;
-  assign drop_head        = !load_ctl && fifo_valid && head_stale;
-  assign fifo_pop         = load_slew || drop_head;
-  assign ctl_ready_o      = load_ctl;
+  assign corr_free = !corr_valid_q || corr_cmd_ready_i;
+  assign load_ctl = corr_free && ctl_valid_i && code_clear;
+  assign load_slew = corr_free && !load_ctl && fifo_valid && !head_stale;
+  assign drop_head = !load_ctl && fifo_valid && head_stale;
+  assign fifo_pop = load_slew || drop_head;
+  assign ctl_ready_o = ctl_stop ? code_take : load_ctl;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       code_done_q  <= 1'b0;
+      stop_sent_q  <= 1'b0;
+      stop_taken_q <= 1'b0;
       corr_valid_q <= 1'b0;
       corr_cmd_q   <= '0;
       drops_q      <= '0;
@@ -106,8 +116,21 @@ module svr_ctx_cmd #(
     end else begin
       if (load_ctl) begin
         code_done_q <= 1'b0;
-      end else if (code_cmd_valid_o && code_cmd_ready_i) begin
+      end else if (code_take && ctl_code_first) begin
         code_done_q <= 1'b1;
+      end
+
+      // Nothing else enters the engine output while the stop waits there
+      if (ctl_ready_o) begin
+        stop_sent_q  <= 1'b0;
+        stop_taken_q <= 1'b0;
+      end else begin
+        if (load_ctl && ctl_stop) begin
+          stop_sent_q <= 1'b1;
+        end
+        if (stop_sent_q && corr_valid_q && corr_cmd_ready_i) begin
+          stop_taken_q <= 1'b1;
+        end
       end
 
       if (load_ctl) begin
@@ -164,8 +187,11 @@ module svr_ctx_cmd #(
   assert property (@(posedge clk) disable iff (!rst_n) fifo_push |-> fifo_in_ready)
   else $error("loop slew pushed into a full queue");
 
-  assert property (@(posedge clk) disable iff (!rst_n) load_ctl && ctl_needs_code |-> code_done_q)
+  assert property (@(posedge clk) disable iff (!rst_n) load_ctl && ctl_code_first |-> code_done_q)
   else $error("engine command ahead of the code unit");
+
+  assert property (@(posedge clk) disable iff (!rst_n) code_take && ctl_stop |-> stop_taken_q)
+  else $error("stop released the code before the engine took it");
 
   assert property (@(posedge clk) disable iff (!rst_n)
       slew_valid_i |-> 32'(slew_i.channel) < Channels)

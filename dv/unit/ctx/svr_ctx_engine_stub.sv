@@ -98,6 +98,7 @@ module svr_ctx_engine_stub #(
   svr_eng_event_t        pipe          [ Engines] [MaxLatency];
   int unsigned           latency = 5;
   svr_chcmd_t            code_queue    [       $];
+  svr_chcmd_t            stop_queue    [       $];  // stops the engine took, in order
   int                    errors = 0;
   int                    commands = 0;
   logic                  accept_q;
@@ -138,13 +139,25 @@ module svr_ctx_engine_stub #(
         $display("ERROR stub: code unit got command %s", code_cmd_i.op.name());
         errors++;
       end
-      code_queue.push_back(code_cmd_i);
+      if (code_cmd_i.op == CmdStop) begin
+        if (stop_queue.size() == 0 || stop_queue[0] != code_cmd_i) begin
+          $display("ERROR stub: code unit got CmdStop for channel %0d before the engine",
+                   int'(code_cmd_i.channel));
+          errors++;
+        end else begin
+          void'(stop_queue.pop_front());
+        end
+      end else begin
+        code_queue.push_back(code_cmd_i);
+      end
     end
 
     if (rst_n && corr_valid_i && corr_ready_o) begin
       automatic int c = int'(corr_cmd_i.channel);
       commands++;
-      if (corr_cmd_i.op inside {CmdStart, CmdArm, CmdStop}) begin
+      if (corr_cmd_i.op == CmdStop) begin
+        stop_queue.push_back(corr_cmd_i);
+      end else if (corr_cmd_i.op inside {CmdStart, CmdArm}) begin
         if (code_queue.size() == 0 || code_queue[0] != corr_cmd_i) begin
           $display("ERROR stub: engine got %s for channel %0d before the code unit",
                    corr_cmd_i.op.name(), c);

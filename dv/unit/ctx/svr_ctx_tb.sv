@@ -1302,6 +1302,12 @@ module svr_ctx_tb #(
     int overruns_before;
     int flagged = 0;
     $display("overrun and saturation flags");
+
+    // The stub counts an overrun when it makes the event, several clocks
+    // before the unit counts it, so both counts are taken with reads so
+    // quick that no overrun can be in flight.
+    u_stub.read_delay_max = 2;
+    wait_clocks(1500);
     reg_read(TimebaseBase + 20'h028, overruns_read);
     overruns_before = u_stub.overruns;
     for (int c = 0; c < Channels; c++) begin
@@ -1313,7 +1319,7 @@ module svr_ctx_tb #(
     u_stub.read_delay_max = 400;
     wait_clocks(6000);
     u_stub.make_faults    = 1'b0;
-    u_stub.read_delay_max = 40;
+    u_stub.read_delay_max = 2;
     wait_clocks(1500);
     for (int c = 0; c < Channels; c++) begin
       logic [31:0] expected = {30'd0, u_stub.chan[c].saturated, u_stub.chan[c].overrun};
@@ -1335,6 +1341,7 @@ module svr_ctx_tb #(
       reg_write(chan_addr(c, 'h44), 32'h2);
       expect_read(chan_addr(c, 'h44), 32'h0, 32'h3);
     end
+    u_stub.read_delay_max = 40;
   endtask
 
   // Drain the expected commands so later checks start clean
