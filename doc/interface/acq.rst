@@ -18,8 +18,8 @@ Registers
 
 The search block sits at ``0x03000``, and offsets are from there. The
 staging registers hold the next search. A write of ``SUBMIT`` checks them
-against the legal set and either copies them into the queue (four entries)
-with the next tag or answers SLVERR. The staged values may be changed at
+against the legal set and either copies them into the queue (four entries,
+not counting the search that is running) with the next tag or answers SLVERR. The staged values may be changed at
 once for the next submit. A write to a read-only register answers OKAY
 and changes nothing, and an access outside the table answers SLVERR and
 changes nothing. Byte strobes apply to

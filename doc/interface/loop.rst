@@ -89,8 +89,11 @@ or in ``t + 7`` at the latest when another entry was issued in ``t - 1``, so
 its update is taken by ``t + 63``. When all 48 channels dump in one sample
 period the last dump is issued ``47 x 8`` clocks after the first and its
 update is taken by ``t + 435``. With the 8 reseeds that the queue may also
-hold the bound is ``3 + 55 x 8 + 56 = 499`` clocks. Both requirements (64
-and 512 clocks) are concurrent assertions on every update.
+hold, and an entry issued in ``t``, the last dump has 55 entries ahead of it
+and its update is taken by ``8 + 55 x 8 + 56 = 504`` clocks. A lone dump
+that finds another channel's reseed waiting is issued behind it, so its
+update can take up to 67 clocks. Both requirements (64 and 512 clocks) are
+concurrent assertions on every update.
 
 Generations and reseeds
 ~~~~~~~~~~~~~~~~~~~~~~~
