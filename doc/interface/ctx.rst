@@ -182,6 +182,17 @@ the old TIC that are not sent are counted in the measurement ring's
 With the shortest period this takes more than 2,800 clocks of stall on the
 record stream, which the record writer does not cause.
 
+Reseeds
+~~~~~~~
+
+Every start, stop and commit sends one reseed to ``svr_loop`` with the new
+generation, the loop mode and sets of the new use and, for a stop, the stop
+flag. While ``reseed_ready_o`` stays high, the handshake of a start or stop
+completes within 64 clocks after the end of the sample in which its
+``CONTROL`` response is sent, and that of a commit within 64 clocks after the
+engine event of the commit epoch. The clock inside that window is not
+specified.
+
 Loop slews
 ~~~~~~~~~~
 
@@ -189,6 +200,12 @@ Slews from the lock unit wait in a four-entry queue. At its head each is
 checked against the channel's generation, and a stale one is dropped and
 counted in ``SLEW_DROPS``. Commands from the register port go ahead of
 queued loop slews.
+
+A loop slew or sync message that leaves the lock unit in clock ``t`` is
+taken by the channel by clock ``t + 72`` (24 samples) while no host command
+waits. Only the bound is specified, so where an epoch or a generation change
+of the channel falls between ``t`` and the bound, the result may be either
+of the two.
 
 Dump information
 ~~~~~~~~~~~~~~~~

@@ -90,7 +90,9 @@ its update is taken by ``t + 63``. When all 48 channels dump in one sample
 period the last dump is issued ``47 x 8`` clocks after the first and its
 update is taken by ``t + 435``. With the 8 reseeds that the queue may also
 hold the bound is ``3 + 55 x 8 + 56 = 499`` clocks. Both requirements (64
-and 512 clocks) are concurrent assertions on every update.
+and 512 clocks) are concurrent assertions on every update. The 64-clock
+requirement is for a dump alone, which is one that finds the queue empty
+when it enters, whatever entries are then in flight.
 
 Generations and reseeds
 ~~~~~~~~~~~~~~~~~~~~~~~

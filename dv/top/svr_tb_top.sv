@@ -278,13 +278,15 @@ module svr_tb_top #(
 
   // LOOP LATENCY
   // Every update the engines take is timed from the engine event of its channel's last
-  // dump. A dump counts as alone when no other dump or reseed entered the loop queue in
-  // the 512 clocks before it, which leaves the queue empty.
+  // dump. The 64-clock bound holds for a dump that enters an empty queue. The queue is
+  // not visible here, so a dump counts as alone when no other dump or reseed entered in
+  // the QueueDrain clocks before it, the time a full queue of 64 takes to issue.
   localparam longint LatencyAlone = 64;
   localparam longint LatencyAny = 512;
+  localparam longint QueueDrain = 3 + 64 * 8;
   longint dump_clock[Channels];
   bit dump_alone[Channels];
-  longint last_entry = -LatencyAny - 1;
+  longint last_entry = -QueueDrain - 1;
 
   always @(posedge clk) begin
     if (rst_n !== 1'b1) begin
@@ -299,7 +301,7 @@ module svr_tb_top #(
       for (int e = 0; e < Engines; e++)
         if (u_dut.engine_events[e].valid && u_dut.engine_events[e].dump) begin
           dump_clock[3*e+int'(u_dut.engine_events[e].slot)] = now;
-          dump_alone[3*e+int'(u_dut.engine_events[e].slot)] = entries == 1 && now - last_entry > LatencyAny;
+          dump_alone[3*e+int'(u_dut.engine_events[e].slot)] = entries == 1 && now - last_entry > QueueDrain;
         end
       if (u_dut.upd_valid && u_dut.upd_ready) begin
         int c;

@@ -8,18 +8,20 @@ namespace {
 
 // SERVICE SCHEDULE
 const uint64_t ServiceInterval = 8;
-const uint64_t LockTaken = 19;
+const uint64_t IssueDelay = 3;     // queue entry to earliest issue
 const uint64_t LockAccept = 3;
 const uint64_t LockLatency = 16;
-const uint64_t WriteBack = 48;
-const uint64_t UpdateOffer = 49;
-const uint64_t RecordWrite = 55;
-const uint64_t RecordReady = 63;
-const uint64_t CtrlRead = 19;
-const uint64_t PllRead = 32;
-const uint64_t FllRead = 37;
-const uint64_t DllRead = 44;
-const uint64_t LastCoefRead = 45;
+const uint64_t LockTaken = 19;
+const uint64_t SetChosen = 19;     // SYNC_SET read
+const uint64_t SetCopied = 20;     // nine words of the set in use
+const uint64_t WriteBack = 54;
+const uint64_t UpdateOffer = 54;
+const uint64_t UpdateResponseFirst = 57;
+const uint64_t UpdateResponseLast = 59;
+const uint64_t RecordBeat = 61;    // view written, beat 0 formed
+const uint64_t RecordReady = 70;
+const uint64_t LoopWriteSeen = 1;  // a write taken in c is seen from c + 1
+const uint64_t LockWriteSeen = 2;  // in force from the response clock
 const size_t QueueDepth = 64;
 const int ReseedsQueued = 8;
 
@@ -221,6 +223,7 @@ uint64_t svr_loop_model::next_activity(uint64_t after) const {
     uint64_t clock = after;
     if (any_issue) clock = std::max(clock, last_issue + ServiceInterval);
     const entry& head = queue.front();
+    clock = std::max(clock, head.arrival + IssueDelay);
     if (!head.reseed) {
       const loop_channel& state = loop[head.dump.channel];
       if (state.busy) clock = std::max(clock, state.busy_until + 1);
@@ -249,6 +252,7 @@ void svr_loop_model::advance(uint64_t clock) {
       response_inputs.erase(responded);
     }
 
+    reseeds_at_start = reseeds_waiting;
     try_issue(c);
 
     auto range = actions.equal_range(c);
@@ -268,6 +272,7 @@ void svr_loop_model::advance(uint64_t clock) {
           in.lock_set = f.seed.lock_set & 3;
           in.stop = f.seed.stop;
         } else {
+          in.live = f.live;
           in.channel = f.dump.channel;
           in.gen = f.dump.gen;
           in.lock_set = f.state.lock_set;
@@ -313,7 +318,7 @@ void svr_loop_model::end_of_clock(uint64_t clock) {
         int index = offset / 4;
         loop_set value = loop_sets[set].changes.back().second;
         value.reg[index] = ((value.reg[index] & ~bytes) | (w.data & bytes)) & LoopMask[index];
-        loop_sets[set].changes.push_back({clock + 1, value});
+        loop_sets[set].changes.push_back({clock + LoopWriteSeen, value});
         loop_sets[set].writes.push_back(clock);
       } else if (w.address >= LockSetBase && w.address < LockSetBase + 4 * SetStride && offset <= 0x1C &&
                  (offset & 3) == 0) {
@@ -321,7 +326,7 @@ void svr_loop_model::end_of_clock(uint64_t clock) {
         int index = offset / 4;
         lock_set value = lock_sets[set].changes.back().second;
         value.reg[index] = ((value.reg[index] & ~bytes) | (w.data & bytes)) & LockMask[index];
-        lock_sets[set].changes.push_back({clock + 1, value});
+        lock_sets[set].changes.push_back({clock + LockWriteSeen, value});
         lock_sets[set].writes.push_back(clock);
       }
     }
@@ -353,7 +358,7 @@ void svr_loop_model::end_of_clock(uint64_t clock) {
   auto reseeded = reseed_inputs.find(clock);
   if (reseeded != reseed_inputs.end()) {
     for (const svr_loop_reseed& r : reseeded->second) {
-      if (reseeds_waiting >= ReseedsQueued) error(clock, "reseed handshake while reseed_ready_o is low");
+      if (reseeds_at_start >= ReseedsQueued) error(clock, "reseed handshake while reseed_ready_o is low");
       entry e;
       e.reseed = true;
       e.arrival = clock;
@@ -372,6 +377,7 @@ void svr_loop_model::try_issue(uint64_t clock) {
   if (queue.empty()) return;
   if (any_issue && clock < last_issue + ServiceInterval) return;
   const entry& head = queue.front();
+  if (clock < head.arrival + IssueDelay) return;
   if (!head.reseed) {
     const loop_channel& state = loop[head.dump.channel];
     if (state.busy && clock <= state.busy_until) return;
@@ -399,6 +405,7 @@ void svr_loop_model::try_issue(uint64_t clock) {
   if (e.reseed) {
     --reseeds_waiting;
     loop_channel& state = loop[e.seed.channel];
+    state.gen = e.seed.gen;
     state.hardware = e.seed.hardware;
     state.stop = e.seed.stop;
     state.coef_set = e.seed.coef_set & 3;
@@ -415,7 +422,13 @@ void svr_loop_model::try_issue(uint64_t clock) {
     return;
   }
 
+  // Live verdict, from the control state and the queue at the start of the issue clock
   loop_channel& state = loop[e.dump.channel];
+  bool reseed_waits = std::any_of(queue.begin(), queue.end(), [&](const entry& later) {
+    return later.reseed && later.seed.channel == e.dump.channel;
+  });
+  f.live = e.dump.gen == state.gen && !reseed_waits;
+
   state.dump_waiting = false;
   state.busy = true;
   state.busy_until = clock + WriteBack;
@@ -424,7 +437,7 @@ void svr_loop_model::try_issue(uint64_t clock) {
   flights[id] = f;
   actions.insert({clock + LockTaken, {ActionLock, id}});
   actions.insert({clock + WriteBack, {ActionWriteBack, id}});
-  actions.insert({clock + RecordWrite, {ActionRecord, id}});
+  actions.insert({clock + RecordBeat, {ActionRecord, id}});
 }
 
 // LOCK DETECTORS
@@ -436,33 +449,34 @@ svr_lock_result svr_loop_model::run_lock(const svr_lock_entry& in, uint64_t acce
   out.channel = in.channel;
   out.block_end = true;
 
-  // Settings as of the writes answered 16 clocks before the entry.
-  uint64_t settled = accept >= 17 ? accept - 17 : 0;
-  uint64_t unsure_first = accept >= 17 ? accept - 17 : 0;
-  uint64_t unsure_last = accept + 14;
+  // An entry accepted in or after the response clock of a write sees it, one whose
+  // result left before the write was taken does not, and one in between may mix both.
+  uint64_t unsure_first = accept >= 1 ? accept - 1 : 0;
+  uint64_t unsure_last = accept + LockLatency;
 
   lock_channel& ch = lock[in.channel];
-  if (ch.reseeded && accept < ch.last_entry + 16 && !in.reseed && ch.active && in.gen == ch.gen)
-    error(accept, "live dump of channel " + std::to_string(in.channel) + " within 16 clocks of its last entry");
-
   if (in.reseed) {
     lock_channel fresh;
     fresh.reseeded = true;
     fresh.active = !in.stop;
     fresh.gen = in.gen;
     fresh.set = in.lock_set & 3;
-    const lock_set& settings = lock_sets[fresh.set].at(settled);
-    fresh.sec_length = secondary_length(settings.reg[LockSec] & 63, (settings.reg[LockSec] >> 8) & 1);
+    const lock_set& settings = lock_sets[fresh.set].at(accept);
+    fresh.mode = (settings.reg[LockCtrl] >> 4) & 3;
+    if (fresh.mode == 3) fresh.mode = 0;
+    fresh.sec_slot = settings.reg[LockSec] & 63;
+    fresh.sec_comp = (settings.reg[LockSec] >> 8) & 1;
+    fresh.sec_length = secondary_length(fresh.sec_slot, fresh.sec_comp);
     fresh.last_entry = accept;
     out.uncertain = lock_sets[fresh.set].written_in(unsure_first, unsure_last);
     ch = fresh;
     return out;
   }
 
-  if (!ch.reseeded || !ch.active || in.gen != ch.gen) return out;
+  if (!in.live || !ch.reseeded || !ch.active) return out;
   ch.last_entry = accept;
 
-  const lock_set& settings = lock_sets[ch.set].at(settled);
+  const lock_set& settings = lock_sets[ch.set].at(accept);
   out.uncertain = lock_sets[ch.set].written_in(unsure_first, unsure_last);
   out.live = true;
 
@@ -538,21 +552,16 @@ svr_lock_result svr_loop_model::run_lock(const svr_lock_entry& in, uint64_t acce
   uint16_t cn0 = svr_cn0(ch.fp, ch.fn, settings.reg[LockCn0] & 0xFFFF);
 
   // EPOCH POSITION AND SYNC
-  int mode = (settings.reg[LockCtrl] >> 4) & 3;
-  if (mode == 3) mode = 0;
+  int mode = ch.mode;
   bool length_valid = ch.sec_length >= 2 && ch.sec_length <= 128;
   int modulus = 1;
   if (mode == 1) modulus = 20;
   if (mode == 2 && length_valid) modulus = ch.sec_length;
-  int sec_slot = settings.reg[LockSec] & 63;
-  int sec_comp = (settings.reg[LockSec] >> 8) & 1;
+  int sec_slot = ch.sec_slot;
+  int sec_comp = ch.sec_comp;
   int sec_min = (settings.reg[LockSec] >> 16) & 0xFF;
 
   int ph = ch.next;
-  if (ph >= modulus) {
-    error(accept, "sync mode or secondary length of channel " + std::to_string(in.channel) + " changed while active");
-    ph %= modulus;
-  }
   int idx = ph;
   bool declared = false;
 
@@ -723,8 +732,8 @@ void svr_loop_model::write_back(flight& f) {
   loop_channel& live_state = loop[d.channel];
   uint64_t i = f.issue;
 
+  bool live = f.live;
   bool reseeded_after = live_state.any_reseed_issue && live_state.last_reseed_issue > i;
-  bool live = d.gen == live_state.gen_now && !reseeded_after;
 
   // COHERENT SUM
   bool ext = lr.bit_sync || lr.sec_sync;
@@ -745,13 +754,13 @@ void svr_loop_model::write_back(flight& f) {
     runs = lr.block_end;
   }
 
-  uint32_t own_ctrl = loop_sets[s.coef_set].at(i + CtrlRead).reg[LoopCtrl];
+  // Set in use and its copy
+  uint32_t own_ctrl = loop_sets[s.coef_set].at(i + SetChosen).reg[LoopCtrl];
   int set_used = ext ? int((own_ctrl >> 4) & 3) : s.coef_set;
-  uint32_t ctrl = loop_sets[set_used].at(i + CtrlRead).reg[LoopCtrl];
-  bool emlp = ctrl & 1;
-  bool four = ((ctrl >> 1) & 1) && lr.sec_sync;
-  bool uncertain = loop_sets[s.coef_set].written_in(i, i + LastCoefRead) ||
-                   loop_sets[set_used].written_in(i, i + LastCoefRead) || lr.uncertain;
+  const loop_set coef = loop_sets[set_used].at(i + SetCopied);
+  bool emlp = coef.reg[LoopCtrl] & 1;
+  bool four = ((coef.reg[LoopCtrl] >> 1) & 1) && lr.sec_sync;
+  bool uncertain = lr.uncertain;
 
   // NORMALIZATION
   int shift = svr_norm_shift(sum, 6);
@@ -791,22 +800,20 @@ void svr_loop_model::write_back(flight& f) {
       code = (uint64_t(d.code_inc) << 28) & Mask60;
       base = d.carr_inc;
     }
-    const loop_set& pll = loop_sets[set_used].at(i + PllRead);
-    const loop_set& fll = loop_sets[set_used].at(i + FllRead);
-    const loop_set& dll = loop_sets[set_used].at(i + DllRead);
-    rate = (rate + product60(pll.reg[PllK3], e_p) + product60(fll.reg[FllK2], e_f)) & Mask60;
-    freq = (freq + rate + product60(pll.reg[PllK2], e_p) + product60(fll.reg[FllK1], e_f)) & Mask60;
-    carr_word = word_of((freq + product60(pll.reg[PllK1], e_p)) & Mask60);
+    rate = (rate + product60(coef.reg[PllK3], e_p) + product60(coef.reg[FllK2], e_f)) & Mask60;
+    freq = (freq + rate + product60(coef.reg[PllK2], e_p) + product60(coef.reg[FllK1], e_f)) & Mask60;
+    carr_word = word_of((freq + product60(coef.reg[PllK1], e_p)) & Mask60);
     int64_t carrier_change = int64_t(int32_t(carr_word - base));
-    uint64_t aid = uint64_t(int64_t(int32_t(dll.reg[AidK])) * carrier_change) & Mask60;
-    code = (code + product60(dll.reg[DllK2], e_d)) & Mask60;
-    code_word = word_of((code + product60(dll.reg[DllK1], e_d) + aid) & Mask60);
+    uint64_t aid = uint64_t(int64_t(int32_t(coef.reg[AidK])) * carrier_change) & Mask60;
+    code = (code + product60(coef.reg[DllK2], e_d)) & Mask60;
+    code_word = word_of((code + product60(coef.reg[DllK1], e_d) + aid) & Mask60);
     freq_state_word = word_of(freq);
     code_state_word = word_of(code);
   }
 
   // STATE WRITES
-  if (live) {
+  // A reseed issued after the dump has already replaced the state, so its writes are cancelled.
+  if (live && !reseeded_after) {
     live_state.count = (s.count + 1) & 0xFFFF;
     for (int k = 0; k < 6; ++k) live_state.block_sum[k] = sum[k];
     live_state.block_n = n;
@@ -822,19 +829,23 @@ void svr_loop_model::write_back(flight& f) {
       live_state.code = code;
       live_state.base = base;
       live_state.unseeded = false;
-      svr_loop_update update;
-      update.clock = i + UpdateOffer;
-      update.issue = i;
-      update.channel = d.channel;
-      update.gen = d.gen;
-      update.carr_inc = carr_word;
-      update.code_inc = code_word;
-      update.uncertain = uncertain;
-      updates.push_back(update);
-      f.update_sent = true;
     }
   }
   live_state.busy = false;
+
+  // UPDATE
+  if (live && s.hardware && !s.stop) {
+    svr_loop_update update;
+    update.clock = i + UpdateOffer;
+    update.issue = i;
+    update.channel = d.channel;
+    update.gen = d.gen;
+    update.carr_inc = filters_ran ? carr_word : d.carr_inc;
+    update.code_inc = filters_ran ? code_word : d.code_inc;
+    update.uncertain = uncertain;
+    updates.push_back(update);
+    f.update_sent = true;
+  }
 
   // RECORD, LESS THE UPDATE RESPONSE
   svr_loop_record& r = f.record;
@@ -882,10 +893,12 @@ void svr_loop_model::finish_record(flight& f, uint64_t clock) {
   response& slot = responses[r.channel];
   if (f.update_sent) {
     if (!slot.valid) {
-      error(clock, "no update response for channel " + std::to_string(r.channel) + " by issue + 54");
+      error(clock, "no update response for channel " + std::to_string(r.channel) + " by issue + " +
+                       std::to_string(UpdateResponseLast));
     } else {
-      if (slot.clock < f.issue + UpdateOffer + 3 || slot.clock > f.issue + UpdateOffer + 5)
-        error(clock, "update response of channel " + std::to_string(r.channel) + " outside issue + 52 to 54");
+      if (slot.clock < f.issue + UpdateResponseFirst || slot.clock > f.issue + UpdateResponseLast)
+        error(clock, "update response of channel " + std::to_string(r.channel) + " outside issue + " +
+                         std::to_string(UpdateResponseFirst) + " to " + std::to_string(UpdateResponseLast));
       written = slot.written;
       sample = slot.sample;
       slot.valid = false;

@@ -49,6 +49,7 @@ struct svr_loop_update {
 
 struct svr_lock_entry {
   bool reseed = false;
+  bool live = false;
   int channel = 0;
   uint8_t gen = 0;
   int lock_set = 0;
@@ -121,19 +122,20 @@ struct svr_loop_record {
 //
 // Outputs, each stamped with its clock:
 //   next_service()     every issued entry, at its issue clock i
-//   next_update()      every NCO update, at i + 49 (first clock of upd_valid_o)
+//   next_update()      every NCO update, at i + 54 (first clock of upd_valid_o)
 //   next_lock()        every svr_lock_out_t at i + 19, with the lock_o entry
 //   next_slew()        every bump-jump slew at i + 19, as it enters the FIFO
 //   next_sync()        every epoch sync at i + 19, as it enters the FIFO
-//   next_record()      every dump record, words 0 to 31, readable at i + 63
+//   next_record()      every dump record, words 0 to 31, readable at i + 70
 //   next_error()       input rules and unit assertions that were broken
 //   lock_status()      lock_status_o of a channel after the last tick
 //   reseed_ready()     reseed_ready_o in the clock after the last tick
 //
-// Results marked uncertain depend on a register write that landed while the
-// set was being read, where the specification leaves the outcome open. Word 1
-// [15:0] of a record belongs to the record writer and is left at zero. A
-// record dropped for want of a buffer slot is not predicted here.
+// Results marked uncertain depend on a lock settings write taken while the
+// entry was in the lock pipeline, where each field may be old or new. Word 1
+// [15:0] of a record belongs to the record writer and is left at zero, and
+// word 0 [28] and word 3 [31:16] come from svr_ctx. A record dropped for want
+// of a buffer slot is not predicted here.
 class svr_loop_model {
  public:
   explicit svr_loop_model(int channels);
@@ -195,6 +197,7 @@ class svr_loop_model {
 
   struct loop_channel {
     uint8_t gen_now = 0;
+    uint8_t gen = 0;
     bool hardware = false;
     bool stop = false;
     int coef_set = 0;
@@ -224,6 +227,9 @@ class svr_loop_model {
     bool active = false;
     uint8_t gen = 0;
     int set = 0;
+    int mode = 0;  // sync mode, secondary slot and component as of the reseed
+    int sec_slot = 0;
+    int sec_comp = 0;
     int sec_length = 0;
     int ve = 0, vl = 0, hold = 0, jumps = 0;
     int64_t fd = 0, fw = 0, fp = 0, fn = 0;
@@ -253,6 +259,7 @@ class svr_loop_model {
     uint64_t issue = 0;
     uint64_t arrival = 0;
     bool reseed = false;
+    bool live = false;
     svr_loop_dump dump;
     svr_loop_reseed seed;
     loop_channel state;  // control and filter state sampled at issue
@@ -301,6 +308,7 @@ class svr_loop_model {
 
   std::deque<entry> queue;
   int reseeds_waiting = 0;
+  int reseeds_at_start = 0;
   uint64_t last_issue = 0;
   bool any_issue = false;
 

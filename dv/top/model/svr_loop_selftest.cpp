@@ -320,7 +320,7 @@ void test_latency() {
   b.run_to(b.clock + 200);
   bool lone_ok = b.updates.size() == first_update + 1;
   uint64_t lone_take = lone_ok ? b.accepted[first_update] : 0;
-  lone_ok = lone_ok && b.services.back().issue == announce + 1 && b.updates.back().clock == announce + 50;
+  lone_ok = lone_ok && b.services.back().issue == announce + 3 && b.updates.back().clock == announce + 57;
   check(lone_ok && lone_take - announce <= 64, "lone dump update taken within 64 clocks",
         std::to_string(lone_take - announce) + " clocks");
 
@@ -364,8 +364,8 @@ void test_latency() {
   check(lock_timing && b.locks.size() == b.services.size(), "every entry gets its lock result 16 clocks after lock_o");
   bool record_timing = true;
   for (const svr_loop_record& r : b.records)
-    if (r.clock != r.issue + 63) record_timing = false;
-  check(record_timing && b.records.size() == 97, "every dump gives one record, readable at issue + 63",
+    if (r.clock != r.issue + 70) record_timing = false;
+  check(record_timing && b.records.size() == 97, "every dump gives one record, readable at issue + 70",
         std::to_string(b.records.size()));
   check(b.errors.empty(), "latency run has no model errors", b.errors.empty() ? "" : b.errors.front());
 }
@@ -389,7 +389,7 @@ void test_generations() {
   }
   check(counts, "live dumps count from 1 after a reseed");
 
-  // Older dump in flight when a newer reseed arrives
+  // Dump in flight when a reseed is issued
   size_t updates = b.updates.size();
   b.dump(make_dump(3, 1, arms, 0x1000, 0x2000));
   b.run_to(b.clock + 5);
@@ -399,29 +399,41 @@ void test_generations() {
   newer.hardware = true;
   b.reseed(newer);
   b.run_to(b.clock + EpochClocks);
-  const svr_loop_record* stale = b.record_of(3, 3);
-  bool ok = stale && b.updates.size() == updates && (stale->word[22] >> 27 & 1) && (stale->word[0] >> 20 & 1) &&
-            (stale->word[1] >> 16) == 3 && stale->word[23] != 0;
-  check(ok, "dump of an older generation in flight is stale, counts nothing and sends no update");
+  const svr_loop_record* flying = b.record_of(3, 3);
+  bool ok = flying && b.updates.size() == updates + 1 && !(flying->word[22] >> 27 & 1) &&
+            !(flying->word[0] >> 20 & 1) && (flying->word[1] >> 16) == 4;
+  check(ok, "dump in flight when a reseed is issued stays live and sends its update");
 
-  // New-generation dump queued ahead of its own reseed
-  b.dump(make_dump(3, 3, arms, 0x1000, 0x2000));
+  // Old-generation dump issued while the next reseed waits
+  b.dump(make_dump(3, 2, arms, 0x1000, 0x2000));
+  b.run_to(b.clock + 1);
   newer.gen = 3;
   b.reseed(newer);
   b.run_to(b.clock + EpochClocks);
-  const svr_loop_record* ahead = b.record_of(3, 4);
+  const svr_loop_record* stale = b.record_of(3, 4);
+  ok = stale && b.updates.size() == updates + 1 && (stale->word[22] >> 27 & 1) && (stale->word[0] >> 20 & 1) &&
+       (stale->word[1] >> 16) == 0 && stale->word[23] != 0;
+  check(ok, "dump issued while its channel's reseed waits is stale, and the cancelled write-back left the count at 0");
+
+  // New-generation dump queued ahead of its own reseed
+  b.dump(make_dump(3, 4, arms, 0x1000, 0x2000));
+  newer.gen = 4;
+  b.reseed(newer);
+  b.run_to(b.clock + EpochClocks);
+  const svr_loop_record* ahead = b.record_of(3, 5);
   const svr_lock_result* quiet = nullptr;
   for (const svr_lock_result& l : b.locks)
-    if (l.channel == 3 && !l.entry.reseed && l.entry.gen == 3) quiet = &l;
-  ok = ahead && b.updates.size() == updates && (ahead->word[22] >> 27 & 1) && quiet && !quiet->live &&
-       quiet->block_end && quiet->cn0 == 0;
+    if (l.channel == 3 && !l.entry.reseed && l.entry.gen == 4) quiet = &l;
+  ok = ahead && b.updates.size() == updates + 1 && (ahead->word[22] >> 27 & 1) && quiet && !quiet->live &&
+       !quiet->entry.live && quiet->block_end && quiet->cn0 == 0;
   check(ok, "dump that overtook its reseed is stale and quiet in the lock");
 
-  b.dump(make_dump(3, 3, arms, 0x1000, 0x2000));
+  b.dump(make_dump(3, 4, arms, 0x1000, 0x2000));
   b.run_to(b.clock + EpochClocks);
-  const svr_loop_record* after = b.record_of(3, 5);
-  check(after && b.updates.size() == updates + 1 && (after->word[1] >> 16) == 1,
+  const svr_loop_record* after = b.record_of(3, 6);
+  check(after && b.updates.size() == updates + 2 && (after->word[1] >> 16) == 1,
         "first live dump after the reseed counts 1 and updates");
+  updates++;
 
   // Software loop mode
   b.start(4, 1, false, 0, 0);
@@ -442,9 +454,9 @@ void test_generations() {
 
   // Refused update
   b.written = false;
-  b.dump(make_dump(3, 3, arms, 0x1000, 0x2000));
+  b.dump(make_dump(3, 4, arms, 0x1000, 0x2000));
   b.run_to(b.clock + EpochClocks);
-  const svr_loop_record* refused = b.record_of(3, 6);
+  const svr_loop_record* refused = b.record_of(3, 7);
   ok = refused && (refused->word[0] >> 20 & 1) && (refused->word[0] >> 29 & 1) && refused->word[25] == 0;
   check(ok, "update answered with written = 0 is flagged in the record");
   check(b.errors.empty(), "generation run has no model errors", b.errors.empty() ? "" : b.errors.front());
@@ -540,7 +552,7 @@ void test_bit_sync() {
   }
   b.run_to(b.clock + 200);
   int sync_at = -1, k = 0;
-  bool index_ok = true, block_ok = true, sum_ok = true, set_ok = true;
+  bool index_ok = true, block_ok = true, sum_ok = true, set_ok = true, block_update_ok = true;
   for (const svr_lock_result& l : b.locks) {
     if (l.entry.reseed) continue;
     if (l.bit_sync && sync_at < 0) sync_at = k;
@@ -563,6 +575,14 @@ void test_bit_sync() {
     if (int(n) >= sync_at && (epochs != index + 1 || !(r->word[22] >> 23 & 1))) sum_ok = false;
     if (int(n) >= sync_at && index == 19 && int32_t(r->word[28]) != int32_t(20 * amplitude * bits[n])) sum_ok = false;
     if (int(n) >= sync_at && index != 19 && r->word[23] != 0) sum_ok = false;
+    int sent = 0;
+    for (const svr_loop_update& u : b.updates) {
+      if (u.channel != 6 || u.issue != r->issue) continue;
+      ++sent;
+      if (int(n) >= sync_at && index != 19 && (u.carr_inc != r->word[19] || u.code_inc != r->word[20]))
+        block_update_ok = false;
+    }
+    if (sent != 1 || (r->word[0] >> 20 & 1)) block_update_ok = false;
   }
   check(sync_at >= 0 && (sync_at - boundary) % 20 == 0, "bit sync declared on a bit edge", std::to_string(sync_at));
   check(b.syncs.size() == 1 && b.syncs[0].primary == 1 && b.syncs[0].bit_sync && !b.syncs[0].sec_sync,
@@ -570,6 +590,7 @@ void test_bit_sync() {
   check(index_ok, "epoch index follows the bit after sync");
   check(block_ok, "blocks of 20 epochs end on the last epoch of the bit");
   check(sum_ok && set_ok, "coherent sums span the block and the filters run once per block on the sync set");
+  check(block_update_ok, "one update per live dump, with the dump's own words inside a block");
 }
 
 // SECONDARY SYNC

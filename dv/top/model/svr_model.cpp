@@ -542,13 +542,8 @@ void Model::command_immediate(Channel& channel, const PendingWrite& write, bool 
     return;
   }
   if (stale_hi) return;
-  if (carrier) {
-    channel.words.carr_inc = write.data;
-    channel.bank_carr = write.data;
-  } else {
-    channel.words.code_inc = write.data;
-    channel.bank_code = write.data;
-  }
+  if (carrier) channel.words.carr_inc = write.data;
+  else channel.words.code_inc = write.data;
 }
 
 void Model::command_seen(int64_t cycle, int channel, bool carrier) {
@@ -610,7 +605,6 @@ void Model::step(const int agc_seen[kMaxBands]) {
     }
 
   take_immediates(n);
-  take_tic(n);
   run_loop(n);
   next_sample_++;
 }
@@ -627,8 +621,8 @@ Snapshot Model::snapshot(const Channel& channel) const {
     snap.phase = channel.phase;
     snap.cycles = uint32_t(channel.cycles);
   }
-  snap.carr_inc = channel.bank_carr;
-  snap.code_inc = channel.bank_code;
+  snap.carr_inc = channel.words.carr_inc;
+  snap.code_inc = channel.words.code_inc;
   return snap;
 }
 
@@ -751,8 +745,6 @@ void Model::run_channel(Channel& channel, int64_t n, const BusSample& sample) {
     channel.behind = true;
     channel.primary = 0;
     channel.secondary = 0;
-    channel.bank_carr = channel.words.carr_inc;
-    channel.bank_code = channel.words.code_inc;
     channel.epochs.push_back({n, true});
     if (channel.epochs.size() > 8) channel.epochs.pop_front();
     return;
@@ -792,8 +784,6 @@ void Model::run_channel(Channel& channel, int64_t n, const BusSample& sample) {
     channel.pending = 0;
     channel.behind = true;
     channel.commit_sample = n;
-    channel.bank_carr = channel.words.carr_inc;
-    channel.bank_code = channel.words.code_inc;
     set_gen(channel, channel.gen + 1, n);
     const int64_t event = 3 * n + channel.index % 3 + kEventDelay;
     add_reseed(channel.index, channel.gen, false, channel.loops, event, event + kReseedWindow);
@@ -975,6 +965,9 @@ void Model::run_loop(int64_t n) {
   svr_loop_update update;
   while (loop_->next_update(update)) take_update(update);
   apply_updates(n);
+
+  // The snapshot words include the updates taken up to the TIC sample.
+  take_tic(n);
 
   svr_lock_slew slew;
   while (loop_->next_slew(slew)) due_slews_.push_back(slew);

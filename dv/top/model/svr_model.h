@@ -141,7 +141,6 @@ struct Channel {
   bool behind = false;  // after a dry-run or commit epoch, until the next epoch
   int modulus1 = 1, modulus2 = 1;
   int primary = 0, secondary = 0;
-  uint32_t bank_carr = 0, bank_code = 0;  // increments of the bank in force, for TIC records
 
   // pending start
   int64_t start_sample = 0;
