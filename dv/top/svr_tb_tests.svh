@@ -481,7 +481,6 @@ task automatic test_commit_slew_dump();
   bring_up();
   sat = add_satellite(0, SVR_RF_L1CA, 21, -2200.0, 48.0, 700.0);
   ring_setup(0, 32'h1000_0000, 16);
-  svr_model_mask(0, 0, 32'h1000_0000);
   load_satellite_code(sat, 0, 0);
   load_random_code(1, 100, 1023);
   release_input();
@@ -588,7 +587,6 @@ task automatic test_tic_epoch();
   ring_setup(1, 32'h2000_0000, 14);
   load_satellite_code(sat, 0, 0);
   release_input();
-  svr_model_mask(0, 3, 32'hFFFF_0000);
   wr(MeasEnLo, (1 << Channels) - 1);
   wr(TicPeriod, 32736);
   wr(TicCtrl, 1);
@@ -789,7 +787,6 @@ task automatic test_refusals();
   load_satellite_code(sat, 0, 0);
   release_input();
   wait_clocks(600);
-  svr_model_mask(0, 0, 32'h1000_0000);
 
   // Late start
   stage_channel(0, bpsk1_config(sat, 0));
@@ -919,9 +916,71 @@ task automatic test_second_start();
   final_ring(0);
 endtask
 
+// Writes to read-only registers of every block answer OKAY and change nothing
+task automatic test_ro_writes();
+  logic [31:0] first_read, second_read;
+  logic [19:0] stable[$] = '{20'h0_0000, 20'h0_0004, 20'h0_0008, ring_reg(0, 'h08), ring_reg(0, 'h10),
+                             ring_reg(0, 'h20), ring_reg(1, 'h10), 20'h0_1010, 20'h0_101C, 20'h0_1028,
+                             20'h0_3044, 20'h0_3048, 20'h0_304C, 20'h0_3050, 20'h0_4100, 20'h0_4F00,
+                             20'h0_4F04, chan_reg(0, 'h2C), chan_reg(0, 'h40), chan_reg(0, 'h80),
+                             chan_reg(0, 'h84), chan_reg(0, 'h88), chan_reg(0, 'h98), chan_reg(0, 'hC0),
+                             chan_reg(0, 'hC4), chan_reg(0, 'hC8), chan_reg(0, 'hCC)};
+  logic [19:0] moving[$] = '{20'h0_1000, 20'h0_1004, 20'h0_2004, 20'h0_2010, 20'h0_2014, 20'h0_2050};
+  wait_origin();
+
+  foreach (stable[k]) begin
+    rd(stable[k], first_read);
+    wr(stable[k], 32'hFFFF_FFFF);
+    wr(stable[k], 32'h0000_0000, Okay, 4'b0101);
+    rd(stable[k], second_read);
+    if (second_read !== first_read)
+      fail($sformatf("read-only register %05h changed from %08h to %08h by a write", stable[k], first_read, second_read));
+  end
+
+  // Counters that move on their own are checked for the response only
+  foreach (moving[k]) wr(moving[k], 32'hFFFF_FFFF);
+endtask
+
+// Code lengths the code unit refuses, and writes to codes that channels read
+task automatic test_code_refusals();
+  logic [19:0] spare = SlotBase + 20'(10 * 'h40);
+  logic [19:0] used = SlotBase + 20'(63 * 'h40);
+  bring_up();
+  ring_setup(0, 32'h1000_0000, 16);
+  load_random_code(63, 1000, 128);
+  release_input();
+
+  // Lengths and length strobes
+  wr(spare, 160);
+  wr(spare, 129, SlvErr);
+  wr(spare, 100, SlvErr);
+  wr(spare, 1, SlvErr);
+  wr(spare, 16353, SlvErr);
+  wr(spare, 200, SlvErr, 4'b0001);
+  wr(spare, 200, SlvErr, 4'b0010);
+  rd_expect(spare, 160, 32'h0001_3FFF);
+  wr(spare, 32'h0001_0000, Okay, 4'b0100);
+  rd_expect(spare, 32'h0001_00A0, 32'h0001_3FFF);
+
+  // Slot 63 and code memory words 1000 to 1003 in use
+  start_fast_channels(Channels);
+  wait_clocks(3000);
+  wr(used, 128, SlvErr);
+  wr(used + 'h10, 1000, SlvErr);
+  wr(20'h0_6000 + 20'(63 * 'h20), 1, SlvErr);
+  wr(CodeBase + 20'(4 * 1000), 32'h5555_5555, SlvErr);
+  wr(CodeBase + 20'(4 * 1003), 32'h5555_5555, SlvErr);
+  wr(CodeBase + 20'(4 * 1004), 32'h5555_5555);
+  wr(CodeBase + 20'(4 * 999), 32'h5555_5555);
+  run_and_check(30000, 10000);
+  final_ring(0);
+endtask
+
 // DISPATCH
 `SVR_TEST(regs)
 `SVR_TEST(regs_timebase_gap)
+`SVR_TEST(ro_writes)
+`SVR_TEST(code_refusals)
 `SVR_TEST(ring_wrap)
 `SVR_TEST(ring_full)
 `SVR_TEST(ring_error)
