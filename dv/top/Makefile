@@ -26,10 +26,8 @@ RUNS := \
   two:track_bpsk1:22 two:track_all:23 two:slip:25 two:start_live:24 two:engines_fast:26 two:regs:21
 
 # Known failures, each with its reason. They are run and reported but do not fail the target.
-#   small:dump_epoch_counts  the dump record carries zero epoch counts (loop unit limitation)
-#   small:stale_write_flag   the dump record never sets the stale host write flag (loop unit limitation)
-#   small:stop               a stop of a tracking channel fires the window-word assertion
-KNOWN_FAIL := small:dump_epoch_counts small:stale_write_flag small:stop
+#   small:stop  a stop of a tracking channel fires the correlator's window-word assertion (RTL)
+KNOWN_FAIL := small:stop
 
 RTL_LIST ?= -F rtl/svr.f
 SOURCES := $(shell cat $(ROOT)/dv/tb/svr_tb_bus.f $(ROOT)/dv/tb/svr_tb_rf.f) dv/top/svr_tb_top.sv

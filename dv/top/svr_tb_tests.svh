@@ -856,6 +856,7 @@ task automatic test_stop();
     next_epoch(0, epoch, 60);
     wait_period(epoch + 7 * round + 3);
     current_gen(0, gen);
+    $display("stop %0d: written in clock %0d, period %0d, epoch %0d", round, clocks, period_now(), epoch);
     wr(chan_reg(0, 'h28), 4);
     rd(chan_reg(0, 'h2C), data);
     if (data[0]) fail("STATUS[0] running after a stop");
