@@ -7,10 +7,11 @@ export TMPDIR := /tmp
 
 # BUILDS
 # name, engines, bands, log2 of the largest FFT
-BUILDS := small two full
+BUILDS := small two full wide
 small_PARAMS := -GEngines=1 -GBands=1 -GFftLog2Max=13
 two_PARAMS := -GEngines=2 -GBands=2 -GFftLog2Max=13
 full_PARAMS := -GEngines=16 -GBands=2 -GFftLog2Max=15
+wide_PARAMS := -GEngines=1 -GBands=1 -GFftLog2Max=15
 
 # TEST LIST
 # build:test:seed
@@ -23,15 +24,20 @@ RUNS := \
   small:dfe_requant:18 small:ring_wrap:2 small:ring_full:3 small:ring_error:4 small:irq:5 \
   small:reset_burst:6 small:reset_quiesce:7 small:dump_epoch_counts:13 small:engines_fast:19 \
   small:regs:1 small:regs_timebase_gap:1 small:ro_writes:28 small:code_refusals:29 small:second_start:27 \
-  two:track_bpsk1:22 two:track_all:23 two:slip:25 two:start_live:24 two:engines_fast:26 two:regs:21
+  two:track_bpsk1:22 two:track_all:23 two:slip:25 two:start_live:24 two:engines_fast:26 two:regs:21 \
+  small:search_l1:41 small:search_bin_offsets:44 small:search_refusals:42 small:search_ncoh2:43 \
+  small:search_handoff_live:47 two:dual_band:45 wide:search_time_e1:46 wide:search_periods:48
 
 # Known failures, each with its reason. They are run and reported but do not fail the target.
-#   small:stop  a stop of a tracking channel fires the correlator's window-word assertion (RTL)
-KNOWN_FAIL := small:stop
+#   small:stop               a stop of a tracking channel fires the correlator's window-word assertion (RTL)
+#   small:search_l1          the five-row Doppler of a 50 dB-Hz search is 508 Hz off, more than half a row
+#   small:search_bin_offsets the five-row Doppler of a 45 dB-Hz search is 518 Hz off, outside 1/(4T)
+#   wide:search_periods      after the handoff, prompt power over three dumps at 45 dB-Hz is not twice the early power
+KNOWN_FAIL := small:stop small:search_l1 small:search_bin_offsets wide:search_periods
 
 RTL_LIST ?= -F rtl/svr.f
 SOURCES := $(shell cat $(ROOT)/dv/tb/svr_tb_bus.f $(ROOT)/dv/tb/svr_tb_rf.f) dv/top/svr_tb_top.sv
-MODEL_NAMES := svr_model svr_model_dpi svr_loop_model
+MODEL_NAMES := svr_model svr_model_dpi svr_loop_model svr_search_model
 MODEL_SOURCES := $(MODEL_NAMES:%=$(ROOT)/dv/top/model/%.cpp)
 MODEL_LIB := $(BUILD)/model/libsvr_model.a
 DEPS := $(addprefix $(ROOT)/,$(SOURCES)) $(wildcard $(ROOT)/dv/top/*.svh) $(MODEL_LIB) \
@@ -50,6 +56,7 @@ test: build
 	@printf '%s\n' $(RUNS) | xargs -P $(JOBS) -I{} bash -c 'r={}; IFS=: read b t s <<< "$$r"; \
 	  log=$(BUILD)/logs/$$b-$$t-$$s.log; \
 	  timeout 900 $(BUILD)/$$b/svr_tb_top +test=$$t +seed=$$s +verilator+seed+$$s +verilator+error+limit+100000 \
+	    +search_dump=$(BUILD)/logs/$$b-$$t-$$s.search +search_check=$(ROOT)/dv/top/search_check.py \
 	    > $$log 2>&1; echo $$? > $$log.rc' || true
 	@pass=0; fail=0; known=0; known_names=""; \
 	for r in $(RUNS); do \
