@@ -189,8 +189,9 @@ Every start, stop and commit sends one reseed to ``svr_loop`` with the new
 generation, the loop mode and sets of the new use and, for a stop, the stop
 flag. While ``reseed_ready_o`` stays high, the handshake of a start or stop
 completes within 64 clocks after the end of the sample in which its
-``CONTROL`` response is sent, and that of a commit within 64 clocks after the
-engine event of the commit epoch. The clock inside that window is not
+``CONTROL`` response is sent, that of a handoff start within 64 clocks after
+the end of the sample in which ``svr_ctx`` takes the handoff, and that of a
+commit within 64 clocks after the engine event of the commit epoch. The clock inside that window is not
 specified.
 
 Loop slews
