@@ -120,10 +120,10 @@ int svr_search_check(const int* words, long long read_cycle, int* started) {
   if (accepted) {
     const uint32_t handoff = job.regs.handoff;
     const int64_t begun = result.ts - int64_t(job.regs.margin & 0xFFFF);
-    // The handoff sample is not in the record. An accepted start lies at least StartLead
-    // samples after it, which bounds the window from above.
+    // The handoff sample is not in the record. It comes before the record is read and at
+    // least StartLead samples before the start, which bounds the window from above.
     const int64_t lo = begun;
-    const int64_t hi = std::max({begun + 2, model->now(), result.ts - svr::kStartLead});
+    const int64_t hi = std::max({begun + 2, model->now(), std::min(read_at, result.ts - svr::kStartLead)});
     const long long lo_cycle = search_origin + 3 * lo, hi_cycle = search_origin + 3 * hi;
     const uint32_t base = 0x08000 + 0x100 * (handoff & 0x3F);
     const uint32_t loop = ((handoff >> 12) & 1) | (((handoff >> 16) & 3) << 4) | (((handoff >> 20) & 3) << 8);
