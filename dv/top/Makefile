@@ -33,9 +33,7 @@ RUNS := \
 #   small:search_l1          the five-row Doppler of a 50 dB-Hz search is 508 Hz off, more than half a row
 #   small:search_bin_offsets the five-row Doppler of a 45 dB-Hz search is 518 Hz off, outside 1/(4T)
 #   wide:search_periods      after the handoff, prompt power over three dumps at 45 dB-Hz is not twice the early power
-#   wide:search_time_e1      not rerun since the handoff reseed window was fixed in the model, before which its reseed
-#                            fell outside the window the model had estimated
-KNOWN_FAIL := small:stop small:search_l1 small:search_bin_offsets wide:search_periods wide:search_time_e1
+KNOWN_FAIL := small:stop small:search_l1 small:search_bin_offsets wide:search_periods
 
 RTL_LIST ?= -F rtl/svr.f
 SOURCES := $(shell cat $(ROOT)/dv/tb/svr_tb_bus.f $(ROOT)/dv/tb/svr_tb_rf.f) dv/top/svr_tb_top.sv
