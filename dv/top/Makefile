@@ -24,7 +24,7 @@ RUNS := \
   small:commit_slew_dump:9 small:reset_traffic:14 small:stale_write_flag:16 small:stop:17 \
   small:dfe_requant:18 small:ring_wrap:2 small:ring_full:3 small:ring_error:4 small:irq:5 \
   small:reset_burst:6 small:reset_quiesce:7 small:dump_epoch_counts:13 small:engines_fast:19 \
-  small:regs:1 small:regs_timebase_gap:1 small:second_start:27 \
+  small:regs:1 small:regs_timebase_gap:1 small:ro_writes:28 small:code_refusals:29 small:second_start:27 \
   two:track_bpsk1:22 two:track_all:23 two:slip:25 two:start_live:24 two:engines_fast:26 two:regs:21 \
   small:search_l1:41 small:search_bin_offsets:44 small:search_refusals:42 small:search_ncoh2:43 \
   small:search_handoff_live:47 two:dual_band:45 wide:search_time_e1:46 wide:search_periods:48 \
@@ -36,8 +36,7 @@ RUNS := \
 #   small:search_bin_offsets the five-row Doppler of a 45 dB-Hz search is 518 Hz off, outside 1/(4T)
 #   wide:search_periods      after the handoff, prompt power over three dumps at 45 dB-Hz is not twice the early power
 #   two:notch_cw             both notches settle between two equal tones, and prompt power is below late under a notch
-#   small:tic_epoch          the model predicts measurement words 8 and 9 from the increment bank, not the NCO words
-KNOWN_FAIL := small:search_l1 small:search_bin_offsets wide:search_periods two:notch_cw small:tic_epoch
+KNOWN_FAIL := small:search_l1 small:search_bin_offsets wide:search_periods two:notch_cw
 
 RTL_LIST ?= -F rtl/svr.f
 SOURCES := $(shell cat $(ROOT)/dv/tb/svr_tb_bus.f $(ROOT)/dv/tb/svr_tb_rf.f) dv/top/svr_tb_top.sv
