@@ -166,51 +166,56 @@ module svr_code
     end
   end
 
-  // ENGINE EVENTS
-  event_t event_held_q[Engines];
+  // ENGINE EVENTS AND SLOT
+  // The slot of the clock before last is the slot after the current one,
+  // which every view selects in advance.
+  event_t             event_held_q [Engines];
+  logic   [SlotW-1:0] slot_ahead_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      slot_ahead_q <= '0;
       for (int engine = 0; engine < Engines; engine++) begin
         event_held_q[engine] <= '0;
       end
     end else begin
+      slot_ahead_q <= time_i.slot;
       event_held_q <= event_i;
     end
   end
 
   // CHANNELS
-  logic           [    Channels-1:0] mem_req_pend;
-  logic           [    Channels-1:0] mem_req_fill;
-  logic           [    Channels-1:0] mem_grant;
-  logic           [CodeMemAddrW-1:0] mem_addr         [Channels];
-  svr_code_dest_t                    mem_dest         [Channels];
-  svr_code_fill_t                    mem_fill;
-  logic           [    ChannelW-1:0] mem_fill_channel;
+  logic           [     Channels-1:0] mem_req_pend;
+  logic           [     Channels-1:0] mem_req_fill;
+  logic           [     Channels-1:0] mem_grant;
+  logic           [ CodeMemAddrW-1:0] mem_addr          [Channels];
+  svr_code_dest_t                     mem_dest          [Channels];
+  svr_code_fill_t                     mem_fill;
+  logic           [     ChannelW-1:0] mem_fill_channel;
 
-  logic           [    Channels-1:0] chan_running;
-  logic           [    Channels-1:0] chan_pending;
-  logic           [    Channels-1:0] chan_fresh;
-  logic           [       ChipW-1:0] chan_chip        [Channels];
-  svr_code_desc_t                    chan_cur_desc    [Channels];
-  svr_code_desc_t                    chan_pend_desc   [Channels];
-  logic           [    Channels-1:0] chan_committed;
-  logic           [    Channels-1:0] chan_commit_miss;
-  logic           [    Channels-1:0] chan_load;
-  svr_window_t                       chan_cur_view    [Channels];
-  svr_window_t                       chan_next_view   [Channels];
-  logic           [       Comps-1:0] chan_gen_req_pend[Channels];
-  logic           [       Comps-1:0] chan_gen_req_fill[Channels];
-  svr_code_dest_t                    chan_gen_dest    [Channels];
+  logic           [     Channels-1:0] chan_running;
+  logic           [     Channels-1:0] chan_pending;
+  logic           [     Channels-1:0] chan_fresh;
+  logic           [        ChipW-1:0] chan_chip         [Channels];
+  svr_code_desc_t                     chan_cur_desc     [Channels];
+  svr_code_desc_t                     chan_pend_desc    [Channels];
+  logic           [     Channels-1:0] chan_committed;
+  logic           [     Channels-1:0] chan_commit_miss;
+  logic           [     Channels-1:0] chan_load;
+  svr_window_t                        chan_cur_view     [Channels];
+  svr_window_t                        chan_next_view    [Channels];
+  logic           [        Comps-1:0] chan_gen_req_pend [Channels];
+  logic           [        Comps-1:0] chan_gen_req_fill [Channels];
+  svr_code_dest_t                     chan_gen_dest     [Channels];
 
-  logic                              gen_grant_valid  [ Engines];
-  logic           [       SlotW-1:0] gen_grant_slot   [ Engines];
-  logic                              gen_grant_pend   [ Engines];
-  logic           [PrefetchWords-1:0] gen_grant_words [ Engines];
-  logic           [       Comps-1:0] chan_gen_req_first[Channels];
-  svr_comp_e                         gen_grant_comp   [ Engines];
-  svr_code_fill_t                    gen_fill         [ Engines];
-  logic           [       SlotW-1:0] gen_fill_slot    [ Engines];
+  logic                               gen_grant_valid   [ Engines];
+  logic           [        SlotW-1:0] gen_grant_slot    [ Engines];
+  logic                               gen_grant_pend    [ Engines];
+  logic           [PrefetchWords-1:0] gen_grant_words   [ Engines];
+  logic           [        Comps-1:0] chan_gen_req_first[Channels];
+  svr_comp_e                          gen_grant_comp    [ Engines];
+  svr_code_fill_t                     gen_fill          [ Engines];
+  logic           [        SlotW-1:0] gen_fill_slot     [ Engines];
 
   for (genvar channel = 0; channel < Channels; channel++) begin : g_channel
     localparam int unsigned Engine = channel / SlotsPerSample;
@@ -233,39 +238,39 @@ module svr_code
     end
 
     svr_code_chan u_chan (
-        .clk             (clk),
-        .rst_n           (rst_n),
-        .load_valid_i    (chan_load[channel]),
-        .load_op_i       (loader_op_q),
-        .load_desc_i     (loader_desc_q),
-        .event_valid_i   (event_here.valid && event_here.slot == Slot),
-        .event_commit_i  (event_here.committed),
-        .event_chip_i    (event_here.chip),
-        .mem_req_pend_o  (mem_req_pend[channel]),
-        .mem_req_fill_o  (mem_req_fill[channel]),
-        .mem_grant_i     (mem_grant[channel]),
-        .mem_addr_o      (mem_addr[channel]),
-        .mem_dest_o      (mem_dest[channel]),
-        .mem_fill_i      (mem_fill_here),
-        .gen_req_pend_o  (chan_gen_req_pend[channel]),
-        .gen_req_first_o (chan_gen_req_first[channel]),
-        .gen_req_fill_o  (chan_gen_req_fill[channel]),
-        .gen_grant_i     (gen_grant_valid[Engine] && gen_grant_slot[Engine] == Slot),
-        .gen_grant_pend_i(gen_grant_pend[Engine]),
+        .clk              (clk),
+        .rst_n            (rst_n),
+        .load_valid_i     (chan_load[channel]),
+        .load_op_i        (loader_op_q),
+        .load_desc_i      (loader_desc_q),
+        .event_valid_i    (event_here.valid && event_here.slot == Slot),
+        .event_commit_i   (event_here.committed),
+        .event_chip_i     (event_here.chip),
+        .mem_req_pend_o   (mem_req_pend[channel]),
+        .mem_req_fill_o   (mem_req_fill[channel]),
+        .mem_grant_i      (mem_grant[channel]),
+        .mem_addr_o       (mem_addr[channel]),
+        .mem_dest_o       (mem_dest[channel]),
+        .mem_fill_i       (mem_fill_here),
+        .gen_req_pend_o   (chan_gen_req_pend[channel]),
+        .gen_req_first_o  (chan_gen_req_first[channel]),
+        .gen_req_fill_o   (chan_gen_req_fill[channel]),
+        .gen_grant_i      (gen_grant_valid[Engine] && gen_grant_slot[Engine] == Slot),
+        .gen_grant_pend_i (gen_grant_pend[Engine]),
         .gen_grant_words_i(gen_grant_words[Engine]),
-        .gen_grant_comp_i(gen_grant_comp[Engine]),
-        .gen_dest_o      (chan_gen_dest[channel]),
-        .gen_fill_i      (gen_fill_here),
-        .running_o       (chan_running[channel]),
-        .pending_o       (chan_pending[channel]),
-        .fresh_o         (chan_fresh[channel]),
-        .chip_o          (chan_chip[channel]),
-        .cur_desc_o      (chan_cur_desc[channel]),
-        .pend_desc_o     (chan_pend_desc[channel]),
-        .committed_o     (chan_committed[channel]),
-        .commit_miss_o   (chan_commit_miss[channel]),
-        .cur_view_o      (chan_cur_view[channel]),
-        .next_view_o     (chan_next_view[channel])
+        .gen_grant_comp_i (gen_grant_comp[Engine]),
+        .gen_dest_o       (chan_gen_dest[channel]),
+        .gen_fill_i       (gen_fill_here),
+        .running_o        (chan_running[channel]),
+        .pending_o        (chan_pending[channel]),
+        .fresh_o          (chan_fresh[channel]),
+        .chip_o           (chan_chip[channel]),
+        .cur_desc_o       (chan_cur_desc[channel]),
+        .pend_desc_o      (chan_pend_desc[channel]),
+        .committed_o      (chan_committed[channel]),
+        .commit_miss_o    (chan_commit_miss[channel]),
+        .cur_view_o       (chan_cur_view[channel]),
+        .next_view_o      (chan_next_view[channel])
     );
   end
 
@@ -349,7 +354,7 @@ module svr_code
     ) u_view (
         .clk         (clk),
         .rst_n       (rst_n),
-        .slot_i      (time_i.slot),
+        .slot_ahead_i(slot_ahead_q),
         .event_i     (event_i[engine]),
         .event_held_i(event_held_q[engine]),
         .running_i   (running),
@@ -404,13 +409,13 @@ module svr_code
   );
 
   // REGISTERS AND SLOT TABLE
-  logic                sec_we;
-  logic [SecWordW-1:0] sec_waddr;
-  logic [RegDataW-1:0] sec_wmask;
-  logic [RegDataW-1:0] sec_wdata;
-  logic                sec_len_we;
-  logic [ CodeSlotW:0] sec_len_index;
-  logic [ SecLenW-1:0] sec_len;
+  logic                    sec_we;
+  logic [    SecWordW-1:0] sec_waddr;
+  logic [    RegDataW-1:0] sec_wmask;
+  logic [    RegDataW-1:0] sec_wdata;
+  logic                    sec_len_we;
+  logic [     CodeSlotW:0] sec_len_index;
+  logic [     SecLenW-1:0] sec_len;
   logic                    guard_valid;
   logic                    guard_memory;
   logic [   CodeSlotW-1:0] guard_slot;
@@ -556,12 +561,12 @@ module svr_code
   localparam int unsigned GroupW = 3;
   localparam int unsigned MissSumW = $clog2(MissBits + 1);
 
-  logic [   MissBits-1:0] miss_bits_q;
-  logic [     GroupW-1:0] miss_group_q[Groups];
-  logic [   MissSumW-1:0] miss_sum;
-  logic [   MissSumW-1:0] miss_sum_q;
-  logic [      MissW-1:0] miss_q;
-  logic [Engines-1:0] commit_miss;
+  logic [MissBits-1:0] miss_bits_q;
+  logic [  GroupW-1:0] miss_group_q[Groups];
+  logic [MissSumW-1:0] miss_sum;
+  logic [MissSumW-1:0] miss_sum_q;
+  logic [   MissW-1:0] miss_q;
+  logic [ Engines-1:0] commit_miss;
 
   always_comb begin
     for (int engine = 0; engine < Engines; engine++) begin
@@ -631,6 +636,21 @@ module svr_code
     time_seen_q  <= time_i;
     event_seen_q <= event_i;
   end
+
+  // The views select the next slot from the slot of the clock before last
+  logic time_primed_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      time_primed_q <= 1'b0;
+    end else begin
+      time_primed_q <= 1'b1;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) time_primed_q |->
+      time_i.slot == ((time_seen_q.slot == SlotW'(SlotsPerSample - 1)) ? '0 : time_seen_q.slot + 1'b1))
+  else $error("slot did not advance by one");
 
   for (genvar engine = 0; engine < Engines; engine++) begin : g_event_checks
     assert property (@(posedge clk) disable iff (!rst_n)

@@ -21,15 +21,15 @@ module svr_code_chan
     output svr_code_dest_t                    mem_dest_o,
     input  svr_code_fill_t                    mem_fill_i,
 
-    output logic           [Comps-1:0] gen_req_pend_o,
-    output logic           [Comps-1:0] gen_req_first_o,
-    output logic           [Comps-1:0] gen_req_fill_o,
-    input  logic                       gen_grant_i,
-    input  logic                       gen_grant_pend_i,
-    input  logic   [PrefetchWords-1:0] gen_grant_words_i,
-    input  svr_comp_e                  gen_grant_comp_i,
-    output svr_code_dest_t             gen_dest_o,
-    input  svr_code_fill_t             gen_fill_i,
+    output logic           [        Comps-1:0] gen_req_pend_o,
+    output logic           [        Comps-1:0] gen_req_first_o,
+    output logic           [        Comps-1:0] gen_req_fill_o,
+    input  logic                               gen_grant_i,
+    input  logic                               gen_grant_pend_i,
+    input  logic           [PrefetchWords-1:0] gen_grant_words_i,
+    input  svr_comp_e                          gen_grant_comp_i,
+    output svr_code_dest_t                     gen_dest_o,
+    input  svr_code_fill_t                     gen_fill_i,
 
     output logic                       running_o,
     output logic                       pending_o,
@@ -75,6 +75,13 @@ module svr_code_chan
   svr_comp_e mem_pick_comp;
   logic mem_pick_word;
   logic mem_take;
+  logic mem_issue;
+  logic mem_req_stale;
+  logic mem_req_valid_q;
+  logic [CodeMemAddrW-1:0] mem_req_addr_q;
+  svr_code_dest_t mem_req_dest_q;
+  logic [CodeMemAddrW-1:0] mem_pick_addr;
+  svr_code_dest_t mem_pick_dest;
   logic [Comps-1:0] advance_by_grant;
   logic event_move;
   logic [ChipW-1:0] behind_chip;
@@ -103,11 +110,10 @@ module svr_code_chan
     end
   end
 
-  assign mem_req_pend_o = |mem_pend_need;
-  assign mem_req_fill_o = |mem_fill_need;
-
   // CODE SRAM CHOICE
-  // Prefetch words go first, pilot before data.
+  // Prefetch words go first, pilot before data. The word is counted as taken
+  // when it enters the request register, so the grant of the port only
+  // empties the register and never reaches the counts.
   always_comb begin
     mem_pick_pend = |mem_pend_need;
     mem_pick_comp = CompPilot;
@@ -119,20 +125,45 @@ module svr_code_chan
     mem_pick_word = !pend_need_q[mem_pick_comp][0];
     mem_take    = mem_pick_pend || |mem_fill_need;
 
-    mem_dest_o.pend = mem_pick_pend;
-    mem_dest_o.comp = mem_pick_comp;
+    mem_pick_dest.pend = mem_pick_pend;
+    mem_pick_dest.comp = mem_pick_comp;
     if (mem_pick_pend) begin
-      mem_addr_o       = pend_desc_q.src[mem_pick_comp].base + CodeMemAddrW'(mem_pick_word);
-      mem_dest_o.place = RingW'(mem_pick_word);
-      mem_dest_o.index = CodeWordIdxW'(mem_pick_word);
-      mem_dest_o.epoch = pend_epoch_q;
+      mem_pick_addr       = pend_desc_q.src[mem_pick_comp].base + CodeMemAddrW'(mem_pick_word);
+      mem_pick_dest.place = RingW'(mem_pick_word);
+      mem_pick_dest.index = CodeWordIdxW'(mem_pick_word);
+      mem_pick_dest.epoch = pend_epoch_q;
     end else begin
-      mem_addr_o       = cur_q.src[mem_pick_comp].base + CodeMemAddrW'(fetch_word_q[mem_pick_comp]);
-      mem_dest_o.place = place_q[mem_pick_comp];
-      mem_dest_o.index = fetch_word_q[mem_pick_comp];
-      mem_dest_o.epoch = {1'b0, epoch_q};
+      mem_pick_addr = cur_q.src[mem_pick_comp].base + CodeMemAddrW'(fetch_word_q[mem_pick_comp]);
+      mem_pick_dest.place = place_q[mem_pick_comp];
+      mem_pick_dest.index = fetch_word_q[mem_pick_comp];
+      mem_pick_dest.epoch = {1'b0, epoch_q};
     end
   end
+
+  // No word is taken in the clock of a commit or command, which resets the
+  // counts. A request left from before them is dropped, because its word
+  // would be discarded by its epoch. An arm leaves a current request alone.
+  assign mem_issue = !mem_req_valid_q && mem_take && !commit && !load_valid_i;
+  assign mem_req_stale = commit || (load_valid_i && (mem_req_dest_q.pend || load_op_i != LoadArm));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mem_req_valid_q <= 1'b0;
+      mem_req_addr_q  <= '0;
+      mem_req_dest_q  <= '0;
+    end else if (mem_issue) begin
+      mem_req_valid_q <= 1'b1;
+      mem_req_addr_q  <= mem_pick_addr;
+      mem_req_dest_q  <= mem_pick_dest;
+    end else if (mem_grant_i || mem_req_stale) begin
+      mem_req_valid_q <= 1'b0;
+    end
+  end
+
+  assign mem_req_pend_o = mem_req_valid_q && mem_req_dest_q.pend;
+  assign mem_req_fill_o = mem_req_valid_q && !mem_req_dest_q.pend;
+  assign mem_addr_o     = mem_req_addr_q;
+  assign mem_dest_o     = mem_req_dest_q;
 
   // GENERATOR DESTINATION
   always_comb begin
@@ -152,7 +183,7 @@ module svr_code_chan
   always_comb begin
     for (int comp = 0; comp < Comps; comp++) begin
       advance_by_grant[comp] =
-          (mem_grant_i && mem_take && !mem_pick_pend && mem_pick_comp == svr_comp_e'(comp))
+          (mem_issue && !mem_pick_pend && mem_pick_comp == svr_comp_e'(comp))
           || (gen_grant_i && !gen_grant_pend_i && gen_grant_comp_i == svr_comp_e'(comp));
     end
   end
@@ -271,7 +302,7 @@ module svr_code_chan
       end
     end else begin
       // words granted
-      if (mem_grant_i && mem_take && mem_pick_pend) begin
+      if (mem_issue && mem_pick_pend) begin
         pend_need_q[mem_pick_comp][mem_pick_word] <= 1'b0;
       end
       if (gen_grant_i && gen_grant_pend_i) begin
@@ -403,9 +434,12 @@ module svr_code_chan
   end
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      mem_grant_i |-> !(gen_grant_i && !gen_grant_pend_i && !mem_pick_pend && mem_take
+      mem_issue |-> !(gen_grant_i && !gen_grant_pend_i && !mem_pick_pend
       && gen_grant_comp_i == mem_pick_comp))
   else $error("one stream granted by the code SRAM and the generator together");
+
+  assert property (@(posedge clk) disable iff (!rst_n) mem_grant_i |-> mem_req_valid_q)
+  else $error("code SRAM grant without a request");
 
   assert property (@(posedge clk) disable iff (!rst_n)
       load_valid_i && load_op_i != LoadStop |-> 32'(load_desc_i.length - 1'b1) >= 127)

@@ -3,7 +3,7 @@ module svr_code_fetch
   import svr_pkg::*;
   import svr_code_pkg::*;
 #(
-    parameter int unsigned Engines  = 16,
+    parameter int unsigned Engines = 16,
     parameter int unsigned Patience = 16,  // clocks a low-priority user waits before it wins
     localparam int unsigned Channels = SlotsPerSample * Engines
 ) (
@@ -61,25 +61,26 @@ module svr_code_fetch
   // HOST SEQUENCE
   // The SRAM has whole-word writes only, so a partial write reads the word
   // first and writes the merged value back.
-  host_state_e                    host_state_q;
-  logic                           host_want;
-  logic                           host_want_write;
-  logic        [    RegDataW-1:0] host_merged_q;
-  logic        [       WaitW-1:0] host_wait_q;
-  logic        [       WaitW-1:0] rep_wait_q;
+  host_state_e                host_state_q;
+  logic                       host_want;
+  logic                       host_want_write;
+  logic        [RegDataW-1:0] host_merged_q;
+  logic        [   WaitW-1:0] host_wait_q;
+  logic        [   WaitW-1:0] rep_wait_q;
 
   assign host_want       = host_state_q == HostRead || host_state_q == HostWrite;
   assign host_want_write = host_state_q == HostWrite;
 
   // ENGINE REQUEST REGISTERS
-  // Each engine picks one word request of its three channels into a
-  // register of its own, prefetches first, and the channel counts the word
-  // as taken at once. A register is refilled only once it is empty, so an
-  // engine sends at most one word every two clocks, against a worst-case
-  // demand of one word in 256 clocks per stream.
-  logic        [     Engines-1:0] eng_valid_q;
-  engine_req_t                    eng_req_q   [Engines];
-  logic        [     Engines-1:0] eng_taken;  // granted at the port in this clock
+  // Each engine picks one of the registered word requests of its three
+  // channels into a register of its own, prefetches first. The grant only
+  // empties the channel's register, which counted the word when it was
+  // filled. A register is refilled only once it is empty, so an engine sends
+  // at most one word every two clocks, against a worst-case demand of one
+  // word in 256 clocks per stream.
+  logic        [Engines-1:0] eng_valid_q;
+  engine_req_t               eng_req_q                                       [Engines];
+  logic        [Engines-1:0] eng_taken;  // granted at the port in this clock
 
   for (genvar engine = 0; engine < Engines; engine++) begin : g_engine
     localparam int unsigned First = SlotsPerSample * engine;
@@ -204,13 +205,13 @@ module svr_code_fetch
   end
 
   // SRAM ACCESS
-  logic                    ram_req_q;
-  logic                    ram_write_q;
-  user_e                   ram_user_q;
-  logic [CodeMemAddrW-1:0] ram_addr_q;
-  svr_code_dest_t          ram_dest_q;
-  logic [    ChannelW-1:0] ram_channel_q;
-  logic [   CodeWordW-1:0] ram_rdata;
+  logic                              ram_req_q;
+  logic                              ram_write_q;
+  user_e                             ram_user_q;
+  logic           [CodeMemAddrW-1:0] ram_addr_q;
+  svr_code_dest_t                    ram_dest_q;
+  logic           [    ChannelW-1:0] ram_channel_q;
+  logic           [   CodeWordW-1:0] ram_rdata;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -263,14 +264,14 @@ module svr_code_fetch
   );
 
   // READ DATA AND OUTPUT
-  logic                    f3_valid_q;
-  user_e                   f3_user_q;
-  svr_code_dest_t          f3_dest_q;
-  logic [    ChannelW-1:0] f3_channel_q;
-  svr_code_fill_t          fill_q;
-  logic [    ChannelW-1:0] fill_channel_q;
-  logic                    rep_rsp_valid_q;
-  logic [    RegDataW-1:0] host_rdata_q;
+  logic                          f3_valid_q;
+  user_e                         f3_user_q;
+  svr_code_dest_t                f3_dest_q;
+  logic           [ChannelW-1:0] f3_channel_q;
+  svr_code_fill_t                fill_q;
+  logic           [ChannelW-1:0] fill_channel_q;
+  logic                          rep_rsp_valid_q;
+  logic           [RegDataW-1:0] host_rdata_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -14,7 +14,7 @@ module svr_code_guard
     input  logic [CodeMemAddrW-1:0] check_word_i,
     output logic                    check_done_o,
     output logic                    check_hit_o,
-    output logic                    hold_o,  // no new command or replica request
+    output logic                    hold_o,          // no new command or replica request
 
     input logic           [Channels-1:0] running_i,
     input logic           [Channels-1:0] pending_i,
@@ -26,14 +26,12 @@ module svr_code_guard
     input svr_code_desc_t loader_desc_i,
 
     input logic                    rep_busy_i,
-    input logic                    rep_known_i,    // the streamed source has been read
+    input logic                    rep_known_i,     // the streamed source has been read
     input logic [   CodeSlotW-1:0] rep_slot_i,
     input logic                    rep_memory_i,
     input logic [CodeMemAddrW-1:0] rep_base_i,
     input logic [CodeWordIdxW-1:0] rep_last_word_i
 );
-
-  localparam int unsigned IndexW = $clog2(Channels);
 
   typedef enum logic [2:0] {
     GuardIdle,
@@ -52,9 +50,9 @@ module svr_code_guard
 
   guard_e                         state_q;
   logic                           memory_q;
-  logic        [ CodeSlotW-1:0]   slot_q;
+  logic        [   CodeSlotW-1:0] slot_q;
   logic        [CodeMemAddrW-1:0] word_q;
-  logic        [    IndexW-1:0]   index_q;
+  logic        [    Channels-1:0] scan_q;  // one-hot, the channel picked next
   logic                           picked_q;
   chan_codes_t                    picked_codes_q;
   logic                           hit_q;
@@ -66,8 +64,9 @@ module svr_code_guard
     logic uses;
     uses = 1'b0;
     for (int comp = 0; comp < Comps; comp++) begin
-      if ((comp == 0 || !desc.single) && !desc.src[comp].lfsr
-          && word_in_code(word, desc.src[comp].base, word_of(desc.length - 1'b1))) begin
+      if ((comp == 0 || !desc.single) && !desc.src[comp].lfsr && word_in_code(
+              word, desc.src[comp].base, word_of(desc.length - 1'b1)
+          )) begin
         uses = 1'b1;
       end
     end
@@ -91,7 +90,8 @@ module svr_code_guard
   end
 
   // MEMORY SCAN
-  // One channel per clock through a registered mux, then its current and
+  // One channel per clock through a registered AND-OR, selected by a one-hot
+  // shift register so that no index is decoded on the way, then its current and
   // pending codes against the word. Commands and replica requests are still
   // taken during the scan, so that a start is not delayed by it. A code the
   // loader hands over is compared as it goes out, because the scan may have
@@ -101,11 +101,27 @@ module svr_code_guard
   logic loader_hit;
   logic rep_hit;
 
-  assign picked_hit = picked_q && (
-      (picked_codes_q.running && desc_uses_word(picked_codes_q.cur, word_q))
-      || (picked_codes_q.pending && desc_uses_word(picked_codes_q.pend, word_q)));
+  assign picked_hit = picked_q && ((picked_codes_q.running && desc_uses_word(
+      picked_codes_q.cur, word_q
+  )) || (picked_codes_q.pending && desc_uses_word(
+      picked_codes_q.pend, word_q
+  )));
   assign loader_hit = loader_send_i && desc_uses_word(loader_desc_i, word_q);
   assign rep_hit = rep_busy_i && rep_memory_i && word_in_code(word_q, rep_base_i, rep_last_word_i);
+
+  chan_codes_t scan_codes;
+
+  always_comb begin
+    scan_codes = '0;
+    for (int channel = 0; channel < Channels; channel++) begin
+      if (scan_q[channel]) begin
+        scan_codes.running = scan_codes.running | running_i[channel];
+        scan_codes.pending = scan_codes.pending | pending_i[channel];
+        scan_codes.cur     = scan_codes.cur | cur_desc_i[channel];
+        scan_codes.pend    = scan_codes.pend | pend_desc_i[channel];
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -113,7 +129,7 @@ module svr_code_guard
       memory_q       <= 1'b0;
       slot_q         <= '0;
       word_q         <= '0;
-      index_q        <= '0;
+      scan_q         <= '0;
       picked_q       <= 1'b0;
       picked_codes_q <= '0;
       hit_q          <= 1'b0;
@@ -126,12 +142,12 @@ module svr_code_guard
       unique case (state_q)
         GuardIdle: begin
           if (check_valid_i) begin
-            memory_q  <= check_memory_i;
-            slot_q    <= check_slot_i;
-            word_q    <= check_word_i;
-            index_q   <= '0;
-            hit_q     <= 1'b0;
-            state_q   <= check_memory_i ? GuardQuick : GuardSlot;
+            memory_q <= check_memory_i;
+            slot_q   <= check_slot_i;
+            word_q   <= check_word_i;
+            scan_q   <= Channels'(1);
+            hit_q    <= 1'b0;
+            state_q  <= check_memory_i ? GuardQuick : GuardSlot;
           end
         end
 
@@ -154,23 +170,19 @@ module svr_code_guard
         end
 
         GuardScan: begin
-          picked_q                <= 1'b1;
-          picked_codes_q.running  <= running_i[index_q];
-          picked_codes_q.pending  <= pending_i[index_q];
-          picked_codes_q.cur      <= cur_desc_i[index_q];
-          picked_codes_q.pend     <= pend_desc_i[index_q];
-          hit_q                   <= hit_q || picked_hit || loader_hit;
-          if (32'(index_q) == Channels - 1) begin
+          picked_q       <= 1'b1;
+          picked_codes_q <= scan_codes;
+          hit_q          <= hit_q || picked_hit || loader_hit;
+          scan_q         <= scan_q << 1;
+          if (scan_q[Channels-1]) begin
             state_q <= GuardSettle;
-          end else begin
-            index_q <= index_q + 1'b1;
           end
         end
 
         // The loader has to finish its command and the replica stream has to
         // know its source before the answer is final.
         GuardSettle: begin
-          hit_q     <= hit_q || picked_hit || loader_hit;
+          hit_q <= hit_q || picked_hit || loader_hit;
           if (!picked_q && !loader_busy_i && (!rep_busy_i || rep_known_i)) begin
             done_q     <= 1'b1;
             done_hit_q <= hit_q || loader_hit || rep_hit;
@@ -192,6 +204,9 @@ module svr_code_guard
   /* verilator lint_off SYNCASYNCNET */  // checks sample rst_n only to disable themselves
   assert property (@(posedge clk) disable iff (!rst_n) check_valid_i |-> state_q == GuardIdle)
   else $error("in-use check requested while one is running");
+
+  assert property (@(posedge clk) disable iff (!rst_n) state_q == GuardScan |-> $onehot(scan_q))
+  else $error("scan select is not one-hot");
 
   assert property (@(posedge clk) disable iff (!rst_n)
       state_q inside {GuardQuick, GuardScan, GuardSettle} |-> memory_q)

@@ -17,12 +17,12 @@ module svr_code_lfsr
     input logic [SlotsPerSample-1:0] cur_reset_i,  // commit, start or stop
     input logic [SlotsPerSample-1:0] pend_reset_i,  // commit or any command
 
-    output logic                                   grant_valid_o,
-    output logic           [              SlotW-1:0] grant_slot_o,
-    output logic                                   grant_pend_o,
+    output logic                               grant_valid_o,
+    output logic           [        SlotW-1:0] grant_slot_o,
+    output logic                               grant_pend_o,
     output logic           [PrefetchWords-1:0] grant_words_o,  // pending words the job writes
-    output svr_comp_e                              grant_comp_o,
-    input  svr_code_dest_t                         grant_dest_i,
+    output svr_comp_e                          grant_comp_o,
+    input  svr_code_dest_t                     grant_dest_i,
 
     output svr_code_fill_t             fill_o,
     output logic           [SlotW-1:0] fill_slot_o,
@@ -40,6 +40,7 @@ module svr_code_lfsr
 
   typedef enum logic [1:0] {
     GenIdle,
+    GenGrant,
     GenFetch,
     GenRun
   } gen_state_e;
@@ -52,44 +53,53 @@ module svr_code_lfsr
   } job_e;
 
   // STREAM CONTEXTS
-  svr_code_lfsr_desc_t                   ctx_desc_q   [Streams];
-  svr_code_lfsr_state_t                  ctx_state_q  [Streams];
-  logic                 [   Streams-1:0] ctx_loaded_q;
-  logic                 [   Streams-1:0] ctx_pend_q;  // context saved for a pending start
+  svr_code_lfsr_desc_t ctx_desc_q[Streams];
+  svr_code_lfsr_state_t ctx_state_q[Streams];
+  logic [Streams-1:0] ctx_loaded_q;
+  logic [Streams-1:0] ctx_pend_q;  // context saved for a pending start
 
   // JOB
-  gen_state_e                            state_q;
-  job_e                                  job_q;
-  logic                 [     SlotW-1:0] job_slot_q;
-  svr_comp_e                             job_comp_q;
-  svr_code_dest_t                        job_dest_q;
-  logic                                  abort_q;
-  logic                                  job_first_q;  // start prefetch that ends after word 0
-  svr_code_lfsr_desc_t                   desc_q;
-  svr_code_lfsr_state_t                  run_q;
-  logic                 [     ChipW-1:0] last_chip_q;
-  logic                 [ CodeWordW-1:0] word_q;
-  logic                 [TableAddrW-1:0] desc_addr_q;
-  logic                 [           2:0] issued_q;
-  logic                 [           2:0] received_q;
-  logic                 [  RegDataW-1:0] taps_word_q;
-  svr_code_fill_t                        fill_q;
-  logic                 [     SlotW-1:0] fill_slot_q;
+  gen_state_e state_q;
+  job_e job_q;
+  logic [SlotW-1:0] job_slot_q;
+  svr_comp_e job_comp_q;
+  svr_code_dest_t job_dest_q;
+  logic abort_q;
+  logic job_first_q;  // start prefetch that ends after word 0
+  svr_code_lfsr_desc_t desc_q;
+  svr_code_lfsr_state_t run_q;
+  logic [ChipW-1:0] last_chip_q;
+  logic [CodeWordW-1:0] word_q;
+  logic [TableAddrW-1:0] desc_addr_q;
+  logic [2:0] issued_q;
+  logic [2:0] received_q;
+  logic [RegDataW-1:0] taps_word_q;
+  svr_code_fill_t fill_q;
+  logic [SlotW-1:0] fill_slot_q;
 
-  logic                 [   Streams-1:0] first_wants;
-  logic                 [   Streams-1:0] next_wants;
-  logic                 [   Streams-1:0] pend_wants;
-  logic                 [   Streams-1:0] load_wants;
-  logic                 [   Streams-1:0] fill_wants;
-  logic                 [   Streams-1:0] class_wants;
-  logic                 [   Streams-1:0] pick;
-  logic                                  pick_any;
-  job_e                                  pick_job;
-  int unsigned                           pick_stream;
-  logic                 [     SlotW-1:0] pick_slot;
-  svr_comp_e                             pick_comp;
-  logic                                  job_abort;
-  logic                                  pick_first;
+  logic [Streams-1:0] first_wants;
+  logic [Streams-1:0] next_wants;
+  logic [Streams-1:0] pend_wants;
+  logic [Streams-1:0] load_wants;
+  logic [Streams-1:0] fill_wants;
+  logic [Streams-1:0] class_wants;
+  logic [Streams-1:0] pick;
+  logic pick_any;
+  job_e pick_job;
+  int unsigned pick_stream;
+  logic [SlotW-1:0] pick_slot;
+  svr_comp_e pick_comp;
+  logic job_abort;
+  logic pick_first;
+
+  // PICKED JOB
+  job_e grant_job_q;
+  logic [SlotW-1:0] grant_slot_q;
+  svr_comp_e grant_comp_q;
+  logic [2:0] grant_stream_q;
+  logic grant_first_q;
+  logic grant_stale_q;  // reset of the channel in the pick clock
+  logic grant_go;
 
   function automatic logic [2:0] stream_of(logic [SlotW-1:0] slot, logic comp);
     return {slot, comp};
@@ -161,15 +171,22 @@ module svr_code_lfsr
     pick_comp = svr_comp_e'(pick_stream[0]);
   end
 
-  assign grant_valid_o = pick_any && pick_job != JobLoad;
-  assign grant_slot_o  = pick_slot;
-  assign grant_pend_o  = pick_job == JobPend || pick_job == JobPendNext;
-  assign grant_comp_o  = pick_comp;
+  // GRANT
+  // The pick is registered and granted to the channel one clock later, so
+  // the channel counts the word from flops. A command or commit of the
+  // channel in the pick clock makes the pick stale, and it is then dropped
+  // without a grant. One in the grant clock overrides the count in the
+  // channel and aborts the job.
+  assign grant_go      = state_q == GenGrant && !grant_stale_q;
+  assign grant_valid_o = grant_go && grant_job_q != JobLoad;
+  assign grant_slot_o  = grant_slot_q;
+  assign grant_pend_o  = grant_job_q == JobPend || grant_job_q == JobPendNext;
+  assign grant_comp_o  = grant_comp_q;
 
   always_comb begin
-    if (pick_job == JobPendNext) begin
+    if (grant_job_q == JobPendNext) begin
       grant_words_o = 2'b10;
-    end else if (pick_first) begin
+    end else if (grant_first_q) begin
       grant_words_o = 2'b01;
     end else begin
       grant_words_o = 2'b11;
@@ -198,7 +215,7 @@ module svr_code_lfsr
     fetched_desc.b = lfsr_reg_decode(taps_word_q, tbl_rsp_data_i);
   end
 
-  assign tbl_req_o  = state_q == GenFetch && issued_q < 3'(DescWords);
+  assign tbl_req_o = state_q == GenFetch && issued_q < 3'(DescWords);
   assign tbl_addr_o = desc_addr_q + TableAddrW'(issued_q);
   assign tbl_urgent_o = job_q == JobPend;
 
@@ -239,25 +256,31 @@ module svr_code_lfsr
   // JOB CONTROL
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q      <= GenIdle;
-      job_q        <= JobFill;
-      job_slot_q   <= '0;
-      job_comp_q   <= CompPilot;
-      job_dest_q   <= '0;
-      abort_q      <= 1'b0;
-      desc_q       <= '0;
-      run_q        <= '0;
-      last_chip_q  <= '0;
-      word_q       <= '0;
-      desc_addr_q  <= '0;
-      issued_q     <= '0;
-      received_q   <= '0;
-      taps_word_q  <= '0;
-      fill_q       <= '0;
-      fill_slot_q  <= '0;
-      ctx_loaded_q <= '0;
-      ctx_pend_q   <= '0;
-      job_first_q  <= 1'b0;
+      state_q        <= GenIdle;
+      job_q          <= JobFill;
+      job_slot_q     <= '0;
+      job_comp_q     <= CompPilot;
+      job_dest_q     <= '0;
+      abort_q        <= 1'b0;
+      desc_q         <= '0;
+      run_q          <= '0;
+      last_chip_q    <= '0;
+      word_q         <= '0;
+      desc_addr_q    <= '0;
+      issued_q       <= '0;
+      received_q     <= '0;
+      taps_word_q    <= '0;
+      fill_q         <= '0;
+      fill_slot_q    <= '0;
+      ctx_loaded_q   <= '0;
+      ctx_pend_q     <= '0;
+      job_first_q    <= 1'b0;
+      grant_job_q    <= JobFill;
+      grant_slot_q   <= '0;
+      grant_comp_q   <= CompPilot;
+      grant_stream_q <= '0;
+      grant_first_q  <= 1'b0;
+      grant_stale_q  <= 1'b0;
       for (int stream = 0; stream < Streams; stream++) begin
         ctx_desc_q[stream]  <= '0;
         ctx_state_q[stream] <= '0;
@@ -268,38 +291,53 @@ module svr_code_lfsr
       unique case (state_q)
         GenIdle: begin
           if (pick_any) begin
-            job_q      <= pick_job;
-            job_slot_q <= pick_slot;
-            job_comp_q <= pick_comp;
-            job_dest_q <= grant_dest_i;
-            abort_q    <= (pick_job == JobPend || pick_job == JobPendNext) ?
+            grant_job_q <= pick_job;
+            grant_slot_q <= pick_slot;
+            grant_comp_q <= pick_comp;
+            grant_stream_q <= 3'(pick_stream);
+            grant_first_q <= pick_first;
+            grant_stale_q  <= (pick_job == JobPend || pick_job == JobPendNext) ?
                 pend_reset_i[pick_slot] : cur_reset_i[pick_slot];
-            job_first_q <= pick_first;
-            word_q     <= '0;
-            issued_q   <= '0;
+            state_q <= GenGrant;
+          end
+        end
+
+        GenGrant: begin
+          if (grant_stale_q) begin
+            state_q <= GenIdle;
+          end else begin
+            job_q <= grant_job_q;
+            job_slot_q <= grant_slot_q;
+            job_comp_q <= grant_comp_q;
+            job_dest_q <= grant_dest_i;
+            abort_q    <= (grant_job_q == JobPend || grant_job_q == JobPendNext) ?
+                pend_reset_i[grant_slot_q] : cur_reset_i[grant_slot_q];
+            job_first_q <= grant_first_q;
+            word_q <= '0;
+            issued_q <= '0;
             received_q <= '0;
-            if (pick_job == JobPendNext) begin
+            if (grant_job_q == JobPendNext) begin
               job_dest_q.index <= CodeWordIdxW'(1);
               job_dest_q.place <= RingW'(1);
-              last_chip_q      <= pend_desc_i[pick_slot].length - 1'b1;
-              desc_q           <= ctx_desc_q[pick_stream];
-              run_q            <= ctx_state_q[pick_stream];
+              last_chip_q      <= pend_desc_i[grant_slot_q].length - 1'b1;
+              desc_q           <= ctx_desc_q[grant_stream_q];
+              run_q            <= ctx_state_q[grant_stream_q];
               state_q          <= GenRun;
-            end else if (pick_job == JobPend) begin
+            end else if (grant_job_q == JobPend) begin
               job_dest_q.index <= '0;
               job_dest_q.place <= '0;
-              last_chip_q <= pend_desc_i[pick_slot].length - 1'b1;
-              desc_addr_q <= {pend_desc_i[pick_slot].slot, WordPilotSource}
-                  + TableAddrW'(1 + CompWords * int'(pick_comp));
+              last_chip_q <= pend_desc_i[grant_slot_q].length - 1'b1;
+              desc_addr_q <= {pend_desc_i[grant_slot_q].slot, WordPilotSource}
+                  + TableAddrW'(1 + CompWords * int'(grant_comp_q));
               state_q <= GenFetch;
-            end else if (pick_job == JobLoad) begin
-              desc_addr_q <= {cur_desc_i[pick_slot].slot, WordPilotSource}
-                  + TableAddrW'(1 + CompWords * int'(pick_comp));
+            end else if (grant_job_q == JobLoad) begin
+              desc_addr_q <= {cur_desc_i[grant_slot_q].slot, WordPilotSource}
+                  + TableAddrW'(1 + CompWords * int'(grant_comp_q));
               state_q <= GenFetch;
             end else begin
-              last_chip_q <= cur_desc_i[pick_slot].length - 1'b1;
-              desc_q      <= ctx_desc_q[pick_stream];
-              run_q       <= ctx_state_q[pick_stream];
+              last_chip_q <= cur_desc_i[grant_slot_q].length - 1'b1;
+              desc_q      <= ctx_desc_q[grant_stream_q];
+              run_q       <= ctx_state_q[grant_stream_q];
               state_q     <= GenRun;
             end
           end
@@ -371,8 +409,8 @@ module svr_code_lfsr
       for (int slot = 0; slot < SlotsPerSample; slot++) begin
         for (int comp = 0; comp < Comps; comp++) begin
           if (cur_reset_i[slot]) begin
-            ctx_loaded_q[stream_of(SlotW'(slot), comp[0])] <=
-                commit_i[slot] && !kill_i[slot] && ctx_pend_q[stream_of(SlotW'(slot), comp[0])];
+            ctx_loaded_q[stream_of(SlotW'(slot), comp[0])] <= commit_i[slot] && !kill_i[slot] &&
+                ctx_pend_q[stream_of(SlotW'(slot), comp[0])];
           end
           if (pend_reset_i[slot]) begin
             ctx_pend_q[stream_of(SlotW'(slot), comp[0])] <= 1'b0;

@@ -40,14 +40,15 @@ module svr_code_sec
   end
 
   // READERS
-  // The chip word is read in the request clock, the bit picked one clock
-  // later, and the response registered after that.
+  // The chip word is read in the request clock, and the bit and the length
+  // are picked one clock later from registered selects, so the request port
+  // never drives the 128-way length mux.
   for (genvar reader = 0; reader < Readers; reader++) begin : g_reader
     logic     [ CodeSlotW:0] code;
     logic     [SecWordW-1:0] raddr;
     logic     [RegDataW-1:0] rdata;
     logic     [WordBitW-1:0] bit_q;
-    logic     [ SecLenW-1:0] length_q1;
+    logic     [ CodeSlotW:0] code_q;
     sec_rsp_t                rsp_q;
 
     assign code  = {sec_req_i[reader].slot, sec_req_i[reader].comp};
@@ -71,14 +72,14 @@ module svr_code_sec
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        bit_q     <= '0;
-        length_q1 <= '0;
-        rsp_q     <= '0;
+        bit_q  <= '0;
+        code_q <= '0;
+        rsp_q  <= '0;
       end else begin
         bit_q        <= sec_req_i[reader].index[WordBitW-1:0];
-        length_q1    <= length_q[code];
+        code_q       <= code;
         rsp_q.chip   <= rdata[bit_q];
-        rsp_q.length <= length_q1;
+        rsp_q.length <= length_q[code_q];
       end
     end
 

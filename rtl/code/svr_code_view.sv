@@ -9,10 +9,10 @@ module svr_code_view
     input logic clk,
     input logic rst_n,
 
-    input logic   [SlotW-1:0] slot_i,
+    input logic   [SlotW-1:0] slot_ahead_i,  // slot of the clock before last
     /* verilator lint_off UNUSEDSIGNAL */  // the slot, commit flag and chip are used
-    input event_t             event_i,      // as it arrives
-    input event_t             event_held_i, // one clock later
+    input event_t             event_i,       // as it arrives
+    input event_t             event_held_i,  // one clock later
     /* verilator lint_on UNUSEDSIGNAL */
 
     input logic        [SlotsPerSample-1:0] running_i,
@@ -27,100 +27,238 @@ module svr_code_view
 );
 
   localparam int unsigned Needed = 3;  // chip behind, at and ahead of the prompt
-
-  logic        [       SlotW-1:0] slot_next;
-  logic                           event_hit;
-  logic                           held_hit;
-  logic                           commit_now;
-  logic        [       ChipW-1:0] chip;
-  logic                           fresh;
-  logic                           check;
-  svr_window_t                    view;
-  logic        [CodeWordIdxW-1:0] need_word  [Needed];
-  logic        [      Needed-1:0] need_on;
-
-  svr_window_t                    window_q;
-  logic                           check_q;
-  logic        [CodeWordIdxW-1:0] need_word_q[Needed];
-  logic        [      Needed-1:0] need_on_q;
-  logic                           miss_q;
+  localparam int unsigned Copies = 4;
 
   // NEXT SLOT
-  // The window of a slot is registered in the clock before it. A commit
-  // whose event arrives in this clock or the last one has not reached the
-  // channel state yet, so the view after the commit is taken instead.
-  assign slot_next  = (slot_i == SlotW'(SlotsPerSample - 1)) ? '0 : slot_i + 1'b1;
-  assign event_hit  = event_i.valid && event_i.slot == slot_next;
-  assign held_hit   = event_held_i.valid && event_held_i.slot == slot_next;
-  assign commit_now = (event_hit && event_i.committed) || (held_hit && event_held_i.committed);
+  // The slot after the current one is the slot of the clock before last, so
+  // it is decoded from a register into a register. The one-hot select drives
+  // both views of three channels and is kept in four copies, two of them
+  // inverted and each pair with its own reset value, because synthesis
+  // merges identical flops.
+  logic [SlotsPerSample-1:0] sel_q          [Copies];
+  logic [SlotsPerSample-1:0] slot_sel       [Copies];
+  logic [SlotsPerSample-1:0] slot_ahead_hot;
 
   always_comb begin
-    if (event_hit) begin
-      chip = event_i.chip;
-    end else if (held_hit) begin
-      chip = event_held_i.chip;
-    end else begin
-      chip = chip_i[slot_next];
+    slot_ahead_hot = '0;
+    for (int slot = 0; slot < SlotsPerSample; slot++) begin
+      slot_ahead_hot[slot] = slot_ahead_i == SlotW'(slot);
     end
-
-    if (commit_now) begin
-      view  = next_view_i[slot_next];
-      fresh = 1'b1;
-      check = pending_i[slot_next];
-    end else begin
-      view  = cur_view_i[slot_next];
-      fresh = fresh_i[slot_next] && (!(event_hit || held_hit) || chip == '0);
-      check = running_i[slot_next];
-    end
-
-    need_word[0] = word_of(chip_before(chip, view.length));
-    need_word[1] = word_of(chip);
-    need_word[2] = word_of(chip_after(chip, view.length));
-    need_on      = {2'b11, !fresh};
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      window_q  <= '0;
-      check_q   <= 1'b0;
-      need_on_q <= '0;
-      for (int need = 0; need < Needed; need++) begin
-        need_word_q[need] <= '0;
-      end
+      sel_q[0] <= '0;
+      sel_q[1] <= '1;
+      sel_q[2] <= '0;
+      sel_q[3] <= '1;
     end else begin
-      window_q    <= view;
-      check_q     <= check;
-      need_on_q   <= need_on;
-      need_word_q <= need_word;
+      sel_q[0] <= slot_ahead_hot;
+      sel_q[1] <= slot_ahead_hot;
+      sel_q[2] <= ~slot_ahead_hot;
+      sel_q[3] <= ~slot_ahead_hot;
     end
   end
 
-  assign window_o = window_q;
+  assign slot_sel[0] = sel_q[0];
+  assign slot_sel[1] = sel_q[1];
+  assign slot_sel[2] = ~sel_q[2];
+  assign slot_sel[3] = ~sel_q[3];
+
+  // EVENTS OF THE NEXT SLOT
+  // A commit whose event arrives in this clock or the last one has not
+  // reached the channel state yet, so the view after the commit is shown.
+  // Only the commit flag and the chip are decoded from the event port, and
+  // both go straight into registers.
+  logic             event_hit;
+  logic             held_hit;
+  logic             commit_now;
+  logic [ChipW-1:0] event_chip;
+
+  always_comb begin
+    event_hit = 1'b0;
+    held_hit  = 1'b0;
+    for (int slot = 0; slot < SlotsPerSample; slot++) begin
+      if (slot_sel[3][slot] && event_i.slot == SlotW'(slot)) begin
+        event_hit = event_i.valid;
+      end
+      if (slot_sel[3][slot] && event_held_i.slot == SlotW'(slot)) begin
+        held_hit = event_held_i.valid;
+      end
+    end
+    commit_now = (event_hit && event_i.committed) || (held_hit && event_held_i.committed);
+    event_chip = event_hit ? event_i.chip : event_held_i.chip;
+  end
+
+  // VIEWS
+  // Both views of the next slot are registered, and the registered commit
+  // flag picks one at the output.
+  svr_window_t             cur_pick;
+  svr_window_t             next_pick;
+  logic                    running_pick;
+  logic                    pending_pick;
+  logic                    fresh_pick;
+  logic        [ChipW-1:0] chip_pick;
+
+  always_comb begin
+    cur_pick     = '0;
+    next_pick    = '0;
+    running_pick = 1'b0;
+    pending_pick = 1'b0;
+    fresh_pick   = 1'b0;
+    chip_pick    = '0;
+    for (int slot = 0; slot < SlotsPerSample; slot++) begin
+      if (slot_sel[0][slot]) begin
+        cur_pick.pilot = cur_pick.pilot | cur_view_i[slot].pilot;
+      end
+      if (slot_sel[1][slot]) begin
+        cur_pick.data        = cur_pick.data | cur_view_i[slot].data;
+        cur_pick.length      = cur_pick.length | cur_view_i[slot].length;
+        cur_pick.length_next = cur_pick.length_next | cur_view_i[slot].length_next;
+      end
+      if (slot_sel[2][slot]) begin
+        next_pick.pilot = next_pick.pilot | next_view_i[slot].pilot;
+      end
+      if (slot_sel[3][slot]) begin
+        next_pick.data        = next_pick.data | next_view_i[slot].data;
+        next_pick.length      = next_pick.length | next_view_i[slot].length;
+        next_pick.length_next = next_pick.length_next | next_view_i[slot].length_next;
+        running_pick          = running_pick | running_i[slot];
+        pending_pick          = pending_pick | pending_i[slot];
+        fresh_pick            = fresh_pick | fresh_i[slot];
+        chip_pick             = chip_pick | chip_i[slot];
+      end
+    end
+  end
+
+  svr_window_t              cur_view_q;
+  svr_window_t              next_view_q;
+  logic        [Copies-1:0] commit_q;
+  logic        [Copies-1:0] commit_flag;
+  logic                     hit_q;
+  logic        [ ChipW-1:0] event_chip_q;
+  logic                     running_q;
+  logic                     pending_q;
+  logic                     fresh_q;
+  logic        [ ChipW-1:0] chip_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cur_view_q   <= '0;
+      next_view_q  <= '0;
+      commit_q     <= 4'b1010;
+      hit_q        <= 1'b0;
+      event_chip_q <= '0;
+      running_q    <= 1'b0;
+      pending_q    <= 1'b0;
+      fresh_q      <= 1'b0;
+      chip_q       <= '0;
+    end else begin
+      cur_view_q   <= cur_pick;
+      next_view_q  <= next_pick;
+      commit_q     <= {!commit_now, !commit_now, commit_now, commit_now};
+      hit_q        <= event_hit || held_hit;
+      event_chip_q <= event_chip;
+      running_q    <= running_pick;
+      pending_q    <= pending_pick;
+      fresh_q      <= fresh_pick;
+      chip_q       <= chip_pick;
+    end
+  end
+
+  assign commit_flag = {~commit_q[3], ~commit_q[2], commit_q[1], commit_q[0]};
+
+  // OUTPUT
+  svr_window_t shown;
+
+  always_comb begin
+    shown.pilot       = commit_flag[0] ? next_view_q.pilot : cur_view_q.pilot;
+    shown.data        = commit_flag[1] ? next_view_q.data : cur_view_q.data;
+    shown.length      = commit_flag[2] ? next_view_q.length : cur_view_q.length;
+    shown.length_next = commit_flag[2] ? next_view_q.length_next : cur_view_q.length_next;
+  end
+
+  assign window_o = shown;
+
+  // WORDS NEEDED
+  // Checked one clock after the window is shown, on a copy of its tags.
+  logic [       ChipW-1:0] chip;
+  logic                    fresh;
+  logic                    check;
+  logic [CodeWordIdxW-1:0] need_word[Needed];
+  logic [      Needed-1:0] need_on;
+
+  always_comb begin
+    chip         = hit_q ? event_chip_q : chip_q;
+    fresh        = commit_flag[3] || (fresh_q && (!hit_q || chip == '0));
+    check        = commit_flag[3] ? pending_q : running_q;
+    need_word[0] = word_of(chip_before(chip, shown.length));
+    need_word[1] = word_of(chip);
+    need_word[2] = word_of(chip_after(chip, shown.length));
+    need_on      = {2'b11, !fresh};
+  end
+
+  logic                    check_q;
+  logic [CodeWordIdxW-1:0] need_word_q   [  Needed];
+  logic [      Needed-1:0] need_on_q;
+  logic [    WinWords-1:0] pilot_valid_q;
+  logic [    WinWords-1:0] data_valid_q;
+  logic [CodeWordIdxW-1:0] pilot_index_q [WinWords];
+  logic [CodeWordIdxW-1:0] data_index_q  [WinWords];
+  logic                    miss_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_q       <= 1'b0;
+      need_on_q     <= '0;
+      pilot_valid_q <= '0;
+      data_valid_q  <= '0;
+      for (int need = 0; need < Needed; need++) begin
+        need_word_q[need] <= '0;
+      end
+      for (int place = 0; place < WinWords; place++) begin
+        pilot_index_q[place] <= '0;
+        data_index_q[place]  <= '0;
+      end
+    end else begin
+      check_q     <= check;
+      need_on_q   <= need_on;
+      need_word_q <= need_word;
+      for (int place = 0; place < WinWords; place++) begin
+        pilot_valid_q[place] <= shown.pilot[place].valid;
+        data_valid_q[place]  <= shown.data[place].valid;
+        pilot_index_q[place] <= shown.pilot[place].index;
+        data_index_q[place]  <= shown.data[place].index;
+      end
+    end
+  end
 
   // CHECK
   logic [Needed-1:0] pilot_found;
   logic [Needed-1:0] data_found;
+  logic              missing;
 
   always_comb begin
     pilot_found = '0;
     data_found  = '0;
     for (int need = 0; need < Needed; need++) begin
       for (int place = 0; place < WinWords; place++) begin
-        if (window_q.pilot[place].valid && window_q.pilot[place].index == need_word_q[need]) begin
+        if (pilot_valid_q[place] && pilot_index_q[place] == need_word_q[need]) begin
           pilot_found[need] = 1'b1;
         end
-        if (window_q.data[place].valid && window_q.data[place].index == need_word_q[need]) begin
+        if (data_valid_q[place] && data_index_q[place] == need_word_q[need]) begin
           data_found[need] = 1'b1;
         end
       end
     end
+    missing = check_q && (need_on_q & ~(pilot_found & data_found)) != '0;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       miss_q <= 1'b0;
     end else begin
-      miss_q <= check_q && (need_on_q & ~(pilot_found & data_found)) != '0;
+      miss_q <= missing;
     end
   end
 
@@ -132,9 +270,24 @@ module svr_code_view
   assert property (@(posedge clk) disable iff (!rst_n) !(event_hit && held_hit))
   else $error("two events of one slot within two clocks");
 
-  // The engine reads the window presented in this clock
-  assert property (@(posedge clk) disable iff (!rst_n)
-      check_q |-> (need_on_q & ~(pilot_found & data_found)) == '0)
+  logic primed_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      primed_q <= 1'b0;
+    end else begin
+      primed_q <= 1'b1;
+    end
+  end
+
+  // The copies differ only in the first clock after reset
+  assert property (@(posedge clk) disable iff (!rst_n) primed_q |->
+      sel_q[0] == sel_q[1] && sel_q[0] == ~sel_q[2] && sel_q[0] == ~sel_q[3]
+      && commit_q[0] == commit_q[1] && commit_q[0] == !commit_q[2] && commit_q[0] == !commit_q[3])
+  else $error("copies of the view selects differ");
+
+  // The window was presented in the clock before
+  assert property (@(posedge clk) disable iff (!rst_n) !missing)
   else $error("window of a running channel presented without a word its arms read");
   /* verilator lint_on SYNCASYNCNET */
 `endif
