@@ -39,10 +39,14 @@ Windows
 ~~~~~~~
 
 The windows of an engine are registered and presented in the slot clock of
-each channel. The view module selects the prefetched words in the clock
-before a window is presented, so the switch after a committed event needs no
-wait for the channel state, which follows one clock later. An assertion
-checks the event lag.
+each channel. In the clock before a window is presented, the view module
+registers both the current ring and the prefetched words of the next slot,
+together with a flag that is set when an event of that slot commits in this
+clock or the last one. The flag picks one of the two registered views at the
+output, so the switch after a committed event needs no wait for the channel
+state, which follows one clock later. The next slot is the slot of the clock
+before last, so its select comes from a register. An assertion checks the
+event lag.
 
 Each ring is steered by the reference chip, the chip one behind the prompt
 chip of the last event. With ``R`` the word of the reference chip, a ring
@@ -111,10 +115,15 @@ the arms reach chip 31, 248 clocks later at the fastest code.
 Code SRAM port
 ~~~~~~~~~~~~~~
 
-Each engine has a request register. When it is empty the engine picks one
-word request of its three channels, prefetches first and round-robin within
-each class, and the channel counts the word as taken in that clock. The port
-takes one access per clock, in this order of priority:
+Every channel has a request register for one word. The channel fills it when
+it is empty, prefetches first and pilot before data, and counts the word as
+taken in that clock. No word is taken in the clock of a commit or command,
+and these drop a request of the code they replace, because its word would be
+discarded by its epoch anyway. Each engine has a request register of its own.
+When it is empty the engine takes one of the registered requests of its three
+channels, prefetches first and round-robin within each class, and the grant
+empties the channel's register. The port takes one access per clock, in this
+order of priority:
 
 1. a host access or replica read that has waited 16 clocks;
 2. engine registers holding a prefetch word, round-robin over engines;
@@ -124,7 +133,7 @@ takes one access per clock, in this order of priority:
 
 An engine sends at most one word every two clocks, which is far above the
 demand of its six streams. Read data reach a ring four clocks after the
-grant at the port.
+grant at the port and at least six clocks after the channel took the word.
 
 Gold generators
 ~~~~~~~~~~~~~~~
@@ -140,6 +149,11 @@ class:
 4. context loads of current streams after an arm's commit;
 5. refills of current streams.
 
+The job picked is registered and granted to its channel one clock later, so
+the channel counts the word from flops and every job takes one clock more
+than the figures above. A command or commit of the channel in the clock of
+the pick makes the pick stale, and it is dropped without a grant.
+
 After an arm's commit the generator reloads the stream's generator words
 from the slot table and runs from chip 0 through words 0 and 1, which are
 already in the ring, without writing them. A command or commit of the job's
@@ -154,9 +168,10 @@ is checked before it is done (``svr_code_guard.sv``). A slot write compares
 the slot with the current and pending slots of all channels, the command
 being loaded and the replica slot in one clock, and commands and replica
 requests are held off until the write is done. A code memory write scans
-the channels one per clock through a registered mux, because comparing the
-word with the 192 code ranges at once would cost about 16,000 cells. A
-start must not wait behind the scan, so commands are still taken during it,
+the channels one per clock through a registered AND-OR selected by a
+one-hot shift register, because comparing the word with the 192 code ranges
+at once would cost about 16,000 cells. A start must not wait behind the
+scan, so commands are still taken during it,
 and the code the loader hands to a channel is compared as it goes out. The
 scan then waits for the loader to finish its command and for the replica
 stream to know its source, compares the replica's range, and holds commands
@@ -168,7 +183,9 @@ loaded after reset.
 Secondary and replica ports
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Each secondary read port has its own RAM copy, so it is never delayed. Host
+Each secondary read port has its own RAM copy, so it is never delayed. The
+chip bit and the secondary length are selected one clock after the request
+by registered copies of its fields, because the length is a 128-way mux. Host
 reads of the secondary chips come from the copy in the slot-table RAM. The
 replica port takes one request at a time and buffers eight beats. Memory
 codes are read at low priority on the SRAM port, and Gold codes come from the
@@ -183,8 +200,9 @@ of the chip before it (except right after a commit) is absent in either ring.
 It also counts commits with an incomplete prefetch, where word 1 of a Gold
 component after a start is not required. Assertions fire on an empty window
 word in the clock it is presented and on an incomplete commit, because the
-budget above rules both out. The count is summed over two pipeline stages,
-so it lags the miss by three clocks.
+budget above rules both out. The view checks a window one clock after it is
+presented, on registered copies of its word tags, and the count is summed
+over two pipeline stages, so it lags the window by four clocks.
 
 Ports
 ~~~~~
@@ -240,8 +258,7 @@ We restructured the three logic paths:
 
 * Each engine registers its view miss and a commit miss of its channels (an
   engine has one event per clock). The bits are counted in groups of four
-  and the groups summed, each step behind a register, so the count lags by
-  three clocks.
+  and the groups summed, each step behind a register.
 * Each engine picks one word request of its three channels into a request
   register, and the port arbitrates between 16 registers, prefetches first.
   The address, destination and channel all come from flops, and the busy
@@ -284,13 +301,49 @@ The worst paths after the change cross:
   the grant back into the channel's word count (-13.9 ns repaired). The
   grant drives a node of 353 loads that repair leaves unbuffered.
 
-The next changes follow from these. The slot after the current one is
-known a clock ahead, so the view takes it from a register. The current view
-and the committed view are both registered, and the window is chosen by a
-registered commit flag at the output. The scan index becomes a one-hot
-shift register with a copy per engine. The channel's requests are
-registered with their epoch, and a grant to a request that is no longer
-current is ignored. None of them has been made or run.
+We then made the changes these paths call for:
+
+* The slot after the current one is the slot of the clock before last. It
+  is registered once at the top, and each view decodes it into a one-hot
+  select register. The view registers both the current and the prefetched
+  view of that slot and a commit flag, and the flag picks one of the two at
+  the output. Only the commit flag, a hit flag and the event chip are
+  decoded from ``event_i`` in the clock it arrives, each straight into a
+  flop.
+* The select and the commit flag are kept in four copies per engine, two
+  of them inverted and each pair with its own reset value, because
+  synthesis merges identical flops even when they are kept. A select bit
+  gates about 200 of the 784 view bits of its channel, and a flag copy
+  drives at most 196 of the 392 output muxes. The miss check moved one clock later, onto registered
+  copies of the word tags.
+* The in-use scan selects its channel by a 48-bit one-hot shift register,
+  so every flop drives the AND gates of one channel's 104 bits and no index
+  is decoded.
+* Every channel registers its code SRAM request with its destination and
+  epoch, and counts the word when it fills that register. The engine's
+  three-way arbiter reads these flops, and its grant only empties the
+  register. The generator registers the job it picks and grants the channel
+  one clock later, and drops a pick whose channel took a command or commit
+  in between.
+* The secondary length, a 128-way mux of 8 bits, is selected by a
+  registered copy of the request's code instead of by the port.
+
+The broadcast of the loader's command and of the code SRAM fill to the 48
+channels comes from flops, and we left it to fanout repair.
+
+``make -C syn synth UNITS=code JOBS=1`` was started on these changes, on
+the committed RTL before its formatting, two renames and a comment, none of
+which changes logic. It had not finished when these notes were written, so
+the unit's figures after the second restructure are not known, and the
+worst paths above are those of the first. A select bit still drives about
+200 loads, and the commit of a channel, decoded from the engine's registered
+event, still steers its ring and count registers in the same clock. Both are
+left to fanout repair.
+
+The counts of starts and commits in the runs below differ from the earlier
+RTL with the same seeds, because the testbench draws its stimulus in step
+with the unit's answers. ``e1_mixed`` made no commit in this run, where the
+earlier RTL made one.
 
 Verification
 ~~~~~~~~~~~~
@@ -346,24 +399,24 @@ that tracks with nothing pending.
 ==========  =======  =================================================  =======  ===========================
 run         engines  channels and codes                                 samples  result
 ==========  =======  =================================================  =======  ===========================
-e4_mixed    4        all slots, mixed rates and slews                   200,000  pass, 232 starts, 46 commits
-e1_mixed    1        all slots, mixed rates and slews                   100,000  pass, 64 starts, 1 commit
-e4_memory   4        memory codes, BPSK(10) and full slew               100,000  pass, 148 starts, 37 commits
-e4_lfsr     4        Gold codes, BPSK(10) and full slew                 100,000  pass, 144 starts, 21 commits
-e16_long    16       10,230-chip codes from memory and Gold pairs,      40,000   pass, 88 starts, 9 commits
+e4_mixed    4        all slots, mixed rates and slews                   200,000  pass, 254 starts, 25 commits
+e1_mixed    1        all slots, mixed rates and slews                   100,000  pass, 65 starts, no commit
+e4_memory   4        memory codes, BPSK(10) and full slew               100,000  pass, 136 starts, 28 commits
+e4_lfsr     4        Gold codes, BPSK(10) and full slew                 100,000  pass, 139 starts, 20 commits
+e16_long    16       10,230-chip codes from memory and Gold pairs,      40,000   pass, 97 starts, 5 commits
                      BPSK(10) and full slew on every channel
 ==========  =======  =================================================  =======  ===========================
 
-The runs refused between 53 and 215 writes to codes in use and checked
-between 48 and 250 replica streams and every clock of both secondary ports.
-The longest host access took 90 clocks, a code memory write scanned in
+The runs refused between 55 and 223 writes to codes in use and checked
+between 49 and 264 replica streams and every clock of both secondary ports.
+The longest host access took 91 clocks, a code memory write scanned in
 ``e16_long``. ``window_miss_o`` stayed at zero and no assertion fired. Only
 ``e16_long`` uses the 16-engine build, because the contention of all 48
 channels on the SRAM port and the slot-table port is what it adds, and the
 memory and Gold cases run on the 4-engine build. The testbench keeps its
 engine loop rolled, which cut the largest generated C++ file of the
 16-engine build from 17 MB to under 2 MB. ``time make -C dv/unit/code
-test`` took 6.8 minutes of wall time and 3.9 minutes of user CPU, building
+test`` took 8.1 minutes of wall time and 6.5 minutes of user CPU, building
 all three configurations once, on 2 threads of a loaded machine.
 
 The tests of the three bugs fixed here were run against the unit as it was
