@@ -327,18 +327,21 @@ We then made the changes these paths call for:
   in between.
 * The secondary length, a 128-way mux of 8 bits, is selected by a
   registered copy of the request's code instead of by the port.
+* Every channel has a load strobe and event flags of its own, registered
+  from the loader's next state and from ``event_i``, instead of decoding
+  the loader's channel and the engine's event slot. The strobe and the
+  commit flag steer the whole pending and ring state of the channel.
 
-The broadcast of the loader's command and of the code SRAM fill to the 48
-channels comes from flops, and we left it to fanout repair.
+The loader's descriptor and the code SRAM fill are broadcast to the 48
+channels from flops, and we left them to fanout repair, as we did the
+select bits, which still drive about 200 loads each.
 
-``make -C syn synth UNITS=code JOBS=1`` was started on these changes, on
-the committed RTL before its formatting, two renames and a comment, none of
-which changes logic. It had not finished when these notes were written, so
-the unit's figures after the second restructure are not known, and the
-worst paths above are those of the first. A select bit still drives about
-200 loads, and the commit of a channel, decoded from the engine's registered
-event, still steers its ring and count registers in the same clock. Both are
-left to fanout repair.
+``make -C syn synth UNITS=code JOBS=1`` was started on the first five
+changes, on the RTL before its formatting, two renames and a comment, none
+of which changes logic. The last change came later and is not in the run.
+The run had not finished when these notes were written, so the unit's
+figures after the second restructure are not known, and the worst paths
+above are those of the first restructure.
 
 The counts of starts and commits in the runs below differ from the earlier
 RTL with the same seeds, because the testbench draws its stimulus in step

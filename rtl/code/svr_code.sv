@@ -166,21 +166,56 @@ module svr_code
     end
   end
 
-  // ENGINE EVENTS AND SLOT
-  // The slot of the clock before last is the slot after the current one,
-  // which every view selects in advance.
-  event_t             event_held_q [Engines];
-  logic   [SlotW-1:0] slot_ahead_q;
+  // LOAD STROBES
+  // Each channel has its own registered load strobe, set as the loader
+  // enters LoaderSend, because the strobe enables the whole pending state of
+  // the channel.
+  logic                send_next;
+  logic [ChannelW-1:0] send_channel;
+  logic [Channels-1:0] chan_load_q;
+
+  assign send_next = (loader_q == LoaderIdle && cmd_take && cmd_known && cmd_i.op == CmdStop)
+      || (loader_q == LoaderRead && tbl_rsp_valid[UserLoader] && loader_received_q[1]);
+  assign send_channel = (loader_q == LoaderIdle) ? cmd_i.channel : loader_channel_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      slot_ahead_q <= '0;
+      chan_load_q <= '0;
+    end else begin
+      for (int channel = 0; channel < Channels; channel++) begin
+        chan_load_q[channel] <= send_next && send_channel == ChannelW'(channel);
+      end
+    end
+  end
+
+  // ENGINE EVENTS AND SLOT
+  // The slot of the clock before last is the slot after the current one,
+  // which every view selects in advance. The event of every channel is
+  // decoded into flops of its own, because its commit steers the whole
+  // channel state.
+  event_t                event_held_q   [Engines];
+  logic   [Channels-1:0] event_valid_q;
+  logic   [Channels-1:0] event_commit_q;
+  logic   [   SlotW-1:0] slot_ahead_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_ahead_q   <= '0;
+      event_valid_q  <= '0;
+      event_commit_q <= '0;
       for (int engine = 0; engine < Engines; engine++) begin
         event_held_q[engine] <= '0;
       end
     end else begin
       slot_ahead_q <= time_i.slot;
       event_held_q <= event_i;
+      for (int channel = 0; channel < Channels; channel++) begin
+        event_valid_q[channel] <= event_i[channel/SlotsPerSample].valid
+            && event_i[channel/SlotsPerSample].slot == SlotW'(channel % SlotsPerSample);
+        event_commit_q[channel] <= event_i[channel/SlotsPerSample].valid
+            && event_i[channel/SlotsPerSample].slot == SlotW'(channel % SlotsPerSample)
+            && event_i[channel/SlotsPerSample].committed;
+      end
     end
   end
 
@@ -223,11 +258,11 @@ module svr_code
 
     svr_code_fill_t mem_fill_here;
     svr_code_fill_t gen_fill_here;
-    /* verilator lint_off UNUSEDSIGNAL */  // the channel takes the slot, commit flag and chip
+    /* verilator lint_off UNUSEDSIGNAL */  // the channel takes the chip
     event_t         event_here;
     /* verilator lint_on UNUSEDSIGNAL */
 
-    assign chan_load[channel] = loader_q == LoaderSend && loader_channel_q == ChannelW'(channel);
+    assign chan_load[channel] = chan_load_q[channel];
     assign event_here         = event_held_q[Engine];
 
     always_comb begin
@@ -243,8 +278,8 @@ module svr_code
         .load_valid_i     (chan_load[channel]),
         .load_op_i        (loader_op_q),
         .load_desc_i      (loader_desc_q),
-        .event_valid_i    (event_here.valid && event_here.slot == Slot),
-        .event_commit_i   (event_here.committed),
+        .event_valid_i    (event_valid_q[channel]),
+        .event_commit_i   (event_commit_q[channel]),
         .event_chip_i     (event_here.chip),
         .mem_req_pend_o   (mem_req_pend[channel]),
         .mem_req_fill_o   (mem_req_fill[channel]),
@@ -635,6 +670,17 @@ module svr_code
   always_ff @(posedge clk) begin
     time_seen_q  <= time_i;
     event_seen_q <= event_i;
+  end
+
+  for (genvar channel = 0; channel < Channels; channel++) begin : g_strobe_checks
+    assert property (@(posedge clk) disable iff (!rst_n)
+        chan_load_q[channel] == (loader_q == LoaderSend && loader_channel_q == ChannelW'(channel)))
+    else $error("load strobe of channel %0d out of step with the loader", channel);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        event_valid_q[channel] == (event_held_q[channel/SlotsPerSample].valid
+        && event_held_q[channel/SlotsPerSample].slot == SlotW'(channel % SlotsPerSample)))
+    else $error("event flag of channel %0d out of step with the engine event", channel);
   end
 
   // The views select the next slot from the slot of the clock before last
