@@ -303,19 +303,19 @@ The worst paths after the change cross:
 
 We then made the changes these paths call for:
 
-* The slot after the current one is the slot of the clock before last. It
-  is registered once at the top, and each view decodes it into a one-hot
-  select register. The view registers both the current and the prefetched
-  view of that slot and a commit flag, and the flag picks one of the two at
-  the output. Only the commit flag, a hit flag and the event chip are
-  decoded from ``event_i`` in the clock it arrives, each straight into a
-  flop.
-* The select and the commit flag are kept in four copies per engine, two
-  of them inverted and each pair with its own reset value, because
-  synthesis merges identical flops even when they are kept. A select bit
-  gates about 200 of the 784 view bits of its channel, and a flag copy
-  drives at most 196 of the 392 output muxes. The miss check moved one clock later, onto registered
-  copies of the word tags.
+* The slot after the current one is the slot of the clock before last,
+  which is registered once at the top. The view registers both the current
+  and the prefetched view of that slot and a commit flag, and the flag
+  picks one of the two at the output. Only the commit flag, a hit flag and
+  the event chip are decoded from ``event_i`` in the clock it arrives, each
+  straight into a flop.
+* The one-hot select of the next slot and the commit flag are kept in four
+  copies per engine, because synthesis merges identical flops even when
+  they are kept. A select copy is a ring of three flops that turns with the
+  slot, and the flag copies differ in polarity and reset value. A select
+  bit gates about 200 of the 784 view bits of its channel, and a flag copy
+  drives at most 196 of the 392 output muxes. The miss check moved one
+  clock later, onto registered copies of the word tags.
 * The in-use scan selects its channel by a 48-bit one-hot shift register,
   so every flop drives the AND gates of one channel's 104 bits and no index
   is decoded.
@@ -333,15 +333,45 @@ We then made the changes these paths call for:
   commit flag steer the whole pending and ring state of the channel.
 
 The loader's descriptor and the code SRAM fill are broadcast to the 48
-channels from flops, and we left them to fanout repair, as we did the
-select bits, which still drive about 200 loads each.
+channels from flops, and we left them to fanout repair.
 
-``make -C syn synth UNITS=code JOBS=1`` was started on the first five
-changes, on the RTL before its formatting, two renames and a comment, none
-of which changes logic. The last change came later and is not in the run.
-The run had not finished when these notes were written, so the unit's
-figures after the second restructure are not known, and the worst paths
-above are those of the first restructure.
+``make -C syn synth UNITS=code JOBS=1`` was run on the first five changes,
+on the RTL before its formatting, two renames and a comment, none of which
+changes logic. In that RTL the select copies were decoded from the
+registered slot, two of them inverted and each pair with its own reset
+value. It gave:
+
+==========================  ============  ============
+figure                      first         second
+                            restructure   restructure
+==========================  ============  ============
+worst slack, plain          -1046.6 ns    -51.7 ns
+register to register        -56.1 ns      -51.7 ns
+worst slack, repaired       -35.0 ns      -21.7 ns
+register to register,       -13.9 ns      -21.7 ns
+repaired
+failing endpoints, plain    49,740        52,899
+failing endpoints,          not kept      21,824
+repaired
+cells                       744,023       770,694
+==========================  ============  ============
+
+No port path is among the worst any more. The 200 worst repaired endpoints
+are all view registers of engine 0, reached from one select flop with 2,867
+loads (22.7 ns). Synthesis merged the select copies of all 16 engines,
+because every engine decoded the same registered slot, so each copy became
+one set of flops for the whole unit, with inverters driving up to 3,063
+loads. Repair leaves nets of this size unbuffered. The same holds, at
+a smaller scale, for the fill data of the code SRAM (577 loads per bit) and
+for the job slot of each generator (about 370 loads).
+
+We then replaced the decoded select of every copy by the ring. It is
+reloaded from the registered slot only in the clock after it was found out
+of step, which happens only after reset, so every copy depends on its own
+flops and cannot be merged. An assertion
+checks that the rings stay in step from the third clock after reset. The
+load strobes and event flags of the last change and these rings are not in
+the run above.
 
 The counts of starts and commits in the runs below differ from the earlier
 RTL with the same seeds, because the testbench draws its stimulus in step

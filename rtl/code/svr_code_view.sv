@@ -30,14 +30,16 @@ module svr_code_view
   localparam int unsigned Copies = 4;
 
   // NEXT SLOT
-  // The slot after the current one is the slot of the clock before last, so
-  // it is decoded from a register into a register. The one-hot select drives
-  // both views of three channels and is kept in four copies, two of them
-  // inverted and each pair with its own reset value, because synthesis
-  // merges identical flops.
+  // The one-hot select of the next slot drives both views of three channels
+  // and is kept in four copies. Each copy is a ring of its own that turns
+  // with the slot and is reloaded from the registered slot only after it was
+  // found out of step. A decode of the slot would be the same flop in every
+  // engine, and synthesis merges such flops into one net of thousands of
+  // loads.
   logic [SlotsPerSample-1:0] sel_q          [Copies];
   logic [SlotsPerSample-1:0] slot_sel       [Copies];
   logic [SlotsPerSample-1:0] slot_ahead_hot;
+  logic                      resync_q;
 
   always_comb begin
     slot_ahead_hot = '0;
@@ -46,24 +48,25 @@ module svr_code_view
     end
   end
 
+  function automatic logic [SlotsPerSample-1:0] turned(logic [SlotsPerSample-1:0] ring);
+    return {ring[SlotsPerSample-2:0], ring[SlotsPerSample-1]};
+  endfunction
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sel_q[0] <= '0;
-      sel_q[1] <= '1;
-      sel_q[2] <= '0;
-      sel_q[3] <= '1;
+      resync_q <= 1'b1;
+      for (int copy = 0; copy < Copies; copy++) begin
+        sel_q[copy] <= '0;
+      end
     end else begin
-      sel_q[0] <= slot_ahead_hot;
-      sel_q[1] <= slot_ahead_hot;
-      sel_q[2] <= ~slot_ahead_hot;
-      sel_q[3] <= ~slot_ahead_hot;
+      resync_q <= turned(sel_q[0]) != slot_ahead_hot;
+      for (int copy = 0; copy < Copies; copy++) begin
+        sel_q[copy] <= resync_q ? slot_ahead_hot : turned(sel_q[copy]);
+      end
     end
   end
 
-  assign slot_sel[0] = sel_q[0];
-  assign slot_sel[1] = sel_q[1];
-  assign slot_sel[2] = ~sel_q[2];
-  assign slot_sel[3] = ~sel_q[3];
+  assign slot_sel = sel_q;
 
   // EVENTS OF THE NEXT SLOT
   // A commit whose event arrives in this clock or the last one has not
@@ -280,11 +283,28 @@ module svr_code_view
     end
   end
 
-  // The copies differ only in the first clock after reset
+  // The rings settle within three clocks of reset, and the commit flags
+  // differ only in the first clock
+  logic [1:0] settle_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      settle_q <= '0;
+    end else if (settle_q != 2'd3) begin
+      settle_q <= settle_q + 1'b1;
+    end
+  end
+
   assert property (@(posedge clk) disable iff (!rst_n) primed_q |->
-      sel_q[0] == sel_q[1] && sel_q[0] == ~sel_q[2] && sel_q[0] == ~sel_q[3]
-      && commit_q[0] == commit_q[1] && commit_q[0] == !commit_q[2] && commit_q[0] == !commit_q[3])
-  else $error("copies of the view selects differ");
+      commit_q[0] == commit_q[1] && commit_q[0] == !commit_q[2] && commit_q[0] == !commit_q[3])
+  else $error("copies of the commit flag differ");
+
+  assert property (@(posedge clk) disable iff (!rst_n) settle_q == 2'd3 |->
+      !resync_q && sel_q[0] == sel_q[1] && sel_q[0] == sel_q[2] && sel_q[0] == sel_q[3]
+      && $onehot(
+      sel_q[0]
+  ))
+  else $error("next-slot ring out of step");
 
   // The window was presented in the clock before
   assert property (@(posedge clk) disable iff (!rst_n) !missing)
