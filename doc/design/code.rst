@@ -202,7 +202,8 @@ component after a start is not required. Assertions fire on an empty window
 word in the clock it is presented and on an incomplete commit, because the
 budget above rules both out. The view checks a window one clock after it is
 presented, on registered copies of its word tags, and the count is summed
-over two pipeline stages, so it lags the window by four clocks.
+over two pipeline stages, so ``window_miss_o`` counts a miss six clocks
+after its window was presented.
 
 Ports
 ~~~~~
