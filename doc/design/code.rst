@@ -372,7 +372,9 @@ of step, which happens only after reset, so every copy depends on its own
 flops and cannot be merged. An assertion
 checks that the rings stay in step from the third clock after reset. The
 load strobes and event flags of the last change and these rings are not in
-the run above.
+the run above. A second run of ``make -C syn synth UNITS=code JOBS=1`` on
+the RTL with both had not finished when these notes were written, so their
+effect on timing is not known.
 
 The counts of starts and commits in the runs below differ from the earlier
 RTL with the same seeds, because the testbench draws its stimulus in step
