@@ -373,8 +373,15 @@ flops and cannot be merged. An assertion
 checks that the rings stay in step from the third clock after reset. The
 load strobes and event flags of the last change and these rings are not in
 the run above. A second run of ``make -C syn synth UNITS=code JOBS=1`` on
-the RTL with both had not finished when these notes were written, so their
-effect on timing is not known.
+the RTL with both gave -18.6 ns plain and register to register, with 41,980
+failing endpoints, and -8.0 ns after repair, with 8,159, in 785,235 cells.
+Its worst plain path runs from the job slot of a generator into a
+channel's fetch word. Its worst repaired path runs from the destination of
+the code SRAM fill through the channel decode, a node of 738 loads, into
+the ring words of a channel. These two are the next to fix, by a copy of
+the fill per engine group and a registered write decode in the channel,
+and by copies of the generator's job slot. The paths beyond them were not
+read.
 
 The counts of starts and commits in the runs below differ from the earlier
 RTL with the same seeds, because the testbench draws its stimulus in step
