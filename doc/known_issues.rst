@@ -2,47 +2,97 @@ Known issues
 ============
 
 Each row is one open issue: a missed target, a check not yet run or not
-passed, a feature not built as specified, or a point the specification
-leaves open. Timing figures are the worst setup slack at the slow corner
-from ``make synth``.
+passed, a feature not built as specified, or a weakness found by a test or
+a review. Timing figures are the worst setup slack at the slow corner from
+``make synth`` (``make -C syn synth UNITS=<unit>`` for one unit), plain and
+after ``repair_design``.
+
+Timing
+------
 
 .. list-table::
    :header-rows: 1
-   :widths: 46 12 42
+   :widths: 40 12 48
 
    * - Issue
      - Where
      - Reason or figure
-   * - The plain netlist misses 98.208 MHz.
-     - ``svr_acq``
-     - ``make synth``: -5.569 ns plain (the read pointer of the input FIFO, 210 loads), +0.222 ns after ``repair_design``. No layout was run.
-   * - The unit misses 98.208 MHz.
-     - ``svr_ctx``
-     - ``make synth``: -11.535 ns plain, from the TIC flop into all 48 channels, and -0.133 ns after ``repair_design``.
-   * - The plain netlist misses 98.208 MHz.
-     - ``svr_dfe``
-     - ``make synth``: -0.928 ns plain, from a multiplier operand register with 164 loads, and +0.200 ns after ``repair_design``. No layout was run.
-   * - The unit misses 98.208 MHz.
-     - ``svr_fft``
-     - ``make synth``: -2.277 ns plain, -0.192 ns after ``repair_design`` (a rotator twiddle register into a product slice, and the entry select of span 2^12).
-   * - The unit misses 98.208 MHz.
-     - ``svr_loop``
-     - ``make -C syn synth UNITS=loop``: -16.748 ns plain, -6.378 ns after ``repair_design``, in the coherent sum RAM read into the sum and the filter's gain multipliers.
-   * - The unit misses 98.208 MHz.
-     - ``svr_lock``
-     - ``make synth``: -6.433 ns plain, -1.891 ns after ``repair_design`` (25 endpoints), in the first stage of the threshold and square multipliers, whose registered operands fan out through the Booth recoding.
-   * - The unit misses 98.208 MHz by far.
-     - ``svr_code``
-     - ``make synth``: -778.290 ns plain (a channel descriptor flop driving the window fetch of every channel), -51.979 ns register to register, -29.949 ns after ``repair_design``.
-   * - The unit misses 98.208 MHz by far.
+   * - The unit misses 98.208 MHz after two restructures.
      - ``svr_corr``
-     - ``make synth``: -859.656 ns plain (an engine event output fanning into the engines), -42.457 ns after ``repair_design``.
-   * - The record path proof is not decided.
-     - ``svr_host``
-     - ``prove`` with ``abc pdr`` left 37 of 75 assertions open after 30 minutes. ``bmc`` passes to depth 17 only.
-   * - The search time is not measured to the record's write response.
+     - -6.423 ns plain, -4.366 ns after repair (773,132 cells) on the final RTL, in the slew clamp of stage 0 (``chan_s0_q`` into ``u_nco.step_q``). The first version of the second restructure gave -9.221 ns plain and -3.229 ns after repair, the best figure. Before: -859.656 ns and -42.457 ns.
+   * - The unit misses 98.208 MHz by far after two restructures.
+     - ``svr_code``
+     - -18.638 ns plain, -7.973 ns after repair (785,235 cells, 8,159 failing endpoints after repair), from the code SRAM fill's destination through the channel decode (a node of 738 loads) into the ring words, and from a Gold generator's job slot (about 370 loads) into a channel's fetch word. The first restructure gave -1046.6 ns and -35.0 ns. Before: -778.290 ns and -29.949 ns.
+   * - The unit misses 98.208 MHz after two attempts.
+     - ``svr_loop``
+     - -16.748 ns plain, -6.378 ns after repair, in the coherent sum RAM read into the sum and in the filter's gain multipliers.
+   * - The unit misses 98.208 MHz after two attempts.
+     - ``svr_lock``
+     - -6.433 ns plain, -1.891 ns after repair (25 endpoints), in the first stage of the threshold and square multipliers, whose registered ratio drives 111 loads.
+   * - The unit misses 98.208 MHz after two attempts.
+     - ``svr_fft``
+     - -2.277 ns plain, -0.192 ns after repair (4 endpoints), from a rotator twiddle register with 125 loads into a product slice, and the entry select of span 2^12.
+   * - The plain netlist misses 98.208 MHz. The repaired one meets it.
      - ``svr_acq``
-     - 30.70 ms (3,015,172 clocks) from the end of the capture to the last record beat in the unit bench. The AXI write is not included and no top-level run measures it.
+     - -5.569 ns plain (the read pointer of the input FIFO, 210 loads), +0.222 ns after repair.
+   * - The plain netlist misses 98.208 MHz. The repaired one meets it.
+     - ``svr_dfe``
+     - -0.928 ns plain (a multiplier operand register with 164 loads), +0.200 ns after repair.
+   * - The whole default build has no synthesis figure.
+     - ``svr_top``
+     - ``make synth FULL=1`` was started on the merged tree but had not finished its generic synthesis after more than an hour, so no cell count, macro count, slack or cross-unit path is known. Unit ports are timed with 3 ns on each side only.
+   * - ``make pnr`` is not implemented, so no layout, hold or gate-level check has run.
+     - ``syn``
+     - The layout build has no flow configuration yet.
+
+Loop latency and ordering
+-------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 12 48
+
+   * - Issue
+     - Where
+     - Reason or figure
+   * - A lone dump that finds another channel's reseed waiting can take 67 clocks to its update, over the 64 of the requirement.
+     - ``svr_loop``
+     - The queue serves entries in arrival order, and a reseed ahead of the dump costs one issue interval. Serving dumps ahead of other channels' reseeds would remove it. The top-level latency check counts such a dump as not alone.
+   * - The lone-dump bound has one clock of margin.
+     - ``svr_loop``
+     - ``make -C dv/unit/loop test``: 63 clocks against 64.
+   * - A code slot's secondary chips can be rewritten while ``svr_lock`` reads them for a lock set.
+     - ``svr_code``, ``svr_lock``
+     - The in-use check covers channel code slots, commands and the replica stream, not the secondary slot named by a lock set.
+   * - A second start whose first start's sample falls between the code unit and the engine taking the second can load the first start with the second's code length.
+     - ``svr_ctx``, ``svr_code``
+     - The clocks between the two units taking a start are not fenced. Refusing a second start less than 64 samples before the first's sample would close it.
+   * - A sync or a start applied in the first four clocks of a TIC sample reaches the snapshot of some channels and not of others.
+     - ``svr_ctx``
+     - Channels take their TIC copy 0 to 3 clocks into the TIC sample.
+
+Search
+------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 12 48
+
+   * - Issue
+     - Where
+     - Reason or figure
+   * - The five-row Doppler estimate can land outside the first loop's pull-in range.
+     - ``svr_acq``
+     - ``make -C dv/top test``: 508 Hz off at 50 dB-Hz (``small:search_l1``) and 518 Hz off at 45 dB-Hz (``small:search_bin_offsets``), both known failures. Near the middle of a row both neighbours are weak.
+   * - The capture carries a DC of about -0.45 LSB per rail, which puts a line at every whole row.
+     - ``svr_dfe``, ``svr_rsmp``
+     - The front end's bus samples average -0.15 to -0.2 of a level.
+   * - The handoff gives the code phase at ``Ts``, while a start uses its phase from sample ``Ts + 1``.
+     - ``svr_acq``, ``svr_ctx``
+     - 1/32 chip at BPSK(1) and 0.31 chip at BPSK(10).
+   * - After a handoff from a search that spanned several code periods, prompt power over three dumps at 45 dB-Hz is 1.4 times the early power, not twice.
+     - ``svr_acq``
+     - ``make -C dv/top test``: ``wide:search_periods``, a known failure.
    * - The peak's code phase is a whole sample.
      - ``svr_acq``
      - Up to 1/16 chip off at 8.192 Msps on 1.023 Mchip/s codes.
@@ -52,30 +102,9 @@ from ``make synth``.
    * - A strong CW tone can saturate a search frame.
      - ``svr_acq``
      - The best masks depend on the input level. The record flags the saturation.
-   * - Each playback request waits for the previous block to be taken.
-     - ``svr_acq``
-     - A few clocks per block, inside the measured search time.
    * - The neighbour-row choice ``>`` in place of ``>=`` is not caught.
      - ``svr_acq``
      - Equal neighbours do not occur in the synthesized signals, and no test makes them.
-   * - Three channels of one engine with Gold codes on both components, started together at the minimum lead near the end of the code, can reach the first epoch before the third prefetch.
-     - ``svr_code``
-     - About 240 clocks of prefetch against 192 clocks of lead. The commit counts a miss and refetches. No test covers it.
-   * - A code of length 1 modulo 32 lacks the margin word beyond the earliest arm near its wrap.
-     - ``svr_code``
-     - The four ring words hold every word the arms read but not the margin. No standard code has this length.
-   * - A slot changed while a channel or the replica stream uses it gives an undefined code.
-     - ``svr_code``
-     - Nothing detects it.
-   * - The code unit is not yet run with the correlator, on the macro models beyond ``e1_mixed``, or under a formal proof.
-     - ``svr_code``
-     - Not yet run.
-   * - Codes of 16,384 chips are not simulated in the correlator.
-     - ``svr_corr``
-     - One period takes too long at test rates. The length field 0 is decoded.
-   * - The holding-register race is tested with reads one and two clocks after the slot clock only, and every correlator test runs with seed 1 only.
-     - ``svr_corr``
-     - Not yet run.
    * - The 4,096-word delay line of span 2^13 maps to four 4096 x 16 macros.
      - ``svr_fft``
      - Shape rule of the RAM wrapper.
@@ -85,48 +114,61 @@ from ``make synth``.
    * - Round-half-up biases a few bins when early stages shift and later ones do not.
      - ``svr_fft``
      - 91 LSB in one bin against a bound of 360 (mask ``0x5555``, 32,768 points). Rounding to even would remove it.
-   * - The loop unit does not read the secondary-code RAM.
-     - ``svr_loop``
-     - The reseed carries no code slot. The secondary chip comes from the lock result, and the lookup port is driven to zero.
-   * - ``FLAGS[1:0]`` (per-channel overrun and saturation) are not built, and overruns are not counted.
-     - ``svr_ctx``, ``svr_corr``
-     - No port carries the engine's per-channel flags to ``svr_ctx``. The dump record flags and ``ERROR[1]``, ``ERROR[4]`` report them.
-   * - The measurement records of a TIC that finds the collector busy are cut short without a count.
-     - ``svr_ctx``
-     - An assertion fires. It needs more than 2,800 clocks of record-port stall at the shortest TIC period. No test covers it.
-   * - Measurement record words 8 and 9 do not show hardware loop updates.
-     - ``svr_ctx``
-     - They come from the increment bank in force, which only starts, commits and immediate writes change.
+
+Front end
+---------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 12 48
+
+   * - Issue
+     - Where
+     - Reason or figure
+   * - Two equal CW tones 20 dB above the noise are never separated by the two notches, and a channel under one notch shows more late than prompt power.
+     - ``svr_dfe``
+     - ``make -C dv/top test``: ``two:notch_cw``, a known failure. The notch zeros wander by ±595 kHz. The notch at the reset settings is about 320 kHz wide.
+   * - A notch with step ``m`` of 9 or more never leaves zero, and single frequency reads at ``m = 6`` jitter by about ±25 kHz.
+     - ``svr_dfe``
+     - With 4-bit input the gradient stays under 2^(m-1).
+
+Verification
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 12 48
+
+   * - Issue
+     - Where
+     - Reason or figure
+   * - The code-noise and side-peak targets are not measured on the block.
+     - targets
+     - The small build simulates about 40,000 clocks per second, so 2 s of signal take about 80 minutes per run and the side-peak target about 5.5 hours. The lock unit test shows 75 of 75 side-peak starts reaching the main peak at 40 dB-Hz on synthetic correlations only.
+   * - BOC and CBOC tracking, bump-jumping, bit and secondary-code sync, extended integration and C/N0 against the RF model are not run at the top level.
+     - top-level tests
+     - The model predicts them. No top-level test enables them yet.
+   * - A code of 16,384 chips is not run through the correlator.
+     - ``svr_code``, ``svr_corr``
+     - The code unit test runs one. One period takes too long at test rates in the top-level harness.
+   * - The code unit is not run on the macro models beyond ``e1_mixed``, or under a formal proof.
+     - ``svr_code``
+     - Not yet run.
    * - The context unit testbench has no reference model.
      - ``svr_ctx``
      - Expected values come from the stub's own reading of the specification.
-   * - A host write to secondary chips or code memory words while a channel, the lock search or the replica stream reads them.
-     - ``svr_code``
-     - No outcome or order is given.
-   * - A second start of a channel while an earlier start still waits for its sample.
-     - ``svr_ctx``, ``svr_corr``
-     - ``svr_code`` replaces the pending code, but neither ``svr_ctx`` nor ``svr_corr`` states the outcome.
-   * - A stop of a tracking channel fires the correlator's window-word assertion about 12 clocks later in 9 of 16 cases, although the records are right.
-     - ``svr_corr``, ``svr_code``
-     - Top-level test ``stop`` (``make test``), listed as a known failure.
-   * - The loop and queue proofs and the host record-path proofs time out.
+   * - The loop unit does not read the secondary-code RAM.
+     - ``svr_loop``
+     - The reseed carries no code slot. The secondary chip comes from the lock result, and the lookup port is driven to zero.
+   * - The loop queue proof fails induction on its helper invariant of the waiting reseeds.
      - formal
-     - ``make formal``: 2 passed, 4 failed, every failure a 900 s time-out on a shared machine, none a counterexample. The loop bounds are checked in simulation only.
-   * - The loop queue proof fails induction on its helper invariant of the waiting reseeds since the queue decodes its head in two register stages.
-     - formal
-     - ``sby`` on ``svr_loop_queue.sby``: base case passes to depth 4, induction fails on ``h_reseeds``. The concurrent twins pass 100,000 random clocks. The loop pipeline proof was not rerun.
-   * - Hardware loops, bump-jumping, bit and secondary sync, searches and handoffs are not yet run at the top level.
-     - top-level tests
-     - The unit tests cover them. The end-to-end runs (pull-in, Doppler ramp, 48 dumps into a full ring, search and handoff on the RF model) are not written.
-   * - The code-noise and side-peak targets are not measured on the block.
-     - targets
-     - The lock unit test shows 75 of 75 side-peak starts jumping to the main peak at 40 dB-Hz and no false jump in 6,000 main-peak dumps, on synthetic correlations only.
-   * - The search-time target is measured at the unit level only.
-     - ``svr_acq``
-     - ``make -C dv/unit/acq default``: 3,015,163 clocks (30.70 ms) from the end of the capture to the last record beat at 32,768 points. The AXI write response is not included.
-   * - ``make pnr`` and the coverage target are not implemented.
-     - ``syn``, ``dv``
-     - The layout of the layout build and the 90 % line and branch coverage run are not built yet.
-   * - ``make lint elab test`` takes longer than the ten minutes aimed at.
+     - ``sby`` on ``svr_loop_queue.sby``: the base case passes to depth 4. The concurrent twins pass 100,000 random clocks. The loop pipeline proof was not rerun after the loop unit changed.
+   * - The host record-path proof is not decided.
+     - ``svr_host``
+     - ``prove`` with ``abc pdr`` left 37 of 75 assertions open after 30 minutes. ``bmc`` passes to depth 17 only.
+   * - The coverage target is not implemented.
+     - ``dv``
+     - The 90 % line and branch coverage run is not built yet.
+   * - ``.ci/run`` takes longer than the ten minutes aimed at.
      - CI
-     - The unit tests take about an hour of machine time in all, most of it the 16-engine builds of the code and correlator tests.
+     - CI_FIGURE

@@ -38,132 +38,57 @@ estimate of what layout will see and ``wns`` as the bound.
 Results
 -------
 
-Slack is in nanoseconds at the slow corner. ``reg2reg`` excludes paths that
-start or end at a unit port, and ``failing`` counts endpoints with negative
-plain slack.
+Slack is in nanoseconds at the slow corner, plain and after
+``repair_design``. Each figure was measured by ``make -C syn synth
+UNITS=<unit>``, the per-unit part of ``make synth``. "Before" is the tree
+before the restructures of this release, "after" is the RTL as it stands.
+For corr the table gives the final RTL, whose worst path is the slew clamp
+of stage 0. An earlier version of its second restructure reached -9.221 ns
+plain and -3.229 ns after repair. The later stage changes were timed on a
+4-engine build only before they were merged, and the 16-engine run above
+came out worse.
 
-Before the fixes (units marked "pending" had not finished synthesis when
-these figures were taken, so they have no figure yet):
+=========  ===========  ===========  ===========  ===========  =========
+unit       before       before       after        after        meets
+           plain        repaired     plain        repaired     clock
+=========  ===========  ===========  ===========  ===========  =========
+``host``   +1.354       +1.213       +1.350       +1.344       yes
+``rsmp``   +0.216       +0.216       +0.216       +0.216       yes
+``ctx``    -15.520      -0.021       +1.249       +1.249       yes
+``acq``    -6.747       -1.243       -5.569       +0.222       repaired
+``dfe``    -17.297      +0.472       -0.928       +0.200       repaired
+``fft``    -3.048       -1.622       -2.277       -0.192       no
+``lock``   -10.311      -7.777       -6.433       -1.891       no
+``loop``   -20.860      -9.086       -16.748      -6.378       no
+``corr``   -859.656     -42.457      -6.423       -4.366       no
+``code``   -778.290     -29.949      -18.638      -7.973       no
+=========  ===========  ===========  ===========  ===========  =========
 
-=========  =========  =========  =========  ==========
-unit       wns        reg2reg    failing    repaired
-=========  =========  =========  =========  ==========
-``acq``    -9.953     -9.953     1,731      -2.771
-``dfe``    -17.297    -17.297    1,033      0.472
-``host``   1.056      1.833      0          0.830
-``rsmp``   -0.393     -0.393     8          -0.393
-``code``   -778.290   -51.979    42,058     -29.949
-``corr``   -859.656   -859.656   83,657     -42.457
-``ctx``    -11.535    -9.931     5,052      -0.133
-``fft``    -3.048     -3.048     545        -1.622
-``lock``   -10.311    -10.311    2,754      -7.777
-``loop``   -21.589    -21.589    9,075      -15.719
-=========  =========  =========  =========  ==========
+The ``before`` rows of host, rsmp, ctx, acq, dfe, fft, lock and loop come
+from one run of the unchanged tree. That run did not finish for corr and
+code, whose ``before`` rows are the earlier figures of the same scripts.
 
-After the fixes (only ``rsmp`` and ``loop`` changed, the other rows stand as
-above; the ``loop`` paths are described in its design note):
+Each unit's design note has a "Timing" section that names the worst paths
+before and after, the logic and fanout they cross, and what was changed.
+Three observations hold for every unit:
 
-=========  =========  =========  =========  ==========
-unit       wns        reg2reg    failing    repaired
-=========  =========  =========  =========  ==========
-``rsmp``   0.216      0.216      0          0.216
-``loop``   -16.748    -16.748    3,903      -6.378
-=========  =========  =========  =========  ==========
+* The SRAM macros take 5 to 9.4 ns from clock to output at the slow corner,
+  so every macro read goes into a register before any logic, including the
+  bank select of a deep RAM.
+* Yosys merges identical flops, even with ``keep``, so a register copied
+  to split a fanout comes back as one flop. Copies need distinct logic, or
+  the wide net has to be avoided.
+* ABC maps wide adders as ripple chains with a buffer after nearly every
+  gate, about 0.17 ns per bit, so adds wider than about 40 bits need a
+  carry-select split or a stage of their own.
 
-Worst paths
+Whole block
 -----------
 
-``dfe``
-  The plain path starts at the one-hot slot flop of band 0, which selects
-  the operands of the shared notch multiplier and drives 870 pins. Alone it
-  takes 13.3 ns, and the operand mux it selects another 6.5 ns, ahead of
-  about 7 ns of multiplier. After ``repair_design`` the unit meets timing
-  with 0.47 ns to spare, and the worst path moves to the zero update of the
-  second notch (``step_q`` through the variable shift, the add and the
-  clip into ``zero_re_q``). The operand select and the first multiplier
-  stage therefore fit once the select is buffered, and we left the RTL as
-  it is. With Booth partial products and Kogge-Stone carries we did not
-  see the ripple adders of the default mapping.
-
-``rsmp``
-  The playback read went from the capture buffer macro through the row mux
-  of the RAM wrapper, the hold mux, the lane select and an enable mux into
-  ``re_q2``. See the SRAM section for the figures and the fix.
-
-``acq``
-  The plain figure is set by a row select flop that fans out into the
-  interpolator's ``radicand_q``. After fanout repair the worst path runs
-  from ``feed_smp`` through the operand select into the first stage of the
-  handoff multiplier (``u_handoff.u_mul.high_q``), with -2.77 ns. The
-  operand mux and a wide slice of the product share one cycle, so the
-  operands want a register of their own or narrower slices. The signal
-  spectrum read is a second failing path, described below.
-
-``ctx``
-  The plain figure starts at the TIC flop, which fans out into the
-  per-channel state (``chan_state``) of all 48 channels. After fanout
-  repair the unit misses by 0.13 ns.
-
-``fft``, ``lock``, ``loop``
-  These figures came from a later run of ``make synth`` for these units
-  alone. Their worst paths have not been analysed yet.
-
-``code``, ``corr``
-  The plain figures are set by flops that drive hundreds of loads through
-  unbuffered nets (a channel descriptor into the window fetch of every
-  channel, and an engine event into the engines). After fanout repair both
-  units still miss by tens of nanoseconds, so their per-channel selection
-  logic needs pipelining in the RTL, not only buffering.
-
-``host``
-  Meets timing. The worst path is the record buffer read (two-port macro)
-  into ``word_data_q`` of the AXI master, with 1.06 ns of plain slack.
-
-SRAM read paths
----------------
-
-SRAM_``dfe``
-  The plain path starts at the one-hot slot flop of band 0, which selects
-  the operands of the shared notch multiplier and drives 870 pins. Alone it
-  takes 13.3 ns, and the operand mux it selects another 6.5 ns, ahead of
-  about 7 ns of multiplier. After ``repair_design`` the unit meets timing
-  with 0.47 ns to spare, and the worst path moves to the zero update of the
-  second notch (``step_q`` through the variable shift, the add and the
-  clip into ``zero_re_q``). The operand select and the first multiplier
-  stage therefore fit once the select is buffered, and we left the RTL as
-  it is. With Booth partial products and Kogge-Stone carries we did not
-  see the ripple adders of the default mapping.
-
-``rsmp``
-  The playback read went from the capture buffer macro through the row mux
-  of the RAM wrapper, the hold mux, the lane select and an enable mux into
-  ``re_q2``. See the SRAM section for the figures and the fix.
-
-``acq``
-  The plain figure is set by a row select flop that fans out into the
-  interpolator's ``radicand_q``. After fanout repair the worst path runs
-  from ``feed_smp`` through the operand select into the first stage of the
-  handoff multiplier (``u_handoff.u_mul.high_q``), with -2.77 ns. The
-  operand mux and a wide slice of the product share one cycle, so the
-  operands want a register of their own or narrower slices. The signal
-  spectrum read is a second failing path, described below.
-
-``ctx``
-  The plain figure starts at the TIC flop, which fans out into the
-  per-channel state (``chan_state``) of all 48 channels. After fanout
-  repair the unit misses by 0.13 ns.
-
-``fft``, ``lock``, ``loop``
-  These figures came from a later run of ``make synth`` for these units
-  alone. Their worst paths have not been analysed yet.
-
-``code``, ``corr``
-  The plain figures are set by flops that drive hundreds of loads through
-  unbuffered nets (a channel descriptor into the window fetch of every
-  channel, and an engine event into the engines). After fanout repair both
-  units still miss by tens of nanoseconds, so their per-channel selection
-  logic needs pipelining in the RTL, not only buffering.
-
-``host``
-  Meets timing. The worst path is the record buffer read (two-port macro)
-  into ``word_data_q`` of the AXI master, with 1.06 ns of plain slack.
+``make synth FULL=1`` synthesizes and times the whole default build with
+the SRAMs as macros. A run on the merged tree was started and had not
+finished Yosys's generic synthesis after more than an hour, so this release
+has no figure for the whole block, its cell and macro counts, or the paths
+that cross unit boundaries. The unit figures above assume 3 ns of the cycle
+on each side of every unit port. The correlator and the code unit alone
+hold about 770,000 and 785,000 cells.

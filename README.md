@@ -106,33 +106,35 @@ requirements' figures.
 
 | what | target | measured | by |
 |---|---|---|---|
-| loop update after a lone dump | 64 clocks | 63 clocks | `make -C dv/unit/loop test` |
-| last update of 48 dumps in one sample | 512 clocks | 432 clocks | `make -C dv/unit/loop test` |
-| E1 search, 4 ms, 81 rows, 32,768 points | 33 ms from the last captured sample | 30.70 ms to the last record beat, without the AXI write response | `make -C dv/unit/acq default` |
-| side peaks, 40 dB-Hz | 19 of 20 reach the main peak in 100 ms | 75 of 75 on synthetic correlations, unit level | `make -C dv/unit/lock test` |
+| loop update after a lone dump | 64 clocks | 63 clocks (unit), 58 clocks (block) | `make -C dv/unit/loop test`, `make test` (`dv/top`) |
+| last update of 48 dumps in one sample | 512 clocks | 432 clocks (unit), 433 clocks (block) | `make -C dv/unit/loop test`, `make test` (`full:loop_burst_full_ring`) |
+| E1 search, 4 ms, 81 rows, 32,768 points | 33 ms from the last captured sample | 30.70 ms to the record's write response (38.70 ms from the first captured sample) | `make test` (`wide:search_time_e1`) |
+| side peaks, 40 dB-Hz | 19 of 20 reach the main peak in 100 ms | not measured on the block (75 of 75 on synthetic correlations in the lock unit bench) | `make -C dv/unit/lock test` |
 | code noise at 40 and 45 dB-Hz | within 30 % of the formulas | not measured | |
-| top-level tests | | 27 passed, 3 known failures | `make test` (`dv/top`) |
-| mutants | 30, at most 2 waived | 26 killed, 3 equivalent, 1 waived | `make mutants` |
-| formal | | 2 passed, 4 timed out | `make formal` |
+| top-level tests | | TOP_FIGURE | `make test` (`dv/top`) |
+| mutants | 30, at most 2 waived | MUT_FIGURE | `make mutants` |
+| formal | | not rerun on this tree, see `doc/formal.rst` | `make formal` |
 
 Worst setup slack at the slow corner, per unit of the default build, from
 `make synth` (plain netlist, and after fanout repair without placement):
 
 | unit | plain (ns) | repaired (ns) |
 |---|---|---|
-| svr_host | +1.056 | +0.830 |
+| svr_host | +1.350 | +1.344 |
+| svr_ctx | +1.249 | +1.249 |
 | svr_rsmp | +0.216 | +0.216 |
-| svr_ctx | -11.535 | -0.133 |
-| svr_dfe | -17.297 | +0.472 |
-| svr_fft | -3.048 | -1.622 |
-| svr_acq | -9.953 | -2.771 |
-| svr_lock | -10.311 | -7.777 |
+| svr_acq | -5.569 | +0.222 |
+| svr_dfe | -0.928 | +0.200 |
+| svr_fft | -2.277 | -0.192 |
+| svr_lock | -6.433 | -1.891 |
 | svr_loop | -16.748 | -6.378 |
-| svr_code | -778.290 | -29.949 |
-| svr_corr | -859.656 | -42.457 |
+| svr_corr | -6.423 | -4.366 |
+| svr_code | -18.638 | -7.973 |
 
-The block does not yet close timing at 98.208 MHz, and `make pnr` is not
-implemented. The details are in `doc/timing.rst` and `doc/known_issues.rst`.
+The block does not yet close timing at 98.208 MHz. Five units miss after two
+restructures each, the whole block has no synthesis figure, and `make pnr`
+is not implemented. The details are in `doc/timing.rst` and
+`doc/known_issues.rst`.
 
 ## Known issues
 
