@@ -148,9 +148,6 @@ Verification
    * - BOC and CBOC tracking, bump-jumping, bit and secondary-code sync, extended integration and C/N0 against the RF model are not run at the top level.
      - top-level tests
      - The model predicts them. No top-level test enables them yet.
-   * - A code of 16,384 chips is not run through the correlator.
-     - ``svr_code``, ``svr_corr``
-     - The code unit test runs one. One period takes too long at test rates in the top-level harness.
    * - The code unit is not run on the macro models beyond ``e1_mixed``, or under a formal proof.
      - ``svr_code``
      - Not yet run.

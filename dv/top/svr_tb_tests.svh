@@ -1005,3 +1005,24 @@ endtask
 `SVR_TEST(dfe_requant)
 `SVR_TEST(engines_fast)
 `SVR_TEST(second_start)
+`SVR_TEST(long_code)
+
+// CODE LENGTH
+// A memory code of the largest length, 16,384 chips, whose slot length field
+// reads 0, run through the correlator at the BPSK(10) chip rate for three
+// periods. Every dump record is checked against the model.
+task automatic test_long_code();
+  chan_cfg_t cfg;
+  bring_up();
+  ring_setup(0, 32'h1000_0000, 16);
+  load_random_code(9, 4000, 16384);
+  release_input();
+  cfg = '{slot: 9, modulation: 1, band: 0, carr_inc: 32'h0123_4567, code_inc: Bpsk10Rate,
+          early_late: 1024, very: 2048, epoch_modulus: 'h0101, loop: 0};
+  stage_channel(0, cfg);
+  start_channel(0, period_now() + 400, 16300, 0);
+  run_and_check(3 * 3 * 52429 + 60000, 40000);
+  final_ring(0);
+  if (svr_model_checked() < 3) fail($sformatf("only %0d dump records of the long code checked", svr_model_checked()));
+endtask
+

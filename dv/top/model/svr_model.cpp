@@ -7,6 +7,22 @@
 namespace svr {
 
 // HELPERS
+uint32_t* DfeRegs::field(uint32_t offset) {
+  switch (offset) {
+    case 0x00: return &dc_ctrl;
+    case 0x08: return &blank_ctrl;
+    case 0x0C: return &blank_thresh;
+    case 0x20: return &notch_ctrl[0];
+    case 0x28: return &notch_ctrl[1];
+    case 0x30: return &quant_scale;
+    case 0x40: return &agc_ctrl;
+    case 0x44: return &agc_window;
+    case 0x48: return &agc_low;
+    case 0x4C: return &agc_high;
+    default: return nullptr;
+  }
+}
+
 int64_t saturate(int64_t value, int bits) {
   const int64_t high = (int64_t(1) << (bits - 1)) - 1;
   const int64_t low = -(int64_t(1) << (bits - 1));
@@ -315,20 +331,7 @@ void Model::apply_write(const PendingWrite& write) {
     word = merge(word, write.data, write.strb);
   } else if (addr >= 0x02000 && addr < 0x02000 + 0x100 * uint32_t(bands_)) {
     DfeRegs& regs = dfe_[(addr - 0x02000) >> 8].regs;
-    uint32_t* reg = nullptr;
-    switch (addr & 0xFF) {
-      case 0x00: reg = &regs.dc_ctrl; break;
-      case 0x08: reg = &regs.blank_ctrl; break;
-      case 0x0C: reg = &regs.blank_thresh; break;
-      case 0x20: reg = &regs.notch_ctrl[0]; break;
-      case 0x28: reg = &regs.notch_ctrl[1]; break;
-      case 0x30: reg = &regs.quant_scale; break;
-      case 0x40: reg = &regs.agc_ctrl; break;
-      case 0x44: reg = &regs.agc_window; break;
-      case 0x48: reg = &regs.agc_low; break;
-      case 0x4C: reg = &regs.agc_high; break;
-      default: break;
-    }
+    uint32_t* reg = regs.field(addr & 0xFF);
     if (reg) *reg = merge(*reg, write.data, write.strb);
   } else if (addr >= 0x01000 && addr < 0x02000) {
     switch (addr & 0xFFF) {

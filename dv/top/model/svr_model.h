@@ -40,6 +40,8 @@ struct DfeRegs {
   uint32_t agc_window = 4096;
   uint32_t agc_low = 512;
   uint32_t agc_high = 768;
+
+  uint32_t* field(uint32_t offset);  // writable register at this band offset, or null
 };
 
 struct Notch {

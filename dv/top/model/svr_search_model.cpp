@@ -323,20 +323,7 @@ void SearchModel::apply(const Timed& write) {
     if (okay) word = merge(word, write.data, write.strb);
   } else if (addr >= 0x02000 && addr < 0x02000 + 0x100 * uint32_t(bands_)) {
     DfeRegs& regs = dfe_[(addr - 0x02000) >> 8].regs;
-    uint32_t* reg = nullptr;
-    switch (addr & 0xFF) {
-      case 0x00: reg = &regs.dc_ctrl; break;
-      case 0x08: reg = &regs.blank_ctrl; break;
-      case 0x0C: reg = &regs.blank_thresh; break;
-      case 0x20: reg = &regs.notch_ctrl[0]; break;
-      case 0x28: reg = &regs.notch_ctrl[1]; break;
-      case 0x30: reg = &regs.quant_scale; break;
-      case 0x40: reg = &regs.agc_ctrl; break;
-      case 0x44: reg = &regs.agc_window; break;
-      case 0x48: reg = &regs.agc_low; break;
-      case 0x4C: reg = &regs.agc_high; break;
-      default: break;
-    }
+    uint32_t* reg = regs.field(addr & 0xFF);
     if (reg && okay) *reg = merge(*reg, write.data, write.strb);
   } else if (addr >= 0x03000 && addr < 0x04000) {
     uint32_t* reg = nullptr;
