@@ -323,7 +323,9 @@ def run(args):
 def unit_packages(unit):
     listing = (ROOT / "rtl" / unit / f"svr_{unit}.f").read_text().split()
     names = [name if "/" in name else f"rtl/{unit}/{name}" for name in listing]
-    return ["rtl/svr_pkg.sv"] + [name for name in names if name.endswith("_pkg.sv")]
+    # The common library goes in too, because units instantiate its modules
+    common = sorted(path.relative_to(ROOT).as_posix() for path in (ROOT / "rtl" / "common").glob("*.sv"))
+    return ["rtl/svr_pkg.sv"] + [name for name in names if name.endswith("_pkg.sv")] + common
 
 
 def equiv(args):
