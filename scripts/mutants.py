@@ -349,7 +349,7 @@ def equiv(args):
         gate_file.write_text(gate)
 
         # Both versions are read at once, so the gold module keeps its own name
-        packages = " ".join(str(ROOT / name) for name in unit_packages(row["unit"]))
+        packages = " ".join(str(ROOT / name) for name in unit_packages(row["unit"]) if name != row["file"])
         overrides = " ".join(f"-G {value}" for value in args.param)
         script = build / f"m{row['id']}.ys"
         script.write_text(
