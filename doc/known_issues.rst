@@ -168,4 +168,4 @@ Verification
      - The 90 % line and branch coverage run is not built yet.
    * - ``.ci/run`` takes longer than the ten minutes aimed at.
      - CI
-     - CI_FIGURE
+     - One run of ``.ci/run`` took about an hour on this 8-core machine with other jobs running: about 24 minutes of unit tests, 20 of top-level builds and tests and 15 of mutants. The 16-engine builds of the correlator and top-level tests and the hardware-loop tracking runs take most of it.

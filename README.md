@@ -111,8 +111,8 @@ requirements' figures.
 | E1 search, 4 ms, 81 rows, 32,768 points | 33 ms from the last captured sample | 30.70 ms to the record's write response (38.70 ms from the first captured sample) | `make test` (`wide:search_time_e1`) |
 | side peaks, 40 dB-Hz | 19 of 20 reach the main peak in 100 ms | not measured on the block (75 of 75 on synthetic correlations in the lock unit bench) | `make -C dv/unit/lock test` |
 | code noise at 40 and 45 dB-Hz | within 30 % of the formulas | not measured | |
-| top-level tests | | TOP_FIGURE | `make test` (`dv/top`) |
-| mutants | 30, at most 2 waived | MUT_FIGURE | `make mutants` |
+| top-level tests | | 49 passed, 0 failed, 4 known failures (`long_code`, added after that run, passes alone) | `make test` (`dv/top`) |
+| mutants | 30, at most 2 waived | 25 killed, 4 equivalent, 1 waived | `make mutants` |
 | formal | | not rerun on this tree, see `doc/formal.rst` | `make formal` |
 
 Worst setup slack at the slow corner, per unit of the default build, from
