@@ -40,7 +40,7 @@ Timing
      - -0.928 ns plain (a multiplier operand register with 164 loads), +0.200 ns after repair.
    * - The whole default build has no synthesis figure.
      - ``svr_top``
-     - ``make synth FULL=1`` was started on the merged tree but had not finished its generic synthesis after more than an hour, so no cell count, macro count, slack or cross-unit path is known. Unit ports are timed with 3 ns on each side only.
+     - ``make synth FULL=1`` was started on the merged tree and had not finished technology mapping after more than two hours, so no cell count, macro count, slack or cross-unit path is known. Unit ports are timed with 3 ns on each side only.
    * - ``make pnr`` is not implemented, so no layout, hold or gate-level check has run.
      - ``syn``
      - The layout build has no flow configuration yet.

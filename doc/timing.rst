@@ -86,8 +86,8 @@ Whole block
 -----------
 
 ``make synth FULL=1`` synthesizes and times the whole default build with
-the SRAMs as macros. A run on the merged tree was started and had not
-finished Yosys's generic synthesis after more than an hour, so this release
+the SRAMs as macros. A run on the merged tree was started and was still in
+technology mapping (ABC) after more than two hours, so this release
 has no figure for the whole block, its cell and macro counts, or the paths
 that cross unit boundaries. The unit figures above assume 3 ns of the cycle
 on each side of every unit port. The correlator and the code unit alone
