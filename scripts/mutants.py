@@ -320,12 +320,14 @@ def run(args):
 
 
 # EQUIVALENCE
-def unit_packages(unit):
-    listing = (ROOT / "rtl" / unit / f"svr_{unit}.f").read_text().split()
-    names = [name if "/" in name else f"rtl/{unit}/{name}" for name in listing]
-    # The common library goes in too, because units instantiate its modules
+def equiv_sources(row):
+    # The unit's packages and the common library, whose modules units
+    # instantiate, less the file under test, which is read on its own
+    listing = (ROOT / "rtl" / row["unit"] / f"svr_{row['unit']}.f").read_text().split()
+    names = [name if "/" in name else f"rtl/{row['unit']}/{name}" for name in listing]
     common = sorted(path.relative_to(ROOT).as_posix() for path in (ROOT / "rtl" / "common").glob("*.sv"))
-    return ["rtl/svr_pkg.sv"] + [name for name in names if name.endswith("_pkg.sv")] + common
+    sources = ["rtl/svr_pkg.sv"] + [name for name in names if name.endswith("_pkg.sv")] + common
+    return [name for name in sources if name != row["file"]]
 
 
 def equiv(args):
@@ -349,7 +351,7 @@ def equiv(args):
         gate_file.write_text(gate)
 
         # Both versions are read at once, so the gold module keeps its own name
-        packages = " ".join(str(ROOT / name) for name in unit_packages(row["unit"]) if name != row["file"])
+        packages = " ".join(str(ROOT / name) for name in equiv_sources(row))
         overrides = " ".join(f"-G {value}" for value in args.param)
         script = build / f"m{row['id']}.ys"
         script.write_text(
