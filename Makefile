@@ -48,7 +48,9 @@ test:
 test-units: $(addprefix unit-,$(UNITS))
 
 $(addprefix unit-,$(UNITS)): unit-%:
-	$(MAKE) --no-print-directory -C dv/unit/$* test
+	@mkdir -p $(BUILD)/times
+	@start=$$(date +%s); status=0; $(MAKE) --no-print-directory -C dv/unit/$* test || status=$$?; \
+	  echo "unit $* took $$(( $$(date +%s) - start )) s" | tee $(BUILD)/times/unit-$*.txt; exit $$status
 
 test-top:
 	$(MAKE) --no-print-directory -C dv/top test

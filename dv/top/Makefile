@@ -57,10 +57,10 @@ VFLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style 
 test: build
 	@mkdir -p $(BUILD)/logs
 	@printf '%s\n' $(RUNS) | xargs -P $(JOBS) -I{} bash -c 'r={}; IFS=: read b t s <<< "$$r"; \
-	  log=$(BUILD)/logs/$$b-$$t-$$s.log; \
+	  log=$(BUILD)/logs/$$b-$$t-$$s.log; start=$$(date +%s); \
 	  timeout 900 $(BUILD)/$$b/svr_tb_top +test=$$t +seed=$$s +verilator+seed+$$s +verilator+error+limit+100000 \
 	    +search_dump=$(BUILD)/logs/$$b-$$t-$$s.search +search_check=$(ROOT)/dv/top/search_check.py \
-	    > $$log 2>&1; echo $$? > $$log.rc' || true
+	    > $$log 2>&1; echo $$? > $$log.rc; echo $$(( $$(date +%s) - start )) > $$log.seconds' || true
 	@pass=0; fail=0; known=0; known_names=""; \
 	for r in $(RUNS); do \
 	  IFS=: read b t s <<< "$$r"; log=$(BUILD)/logs/$$b-$$t-$$s.log; \
@@ -74,6 +74,8 @@ test: build
 	  else fail=$$((fail+1)); echo "FAIL $$b $$t seed $$s: $$reason (see $$log)"; fi; \
 	done; \
 	[ $$known = 0 ] || echo "known failures ($$known):$$known_names"; \
+	echo "longest runs (seconds):"; for r in $(RUNS); do IFS=: read b t s <<< "$$r"; \
+	  echo "$$(cat $(BUILD)/logs/$$b-$$t-$$s.log.seconds 2>/dev/null || echo 0) $$b:$$t"; done | sort -rn | head -8; \
 	echo "$$pass passed, $$fail failed"; \
 	[ $$fail = 0 ]
 
@@ -89,8 +91,9 @@ $(MODEL_LIB): $(MODEL_SOURCES) $(wildcard $(ROOT)/dv/top/model/*.h)
 $(BUILD)/%/svr_tb_top: $(DEPS)
 	@mkdir -p $(BUILD)/$*
 	@rm -f $@
-	cd $(ROOT) && verilator $(VFLAGS) $($*_PARAMS) $(RTL_LIST) $(SOURCES) $(MODEL_LIB) -Mdir $(BUILD)/$* \
-	  -o svr_tb_top > $(BUILD)/$*/build.log 2>&1 || { tail -30 $(BUILD)/$*/build.log; exit 1; }
+	@start=$$(date +%s); cd $(ROOT) && verilator $(VFLAGS) $($*_PARAMS) $(RTL_LIST) $(SOURCES) $(MODEL_LIB) \
+	  -Mdir $(BUILD)/$* -o svr_tb_top > $(BUILD)/$*/build.log 2>&1 || { tail -30 $(BUILD)/$*/build.log; exit 1; }; \
+	  echo "top build $* took $$(( $$(date +%s) - start )) s"
 
 clean:
 	rm -rf $(BUILD)
