@@ -575,7 +575,10 @@ svr_lock_result svr_loop_model::run_lock(const svr_lock_entry& in, uint64_t acce
       ch.bins[ph] = std::min(ch.bins[ph] + 1, 63);
       ch.total = std::min(ch.total + 1, 255);
     }
-    if (transition && ch.bins[ph] >= bit_count && ch.total - ch.bins[ph] <= bit_other) {
+    bool crowded = false;
+    for (int b = 0; b < 20; ++b)
+      if (b != ph && ch.bins[b] > bit_other) crowded = true;
+    if (transition && ch.bins[ph] >= bit_count && !crowded) {
       declared = true;
       idx = 0;
       ch.synced = true;
