@@ -183,6 +183,19 @@ After bit sync the bins and the total stay frozen. Noise transitions spread
 over all bins and their sum grows with time, so step 2 looks at each other
 bin on its own.
 
+With random data, half of the bit edges carry a transition, so a strong
+signal needs about ``2 BIT_COUNT`` bits to synchronize (240 ms at the reset
+value). Blocks then lie inside one data bit, so the data need no wipe, but
+two consecutive blocks can differ by a data bit, and the carrier
+discriminators stay two-quadrant.
+
+A declared sync is never checked again. A false sync, declared on a bin that
+is not the bit edge (a noise transition at low C/N0 under a loose rule) or on
+a wrong secondary rotation, holds until the next reseed, and its blocks
+straddle data edges. Software that finds the edge wrong, for example from
+the parity of the navigation words, clears it with a commit or a new start,
+because both reseed the channel.
+
 Secondary sync
 ~~~~~~~~~~~~~~
 
