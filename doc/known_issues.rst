@@ -145,7 +145,7 @@ Verification
    * - The code-noise and side-peak targets are not measured on the block.
      - targets
      - The small build simulates about 40,000 clocks per second, so 2 s of signal take about 80 minutes per run and the side-peak target about 5.5 hours. The lock unit test shows 75 of 75 side-peak starts reaching the main peak at 40 dB-Hz on synthetic correlations only.
-   * - BOC and CBOC tracking, bump-jumping, bit and secondary-code sync, extended integration and C/N0 against the RF model are not run at the top level.
+   * - BOC and CBOC tracking, bump-jumping and C/N0 against the RF model are not run at the top level.
      - top-level tests
      - The model predicts them. No top-level test enables them yet.
    * - The code unit is not run on the macro models beyond ``e1_mixed``, or under a formal proof.

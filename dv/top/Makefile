@@ -18,7 +18,9 @@ wide_PARAMS := -GEngines=1 -GBands=1 -GFftLog2Max=15
 # build:test:seed
 # The longest runs come first, because xargs starts the list in order.
 RUNS := \
-  small:track_hw_bpsk1:40 small:track_hw_bpsk1:43 full:loop_burst_full_ring:42 small:loop_mode_mix:41 \
+  small:track_hw_bpsk1:40 small:track_hw_bpsk1:43 full:l5_full_windows:55 small:sync_sec_e1:53 \
+  small:sync_bit_l1:51 small:sync_bit_false:52 small:sync_sec_l5:54 \
+  full:loop_burst_full_ring:42 small:loop_mode_mix:41 \
   full:engines_fast:31 full:start_live:32 full:bpsk10_slew:33 full:regs:34 \
   small:track_bpsk1:8 small:slew_epoch:10 small:blank_dump:11 small:tic_epoch:12 small:refusals:15 \
   small:commit_slew_dump:9 small:reset_traffic:14 small:stale_write_flag:16 small:stop:17 \
