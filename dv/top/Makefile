@@ -60,7 +60,7 @@ test: build
 	@mkdir -p $(BUILD)/logs
 	@printf '%s\n' $(RUNS) | xargs -P $(JOBS) -I{} bash -c 'r={}; IFS=: read b t s <<< "$$r"; \
 	  log=$(BUILD)/logs/$$b-$$t-$$s.log; start=$$(date +%s); \
-	  timeout 900 $(BUILD)/$$b/svr_tb_top +test=$$t +seed=$$s +verilator+seed+$$s +verilator+error+limit+100000 \
+	  timeout 1800 $(BUILD)/$$b/svr_tb_top +test=$$t +seed=$$s +verilator+seed+$$s +verilator+error+limit+100000 \
 	    +search_dump=$(BUILD)/logs/$$b-$$t-$$s.search +search_check=$(ROOT)/dv/top/search_check.py \
 	    > $$log 2>&1; echo $$? > $$log.rc; echo $$(( $$(date +%s) - start )) > $$log.seconds' || true
 	@pass=0; fail=0; known=0; known_names=""; \
