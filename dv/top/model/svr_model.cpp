@@ -264,6 +264,7 @@ void Model::reset() {
   meas_enable_[0] = meas_enable_[1] = 0;
   tic_ = TicWindow();
   tic_candidates_.clear();
+  slew_drops_ = 0;
   for (int r = 0; r < 3; r++) {
     expected_[r].clear();
     skipped_[r] = produced_[r] = matched_[r] = 0;
@@ -443,8 +444,13 @@ void Model::channel_write(Channel& channel, uint32_t offset, uint32_t value, uin
 // is reported as ambiguous instead of guessed.
 void Model::command_start(Channel& channel, const PendingWrite& write) {
   const int64_t start = (int64_t(channel.stage.start_hi & 0xFFFF) << 32) | channel.stage.start_lo;
-  const bool must_accept = start >= write.hi + kStartLead;
-  const bool must_refuse = start < write.lo + kStartLead;
+
+  // An earlier start that waits for a sample less than StartLead after the request refuses it
+  const int64_t earlier = channel.start_waits_until;
+  const bool blocked_always = earlier >= write.hi && earlier < write.lo + kStartLead;
+  const bool blocked_never = earlier < write.lo || earlier >= write.hi + kStartLead;
+  const bool must_accept = start >= write.hi + kStartLead && blocked_never;
+  const bool must_refuse = start < write.lo + kStartLead || blocked_always;
   const std::string name = "start of channel " + std::to_string(channel.index) + " at sample " +
                            std::to_string(start) + " written in samples " + std::to_string(write.lo) +
                            " to " + std::to_string(write.hi);
@@ -457,6 +463,9 @@ void Model::command_start(Channel& channel, const PendingWrite& write) {
   set_gen(channel, channel.gen + 1, write.hi);
   channel.mode = Mode::Waiting;
   channel.start_sample = start;
+  channel.start_waits_until = start;
+  channel.primary = 0;
+  channel.secondary = 0;
   channel.start_chip = channel.stage.start_chip & 0x3FFF;
   channel.start_frac = channel.stage.start_frac;
   channel.start_words = words_from(channel.stage);
@@ -503,6 +512,7 @@ void Model::command_stop(Channel& channel, const PendingWrite& write) {
   if (epoch_between(channel, write.lo - 1, write.hi, true))
     fail(name + ": an epoch falls inside the write window (ambiguous test timing)");
   channel.mode = Mode::Idle;
+  channel.start_waits_until = -1;
   set_gen(channel, channel.gen + 1, write.hi);
   channel.armed = false;
   add_reseed(channel.index, channel.gen, true, channel.loops, 3 * write.lo, 3 * write.hi + 2 + kReseedWindow);
@@ -807,6 +817,14 @@ void Model::run_channel(Channel& channel, int64_t n, const BusSample& sample) {
 }
 
 // TIC
+// An accepted start whose write window holds sample n is still queued when n is run
+bool Model::start_in_flight(int channel, int64_t n) const {
+  const uint32_t control = 0x08000 + 0x100 * uint32_t(channel) + 0x28;
+  for (const PendingWrite& write : writes_)
+    if ((write.addr & 0xFFFFF) == control && write.resp == 0 && (write.data & 7) == 1 && write.lo <= n) return true;
+  return false;
+}
+
 void Model::take_tic(int64_t n) {
   if (!tic_enabled_) return;
   if (!tic_.resolved) {
@@ -815,15 +833,21 @@ void Model::take_tic(int64_t n) {
     const int64_t k = n >= tic_.first_lo ? (n - tic_.first_lo) / period : -1;
     if (k < 0 || n - k * period > tic_.first_hi) return;
     std::vector<Snapshot> snaps(channel_count_);
-    for (int c = 0; c < channel_count_; c++) snaps[c] = snapshot(channels_[c]);
+    for (int c = 0; c < channel_count_; c++) {
+      snaps[c] = snapshot(channels_[c]);
+      snaps[c].unsure = start_in_flight(c, n);
+    }
     tic_candidates_.push_back({n, snaps});
     return;
   }
   if (n < tic_.first || (n - tic_.first) % tic_period_ != 0) return;
   const int64_t seq = tic_.seq_base + (n - tic_.first) / tic_period_;
   for (int c = 0; c < channel_count_; c++)
-    if ((c < 32 ? meas_enable_[0] >> c : meas_enable_[1] >> (c - 32)) & 1)
-      make_measurement(c, n, snapshot(channels_[c]), seq);
+    if ((c < 32 ? meas_enable_[0] >> c : meas_enable_[1] >> (c - 32)) & 1) {
+      Snapshot snap = snapshot(channels_[c]);
+      snap.unsure = start_in_flight(c, n);
+      make_measurement(c, n, snap, seq);
+    }
 }
 
 void Model::resolve_tic(int64_t sample, int64_t seq) {
@@ -864,6 +888,12 @@ void Model::make_measurement(int channel, int64_t n, const Snapshot& snap, int64
   w[10] = uint32_t(seq);
   for (int i = 0; i < 16; i++) record.mask[i] = 0xFFFFFFFF;
   record.mask[1] = 0xFFFF0000;
+  if (snap.unsure) {
+    // The start was applied somewhere in its write window, so either generation and count
+    // may be shown. The test checks that every channel shows the same side.
+    record.mask[0] &= ~0x000FF000u;
+    record.mask[3] &= ~0xFFFF0000u;
+  }
   emit(record);
 }
 
@@ -1063,6 +1093,7 @@ void Model::apply_lock_commands(int64_t n) {
       fail("bump-jump slew of channel " + std::to_string(slew.channel) +
            ": an epoch or a generation change falls in its transfer (ambiguous test timing)");
     if (slew.gen == channel.gen) channel.pending = saturate(channel.pending + slew.slew, 44);
+    else slew_drops_++;
   }
   while (!due_syncs_.empty() && int64_t(due_syncs_.front().clock) / 3 + kCommandSettle <= n) {
     const svr_lock_sync sync = due_syncs_.front();
@@ -1141,7 +1172,8 @@ bool Model::check_record(int ring, uint32_t index, const uint32_t words[kRecordW
   const int type = words[0] & 0xF;
   const int channel = (words[0] >> 4) & 0xFF;
   const int64_t sample = int64_t(words[2]) | (int64_t(words[3] & 0xFFFF) << 32);
-  if (type == 2 && ring == 1 && tic_enabled_ && !tic_.resolved) resolve_tic(sample, words[10]);
+  // The records of a TIC run already disabled still resolve its window.
+  if (type == 2 && ring == 1 && tic_.first_hi > 0 && !tic_.resolved) resolve_tic(sample, words[10]);
   records_checked++;
 
   auto& queue = expected_[ring];

@@ -123,6 +123,7 @@ struct Snapshot {
   int gen = 0;
   bool running = false;
   int primary = 0, secondary = 0;
+  bool unsure = false;  // a start's write window covers the TIC sample
 };
 
 struct Channel {
@@ -146,6 +147,7 @@ struct Channel {
 
   // pending start
   int64_t start_sample = 0;
+  int64_t start_waits_until = -1;  // sample of the last accepted start, until a stop
   int start_chip = 0;
   uint32_t start_frac = 0;
   Words start_words;
@@ -282,6 +284,7 @@ class Model {
   void update_seen(int64_t cycle, int channel, int gen, uint32_t carr_inc, uint32_t code_inc);
   void command_seen(int64_t cycle, int channel, bool carrier);
   uint64_t updates_checked() const { return updates_checked_; }
+  uint32_t slew_drops() const { return slew_drops_; }
 
   void mask_word(int ring, int word, uint32_t bits) { masks_[ring][word] |= bits; }
 
@@ -327,6 +330,7 @@ class Model {
   std::deque<svr_lock_slew> due_slews_;
   std::deque<svr_lock_sync> due_syncs_;
   uint64_t updates_checked_ = 0;
+  uint32_t slew_drops_ = 0;  // SLEW_DROPS
 
   uint32_t tic_period_ = 32736;
   bool tic_enabled_ = false;
@@ -358,6 +362,7 @@ class Model {
   void correlate(Channel& channel, const BusSample& sample);
   Snapshot snapshot(const Channel& channel) const;
   void take_tic(int64_t n);
+  bool start_in_flight(int channel, int64_t n) const;
 
   void add_reseed(int channel, int gen, bool stop, const LoopConfig& loops, int64_t first, int64_t last);
   void match_reseeds(int64_t clock);

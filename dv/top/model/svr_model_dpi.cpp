@@ -75,6 +75,8 @@ long long svr_model_next_epoch(int channel, long long after) { return model->nex
 
 int svr_model_gen(int channel) { return model->generation(channel); }
 
+int svr_model_slew_drops() { return int(model->slew_drops()); }
+
 void svr_model_mask(int ring, int word, int bits) { model->mask_word(ring, word, uint32_t(bits)); }
 
 int svr_model_counter(int band, int which) { return int(model->dfe_counter(band, which)); }
