@@ -66,10 +66,10 @@ Loop latency and ordering
      - The in-use check covers channel code slots, commands and the replica stream, not the secondary slot named by a lock set.
    * - A second start whose first start's sample falls between the code unit and the engine taking the second can load the first start with the second's code length.
      - ``svr_ctx``, ``svr_code``
-     - The clocks between the two units taking a start are not fenced. Refusing a second start less than 64 samples before the first's sample would close it.
+     - The clocks between the two units taking a start are not fenced. Refusing a second start less than 64 samples before the first's sample would close it. ``make -C dv/top test``: ``small:start_waiting``, a known failure. A start of channel 0 written 30 samples before the sample of its waiting start should answer SLVERR and answers OKAY, replacing the waiting start.
    * - A sync or a start applied in the first four clocks of a TIC sample reaches the snapshot of some channels and not of others.
      - ``svr_ctx``
-     - Channels take their TIC copy 0 to 3 clocks into the TIC sample.
+     - Channels take their TIC copy 0 to 3 clocks into the TIC sample. ``make -C dv/top test``: ``small:tic_start_split``, a known failure. Starts written 23 clocks before a TIC sample on each of the three channels should show the same generation side in every TIC copy. Channel 0 shows the old generation and channels 1 and 2 the new one, and at 22 clocks channels 0 and 1 the old one and channel 2 the new one. Syncs are not produced at the top level.
 
 Search
 ------
@@ -151,9 +151,9 @@ Verification
    * - The code unit is not run on the macro models beyond ``e1_mixed``, or under a formal proof.
      - ``svr_code``
      - Not yet run.
-   * - The context unit testbench has no reference model.
+   * - Parts of the context unit testbench's cases have no top-level counterpart checked by the reference model.
      - ``svr_ctx``
-     - Expected values come from the stub's own reading of the specification.
+     - The unit testbench takes its expected values from its stub. The top level does not reach: a TIC that finds the collector busy (``test_tic_busy``), overruns and saturation (``test_flags``), sync messages (``test_sync_and_lock``), a late handoff and a handoff over a pending commit (``test_handoff``), an old epoch or a commit epoch inside a start's write window (``test_start_fence``), loop slews queued behind a stop or in flight at a reset, and the ``SAMPLE_HI`` latch. The test plan maps every case.
    * - The loop unit does not read the secondary-code RAM.
      - ``svr_loop``
      - The reseed carries no code slot. The secondary chip comes from the lock result, and the lookup port is driven to zero.
