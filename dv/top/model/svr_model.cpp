@@ -293,12 +293,7 @@ uint32_t Model::notch_zero(int band, int notch, int64_t sample) const {
 void Model::write(uint32_t addr, uint32_t data, uint32_t strb, int resp, int64_t lo_cycle, int64_t hi_cycle) {
   PendingWrite write{addr, data, strb, resp, std::max<int64_t>(sample_of(lo_cycle), 0),
                      std::max<int64_t>(sample_of(hi_cycle), 0)};
-  if (write.hi < next_sample_)
-    fail("register write at " + std::to_string(addr) + " reached the model after sample " +
-         std::to_string(write.hi) + " had been run");
-  auto place = writes_.end();
-  while (place != writes_.begin() && std::prev(place)->hi > write.hi) --place;
-  writes_.insert(place, write);
+  queue_write(write);
 
   // The loop model runs on clocks and takes its register writes directly.
   const uint32_t offset = addr & 0xFFFFF;
@@ -306,6 +301,28 @@ void Model::write(uint32_t addr, uint32_t data, uint32_t strb, int resp, int64_t
     const int64_t clock = std::max<int64_t>(hi_cycle - origin_ - kRegisterTaken, loop_ticked_ + 1);
     loop_->write_register(uint64_t(std::max<int64_t>(clock, 0)), offset, data, strb);
   }
+}
+
+void Model::queue_write(const PendingWrite& write) {
+  if (write.hi < next_sample_)
+    fail("register write at " + std::to_string(write.addr) + " reached the model after sample " +
+         std::to_string(write.hi) + " had been run");
+  auto place = writes_.end();
+  while (place != writes_.begin() && std::prev(place)->hi > write.hi) --place;
+  writes_.insert(place, write);
+}
+
+// A handoff start takes its words from the search and its epoch moduli from the stage
+// registers, and leaves the stage registers as they are.
+void Model::handoff(int channel, const StageRegs& stage, int64_t lo_cycle, int64_t hi_cycle) {
+  PendingWrite write;
+  write.addr = 0x08000 + 0x100 * uint32_t(channel) + 0x28;
+  write.data = 1;
+  write.lo = std::max<int64_t>(sample_of(lo_cycle), 0);
+  write.hi = std::max<int64_t>(sample_of(hi_cycle), 0);
+  write.handoff = true;
+  write.stage = stage;
+  queue_write(write);
 }
 
 void Model::apply_write(const PendingWrite& write) {
@@ -425,7 +442,14 @@ void Model::channel_write(Channel& channel, uint32_t offset, uint32_t value, uin
                (okay ? " answered OKAY, expected SLVERR" : " answered SLVERR, expected OKAY"));
         return;
       }
-      if (value & 1) command_start(channel, write);
+      if ((value & 1) && write.handoff) {
+        const StageRegs saved = stage;
+        stage = write.stage;
+        stage.epoch = saved.epoch;
+        stage.cmd_gen = saved.cmd_gen;
+        command_start(channel, write);
+        stage = saved;
+      } else if (value & 1) command_start(channel, write);
       else if (value & 2) command_arm(channel, write);
       else command_stop(channel, write);
       return;

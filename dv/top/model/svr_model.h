@@ -244,6 +244,8 @@ struct PendingWrite {
   uint32_t addr = 0, data = 0, strb = 0xF;
   int resp = 0;
   int64_t lo = 0, hi = 0;  // samples
+  bool handoff = false;    // a search handoff start with its own words
+  StageRegs stage;
 };
 
 struct TicWindow {
@@ -267,6 +269,7 @@ class Model {
   int64_t now() const { return next_sample_; }
 
   void write(uint32_t addr, uint32_t data, uint32_t strb, int resp, int64_t lo_cycle, int64_t hi_cycle);
+  void handoff(int channel, const StageRegs& stage, int64_t lo_cycle, int64_t hi_cycle);
 
   bool next_expected(Record& record);
   bool check_record(int ring, uint32_t index, const uint32_t words[kRecordWords]);
@@ -345,6 +348,7 @@ class Model {
   uint64_t produced_[3] = {0, 0, 0};
   uint64_t matched_[3] = {0, 0, 0};
 
+  void queue_write(const PendingWrite& write);
   void apply_write(const PendingWrite& write);
   void channel_write(Channel& channel, uint32_t offset, uint32_t value, uint32_t strb,
                      const PendingWrite& write);

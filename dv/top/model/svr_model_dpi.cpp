@@ -110,8 +110,8 @@ void svr_model_command(long long cycle, int channel, int carrier) { model->comma
 void svr_search_init(int fft_log2_max) { search->set_fft_log2_max(fft_log2_max); }
 
 // Checks a search record read in the given clock. An accepted handoff is passed to the
-// tracking model as the stage writes and start it stands for, taken in the clock of the
-// handoff or, if the model has already run past it, in the next sample it runs.
+// tracking model as the start it stands for, taken in the clock of the handoff or, if the
+// model has already run past it, in the next sample it runs.
 int svr_search_check(const int* words, long long read_cycle, int* started) {
   uint32_t copy[16];
   for (int i = 0; i < 16; i++) copy[i] = uint32_t(words[i]);
@@ -131,19 +131,17 @@ int svr_search_check(const int* words, long long read_cycle, int* started) {
     const int64_t lo = begun;
     const int64_t hi = std::max({begun + 2, model->now(), std::min(read_at, result.ts - svr::kStartLead)});
     const long long lo_cycle = search_origin + 3 * lo, hi_cycle = search_origin + 3 * hi;
-    const uint32_t base = 0x08000 + 0x100 * (handoff & 0x3F);
-    const uint32_t loop = ((handoff >> 12) & 1) | (((handoff >> 16) & 3) << 4) | (((handoff >> 20) & 3) << 8);
-    const uint32_t writes[10][2] = {{0x00, job.regs.code & 0x333F},
-                                    {0x04, result.carr_inc},
-                                    {0x08, result.code_inc},
-                                    {0x0C, job.regs.arms},
-                                    {0x10, loop},
-                                    {0x18, uint32_t(result.ts)},
-                                    {0x1C, uint32_t(result.ts >> 32) & 0xFFFF},
-                                    {0x20, uint32_t(result.start_chip)},
-                                    {0x24, result.start_frac},
-                                    {0x28, 1}};
-    for (const auto& write : writes) model->write(base + write[0], write[1], 0xF, 0, lo_cycle, hi_cycle);
+    svr::StageRegs stage;
+    stage.code = job.regs.code & 0x333F;
+    stage.carr = result.carr_inc;
+    stage.rate = result.code_inc;
+    stage.arms = job.regs.arms;
+    stage.loop = ((handoff >> 12) & 1) | (((handoff >> 16) & 3) << 4) | (((handoff >> 20) & 3) << 8);
+    stage.start_lo = uint32_t(result.ts);
+    stage.start_hi = uint32_t(result.ts >> 32) & 0xFFFF;
+    stage.start_chip = uint32_t(result.start_chip);
+    stage.start_frac = result.start_frac;
+    model->handoff(int(handoff & 0x3F), stage, lo_cycle, hi_cycle);
   }
   return differences;
 }
