@@ -31,7 +31,8 @@ RUNS := \
   mid:track_range:41 mid:regs:47 mid:engines_fast:48 full:track_range:42 \
   two:notch_cw:43 two:notch_off:44 two:blank_bands:45 small:agc_step:46 \
   small:ctx_registers:51 small:ctx_tic_enable:52 small:ctx_start_arm:53 small:start_waiting:54 \
-  small:tic_start_split:55 small:commit_reseed:56 small:ctx_reset_tic:57 small:ctx_tic_traffic:58
+  small:tic_start_split:55 small:commit_reseed:56 small:ctx_reset_tic:57 small:ctx_tic_traffic:58 \
+  small:handoff_commit:59
 
 # Known failures, each with its reason. They are run and reported but do not fail the target.
 #   small:search_l1          the five-row Doppler of a 50 dB-Hz search is 508 Hz off, more than half a row

@@ -648,6 +648,50 @@ task automatic test_ctx_tic_traffic();
   final_ring(1);
 endtask
 
+// HANDOFF OVER A PENDING COMMIT
+// Channel 0 runs a 10,000-chip code whose epochs are 320,000 samples apart and is armed
+// right after its first epoch, so its commit still waits when the search hands a
+// satellite to it. The handoff drops the commit.
+task automatic test_handoff_commit();
+  svr_rf_sat sat;
+  search_cfg_t search;
+  chan_cfg_t cfg;
+  int words[16];
+  bit started;
+  longint epoch;
+  int gen;
+  logic [31:0] status;
+  bring_up();
+  search_setup();
+  sat = add_satellite(0, SVR_RF_L1CA, 802, -1750.0, 50.0, 411.3);
+  load_satellite_code(sat, 1, 40);
+  load_random_code(2, 2000, 10000);
+  release_input();
+  wait_clocks(600);
+  cfg = '{slot: 2, modulation: 0, band: 0, carr_inc: 32'h0123_4567, code_inc: 32'h0800_0000, early_late: 2048,
+          very: 3072, epoch_modulus: 'h0101, loop: 0};
+  stage_channel(0, cfg);
+  start_channel(0, period_now() + 400, 9990, 0);
+  current_gen(0, gen);
+  next_epoch(0, epoch);
+  wait_period(epoch + 3);
+  expect_status(0, 3'b001, gen, "after the first epoch");
+  cfg.carr_inc = 32'h0765_4321;
+  stage_channel(0, cfg);
+  wr(chan_reg(0, 'h28), 2);
+  expect_status(0, 3'b011, gen, "after the arm");
+
+  search = l1_search(1, 0);
+  search_satellite(search, sat, words, started);
+  if (!started) fail("the handoff onto the armed channel was not made");
+  current_gen(0, gen);
+  rd(chan_reg(0, 'h2C), status);
+  if (status[1] || !status[0] || int'(status[15:8]) != gen)
+    fail($sformatf("STATUS %08h after the handoff over a pending commit, generation %0d expected", status, gen));
+  run_and_check(3 * 98208, 98208);
+  final_ring(0);
+endtask
+
 `SVR_TEST(ctx_registers)
 `SVR_TEST(ctx_tic_enable)
 `SVR_TEST(ctx_start_arm)
@@ -656,3 +700,4 @@ endtask
 `SVR_TEST(commit_reseed)
 `SVR_TEST(ctx_reset_tic)
 `SVR_TEST(ctx_tic_traffic)
+`SVR_TEST(handoff_commit)
