@@ -585,17 +585,22 @@ task automatic test_ctx_reset_tic();
 endtask
 
 // TICs with commands between them: immediate words, a commit, host slews and a change of
-// MEAS_EN, each written well away from epochs and TIC samples
+// MEAS_EN, each written well away from epochs and TIC samples. Lock set 0 bump-jumps at
+// every live dump, so loop slews run between the TICs as well.
 task automatic test_ctx_tic_traffic();
   chan_cfg_t cfg;
   longint tic, epoch;
   int words[32];
   int gen;
+  logic [31:0] drops;
+  logic [31:0] data;
   bring_up();
   ring_setup(0, 32'h1000_0000, 16);
   ring_setup(1, 32'h2000_0000, 14);
   load_random_code(63, 1000, 128);
   load_random_code(62, 2000, 128);
+  wr(LockSetBase, 1);
+  wr(LockSetBase + 20'h04, 32'h0000_0100);
   release_input();
   start_fast_channels(Channels);
   wr(TicPeriod, 1024);
@@ -644,6 +649,13 @@ task automatic test_ctx_tic_traffic();
     check_ring(1);
   end
   run_and_check(3 * 1024 * 2, 3 * 1024, 1'b1);
+  rd(SlewDrops, drops);
+  wait_model();
+  if (drops != 32'(svr_model_slew_drops()))
+    fail($sformatf("SLEW_DROPS %0d, model %0d", drops, svr_model_slew_drops()));
+  rd(chan_reg(0, 'hC8), data);
+  $display("SLEW_DROPS %0d, %0d jumps of channel 0", drops, data[31:24]);
+  if (data[31:24] == 0) fail("channel 0 made no bump-jump");
   final_ring(0);
   final_ring(1);
 endtask
