@@ -32,7 +32,7 @@ RUNS := \
   two:notch_cw:43 two:notch_off:44 two:blank_bands:45 small:agc_step:46 \
   small:ctx_registers:51 small:ctx_tic_enable:52 small:ctx_start_arm:53 small:start_waiting:54 \
   small:tic_start_split:55 small:commit_reseed:56 small:ctx_reset_tic:57 small:ctx_tic_traffic:58 \
-  small:handoff_commit:59
+  small:handoff_commit:59 two:tic_start_split:55
 
 # Known failures, each with its reason. They are run and reported but do not fail the target.
 #   small:search_l1          the five-row Doppler of a 50 dB-Hz search is 508 Hz off, more than half a row
@@ -41,9 +41,9 @@ RUNS := \
 #   two:notch_cw             both notches settle between two equal tones, and prompt power is below late under a notch
 #   small:start_waiting      a start is accepted while an earlier start waits for a sample less than StartLead ahead
 #   small:tic_start_split    a start applied in the first clocks of a TIC sample reaches the TIC copy of some
-#                            channels and not of others
+#   two:tic_start_split      channels and not of others
 KNOWN_FAIL := small:search_l1 small:search_bin_offsets wide:search_periods two:notch_cw small:start_waiting \
-  small:tic_start_split
+  small:tic_start_split two:tic_start_split
 
 RTL_LIST ?= -F rtl/svr.f
 SOURCES := $(shell cat $(ROOT)/dv/tb/svr_tb_bus.f $(ROOT)/dv/tb/svr_tb_rf.f) dv/top/svr_tb_top.sv
