@@ -9,10 +9,11 @@ MACRO_F := dv/macros/svr_macros.f
 BUILD_FILES := syn/svr_top_build.sv
 # Shipped builds as name:top:Build parameter (none for the default)
 BUILDS := default:svr_top: small:svr_top_build:1 layout:svr_top_build:2
-UNITS := common bus rf fft corr code ctx dfe host loop lock rsmp acq
+# Longest first, because make starts them in this order
+UNITS := ctx code corr loop lock host acq dfe rsmp rf common fft bus
 JOBS ?= $(shell nproc)
 
-.PHONY: all lint elab test test-units test-top formal mutants synth pnr model clean $(addprefix unit-,$(UNITS))
+.PHONY: all lint elab test test-units top-build test-top formal mutants synth pnr model clean $(addprefix unit-,$(UNITS))
 
 all: lint elab test
 
@@ -40,9 +41,10 @@ elab:
 	@echo "elab svr_top: no latch, combinational loop, undriven or multiply driven net"
 
 # TESTS
-# Units run four at a time, each with its own Verilator threads
+# Five at a time, each with its own Verilator threads. The top-level builds
+# compile while the unit tests run.
 test:
-	$(MAKE) --no-print-directory -j4 test-units
+	$(MAKE) --no-print-directory -j5 test-units top-build
 	$(MAKE) --no-print-directory test-top
 
 test-units: $(addprefix unit-,$(UNITS))
@@ -51,6 +53,9 @@ $(addprefix unit-,$(UNITS)): unit-%:
 	@mkdir -p $(BUILD)/times
 	@start=$$(date +%s); status=0; $(MAKE) --no-print-directory -C dv/unit/$* test || status=$$?; \
 	  echo "unit $* took $$(( $$(date +%s) - start )) s" | tee $(BUILD)/times/unit-$*.txt; exit $$status
+
+top-build:
+	$(MAKE) --no-print-directory -C dv/top build JOBS=2
 
 test-top:
 	$(MAKE) --no-print-directory -C dv/top test
@@ -61,7 +66,7 @@ formal:
 
 # MUTANTS
 mutants:
-	python3 scripts/mutants.py run --table dv/mutants/table.tsv --build $(BUILD)/mutants --jobs 6
+	python3 scripts/mutants.py run --table dv/mutants/table.tsv --build $(BUILD)/mutants --jobs $(JOBS)
 
 # IMPLEMENTATION
 synth:
