@@ -115,8 +115,9 @@ module svr_ctx #(
   // Engine events registered once per engine, and the channel strobes
   eng_event_t                               event_q        [Cfg.Engines];
   logic            [Cfg.Engines-1:0]        before_tic_q;
-  logic            [   TicSpread-1:0]       tic_copy_q;     // TIC start, delayed by the index
+  logic            [     TicSpread:0]       tic_copy_q;     // TIC start, delayed by the index
   logic            [SlotsPerSample-1:0]     slot_strobe_q;  // high in the slot of the index
+  logic                                     tic_hold_q;     // while any TIC copy is to come
 
   logic                                     info_valid_q;
   logic            [Channels-1:0]           info_select_q;
@@ -135,6 +136,7 @@ module svr_ctx #(
   chcmd_t                                   ctl_cmd;
 
   logic            [Channels-1:0]           reseed_req;
+  logic            [Channels-1:0]           reseed_open;  // requests not in the pick register
   logic            [Channels-1:0]           reseed_grant;
   logic                                     reseed_pick;
   logic                                     reseed_load;
@@ -193,14 +195,19 @@ module svr_ctx #(
   // compare of the event seen in a TIC's first clock is made against the
   // previous TIC, but no channel uses it in that clock.
   //
-  // Channels take their TIC copy of the epoch counts in one of the first
-  // four clocks of the TIC sample, by engine, so each TIC strobe drives a
-  // quarter of the channels. Copies of one strobe would be merged by
-  // synthesis, the delayed strobes are not. An event of a sample after the
-  // TIC cannot reach a channel before the sixth clock of the TIC sample,
+  // Channels take their TIC copy of the epoch counts in one of the clocks
+  // X + 1 to X + 4, X being the first clock of the TIC sample, by engine, so
+  // each TIC strobe drives a quarter of the channels. Copies of one strobe
+  // would be merged by synthesis, the delayed strobes are not. The strobe of
+  // clock X would be merged with the TIC start pulse, so no channel uses it.
+  // An event of a sample after the TIC cannot reach a channel before X + 5,
   // because the engine reports a sample a clock after serving it and the
   // event is registered here. The fence counts each channel's own slot for
   // the same reason.
+  //
+  // A start or sync would reach the copies of some strobes and not of
+  // others, so one that falls in clocks X to X + 3 waits until X + 4. The
+  // register block holds a start and the sync port is not ready.
   for (genvar engine = 0; engine < Cfg.Engines; engine++) begin : g_engine
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -216,9 +223,11 @@ module svr_ctx #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tic_copy_q    <= '0;
+      tic_hold_q    <= 1'b0;
       slot_strobe_q <= '0;
     end else begin
-      tic_copy_q <= {tic_copy_q[TicSpread-2:0], tic_next};
+      tic_copy_q <= {tic_copy_q[TicSpread-1:0], tic_next};
+      tic_hold_q <= tic_next || |tic_copy_q[TicSpread-2:0];
       for (int slot = 0; slot < SlotsPerSample; slot++) begin
         slot_strobe_q[slot] <= now.slot == SlotW'((slot + SlotsPerSample - 1) % SlotsPerSample);
       end
@@ -257,6 +266,7 @@ module svr_ctx #(
       .timebase_sample_o(timebase_sample),
       .timebase_rdata_i (timebase_rdata),
       .timebase_error_i (timebase_error),
+      .tic_hold_i       (tic_hold_q),
       .ram_req_o        (regs_ram_req),
       .ram_we_o         (regs_ram_we),
       .ram_addr_o       (regs_ram_addr),
@@ -310,7 +320,7 @@ module svr_ctx #(
         .clk             (clk),
         .rst_n           (rst_n),
         .sample_tick_i     (slot_strobe_q[Slot]),
-        .tic_start_i       (tic_copy_q[Engine%TicSpread]),
+        .tic_start_i       (tic_copy_q[Engine%TicSpread+1]),
         .event_i           (event_q[Engine]),
         .event_before_tic_i(before_tic_q[Engine]),
         .op_valid_i      (op_hit),
@@ -320,7 +330,7 @@ module svr_ctx #(
         .sync_primary_i  (sync_i.primary),
         .sync_bit_i      (sync_i.bit_sync),
         .sync_secondary_i(sync_i.sec_sync),
-        .reseed_taken_i  (reseed_pick && reseed_grant[channel]),
+        .reseed_loaded_i (reseed_load && pick_grant_q[channel]),
         .reseed_sent_i   (reseed_hit),
         .reseed_gen_i    (reseed_q.gen),
         .lock_status_i   (lock_status_i[channel]),
@@ -332,15 +342,18 @@ module svr_ctx #(
     assign tic_epoch[channel] = chan_state[channel].tic_epoch;
   end
 
-  assign sync_ready_o = alive;
+  assign sync_ready_o = alive && !tic_hold_q;
 
   // RESEEDS
   // Each channel keeps one request that stands for its latest state, so a
   // start, a commit and a stop that meet before the reseed leaves merge into
   // one message that carries the current generation and loop settings. The
-  // arbiter picks a channel in one clock and its state is read in the next.
+  // arbiter picks a channel in one clock and its state is read when the
+  // message enters the output register. The request is cleared only then,
+  // and a channel in the pick register is not picked again.
+  assign reseed_open  = reseed_req & ~(pick_grant_q & {Channels{pick_valid_q}});
   assign reseed_load  = pick_valid_q && (!reseed_valid_q || reseed_ready_i);
-  assign reseed_pick  = (!pick_valid_q || reseed_load) && |reseed_req;
+  assign reseed_pick  = (!pick_valid_q || reseed_load) && |reseed_open;
   assign reseed_sent  = reseed_valid_q && reseed_ready_i;
 
   svr_rr_arb #(
@@ -348,7 +361,7 @@ module svr_ctx #(
   ) u_reseed_arb (
       .clk     (clk),
       .rst_n   (rst_n),
-      .req_i   (reseed_req),
+      .req_i   (reseed_open),
       .accept_i(reseed_pick),
       .grant_o (reseed_grant)
   );
@@ -552,9 +565,14 @@ module svr_ctx #(
         32'(dump_rd_channel_i) % SlotsPerSample))
   else $error("dump read in the clock of its own dump event");
 
+  assert property (@(posedge clk) disable iff (!rst_n)
+      |tic_copy_q[TicSpread-1:0] |-> tic_hold_q && !(op_valid && op.op == OpStart) &&
+      !(sync_valid_i && sync_ready_o))
+  else $error("start or sync applied in the first clocks of a TIC sample");
+
   for (genvar engine = 0; engine < Cfg.Engines; engine++) begin : g_engine_checks
     assert property (@(posedge clk) disable iff (!rst_n)
-        tic_copy_q[engine%TicSpread] && event_q[engine].valid |->
+        tic_copy_q[engine%TicSpread+1] && event_q[engine].valid |->
         event_q[engine].sample <= tic_sample)
     else $error("engine %0d event ahead of the TIC sample at the TIC", engine);
   end

@@ -19,7 +19,7 @@ module svr_ctx_chan #(
     input logic [7:0] sync_primary_i,
     input logic sync_bit_i,
     input logic sync_secondary_i,
-    input logic reseed_taken_i,  // request moved to the output register
+    input logic reseed_loaded_i,  // this channel's message entered the output register
     input logic reseed_sent_i,  // this channel's reseed handshake
     input logic [GenW-1:0] reseed_gen_i,
     input logic [3:0] lock_status_i,
@@ -54,6 +54,8 @@ module svr_ctx_chan #(
   logic                       stale_since_dump_q;  // refused since the last dump
   svr_epoch_t                 dump_epoch_q;
   logic                       dump_stale_q;
+  logic                       start_open_q;  // the last start was not stopped
+  logic [svr_pkg::SampleW-1:0] start_sample_q;
 
   logic                       event_hit;
   logic                       event_live;
@@ -159,7 +161,9 @@ module svr_ctx_chan #(
         start_pending_q <= 1'b0;
       end
 
-      if (reseed_taken_i) begin
+      // The message took the state from before this clock, so a request
+      // raised in this clock stays for a message of its own
+      if (reseed_loaded_i) begin
         reseed_req_q <= 1'b0;
       end
       if (reseed_sent_i && reseed_gen_i == gen_q) begin
@@ -204,6 +208,19 @@ module svr_ctx_chan #(
         commit_wait_q   <= 1'b0;
         reseed_req_q    <= 1'b1;
       end
+    end
+  end
+
+  // LAST START
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_open_q   <= 1'b0;
+      start_sample_q <= '0;
+    end else if (op_start) begin
+      start_open_q   <= 1'b1;
+      start_sample_q <= op_i.start_sample;
+    end else if (op_stop) begin
+      start_open_q <= 1'b0;
     end
   end
 
@@ -284,6 +301,8 @@ module svr_ctx_chan #(
     state_o.tic_epoch = tic_epoch_q;
     state_o.dump_epoch = dump_epoch_q;
     state_o.dump_stale = dump_stale_q;
+    state_o.start_open = start_open_q;
+    state_o.start_sample = start_sample_q;
   end
 
   // Only the timing and kind of an event matter here

@@ -41,11 +41,11 @@ module svr_ctx_cmd #(
   logic                   drop_head;
 
   logic                   ctl_code_first;
-  logic                   ctl_stop;
+  logic                   ctl_engine_first;
   logic                   code_done_q;
   logic                   code_clear;
-  logic                   stop_sent_q;  // the stop is in the engine output
-  logic                   stop_taken_q;  // and the engine has taken it
+  logic                   engine_sent_q;  // the start or stop is in the engine output
+  logic                   engine_taken_q;  // and the engine has taken it
   logic                   code_take;
   logic                   corr_free;
   logic                   load_ctl;
@@ -83,16 +83,19 @@ module svr_ctx_cmd #(
   assign head_stale = fifo_head.gen != gen_i[ChanIndexW'(fifo_head.channel)];
 
   // CODE UNIT ORDER
-  // Starts and arms go to svr_code first, so the code unit holds the
-  // pending code before the engine can use it. A stop goes the other way.
-  // svr_code releases the windows as soon as it takes a stop, while the
-  // engine keeps correlating until its slot clock takes the command.
-  assign ctl_code_first = ctl_cmd_i.op inside {CmdStart, CmdArm};
-  assign ctl_stop = ctl_cmd_i.op == CmdStop;
-  assign code_cmd_valid_o = ctl_valid_i && (ctl_code_first ? !code_done_q : ctl_stop && stop_taken_q);
+  // An arm goes to svr_code first, so the code unit holds the pending code
+  // before the engine can commit it. Starts and stops go to the engine
+  // first and to svr_code once the engine has taken them. svr_code replaces
+  // the pending code and releases the windows as soon as it takes either,
+  // while until its slot clock the engine may still commit an armed code,
+  // load an earlier start or correlate.
+  assign ctl_code_first = ctl_cmd_i.op == CmdArm;
+  assign ctl_engine_first = ctl_cmd_i.op inside {CmdStart, CmdStop};
+  assign code_cmd_valid_o = ctl_valid_i &&
+      (ctl_code_first ? !code_done_q : ctl_engine_first && engine_taken_q);
   assign code_cmd_o = ctl_cmd_i;
   assign code_take = code_cmd_valid_o && code_cmd_ready_i;
-  assign code_clear = ctl_code_first ? code_done_q : !(ctl_stop && stop_sent_q);
+  assign code_clear = ctl_code_first ? code_done_q : !(ctl_engine_first && engine_sent_q);
 
   // ENGINE OUTPUT
   // Host commands go ahead of loop slews. The output holds one command until
@@ -102,13 +105,13 @@ module svr_ctx_cmd #(
   assign load_slew = corr_free && !load_ctl && fifo_valid && !head_stale;
   assign drop_head = !load_ctl && fifo_valid && head_stale;
   assign fifo_pop = load_slew || drop_head;
-  assign ctl_ready_o = ctl_stop ? code_take : load_ctl;
+  assign ctl_ready_o = ctl_engine_first ? code_take : load_ctl;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      code_done_q  <= 1'b0;
-      stop_sent_q  <= 1'b0;
-      stop_taken_q <= 1'b0;
+      code_done_q    <= 1'b0;
+      engine_sent_q  <= 1'b0;
+      engine_taken_q <= 1'b0;
       corr_valid_q <= 1'b0;
       corr_cmd_q   <= '0;
       drops_q      <= '0;
@@ -120,16 +123,16 @@ module svr_ctx_cmd #(
         code_done_q <= 1'b1;
       end
 
-      // Nothing else enters the engine output while the stop waits there
+      // Nothing else enters the engine output while the command waits there
       if (ctl_ready_o) begin
-        stop_sent_q  <= 1'b0;
-        stop_taken_q <= 1'b0;
+        engine_sent_q  <= 1'b0;
+        engine_taken_q <= 1'b0;
       end else begin
-        if (load_ctl && ctl_stop) begin
-          stop_sent_q <= 1'b1;
+        if (load_ctl && ctl_engine_first) begin
+          engine_sent_q <= 1'b1;
         end
-        if (stop_sent_q && corr_valid_q && corr_cmd_ready_i) begin
-          stop_taken_q <= 1'b1;
+        if (engine_sent_q && corr_valid_q && corr_cmd_ready_i) begin
+          engine_taken_q <= 1'b1;
         end
       end
 
@@ -190,8 +193,9 @@ module svr_ctx_cmd #(
   assert property (@(posedge clk) disable iff (!rst_n) load_ctl && ctl_code_first |-> code_done_q)
   else $error("engine command ahead of the code unit");
 
-  assert property (@(posedge clk) disable iff (!rst_n) code_take && ctl_stop |-> stop_taken_q)
-  else $error("stop released the code before the engine took it");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      code_take && ctl_engine_first |-> engine_taken_q)
+  else $error("start or stop reached the code unit before the engine took it");
 
   assert property (@(posedge clk) disable iff (!rst_n)
       slew_valid_i |-> 32'(slew_i.channel) < Channels)

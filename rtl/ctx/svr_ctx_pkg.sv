@@ -56,6 +56,7 @@ package svr_ctx_pkg;
     svr_loop_cfg_t                loops;
     svr_epoch_t                   moduli;
     svr_chan_flags_t              clear;  // FLAGS bits a clear operation resets
+    logic [svr_pkg::SampleW-1:0]  start_sample;
   } svr_chan_op_t;
 
   typedef struct packed {
@@ -70,6 +71,8 @@ package svr_ctx_pkg;
     svr_epoch_t               tic_epoch;
     svr_epoch_t               dump_epoch;  // counts at the last dump written
     logic                     dump_stale;  // stale write refused before the last dump
+    logic                     start_open;  // the last start was not stopped
+    logic [svr_pkg::SampleW-1:0] start_sample;  // of the last start
   } svr_chan_state_t;
 
 endpackage

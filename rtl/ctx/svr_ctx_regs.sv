@@ -33,6 +33,7 @@ module svr_ctx_regs #(
     output logic                         [ DataW/8-1:0] timebase_strb_o,
     output logic                         [ SampleW-1:0] timebase_sample_o,
     input  logic                         [   DataW-1:0] timebase_rdata_i,
+    input  logic                                        tic_hold_i,  // no start in this clock
     input  logic                                        timebase_error_i,
     output logic                                        ram_req_o,
     output logic                                        ram_we_o,
@@ -133,6 +134,11 @@ module svr_ctx_regs #(
   logic cmd_gen_stale;
   logic start_late;
   logic start_late_q;  // the lead check a clock behind its words
+  logic start_open_q;  // last start of the channel, two clocks behind
+  logic [SampleW-1:0] start_sample_q;
+  logic start_close_q;  // that start waits for a sample within the lead
+  logic start_refused;
+  logic start_hold;
   logic load_done;
   logic capture;
   logic capture_handoff;
@@ -226,6 +232,8 @@ module svr_ctx_regs #(
   assign cmd_gen_stale = cmd_gen != chan.gen;
   assign start_late        = (kind_q == KindHandoff) ? handoff_q.start_sample < limit_q :
                              host_start_sample < limit_q;
+  assign start_refused = start_late_q || start_close_q;
+  assign start_hold = tic_hold_i && !start_refused;
   assign load_done = load_issued_q && !load_pending_q;
 
   // HANDSHAKES
@@ -318,19 +326,25 @@ module svr_ctx_regs #(
         op_o.moduli = words_q[WordEpoch][15:0];
         unique case (kind_q)
           KindStart: begin
+            op_o.start_sample = host_start_sample;
             state_d = StRespond;
-            if (!start_late_q) begin
+            if (start_hold) begin
+              state_d = StCheck;
+            end else if (!start_refused) begin
               op_valid_o = 1'b1;
               op_o.op    = OpStart;
               state_d    = StIssue;
             end
           end
           KindHandoff: begin
-            state_d = StAnswer;
+            op_o.start_sample = handoff_q.start_sample;
             op_o.loops.hardware = handoff_q.loops.hardware;
             op_o.loops.coef_set = handoff_q.loops.coef_set;
             op_o.loops.lock_set = handoff_q.loops.lock_set;
-            if (!start_late_q) begin
+            state_d = StAnswer;
+            if (start_hold) begin
+              state_d = StCheck;
+            end else if (!start_refused) begin
               op_valid_o = 1'b1;
               op_o.op    = OpStart;
             end
@@ -387,6 +401,9 @@ module svr_ctx_regs #(
     if (!rst_n) begin
       state_q        <= StClear;
       start_late_q   <= 1'b0;
+      start_open_q   <= 1'b0;
+      start_sample_q <= '0;
+      start_close_q  <= 1'b0;
       kind_q         <= KindStop;
       req_q          <= '0;
       handoff_q      <= '0;
@@ -408,6 +425,14 @@ module svr_ctx_regs #(
     end else begin
       state_q      <= state_d;
       start_late_q <= start_late;
+
+      // An earlier start that still waits for a sample inside the new
+      // request's lead would reach the engine after the new one, so the new
+      // start is refused. The selected channel's start is registered before
+      // the compare.
+      start_open_q   <= chan.start_open;
+      start_sample_q <= chan.start_sample;
+      start_close_q  <= start_open_q && start_sample_q >= sample_q && start_sample_q < limit_q;
 
       if (state_q == StClear) begin
         clear_addr_q <= clear_addr_q + 1'b1;
@@ -499,9 +524,9 @@ module svr_ctx_regs #(
 
       // Checks
       if (state_q == StCheck) begin
-        accepted_q <= !start_late_q;
+        accepted_q <= !start_refused;
         if (kind_q == KindStart) begin
-          rsp_error_q <= start_late_q;
+          rsp_error_q <= start_refused;
         end else if (kind_q == KindArm) begin
           rsp_error_q <= !(chan.running && !chan.commit_pending && !chan.start_pending);
         end else if (kind_q != KindHandoff && kind_q != KindStop) begin

@@ -98,7 +98,10 @@ module svr_ctx_engine_stub #(
   svr_eng_event_t        pipe          [ Engines] [MaxLatency];
   int unsigned           latency = 5;
   svr_chcmd_t            code_queue    [       $];
-  svr_chcmd_t            stop_queue    [       $];  // stops the engine took, in order
+  svr_chcmd_t            engine_queue  [       $];  // starts and stops the engine took, in order
+  svr_chcmd_t            code_pend     [Channels];  // start or arm the code unit holds pending
+  bit                    code_pend_valid[Channels];
+  int                    code_checks = 0;
   int                    errors = 0;
   int                    commands = 0;
   logic                  accept_q;
@@ -139,25 +142,27 @@ module svr_ctx_engine_stub #(
         $display("ERROR stub: code unit got command %s", code_cmd_i.op.name());
         errors++;
       end
-      if (code_cmd_i.op == CmdStop) begin
-        if (stop_queue.size() == 0 || stop_queue[0] != code_cmd_i) begin
-          $display("ERROR stub: code unit got CmdStop for channel %0d before the engine",
-                   int'(code_cmd_i.channel));
+      if (code_cmd_i.op inside {CmdStart, CmdStop}) begin
+        if (engine_queue.size() == 0 || engine_queue[0] != code_cmd_i) begin
+          $display("ERROR stub: code unit got %s for channel %0d before the engine",
+                   code_cmd_i.op.name(), int'(code_cmd_i.channel));
           errors++;
         end else begin
-          void'(stop_queue.pop_front());
+          void'(engine_queue.pop_front());
         end
       end else begin
         code_queue.push_back(code_cmd_i);
       end
+      code_pend[code_cmd_i.channel] = code_cmd_i;
+      code_pend_valid[code_cmd_i.channel] = code_cmd_i.op != CmdStop;
     end
 
     if (rst_n && corr_valid_i && corr_ready_o) begin
       automatic int c = int'(corr_cmd_i.channel);
       commands++;
-      if (corr_cmd_i.op == CmdStop) begin
-        stop_queue.push_back(corr_cmd_i);
-      end else if (corr_cmd_i.op inside {CmdStart, CmdArm}) begin
+      if (corr_cmd_i.op inside {CmdStart, CmdStop}) begin
+        engine_queue.push_back(corr_cmd_i);
+      end else if (corr_cmd_i.op == CmdArm) begin
         if (code_queue.size() == 0 || code_queue[0] != corr_cmd_i) begin
           $display("ERROR stub: engine got %s for channel %0d before the code unit",
                    corr_cmd_i.op.name(), c);
@@ -212,6 +217,17 @@ module svr_ctx_engine_stub #(
       endcase
     end
   end
+
+  // The code unit's pending code must be the one the engine loads or commits,
+  // else the engine would take the length of another command's code
+  task automatic check_code_pend(int c, svr_cmd_op_e op, byte unsigned gen);
+    code_checks++;
+    if (!code_pend_valid[c] || code_pend[c].op != op || code_pend[c].gen != gen) begin
+      $display("ERROR stub: channel %0d %s of gen %0d with the code unit holding %s of gen %0d",
+               c, op.name(), gen, code_pend[c].op.name(), code_pend[c].gen);
+      errors++;
+    end
+  endtask
 
   // DUMPS
   // A dump finds the holding register free or is an overrun. Each dump stands
@@ -332,6 +348,7 @@ module svr_ctx_engine_stub #(
         engine_event.sample = time_i.sample;
 
         if (chan[c].start_pending && n == chan[c].start_sample) begin
+          check_code_pend(c, CmdStart, chan[c].gen);
           chan[c].start_pending = 1'b0;
           chan[c].running       = 1'b1;
           chan[c].phase         = chan[c].start_chip % chan[c].period;
@@ -361,6 +378,7 @@ module svr_ctx_engine_stub #(
                   advance({chan[c].secondary, chan[c].primary}, chan[c].moduli);
               make_dump(c, engine_event);
               if (chan[c].commit_armed && n >= chan[c].arm_sample + Guard) begin
+                check_code_pend(c, CmdArm, chan[c].arm_gen);
                 engine_event.committed = 1'b1;
                 chan[c].commit_armed   = 1'b0;
                 chan[c].gen            = chan[c].arm_gen;
@@ -425,6 +443,8 @@ module svr_ctx_engine_stub #(
       counts_synced[c] = 1'b0;
       chan[c]     = '{default: 0};
       snapshot[c] = '0;
+      code_pend[c] = '0;
+      code_pend_valid[c] = 1'b0;
     end
   end
 

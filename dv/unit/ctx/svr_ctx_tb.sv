@@ -152,6 +152,7 @@ module svr_ctx_tb #(
   int                            stale_pulses = 0;
   int                            tic_pulses = 0;
   bit                            hold_reseed = 1'b0;
+  bit                            reseed_always = 1'b0;  // reseed_ready_i held high
   int                            rec_stall = 0;
   bit                            rec_hold = 1'b0;
   byte unsigned                  gen_exp            [Channels];
@@ -174,6 +175,7 @@ module svr_ctx_tb #(
   longint                        cycle = 0;
   longint                        tic_cycle = 0;
   longint                        drain_max = 0;
+  int                            tic_count_exp      [Channels];  // record counts, -1 for the stub's
 
   // Records of TICs cut short by the next TIC, by TIC sequence
   bit                            busy_mode = 1'b0;
@@ -195,21 +197,38 @@ module svr_ctx_tb #(
   endfunction
 
   // MONITORS
+  // A clock's index is read at its negative edge and logged at the edge
+  // that ends it
+  longint clock_index = 0;
+  longint reseed_clock_log[$];
+  longint reseed_clock;  // clock of the reseed last popped
+  longint commit_event_clock[Channels];
+  longint handoff_clock;  // clock of the last handoff handshake
+
   always @(posedge clk) begin
     if (rst_n) begin
       if (corr_cmd_valid && corr_cmd_ready) corr_log.push_back(corr_cmd);
       if (code_cmd_valid && code_cmd_ready) code_log.push_back(code_cmd);
-      if (reseed_valid && reseed_ready) reseed_log.push_back(reseed);
+      if (reseed_valid && reseed_ready) begin
+        reseed_log.push_back(reseed);
+        reseed_clock_log.push_back(clock_index);
+      end
+      for (int e = 0; e < Engines; e++) begin
+        if (events[e].valid && events[e].committed) begin
+          commit_event_clock[e*SlotsPerSample+int'(events[e].slot)] = clock_index;
+        end
+      end
       if (start_rsp_valid) begin
         answer_log.push_back(start_rsp);
         answer_time = $time;
       end
       if (stale_write) stale_pulses++;
     end
+    clock_index++;
   end
 
   always @(negedge clk) begin
-    reseed_ready <= !hold_reseed && ($urandom % 3 != 0);
+    reseed_ready <= !hold_reseed && (reseed_always || $urandom % 3 != 0);
     if (rec_hold) begin
       rec_ready <= 1'b0;
     end else if (rec_stall > 0) begin
@@ -310,8 +329,11 @@ module svr_ctx_tb #(
           "record word 0 %h for channel %0d", rec_words[0], c));
     check(rec_words[1] == {tic_seq_exp[15:0], 16'd0}, $sformatf("record word 1 %h", rec_words[1]));
     check(rec_words[2] == tic_sample_seen[31:0], "record TIC sample low");
-    check(rec_words[3] == {u_stub.tic_epoch[c], 16'(tic_sample_seen >> 32)}, $sformatf(
-          "channel %0d epoch counts %h, expected %h", c, rec_words[3][31:16], u_stub.tic_epoch[c]));
+    begin
+      logic [15:0] counts = (tic_count_exp[c] >= 0) ? 16'(tic_count_exp[c]) : u_stub.tic_epoch[c];
+      check(rec_words[3] == {counts, 16'(tic_sample_seen >> 32)}, $sformatf(
+            "channel %0d epoch counts %h, expected %h", c, rec_words[3][31:16], counts));
+    end
     check(rec_words[4] == 32'(snap.chip), "record code chip");
     check(rec_words[5] == snap.frac, "record code fraction");
     check(rec_words[6] == snap.carr_phase, "record carrier phase");
@@ -445,9 +467,20 @@ module svr_ctx_tb #(
           gen
           ));
     if (op inside {CmdStart, CmdArm, CmdStop}) begin
-      check(code_log.size() > 0 && code_log[0] == cmd, $sformatf("%s: code unit copy", what));
-      if (code_log.size() > 0) void'(code_log.pop_front());
+      pop_code_copy(cmd, what);
     end
+  endtask
+
+  // Starts and stops reach the code unit after the engine, arms before it
+  task automatic pop_code_copy(svr_chcmd_t cmd, string what);
+    int waited = 0;
+    while (code_log.size() == 0 && waited < 100) begin
+      @(posedge clk);
+      waited++;
+    end
+    #1;
+    check(code_log.size() > 0 && code_log[0] == cmd, $sformatf("%s: code unit copy", what));
+    if (code_log.size() > 0) void'(code_log.pop_front());
   endtask
 
   task automatic next_reseed(output svr_reseed_t msg, input string what);
@@ -459,6 +492,7 @@ module svr_ctx_tb #(
     #1;
     check(reseed_log.size() > 0, $sformatf("no reseed for %s", what));
     msg = (reseed_log.size() > 0) ? reseed_log.pop_front() : '0;
+    reseed_clock = (reseed_clock_log.size() > 0) ? reseed_clock_log.pop_front() : -1;
   endtask
 
   task automatic expect_reseed(int c, byte unsigned gen, bit stop, bit hardware, string what);
@@ -549,8 +583,15 @@ module svr_ctx_tb #(
   endtask
 
   task automatic send_sync(int c, byte unsigned gen, logic [7:0] primary, bit bit_sync,
-                           bit secondary_sync);
+                           bit secondary_sync, input longint at_sample = -1, input int at_slot = 0);
     @(negedge clk);
+    while (at_sample >= 0 && !(longint'(now.sample) == at_sample && int'(now.slot) == at_slot)) begin
+      if (longint'(now.sample) > at_sample) begin
+        check(1'b0, $sformatf("sync planned for sample %0d missed it", at_sample));
+        break;
+      end
+      @(negedge clk);
+    end
     sync_valid    = 1'b1;
     sync.channel  = ChannelW'(c);
     sync.gen      = gen;
@@ -566,14 +607,25 @@ module svr_ctx_tb #(
     sync_valid = 1'b0;
   endtask
 
+  // The handshake goes in the clock given by sample and slot, if any, and the
+  // answer must come the number of clocks given after it
   task automatic handoff(int c, longint lead, bit hardware, output svr_start_rsp_t answer,
-                         output longint handshake);
+                         output longint handshake, input longint at_sample = -1,
+                         input int at_slot = 0, input int answer_delay = 5);
     int  waited = 0;
     time handshake_time;
     longint opened_before;
     @(negedge clk);
-    while (!start_ready) @(negedge clk);
+    while (!(start_ready && (at_sample < 0 || (longint'(now.sample) == at_sample &&
+                                               int'(now.slot) == at_slot)))) begin
+      if (at_sample >= 0 && longint'(now.sample) > at_sample) begin
+        check(1'b0, $sformatf("handoff planned for sample %0d missed it", at_sample));
+        at_sample = -1;
+      end
+      @(negedge clk);
+    end
     handshake                  = longint'(now.sample);
+    handoff_clock              = clock_index;
     opened_before              = u_stub.start_open[c];
     u_stub.start_open[c]       = u_stub.cycle;
     start_valid                = 1'b1;
@@ -600,8 +652,9 @@ module svr_ctx_tb #(
     end
     #1;
     check(answer_log.size() == 1, "handoff answered once");
-    check(answer_time - handshake_time == 5 * ClockPeriod, $sformatf(
-          "handoff answered %0t after its handshake", answer_time - handshake_time));
+    check(answer_time - handshake_time == answer_delay * ClockPeriod, $sformatf(
+          "handoff answered %0t after its handshake, expected %0d clocks",
+          answer_time - handshake_time, answer_delay));
     answer = (answer_log.size() > 0) ? answer_log.pop_front() : '0;
     if (!answer.accepted) u_stub.start_open[c] = opened_before;
   endtask
@@ -952,7 +1005,7 @@ module svr_ctx_tb #(
         cmd.op == CmdStart && cmd.gen == gen_exp[c] && cmd.start_sample == SampleW'(handshake + 64)
           && cmd.start_chip == 17 && cmd.words.carr_inc == 32'hFFF0_1234,
         "handoff command");
-    if (code_log.size() > 0) void'(code_log.pop_front());
+    pop_code_copy(cmd, "handoff");
     expect_reseed(c, gen_exp[c], 1'b0, 1'b1, "handoff");
     wait_first_epoch(c);
 
@@ -965,7 +1018,7 @@ module svr_ctx_tb #(
     check(answer.accepted && answer.gen == gen_exp[c], "handoff over a pending commit");
     expect_read(chan_addr(c, 'h2C), status_word(c) | 32'h5, 32'h0001_FFFF);
     next_command(cmd, "handoff over a commit");
-    if (code_log.size() > 0) void'(code_log.pop_front());
+    pop_code_copy(cmd, "handoff over a commit");
     expect_reseed(c, gen_exp[c], 1'b0, 1'b1, "handoff over a commit");
     wait_first_epoch(c);
     expect_read(chan_addr(c, 'h2C), status_word(c) | 32'h1, 32'h0001_FFFF);
@@ -1344,12 +1397,247 @@ module svr_ctx_tb #(
     u_stub.read_delay_max = 40;
   endtask
 
+  // A start is refused while an earlier start of the channel waits for a
+  // sample inside the new start's lead. Once that sample has passed, or the
+  // channel was stopped, a start is taken again.
+  task automatic test_start_window();
+    int c = (Channels > 8) ? 8 : 2;
+    bit error;
+    longint first_sample;
+    longint waiting;
+    longint issue;
+    longint handshake;
+    svr_start_rsp_t answer;
+    $display("start while an earlier start waits inside the lead");
+    start_channel(c, 40, 1'b0, 16'h0305, 3, 600, first_sample);
+
+    // On the lead boundary of the waiting start the new one replaces it
+    issue   = first_sample - 64;
+    waiting = issue + 300;
+    stage_channel(c, 3000, 1'b0, 16'h0305, waiting, 10);
+    control_at(c, 3'b001, issue, error);
+    check(!error, "start with the waiting start on its lead boundary refused");
+    gen_exp[c]++;
+    expect_control(CmdStart, c, gen_exp[c], "start over a waiting start");
+    expect_reseed(c, gen_exp[c], 1'b0, 1'b0, "start over a waiting start");
+
+    // One sample inside it a host start and a handoff are refused
+    stage_channel(c, 40, 1'b0, 16'h0305, waiting + 200, 3);
+    control_at(c, 3'b001, waiting - 63, error);
+    check(error, "start accepted with a start waiting 63 samples ahead");
+    handoff(c, 100, 1'b0, answer, handshake, waiting - 20, 2);
+    check(!answer.accepted && answer.gen == gen_exp[c],
+          "handoff accepted with a start waiting 20 samples ahead");
+    wait_clocks(30);
+    check(corr_log.size() == 0 && code_log.size() == 0 && reseed_log.size() == 0,
+          "refused start sent something");
+    expect_read(chan_addr(c, 'h2C), status_word(c) | 32'h5, 32'h0001_FFFF);
+
+    // The waiting start has loaded and runs its dry run
+    control_at(c, 3'b001, waiting + 5, error);
+    check(!error, "start refused in the dry run of the last start");
+    gen_exp[c]++;
+    expect_control(CmdStart, c, gen_exp[c], "start in a dry run");
+    expect_reseed(c, gen_exp[c], 1'b0, 1'b0, "start in a dry run");
+
+    // A stopped start does not wait
+    reg_write(chan_addr(c, 'h28), 32'h4);
+    gen_exp[c]++;
+    expect_control(CmdStop, c, gen_exp[c], "stop of a waiting start");
+    expect_reseed(c, gen_exp[c], 1'b1, 1'b0, "stop of a waiting start");
+    issue = waiting + 200 - 30;
+    reg_write(chan_addr(c, 'h18), 32'(issue + 100));
+    reg_write(chan_addr(c, 'h1C), 32'((issue + 100) >> 32));
+    control_at(c, 3'b001, issue, error);
+    check(!error, "start refused behind a stopped start");
+    gen_exp[c]++;
+    expect_control(CmdStart, c, gen_exp[c], "start behind a stopped start");
+    expect_reseed(c, gen_exp[c], 1'b0, 1'b0, "start behind a stopped start");
+    wait_first_epoch(c);
+    expect_read(chan_addr(c, 'h2C), status_word(c) | 32'h1, 32'h0001_FFFF);
+  endtask
+
+  // With reseed_ready_i high a commit's reseed completes its handshake in the
+  // fourth clock after its engine event and a start's in the third after it
+  // is applied. A stop applied in the clock in which the arbiter picks the
+  // channel's reseed goes out in that same message.
+  task automatic test_reseed_clock();
+    int c = (Channels > 10) ? 10 : 1;
+    int commits;
+    longint start_sample;
+    longint handshake;
+    svr_start_rsp_t answer;
+    svr_chcmd_t cmd;
+    $display("reseed handshake clocks");
+    reseed_always = 1'b1;
+    start_channel(c, 20, 1'b1, 16'h0000, 3, 64, start_sample);
+    wait_first_epoch(c);
+
+    // Commit
+    reg_write(chan_addr(c, 'h08), 32'd24);
+    commits = u_stub.chan[c].commits;
+    reg_write(chan_addr(c, 'h28), 32'h2);
+    expect_control(CmdArm, c, gen_exp[c] + 1, "arm");
+    wait_commit(c, commits);
+    gen_exp[c]++;
+    expect_reseed(c, gen_exp[c], 1'b0, 1'b1, "commit");
+    check(reseed_clock == commit_event_clock[c] + 4, $sformatf(
+          "commit reseed %0d clocks after its engine event, expected 4",
+          reseed_clock - commit_event_clock[c]));
+
+    // Handoff start, applied four clocks after its handshake
+    handoff(c, 100, 1'b1, answer, handshake);
+    gen_exp[c]++;
+    check(answer.accepted, "handoff refused");
+    next_command(cmd, "handoff");
+    pop_code_copy(cmd, "handoff");
+    expect_reseed(c, gen_exp[c], 1'b0, 1'b1, "handoff");
+    check(reseed_clock == handoff_clock + 7, $sformatf(
+          "handoff reseed %0d clocks after its handshake, expected 7",
+          reseed_clock - handoff_clock));
+    wait_first_epoch(c);
+
+    // Stop in the clock of the commit's pick
+    reg_write(chan_addr(c, 'h08), 32'd28);
+    commits = u_stub.chan[c].commits;
+    reg_write(chan_addr(c, 'h28), 32'h2);
+    expect_control(CmdArm, c, gen_exp[c] + 1, "arm before the stop");
+    stop_at_commit_event(c);
+    gen_exp[c] += 2;
+    expect_control(CmdStop, c, gen_exp[c], "stop at the commit");
+    expect_reseed(c, gen_exp[c], 1'b1, 1'b1, "commit and stop");
+    wait_clocks(50);
+    check(reseed_log.size() == 0, $sformatf(
+          "%0d more reseeds after a stop applied in the clock of the commit's pick",
+          reseed_log.size()));
+    reseed_always = 1'b0;
+  endtask
+
+  // Presents a stop in the clock in which the channel's commit event appears,
+  // so it is applied in the clock the arbiter picks the commit's reseed
+  task automatic stop_at_commit_event(int c);
+    int e = c / SlotsPerSample;
+    int waited = 0;
+    @(negedge clk);
+    while (!(events[e].valid && events[e].committed &&
+             int'(events[e].slot) == c % SlotsPerSample) && waited < 20000) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(waited < 20000, "no commit event");
+    check(reg_req_ready, "register port busy at the commit event");
+    reg_req_valid = 1'b1;
+    reg_req.write = 1'b1;
+    reg_req.addr  = chan_addr(c, 'h28);
+    reg_req.wdata = 32'h4;
+    reg_req.strb  = 4'hF;
+    @(posedge clk);
+    #1;
+    reg_req_valid = 1'b0;
+    forever begin
+      @(negedge clk);
+      reg_rsp_ready = 1'b1;
+      if (reg_rsp_valid) break;
+    end
+    check(!reg_rsp.error, "stop at the commit refused");
+    @(posedge clk);
+    #1;
+    reg_rsp_ready = 1'b0;
+  endtask
+
+  // Syncs and starts that would be applied in clocks X to X + 3 of a TIC
+  // sample, X its first clock, wait until X + 4, so every strobe group's
+  // copy shows the count from before them
+  task automatic test_tic_window();
+    longint period = 1024;
+    int groups = (Engines < 4) ? Engines : 4;
+    int chans[4];
+    logic [31:0] data;
+    bit error;
+    longint handshake;
+    longint start_sample;
+    logic [Channels-1:0] mask = '0;
+    $display("syncs and starts in the TIC copy clocks");
+
+    // One stopped channel per strobe group, its counts the same as the stub's
+    for (int g = 0; g < groups; g++) begin
+      int c = SlotsPerSample * g + g % SlotsPerSample;
+      chans[g] = c;
+      mask[c]  = 1'b1;
+      start_channel(c, 20, 1'b0, 16'h0000, 3, 64, start_sample);
+      wait_first_epoch(c);
+      reg_write(chan_addr(c, 'h28), 32'h4);
+      gen_exp[c]++;
+      expect_control(CmdStop, c, gen_exp[c], "stop before the TIC window test");
+      expect_reseed(c, gen_exp[c], 1'b1, 1'b0, "stop before the TIC window test");
+    end
+
+    reg_write(TimebaseBase + 20'h008, 32'(period));
+    reg_write(TimebaseBase + 20'h014, 32'(64'(mask)));
+    reg_write(TimebaseBase + 20'h018, 32'(64'(mask) >> 32));
+    reg_access(1'b1, TimebaseBase + 20'h00C, 32'h1, 4'hF, data, error, -1, handshake);
+    tic_next    = handshake + period;
+    tic_period  = period;
+    tic_seq_exp = 0;
+    meas_en_exp = mask;
+    tic_pending = '0;
+    tic_check   = 1'b1;
+
+    // A sync of another count in clock X + k
+    for (int k = 0; k < 4; k++) begin
+      for (int g = 0; g < groups; g++) begin
+        int c = chans[g];
+        longint tic = tic_next;
+        logic [7:0] count = u_stub.chan[c].primary;
+        send_sync(c, gen_exp[c], count + 8'd5, 1'b0, 1'b0, (k < 3) ? tic : tic + 1, k % 3);
+        while (!(tic_next > tic && tic_pending == '0)) @(posedge clk);
+        wait_clocks(10);
+        send_sync(c, gen_exp[c], count, 1'b0, 1'b0);
+      end
+    end
+
+    // A handoff start applied in clock X + k, four clocks after its handshake
+    for (int k = 0; k < 4; k++) begin
+      for (int g = 0; g < groups; g++) begin
+        int c = chans[g];
+        longint tic = tic_next;
+        longint at = 3 * tic + longint'(k) - 4;
+        logic [15:0] counts = {u_stub.chan[c].secondary, u_stub.chan[c].primary + 8'd7};
+        svr_start_rsp_t answer;
+        svr_chcmd_t cmd;
+        wait_sample(tic - 200);
+        send_sync(c, gen_exp[c], counts[7:0], 1'b0, 1'b0);
+        tic_count_exp[c] = int'(counts);
+        handoff(c, 10000, 1'b0, answer, handshake, at / 3, int'(at % 3), 9 - k);
+        gen_exp[c]++;
+        check(answer.accepted, "handoff in the TIC window refused");
+        next_command(cmd, "handoff in the TIC window");
+        pop_code_copy(cmd, "handoff in the TIC window");
+        expect_reseed(c, gen_exp[c], 1'b0, 1'b0, "handoff in the TIC window");
+        while (!(tic_next > tic && tic_pending == '0)) @(posedge clk);
+        wait_clocks(10);
+        tic_count_exp[c] = -1;
+      end
+    end
+
+    reg_write(TimebaseBase + 20'h00C, 32'h0);
+    tic_check = 1'b0;
+    reg_write(TimebaseBase + 20'h014, 32'h0);
+    reg_write(TimebaseBase + 20'h018, 32'h0);
+    meas_en_exp = '0;
+    for (int g = 0; g < groups; g++) begin
+      reg_write(chan_addr(chans[g], 'h28), 32'h4);
+      gen_exp[chans[g]]++;
+    end
+  endtask
+
   // Drain the expected commands so later checks start clean
   task automatic flush_logs();
     wait_clocks(200);
     corr_log.delete();
     code_log.delete();
     reseed_log.delete();
+    reseed_clock_log.delete();
     answer_log.delete();
   endtask
 
@@ -1359,6 +1647,7 @@ module svr_ctx_tb #(
     void'($value$plusargs("seed=%d", seed));
     void'($urandom(seed));
     foreach (stage_moduli[c]) stage_moduli[c] = '0;
+    foreach (tic_count_exp[c]) tic_count_exp[c] = -1;
     foreach (gen_exp[c]) begin
       gen_exp[c] = 0;
       hw_exp[c]  = 0;
@@ -1382,6 +1671,12 @@ module svr_ctx_tb #(
     test_stale_in_queue();
     flush_logs();
     test_second_start();
+    flush_logs();
+    test_start_window();
+    flush_logs();
+    test_reseed_clock();
+    flush_logs();
+    test_tic_window();
     flush_logs();
     test_flags();
     test_tic_busy();
