@@ -225,15 +225,18 @@ reset, which by specification drops unpublished records and clears
        written from the specification cannot tell which. The same holds for
        a dump of the previous use announced just before a start is applied.
      - medium
-     - Proposed: give in the ``svr_ctx`` specification the clock in which
-       the reseed of a commit epoch (from its engine event) and of a start
-       (from its application) completes its handshake while
-       ``reseed_ready_o`` is high. The alternative is to fix the verdict of
-       the dump that closes a generation, through a flag that the engine
-       sets on a commit epoch's dump.
-     - not yet written: top-level commit epoch with the loop queue idle and
-       with an entry issued one clock before the event, records and
-       ``SLEW_DROPS`` checked against the model
+     - The ``svr_ctx`` specification gives the reseed schedule: a commit
+       epoch announced in ``t`` completes its handshake in ``t + 4`` and a
+       start or stop applied in ``a`` in ``a + 3`` while ``reseed_ready_o``
+       is high and no other request waits, with the round-robin order and
+       the merge rule for the other cases. A request is cleared when its
+       message is formed, not when it is picked, so a stop applied in the
+       clock of the pick does not send a second message.
+     - context unit case ``test_reseed_clock`` (``make -C dv/unit/ctx
+       test``). Not yet written: the top-level commit epoch with the loop
+       queue idle and with an entry issued one clock before the event,
+       checked against the model, which does not predict the reseed clock
+       yet
    * - A write to a secondary code that ``svr_lock`` reads is accepted. Lock
        set 1 names secondary slot 63, which holds the E1-C code and is no
        channel's code slot. Channels 0 to 11 track E1 under set 1 and are
@@ -270,14 +273,19 @@ reset, which by specification drops unpublished records and clears
        We did not work out what ``svr_code`` then does at B's own first
        epoch.
      - low
-     - Proposed: refuse a start while an earlier start of the channel waits
-       with a start sample fewer than 64 samples (``StartLead``) after the
-       new request, so that the engine always takes the later start first.
-       For a start onto a channel with an armed commit, ``svr_code``
-       replaces its pending code only when the engine takes the command.
-     - not yet written: top-level case, the later start taken by
-       ``svr_code`` in the clock before the earlier start sample's slot
-       clock, and the same with a due commit
+     - A start is refused while the channel's last start, unless stopped,
+       waits for a sample in ``n`` to ``n + 63``, so the engine always takes
+       the later start first. A start goes to the engine first and to
+       ``svr_code`` once the engine has taken it, so ``svr_code`` replaces its
+       pending code only then, also over an armed commit. ``svr_code`` is
+       unchanged.
+     - context unit case ``test_start_window`` (a start on the boundary,
+       host and handoff starts inside it, starts in a dry run and after a
+       stop), and the engine
+       stub's check of the code unit's pending code at every start load and
+       commit, which ``test_start_fence`` drives with a commit between the
+       acceptance of a start and the engine taking it. Not yet written: the
+       top-level case
    * - A sync or a start in the TIC sample splits channels by strobe group.
        The TIC copies of the epoch counts are taken 0 to 3 clocks into the
        TIC sample, by group. The TIC sample starts in clock ``X``, and a
@@ -288,11 +296,13 @@ reset, which by specification drops unpublished records and clears
        start applied in those clocks, which leaves the counts at zero,
        splits the same way.
      - low
-     - Proposed: hold a sync or a start application that falls in clocks
-       ``X`` to ``X + 3`` until ``X + 4``, so that every copy is taken
-       before it, and state that rule in the specification.
-     - not yet written: context unit case, a sync and a start in each clock
-       of a TIC sample for a channel of each strobe group
+     - A sync or a start application that falls in clocks ``X`` to
+       ``X + 3`` is held until ``X + 4``. The copies are taken in ``X + 1``
+       to ``X + 4``, so every copy is taken before it. The specification
+       states the rule.
+     - context unit case ``test_tic_window``, a sync and a handoff start in
+       each of clocks ``X`` to ``X + 3`` for a channel of each strobe
+       group
 
 We did not get to these:
 

@@ -178,9 +178,12 @@ read the old code, modulo its length.
 A start that is accepted while an earlier start of the channel still waits
 for its ``START_SAMPLE`` replaces it. The earlier start never loads the
 channel, each of the two starts increments the generation, and ``STATUS[2]``
-stays set until the first epoch of the later start. If the earlier start
-sample comes before the engine takes the later start, the earlier start
-loads the channel and the later start is a start onto a live channel.
+stays set until the first epoch of the later start. A start is refused with
+SLVERR when the channel's last accepted start, if no stop has followed it,
+has its ``START_SAMPLE`` in ``n`` to ``n + 63``. The engine therefore always
+takes the later start before the earlier start sample. When the earlier
+start sample is below ``n``, the channel is already loaded and the later
+start is a start onto a live channel.
 
 Engine events of the channel are ignored by ``svr_ctx`` for 32 samples after a
 start is applied, because they belong to the previous use. A dump of the
@@ -488,6 +491,9 @@ case                                    outcome
 ======================================  ========================================================
 unmapped register address               SLVERR, no effect
 late start (host or handoff)            SLVERR or a refused handoff, no effect
+start while the channel's last start    SLVERR or a refused handoff, no effect
+waits for a sample in ``n`` to
+``n + 63``
 arm while a commit or start is          SLVERR, no effect
 pending, or on a stopped channel
 ``CONTROL`` with more than one bit      SLVERR, no effect
@@ -515,6 +521,6 @@ holding register overrun                newer dump dropped, flag in the next dum
                                         ``FLAGS[0]``, ``OVERRUNS``, ``ERROR[1]``, channel error
                                         interrupt
 second start while a start waits for    the later start replaces the earlier one
-its sample
+a sample at ``n + 64`` or later
 write to a read-only register           ignored, OKAY
 ======================================  ========================================================

@@ -64,12 +64,6 @@ Loop latency and ordering
    * - A code slot's secondary chips can be rewritten while ``svr_lock`` reads them for a lock set.
      - ``svr_code``, ``svr_lock``
      - The in-use check covers channel code slots, commands and the replica stream, not the secondary slot named by a lock set.
-   * - A second start whose first start's sample falls between the code unit and the engine taking the second can load the first start with the second's code length.
-     - ``svr_ctx``, ``svr_code``
-     - The clocks between the two units taking a start are not fenced. Refusing a second start less than 64 samples before the first's sample would close it.
-   * - A sync or a start applied in the first four clocks of a TIC sample reaches the snapshot of some channels and not of others.
-     - ``svr_ctx``
-     - Channels take their TIC copy 0 to 3 clocks into the TIC sample.
 
 Search
 ------

@@ -41,6 +41,14 @@ reference for the start lead and for ``TIC_CTRL``. A start reads the ten
 stage words, checks the lead and applies the start to the channel. An arm
 reads six words, and host slews and immediate writes read ``CMD_GEN`` first.
 
+Each channel keeps the start sample of its last start and a flag that a stop
+clears. A start is refused when that sample lies in ``n`` to ``n + 63``,
+because the engine could then load the earlier start between ``svr_code``
+and the engine taking the later one. The channel's sample is selected into
+a register during the word load and compared a clock later, like the lead.
+The register block also holds a start that would be applied in the four
+clocks from the start of a TIC sample (see the measurement collector).
+
 The stage registers live in one ``svr_ram_1p`` of 32-bit words, 16 words per
 channel at address ``16 x channel + word``. After reset the RAM is written
 with zeros, one word per clock. The register block is the RAM's only user.
@@ -68,23 +76,37 @@ the channel of an operation the same way, so no address flop drives the
 select of all 48 states.
 
 Each channel holds one reseed request. A start, a commit epoch or a stop sets
-it, and a round-robin arbiter moves one request per clock into the output
-register. The message carries the state at that moment (channel, generation,
-loop settings, ``stop`` when the channel is not running), so requests that
-meet before the message leaves merge into one. A second start while a start
-waits for its sample bumps the generation again and restarts the fence, and
-the channel waits for the first epoch of the later start.
+it, and a round-robin arbiter picks one request per clock into a pick
+register, from which it moves into the output register. The message carries
+the state of the clock in which it enters the output register (channel,
+generation, loop settings, ``stop`` when the channel is not running), and the
+request is cleared at the end of that clock. Requests that meet before the
+message is formed therefore merge into one, and a channel in the pick
+register is not picked again. Clearing the request at the pick instead
+would send a second, identical message for a stop applied in the clock of
+the pick. With the loop port ready and no other request, a commit's reseed
+completes its handshake four clocks after the engine event and a start's
+three clocks after it is applied. The interface specification gives the
+rule, because the live verdict of the dump that closes a generation depends
+on it.
+
+A second start while a start waits for its sample bumps the generation again
+and restarts the fence, and the channel waits for the first epoch of the
+later start.
 
 Commands
 ~~~~~~~~
 
-Starts and arms go to ``svr_code`` first, and the engine command is loaded
-only after ``svr_code`` has taken it, so the code unit holds the pending
-code at least one clock before the engine can use it. A stop goes to the
-engine first and to ``svr_code`` only once the engine has taken it in the
-channel's slot clock. ``svr_code`` releases the windows as soon as it takes a
-stop, and the engine correlates until its slot clock, so the other order let
-the engine read empty windows for up to four clocks. Commands from
+An arm goes to ``svr_code`` first, and the engine command is loaded only
+after ``svr_code`` has taken it, so the code unit holds the pending code
+before the engine can commit it. Starts and stops go to the engine first and
+to ``svr_code`` only once the engine has taken them in the channel's slot
+clock. ``svr_code`` replaces its pending code as soon as it takes a start and
+releases the windows as soon as it takes a start or a stop. In the other
+order the engine could, until its slot clock, commit an armed code or load
+an earlier start with the length of the new start's code, and read empty
+windows for up to four clocks. A start needs its code only at its start
+sample, at least 64 samples later. Commands from
 the register block go ahead of queued loop slews. Loop slews enter the queue
 unchecked and are checked against the generation at its head, which keeps
 the generation select out of the path from the slew port to the queue. The engine output holds one
@@ -92,6 +114,16 @@ command until the engine takes it in the channel's slot.
 
 Measurement collector
 ~~~~~~~~~~~~~~~~~~~~~
+
+The channels take their TIC copy of the epoch counts in clocks ``X + 1`` to
+``X + 4``, where ``X`` is the first clock of the TIC sample, one quarter of
+the engines in each clock, so no strobe drives every channel. The strobe of
+clock ``X`` would be merged with the TIC pulse, which also drives the
+collector, so it is not used. A start or sync applied between two copy
+clocks would reach some copies and not others. The sync port is therefore
+not ready in clocks ``X`` to ``X + 3``, and the register block holds a start
+that would be applied in them until ``X + 4``, when the last copy is taken
+with the counts from before the start.
 
 The collector latches ``MEAS_EN``, the TIC sample and the sequence at the
 TIC, waits ``SnapDelay`` clocks and takes the enabled channels in ascending
@@ -154,12 +186,22 @@ before          -15.52  -0.021      plain: register address flop of the register
                                     select into the slew queue's write enable
 after           +1.249  +1.249      ``rec_ready_i`` through the collector's
                                     completion into the dropped record count
+start window    +1.528  +1.528      collector's next channel select into
+                                    ``snap_rd_valid_o``
 ==============  ======  ==========  =============================================
 
-Register to register, the worst path after the changes is the slew queue's
-read pointer into the engine command register, with 1.630 ns of plain slack
-and 1.986 ns after repair (the staging RAM output into the start sample).
-The unit has 115,119 cells.
+Register to register, the worst path of the second version was the slew
+queue's read pointer into the engine command register, with 1.630 ns of
+plain slack and 1.986 ns after repair. That version had 115,119 cells.
+
+The start window version adds the last start sample of every channel (48
+flops of 48 bits and a flag) and its one-hot select, and has 135,289 cells.
+Its worst register path is the staging RAM output into the loaded start
+sample words, with 2.099 ns. A first run with the channels' TIC copy in
+clocks ``X`` to ``X + 3`` failed with -0.837 ns, from the TIC start flop into
+``snap_rd_valid_o``. The copy strobe of clock ``X`` was merged with the TIC
+start pulse, which then drove 320 loads. The copies moved to ``X + 1`` to
+``X + 4``, off that flop.
 
 Ports
 ~~~~~
@@ -229,7 +271,19 @@ It checks:
 * the record port held from the second TIC to past the third at the shortest
   period, with every record of each TIC sent or reported on ``rec_drop_o``;
 * a reset in the middle of a record drain, then an access in the first clock
-  the port is ready.
+  the port is ready;
+* a start on the lead boundary of a waiting start, host and handoff starts
+  one sample and 44 samples inside it (refused), and starts in the dry run of
+  the last start and behind a stopped start;
+* starts reaching the code unit only after the engine, and the code unit's
+  pending code at every start sample and commit of the stub;
+* the reseed handshake of a commit four clocks after its engine event and of
+  a handoff start seven clocks after its handshake, with the loop port
+  always ready, and a single reseed for a stop applied in the clock of the
+  commit's pick;
+* a sync and a handoff start in each of clocks ``X`` to ``X + 3`` of a TIC
+  sample for a channel of each strobe group, with the records' counts from
+  before them and the handoff answer delayed by the hold.
 
 The target lints the unit (Verilator ``-Wall``, slang and Yosys) and runs
 eight seeds on 16, 1 and 2 engines with event latencies from 1 to 8 clocks.
@@ -264,6 +318,20 @@ were all caught, each by the run named: record word 8 forced to zero
 set, the dump counts taken before the dump's epoch, no dropped record
 reported at a TIC, ``FLAGS[0]`` never set, ``FLAGS[1]`` never set, and
 ``OVERRUNS`` never counting.
+
+For the start window, the TIC hold and the reseed schedule, four faults
+were planted in copies of the RTL and each failed the 16-engine run with
+seed 1:
+
+* no refusal of a start inside a waiting start's lead (host and handoff
+  cases of the start window test);
+* starts sent to the code unit before the engine (the stub's order check,
+  and its pending-code check at the commit that the start fence test makes
+  before the restart reaches the engine);
+* no TIC hold and no assertion on it (record counts of the TIC window test,
+  36 errors);
+* the reseed request cleared at the pick, as before (a second reseed for the
+  stop applied in the clock of the commit's pick).
 
 The testbench has no reference model: the expected values come from the
 stub's own reading of the specification. Its cases have not been checked

@@ -118,7 +118,9 @@ Register access
 * The response to ``CONTROL``, ``SLEW``, ``IMM_CARR`` and ``IMM_RATE`` is
   sent only after the resulting command has left for the engines, so a
   later read sees its effect. A start is applied to the channel 14 clocks
-  after the request is taken, and a handoff start 4 clocks after.
+  after the request is taken, a stop 2 clocks after, and a handoff start 4
+  clocks after. A start that falls in the first clocks of a TIC sample is
+  applied later (see the epoch counters).
 * Write-only registers ignore the byte strobes and read as zero.
 * ``SLEW`` is converted to the 2^-32 chip units of the slew by a left shift
   of 12 bits, keeping the sign in 44 bits.
@@ -141,9 +143,10 @@ A handoff start follows the start rules of the channel operation section,
 with the sample ``n`` at which ``svr_ctx`` takes it. The answer comes five
 clocks later with ``now`` equal to ``n``, ``accepted`` set when the start
 was accepted, and the new generation (or the current one when the start was
-refused). The handoff takes its epoch moduli from the channel's
-``STAGE_EPOCH`` and its loop settings from the search registers. It does not
-change the stage registers.
+refused). A start held in a TIC sample (see the epoch counters) is answered
+in the clock after it is applied, up to four clocks later. The handoff takes
+its epoch moduli from the channel's ``STAGE_EPOCH`` and its loop settings
+from the search registers. It does not change the stage registers.
 
 Epoch counters
 ~~~~~~~~~~~~~~
@@ -163,8 +166,13 @@ epoch.
   count and the sync bits of ``STATUS``.
 * At the TIC sample each channel keeps a copy of its counts. Epochs of
   samples up to and including the TIC sample update the copy, so it is the
-  count after every epoch up to the TIC sample. A sync does not change the
-  copy.
+  count after every epoch up to the TIC sample.
+* A start or a sync does not change the copy. The channels take their copy
+  in clocks ``X + 1`` to ``X + 4``, where ``X`` is the first clock of the
+  TIC sample. A start that would be applied in clocks ``X`` to ``X + 3`` is
+  held and applied in ``X + 4``, which no copy sees, and the sync port is
+  not ready in those four clocks. A start or sync applied before ``X`` is in
+  the copy of every channel.
 
 Measurement records
 ~~~~~~~~~~~~~~~~~~~
@@ -187,12 +195,35 @@ Reseeds
 
 Every start, stop and commit sends one reseed to ``svr_loop`` with the new
 generation, the loop mode and sets of the new use and, for a stop, the stop
-flag. While ``reseed_ready_o`` stays high, the handshake of a start or stop
-completes within 64 clocks after the end of the sample in which its
-``CONTROL`` response is sent, that of a handoff start within 64 clocks after
-the end of the sample in which ``svr_ctx`` takes the handoff, and that of a
-commit within 64 clocks after the engine event of the commit epoch. The clock inside that window is not
-specified.
+flag. Each channel has one reseed request, which is raised at the end of
+the clock in which a start or stop is applied to the channel, and at the end
+of clock ``t + 1`` for a commit epoch whose engine event is on ``event_i``
+in clock ``t``. The messages then pass two registers.
+
+1. In every clock in which the pick register is empty or passes its message
+   on, the arbiter picks one raised request. It takes the first channel in
+   ascending order after the channel it picked last, wrapping from the last
+   channel to channel 0, and starts at channel 0 after reset. A channel in
+   the pick register is not picked again.
+2. The pick register passes the message to the output register in the next
+   clock in which the output is empty or completes its handshake. The
+   message carries the channel's generation, loop mode and sets as they
+   stand at the start of that clock, and the stop flag when the channel is
+   not running then. The request is cleared at the end of that clock,
+   unless it is raised again in that clock.
+3. The handshake completes in the first clock with ``reseed_ready_o`` high.
+
+A start, stop or commit applied before the clock in which its channel's
+message enters the output register goes out in that message, and one
+applied in that clock or later gets a message of its own. With ``reseed_ready_o`` high and
+no other request raised, the reseed of a commit epoch whose engine event is
+on ``event_i`` in clock ``t`` completes its handshake in clock ``t + 4``,
+and that of a start or stop applied in clock ``a`` in clock ``a + 3``. While
+``reseed_ready_o`` stays high, the handshake of a start or stop completes
+within 64 clocks after the end of the sample in which its ``CONTROL``
+response is sent, that of a handoff start within 64 clocks after the end of
+the sample in which ``svr_ctx`` takes the handoff, and that of a commit
+within 64 clocks after the engine event of the commit epoch.
 
 Loop slews
 ~~~~~~~~~~
