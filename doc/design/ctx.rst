@@ -288,18 +288,18 @@ It checks:
 The target lints the unit (Verilator ``-Wall``, slang and Yosys) and runs
 eight seeds on 16, 1 and 2 engines with event latencies from 1 to 8 clocks.
 
-=====================  =======  ===========  ============  ========  =========
-build                  seeds    checks/run   dump answers  overruns  result
-=====================  =======  ===========  ============  ========  =========
-16 engines             1 to 4   about 7,775  about 15,500  251-290   pass
-1 engine               5, 6     about 1,255  about 2,290   157-164   pass
-2 engines              7, 8     about 1,760  about 4,020   193-203   pass
-=====================  =======  ===========  ============  ========  =========
+=====================  =======  ============  =============  ========  =========
+build                  seeds    checks/run    dump answers   overruns  result
+=====================  =======  ============  =============  ========  =========
+16 engines             1 to 4   about 10,710  29,307-33,477  264-433   pass
+1 engine               5, 6     about 1,600   about 2,550    153-157   pass
+2 engines              7, 8     about 2,645   about 5,530    130-174   pass
+=====================  =======  ============  =============  ========  =========
 
-Across the runs, 3 to 16 dumps per run were made in the clocks between a
-read of the same channel and its answer. The stalled TIC lost 45 or 46
-records on 16 engines, 2 on 1 engine and 4 on 2 engines, each reported. With
-random record-port stalls the longest drain of a TIC was 421 clocks.
+Across the runs, 1 to 83 dumps per run were made in the clocks between a
+read of the same channel and its answer. The stalled TIC lost 45 records on
+16 engines, 2 on 1 engine and 4 on 2 engines, each reported. With random
+record-port stalls the longest drain of a TIC was 427 clocks.
 
 Faults planted in copies of the RTL before the increment banks were removed
 were all caught: the TIC copy taking events of the TIC sample as late, the
@@ -321,7 +321,7 @@ reported at a TIC, ``FLAGS[0]`` never set, ``FLAGS[1]`` never set, and
 
 For the start window, the TIC hold and the reseed schedule, four faults
 were planted in copies of the RTL and each failed the 16-engine run with
-seed 1:
+seed 1, with the new cases then placed before the flag test:
 
 * no refusal of a start inside a waiting start's lead (host and handoff
   cases of the start window test);

@@ -1672,14 +1672,14 @@ module svr_ctx_tb #(
     flush_logs();
     test_second_start();
     flush_logs();
+    test_flags();
+    test_tic_busy();
+    flush_logs();
     test_start_window();
     flush_logs();
     test_reseed_clock();
     flush_logs();
     test_tic_window();
-    flush_logs();
-    test_flags();
-    test_tic_busy();
     flush_logs();
     test_reset_in_traffic();
 
