@@ -148,6 +148,9 @@ Verification
    * - The context unit testbench has no reference model.
      - ``svr_ctx``
      - Expected values come from the stub's own reading of the specification.
+   * - The top-level model takes each reseed of ``svr_ctx`` at the handshake it sees, so the specified reseed clock and the live verdict of a commit epoch's dump are checked only in the context unit testbench.
+     - ``svr_ctx``, ``dv``
+     - The model does not predict the reseed schedule yet.
    * - The loop unit does not read the secondary-code RAM.
      - ``svr_loop``
      - The reseed carries no code slot. The secondary chip comes from the lock result, and the lookup port is driven to zero.
