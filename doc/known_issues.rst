@@ -148,7 +148,7 @@ Verification
    * - The context unit testbench has no reference model.
      - ``svr_ctx``
      - Expected values come from the stub's own reading of the specification.
-   * - The top-level model takes each reseed of ``svr_ctx`` at the handshake it sees, so the specified reseed clock and the live verdict of a commit epoch's dump are checked only in the context unit testbench.
+   * - The top-level model takes each reseed of ``svr_ctx`` at the handshake it sees, so the specified reseed clock is checked only in the context unit testbench, and no test checks the live verdict of a commit epoch's dump against it.
      - ``svr_ctx``, ``dv``
      - The model does not predict the reseed schedule yet.
    * - The loop unit does not read the secondary-code RAM.
