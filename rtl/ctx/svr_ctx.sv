@@ -193,7 +193,8 @@ module svr_ctx #(
   // Each engine's event is registered here together with its compare
   // against the TIC sample, so no compare fans out to all channels. The
   // compare of the event seen in a TIC's first clock is made against the
-  // previous TIC, but no channel uses it in that clock.
+  // previous TIC, but every channel's copy comes later and replaces what
+  // the channel followed in that clock.
   //
   // Channels take their TIC copy of the epoch counts in one of the clocks
   // X + 1 to X + 4, X being the first clock of the TIC sample, by engine, so
