@@ -102,7 +102,7 @@ module svr_loop
   logic    [ChannelW-1:0] issue_channel;
   logic    [Channels-1:0] issue_select;
   reseed_t                issue_data;
-  logic                   queue_empty;
+  logic                   queue_empty;  // no dump waits
   logic    [Channels-1:0] busy_q;
 
   svr_loop_queue #(
@@ -941,7 +941,7 @@ module svr_loop
         channel = ChanW'(SlotsPerSample * engine + 32'(event_i[engine].slot));
         if (event_i[engine].dump) begin
           dump_time_q[channel]  <= cycle_q;
-          dump_alone_q[channel] <= !ahead && !busy_q[channel];
+          dump_alone_q[channel] <= !ahead && !busy_q[channel] && pending_q[channel] == '0;
           ahead = 1'b1;
         end
       end

@@ -16,10 +16,10 @@ module svr_loop_cordic
 
   typedef logic signed [CordicW-1:0] value_t;
 
-  value_t              x_q   [Stages+1];
-  value_t              y_q   [Stages+1];
-  logic   [AngleW-1:0] z_q   [Stages+1];
-  logic                zero_q[Stages+1];
+  value_t              x_q   [1:Stages-1];
+  value_t              y_q   [1:Stages-1];
+  logic   [AngleW-1:0] z_q   [1:Stages-1];
+  logic                zero_q[1:Stages-1];
 
   // ONE ITERATION
   // y is driven to zero. A non-negative y turns the vector clockwise and
@@ -42,20 +42,35 @@ module svr_loop_cordic
     end
   endfunction
 
-  // PRE-ROTATION
+  // PRE-ROTATION AND FIRST ITERATION
   // A vector in the left half plane is mirrored through the origin. In four
   // quadrant mode the mirror adds half a cycle, in two quadrant mode nothing.
-  always_ff @(posedge clk) begin
+  // The first iteration shares the clock, because its step is a plain add.
+  value_t              x_start;
+  value_t              y_start;
+  logic   [AngleW-1:0] z_start;
+  value_t              x_first;
+  value_t              y_first;
+  logic   [AngleW-1:0] z_first;
+
+  always_comb begin
     logic negative;
     negative = x_i[NormW-1];
-    x_q[0]    <= negative ? -(CordicW'(x_i) <<< GuardW) : (CordicW'(x_i) <<< GuardW);
-    y_q[0]    <= negative ? -(CordicW'(y_i) <<< GuardW) : (CordicW'(y_i) <<< GuardW);
-    z_q[0]    <= (four_i && negative) ? HalfCycle : '0;
-    zero_q[0] <= x_i == '0 && y_i == '0;
+    x_start  = negative ? -(CordicW'(x_i) <<< GuardW) : (CordicW'(x_i) <<< GuardW);
+    y_start  = negative ? -(CordicW'(y_i) <<< GuardW) : (CordicW'(y_i) <<< GuardW);
+    z_start  = (four_i && negative) ? HalfCycle : '0;
+    rotate(x_start, y_start, z_start, 0, x_first, y_first, z_first);
+  end
+
+  always_ff @(posedge clk) begin
+    x_q[1]    <= x_first;
+    y_q[1]    <= y_first;
+    z_q[1]    <= z_first;
+    zero_q[1] <= x_i == '0 && y_i == '0;
   end
 
   // ITERATIONS
-  for (genvar stage = 0; stage < Stages; stage++) begin : g_stage
+  for (genvar stage = 1; stage < Stages - 1; stage++) begin : g_stage
     value_t              x_end;
     value_t              y_end;
     logic   [AngleW-1:0] z_end;
@@ -72,22 +87,23 @@ module svr_loop_cordic
     end
   end
 
-  // ROUNDING
-  logic [ErrW-1:0] rounded;
+  // LAST ITERATION AND ROUNDING
+  // Only the angle of the last step is needed, so its x and y are not formed.
+  logic [AngleW-1:0] z_last;
+  logic [  ErrW-1:0] rounded;
 
-  assign rounded = ErrW'((z_q[Stages] + AngleW'(1 << (RoundW - 1))) >> RoundW);
+  assign z_last  = y_q[Stages-1][CordicW-1] ? z_q[Stages-1] - CordicAngle[Stages-1] :
+                                              z_q[Stages-1] + CordicAngle[Stages-1];
+  assign rounded = ErrW'((z_last + AngleW'(1 << (RoundW - 1))) >> RoundW);
 
   always_ff @(posedge clk) begin
-    angle_o <= zero_q[Stages] ? '0 : $signed(rounded);
+    angle_o <= zero_q[Stages-1] ? '0 : $signed(rounded);
   end
 
-  // x_q[Stages] and y_q[Stages] hold the scaled magnitude and the residue,
-  // which the loop does not use.
+  // x_q[Stages-1] feeds only the last step's x, which is not needed.
   /* verilator lint_off UNUSEDSIGNAL */
   value_t unused_x;
-  value_t unused_y;
-  assign unused_x = x_q[Stages];
-  assign unused_y = y_q[Stages];
+  assign unused_x = x_q[Stages-1];
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -33,7 +33,7 @@ module svr_loop_disc
     output logic signed [  SumW-1:0] prompt_i_o,  // from two clocks after the sum
     output logic signed [  SumW-1:0] prompt_q_o,
     output logic        [ShiftW-1:0] shift_o,     // from two clocks after the sum
-    output logic signed [  ErrW-1:0] angle_o,     // PLL, then FLL five clocks later
+    output logic signed [  ErrW-1:0] angle_o,     // PLL, then FLL four clocks later
     output logic signed [  ErrW-1:0] dll_o
 );
 
@@ -45,7 +45,7 @@ module svr_loop_disc
   localparam int unsigned Lanes = 4;
   localparam int unsigned SumWords = LoopVals * SumW;
   localparam int unsigned PrevWords = 2 * NormW;
-  localparam int unsigned LastLocal = StFllIn - StSum;  // 8
+  localparam int unsigned LastLocal = StFllIn - StSum;  // 7
 
   localparam logic signed [SumW-1:0] SumMax = SumW'((64'd1 << (SumW - 1)) - 1);
   localparam logic signed [SumW-1:0] SumMin = ~SumMax;
@@ -183,11 +183,17 @@ module svr_loop_disc
   // NORMALIZATION
   // One shift for all six values keeps their ratios, and every discriminator
   // is a ratio. The shift is found with the saturation.
+  norm_t norm_next[LoopVals];
+
+  always_comb begin
+    for (int unsigned value = 0; value < LoopVals; value++) begin
+      norm_next[value] = NormW'(sum_q[value] >>> shift_q);
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (step_q[2]) begin
-      for (int unsigned value = 0; value < LoopVals; value++) begin
-        norm_q[value] <= NormW'(sum_q[value] >>> shift_q);
-      end
+      norm_q <= norm_next;
     end
   end
 
@@ -218,8 +224,9 @@ module svr_loop_disc
   assign prev_q = prev_bits[2*NormW-1:NormW];
 
   // PRODUCTS
-  // The lanes' operands are registered three clocks after the sum for the
-  // FLL and one clock later for the DLL. Products follow two clocks later.
+  // The FLL lanes take the prompt as it leaves the shifter, two clocks after
+  // the sum, and the DLL lanes the registered arms a clock later. Products
+  // follow two clocks after the operands.
   lane_t                      lane_a_q       [Lanes];
   lane_t                      lane_b_q       [Lanes];
   logic        [MulProdW-1:0] lane_p         [Lanes];
@@ -230,16 +237,16 @@ module svr_loop_disc
   assign early_late_q = MulW'(norm_q[ValEQ]) - MulW'(norm_q[ValLQ]);
 
   always_ff @(posedge clk) begin
-    if (step_q[3]) begin
+    if (step_q[2]) begin
       lane_a_q[0] <= MulW'(prev_i);
-      lane_b_q[0] <= MulW'(norm_q[ValPI]);
+      lane_b_q[0] <= MulW'(norm_next[ValPI]);
       lane_a_q[1] <= MulW'(prev_q);
-      lane_b_q[1] <= MulW'(norm_q[ValPQ]);
+      lane_b_q[1] <= MulW'(norm_next[ValPQ]);
       lane_a_q[2] <= MulW'(prev_i);
-      lane_b_q[2] <= MulW'(norm_q[ValPQ]);
+      lane_b_q[2] <= MulW'(norm_next[ValPQ]);
       lane_a_q[3] <= MulW'(prev_q);
-      lane_b_q[3] <= MulW'(norm_q[ValPI]);
-    end else if (step_q[4]) begin
+      lane_b_q[3] <= MulW'(norm_next[ValPI]);
+    end else if (step_q[3]) begin
       if (emlp_q) begin
         lane_a_q[0] <= MulW'(norm_q[ValEI]);
         lane_b_q[0] <= MulW'(norm_q[ValEI]);
@@ -285,7 +292,7 @@ module svr_loop_disc
   norm_t                    fll_y_q;
 
   always_ff @(posedge clk) begin
-    if (step_q[6]) begin
+    if (step_q[5]) begin
       logic signed [FllW-1:0] dot_sum;
       logic signed [FllW-1:0] cross_sum;
       logic        [FllW-1:0] ored;
@@ -296,7 +303,7 @@ module svr_loop_disc
       cross_q     <= cross_sum;
       fll_shift_q <= norm_shift(ored);
     end
-    if (step_q[7]) begin
+    if (step_q[6]) begin
       fll_x_q <= NormW'(dot_q >>> fll_shift_q);
       fll_y_q <= NormW'(cross_q >>> fll_shift_q);
     end
@@ -307,7 +314,7 @@ module svr_loop_disc
   logic        [DenW-1:0] den_q;
 
   always_ff @(posedge clk) begin
-    if (step_q[7]) begin
+    if (step_q[6]) begin
       logic signed [NumW-1:0] pair_a;
       logic signed [NumW-1:0] pair_b;
       pair_a = NumW'($signed(lane_p[0])) + NumW'($signed(lane_p[1]));

@@ -14,15 +14,15 @@ module svr_loop_filter
     input logic start_i,  // PLL error at angle_i
 
     // OPERANDS, EACH VALID IN ITS OWN CLOCK
-    input logic signed [ ErrW-1:0] angle_i,      // PLL at the start, FLL five clocks later
+    input logic signed [ ErrW-1:0] angle_i,      // PLL at the start, FLL four clocks later
     input logic                    fll_valid_i,  // with the FLL error
-    input logic signed [ ErrW-1:0] dll_i,        // four clocks after the start
+    input logic signed [ ErrW-1:0] dll_i,        // five clocks after the start
     input logic signed [CoefW-1:0] pll_coef_i,   // PLL K1, K2, K3 in the first three clocks
     input logic signed [CoefW-1:0] fll_k1_i,     // with the FLL error
     input logic signed [CoefW-1:0] fll_k2_i,
     input logic signed [CoefW-1:0] dll_k1_i,     // with the DLL error
     input logic signed [CoefW-1:0] dll_k2_i,
-    input logic signed [CoefW-1:0] aid_coef_i,   // nine clocks after the start
+    input logic signed [CoefW-1:0] aid_coef_i,   // seven clocks after the start
 
     // STATE
     input logic                  read_i,
@@ -33,15 +33,15 @@ module svr_loop_filter
     input logic                  write_i,
     input logic [     ChanW-1:0] write_addr_i,
 
-    // RESULTS, THIRTEEN CLOCKS AFTER THE START
-    output logic [CarrPhaseW-1:0] carr_word_o,       // from ten clocks after the start
-    output logic [ CodeFracW-1:0] code_word_next_o,  // twelve clocks after the start
+    // RESULTS, ELEVEN CLOCKS AFTER THE START
+    output logic [CarrPhaseW-1:0] carr_word_o,       // from eight clocks after the start
+    output logic [ CodeFracW-1:0] code_word_next_o,  // ten clocks after the start
     output logic [ CodeFracW-1:0] code_word_o,
     output logic [          31:0] freq_o,            // carrier integrator at NCO scale
     output logic [          31:0] code_int_o         // code integrator at NCO scale
 );
 
-  localparam int unsigned Steps = StWrite - StPll;  // 13
+  localparam int unsigned Steps = StWrite - StPll;  // 11
   localparam int unsigned EffW = CoefW + ErrW;
 
   // LOCAL STAGES
@@ -141,12 +141,12 @@ module svr_loop_filter
   logic        [ EffW-1:0] dll_p2;
 
   always_ff @(posedge clk) begin
-    if (step_q[4]) begin
+    if (step_q[5]) begin
       dll_k1_q  <= dll_k1_i;
       dll_k2_q  <= dll_k2_i;
       dll_err_q <= dll_i;
     end
-    if (step_q[5]) begin
+    if (step_q[4]) begin
       fll_k1_q  <= fll_k1_i;
       fll_k2_q  <= fll_k2_i;
       fll_err_q <= fll_valid_i ? angle_i : '0;
@@ -203,29 +203,34 @@ module svr_loop_filter
 
   // INTEGRATORS
   // A channel whose filters were never seeded starts from the words the dump
-  // ran with and a zero rate. The aiding operand is the new carrier word
-  // minus the base, taken from the same sum with the base subtracted at the
-  // word's scale.
-  int_t                        rate_q;
-  int_t                        freq_q;
-  int_t                        code_q;
-  logic       [CarrPhaseW-1:0] base_q;
-  int_t                        rate_new_q;
-  int_t                        freq_part_q;
-  int_t                        freq_new_q;
-  int_t                        code_pre_q;
-  int_t                        code_new_q;
-  logic       [CarrPhaseW-1:0] carr_word_q;
-  logic       [ CodeFracW-1:0] code_word_q;
-  logic       [ CodeFracW-1:0] code_word_next;
-  logic signed [    CoefW-1:0] aid_a_q;
+  // ran with and a zero rate. Every term that does not depend on the FLL is
+  // summed before the FLL products arrive, so the new carrier word and the
+  // aiding operand (the word minus the base, at the word's scale) are formed
+  // in the clock of those products.
+  int_t                         rate_q;
+  int_t                         freq_q;
+  int_t                         code_q;
+  logic        [CarrPhaseW-1:0] base_q;
+  int_t                         open_sum_q;
+  int_t                         freq_pre_q;
+  int_t                         rate_pre_q;
+  int_t                         carr_pre_q;
+  int_t                         aid_pre_q;
+  int_t                         rate_new_q;
+  int_t                         freq_new_q;
+  int_t                         code_pre_q;
+  int_t                         code_new_q;
+  logic        [CarrPhaseW-1:0] carr_word_q;
+  logic        [ CodeFracW-1:0] code_word_q;
+  logic        [ CodeFracW-1:0] code_word_next;
+  logic signed [     CoefW-1:0] aid_a_q;
   logic signed [CarrPhaseW-1:0] aid_b_q;
   /* verilator lint_off UNUSEDSIGNAL */  // the aiding product is kept modulo 2^60
-  logic       [   2*CoefW-1:0] aid_prod;
+  logic        [   2*CoefW-1:0] aid_prod;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always_ff @(posedge clk) begin
-    if (step_q[6]) begin
+    if (step_q[4]) begin
       if (fresh_i) begin
         rate_q <= '0;
         freq_q <= {carr_in_i, IntFracW'(0)};
@@ -238,22 +243,27 @@ module svr_loop_filter
         base_q <= state_rdata[3*IntW+:CarrPhaseW];
       end
     end
+    if (step_q[5]) begin
+      open_sum_q <= freq_q + rate_q + pll_p2_q;
+    end
+    if (step_q[6]) begin
+      freq_pre_q <= open_sum_q + pll_p3_q;
+      rate_pre_q <= rate_q + pll_p3_q;
+      carr_pre_q <= open_sum_q + pll_p3_q + pll_p1_q;
+      aid_pre_q  <= open_sum_q + pll_p3_q + pll_p1_q - {base_q, IntFracW'(0)};
+    end
     if (step_q[7]) begin
+      freq_new_q  <= freq_pre_q + widen(fll_p1) + widen(fll_p2);
+      rate_new_q  <= rate_pre_q + widen(fll_p2);
+      carr_word_q <= CarrPhaseW'((carr_pre_q + widen(fll_p1) + widen(fll_p2)) >> IntFracW);
+      aid_a_q     <= aid_coef_i;
+      aid_b_q     <= CarrPhaseW'((aid_pre_q + widen(fll_p1) + widen(fll_p2)) >> IntFracW);
+    end
+    if (step_q[8]) begin
       code_pre_q <= code_q + widen(dll_p1) + widen(dll_p2);
       code_new_q <= code_q + widen(dll_p2);
     end
-    if (step_q[8]) begin
-      rate_new_q  <= rate_q + pll_p3_q + widen(fll_p2);
-      freq_part_q <= freq_q + pll_p2_q + widen(fll_p1);
-    end
-    if (step_q[9]) begin
-      freq_new_q  <= freq_part_q + rate_new_q;
-      carr_word_q <= CarrPhaseW'((freq_part_q + rate_new_q + pll_p1_q) >> IntFracW);
-      aid_a_q     <= aid_coef_i;
-      aid_b_q     <= CarrPhaseW'((freq_part_q + rate_new_q + pll_p1_q - {base_q, IntFracW'(0)}) >>
-                                 IntFracW);
-    end
-    if (step_q[12]) begin
+    if (step_q[10]) begin
       code_word_q <= code_word_next;
     end
   end
@@ -288,7 +298,7 @@ module svr_loop_filter
   else $error("filter state written outside its clock");
 
   a_read_in_schedule :
-  assert property (@(posedge clk) disable iff (!rst_n) read_i |-> step_q[5])
+  assert property (@(posedge clk) disable iff (!rst_n) read_i |-> step_q[3])
   else $error("filter state read outside its clock");
   /* verilator lint_on SYNCASYNCNET */
 `endif

@@ -18,20 +18,20 @@ package svr_loop_pkg;
   localparam int unsigned StSum = StLockIn + 1;  // coherent sum
   localparam int unsigned StCopy = StLockIn + 1;  // set in use copied
   localparam int unsigned StPrompt = StSum + 2;  // saturated sum and its shift
-  localparam int unsigned StPrevRead = StSum + 2;
+  localparam int unsigned StPrevRead = StSum + 1;
   localparam int unsigned StPllIn = StSum + 3;  // normalized arms, PLL into the CORDIC
-  localparam int unsigned StFllIn = StSum + 8;  // FLL into the CORDIC, DLL into the divider
-  localparam int unsigned CordicLatency = 18;
+  localparam int unsigned StFllIn = StSum + 7;  // FLL into the CORDIC, DLL into the divider
+  localparam int unsigned CordicLatency = 16;
   localparam int unsigned DivLatency = 17;
-  localparam int unsigned StPll = StPllIn + CordicLatency;  // 41
-  localparam int unsigned StFll = StFllIn + CordicLatency;  // 46
-  localparam int unsigned StDll = StFllIn + DivLatency;  // 45
-  localparam int unsigned StFilterRead = StPll + 5;
-  localparam int unsigned StAid = StPll + 9;
-  localparam int unsigned StWrite = StPll + 13;  // 54, every state write, update offered
+  localparam int unsigned StPll = StPllIn + CordicLatency;  // 39
+  localparam int unsigned StFll = StFllIn + CordicLatency;  // 43
+  localparam int unsigned StDll = StFllIn + DivLatency;  // 44
+  localparam int unsigned StFilterRead = StPll + 3;
+  localparam int unsigned StAid = StPll + 7;
+  localparam int unsigned StWrite = StPll + 11;  // 50, every state write, update offered
   localparam int unsigned StView = StWrite + 7;  // update response in
   localparam int unsigned StRecord = StView;  // record beats 0 to 7 formed, one a clock
-  localparam int unsigned StLast = StRecord + DumpRecBeats;  // 69, last beat written
+  localparam int unsigned StLast = StRecord + DumpRecBeats;  // 65, last beat written
 
   // ARITHMETIC
   localparam int unsigned SumW = 32;  // coherent sums, saturating

@@ -1,4 +1,4 @@
-// Dump and reseed queue in arrival order, issuing one entry per service interval.
+// Dump and reseed queue, issuing one entry per service interval with dumps ahead of other channels' reseeds.
 module svr_loop_queue
   import svr_pkg::*;
   import svr_loop_pkg::*;
@@ -25,20 +25,21 @@ module svr_loop_queue
     output logic    [ChannelW-1:0] issue_channel_o,
     output logic    [Channels-1:0] issue_select_o,   // the same channel, one-hot
     output reseed_t                issue_data_o,
-    output logic                   empty_o
+    output logic                   empty_o           // no dump waits
 );
 
   localparam int unsigned IndexW = $clog2(QueueDepth);
   localparam int unsigned LevelW = $clog2(QueueDepth + 1);
   localparam int unsigned WaitW = $clog2(Interval);
+  localparam int unsigned PendW = $clog2(ReseedSlots + 1);
+  localparam int unsigned ChanW = $clog2(Channels);
   localparam int unsigned EngineIdxW = (Engines > 1) ? $clog2(Engines) : 1;
 
-  // ENTRIES
-  // A dump entry holds every dump of one clock as a mask of engines, all of
-  // the same slot. A reseed entry takes its payload from the side FIFO.
-  logic               kind_q      [QueueDepth];  // 1 for a reseed
-  logic [Engines-1:0] mask_q      [QueueDepth];
-  logic [  SlotW-1:0] slot_q      [QueueDepth];
+  // DUMP RING
+  // An entry holds every dump of one clock as a mask of engines, all of the
+  // same slot. Reseeds wait apart in their own FIFO.
+  logic [Engines-1:0] mask_q [QueueDepth];
+  logic [  SlotW-1:0] slot_q [QueueDepth];
   logic [ IndexW-1:0] head_q;
   logic [ IndexW-1:0] tail_q;
   logic [ LevelW-1:0] level_q;
@@ -48,7 +49,6 @@ module svr_loop_queue
   logic [  SlotW-1:0] arrive_slot;
   logic               push_group;
   logic               push_reseed;
-  logic [ LevelW-1:0] pushes;
 
   always_comb begin
     arrive_mask = '0;
@@ -63,9 +63,8 @@ module svr_loop_queue
 
   assign push_group  = |arrive_mask;
   assign push_reseed = reseed_valid_i && reseed_ready_o;
-  assign pushes      = LevelW'(push_group) + LevelW'(push_reseed);
 
-  // RESEED PAYLOAD
+  // RESEED FIFO
   logic    payload_pop;
   logic    payload_valid;
   logic    payload_ready;
@@ -91,36 +90,29 @@ module svr_loop_queue
   // Ready looks at the level only, so it never depends on this clock's issue.
   assign reseed_ready_o = 32'(payload_level) < ReseedSlots;
 
-  // HEAD
+  // DUMP HEAD
   // The head entry is read into registers and decoded in the next clock, so
-  // the issue decision is a register compare and one busy bit. The head only
-  // changes at an issue or when the queue fills from empty, and either
-  // leaves the two register stages stale for one clock each.
+  // the issue decision is a register compare and a few bits. The head only
+  // changes at an issue or when the ring fills from empty, and either leaves
+  // the two register stages stale for one clock each.
   logic                  head_valid;
   logic                  read_valid_q;   // the read stage holds the current head
   logic                  head_ready_q;   // the decoded stage holds the current head
-  logic                  read_reseed_q;
   logic [   Engines-1:0] read_mask_q;
   logic [     SlotW-1:0] read_slot_q;
   logic [   Engines-1:0] head_first;
   logic [EngineIdxW-1:0] head_engine;
   logic [  ChannelW-1:0] head_channel;
-  logic                  head_reseed_q;
   logic [  ChannelW-1:0] head_channel_q;
   logic [  Channels-1:0] head_select_q;  // the head's channel, one-hot
   logic [   Engines-1:0] head_rest_q;
-  logic                  head_blocked;
-  logic [     WaitW-1:0] wait_q;
-  logic                  issue;
-  logic                  pop;
 
   assign head_valid = level_q != '0;
   assign head_first = read_mask_q & (~read_mask_q + 1'b1);
 
   always_ff @(posedge clk) begin
-    read_reseed_q <= kind_q[head_q];
-    read_mask_q   <= mask_q[head_q];
-    read_slot_q   <= slot_q[head_q];
+    read_mask_q <= mask_q[head_q];
+    read_slot_q <= slot_q[head_q];
   end
 
   always_comb begin
@@ -132,15 +124,9 @@ module svr_loop_queue
     end
   end
 
-  always_comb begin
-    head_channel = ChannelW'(head_engine) * ChannelW'(SlotsPerSample) + ChannelW'(read_slot_q);
-    if (read_reseed_q) begin
-      head_channel = payload_head.channel;
-    end
-  end
+  assign head_channel = ChannelW'(head_engine) * ChannelW'(SlotsPerSample) + ChannelW'(read_slot_q);
 
   always_ff @(posedge clk) begin
-    head_reseed_q  <= read_reseed_q;
     head_channel_q <= head_channel;
     head_rest_q    <= read_mask_q & ~head_first;
     for (int unsigned channel = 0; channel < Channels; channel++) begin
@@ -148,33 +134,101 @@ module svr_loop_queue
     end
   end
 
-  assign head_blocked    = !head_reseed_q && |(busy_i & head_select_q);
-  assign issue           = head_ready_q && wait_q == '0 && !head_blocked;
-  assign pop             = issue && (head_reseed_q || head_rest_q == '0);
-  assign payload_pop     = issue && head_reseed_q;
+  // RESEED HEAD
+  // The FIFO head is decoded in the same two stages, so a reseed is also
+  // issued three clocks after its arrival at the earliest.
+  logic                seed_read_q;
+  logic                seed_ready_q;
+  logic [ChannelW-1:0] seed_channel_q;
+  logic [Channels-1:0] seed_select_q;
 
-  assign issue_o         = issue;
-  assign issue_reseed_o  = head_reseed_q;
-  assign issue_channel_o = head_channel_q;
-  assign issue_select_o  = head_select_q;
+  always_ff @(posedge clk) begin
+    seed_channel_q <= payload_head.channel;
+    for (int unsigned channel = 0; channel < Channels; channel++) begin
+      seed_select_q[channel] <= payload_head.channel == ChannelW'(channel);
+    end
+  end
+
+  // RESEEDS AHEAD OF A DUMP
+  // A dump waits for the reseeds of its own channel that arrived before it.
+  // ahead_q counts them from the dump's arrival, and a channel has at most
+  // one dump waiting, so the count belongs to that dump.
+  logic [   PendW-1:0] seeds_q [Channels];  // reseeds of the channel waiting
+  logic [   PendW-1:0] ahead_q [Channels];
+  logic [Channels-1:0] behind;
+
+  always_comb begin
+    for (int unsigned channel = 0; channel < Channels; channel++) begin
+      behind[channel] = ahead_q[channel] != '0;
+    end
+  end
+
+  // ISSUE
+  // A waiting dump goes first unless the reseed it waits for is still in the
+  // FIFO. A reseed is therefore issued only while no dump waits or the head
+  // dump is behind a reseed of its own channel, which the FIFO order reaches
+  // first. A busy head holds back both.
+  logic             head_behind;
+  logic             head_blocked;
+  logic             seed_turn;
+  logic             issue_dump;
+  logic             issue_seed;
+  logic [WaitW-1:0] wait_q;
+  logic             pop;
+
+  assign head_behind  = |(behind & head_select_q);
+  assign head_blocked = |(busy_i & head_select_q);
+  assign seed_turn    = !head_valid || (head_ready_q && head_behind);
+  assign issue_dump   = wait_q == '0 && head_ready_q && !head_behind && !head_blocked;
+  assign issue_seed   = wait_q == '0 && seed_ready_q && seed_turn;
+  assign pop          = issue_dump && head_rest_q == '0;
+  assign payload_pop  = issue_seed;
+
+  assign issue_o         = issue_dump || issue_seed;
+  assign issue_reseed_o  = issue_seed;
+  assign issue_channel_o = seed_turn ? seed_channel_q : head_channel_q;
+  assign issue_select_o  = seed_turn ? seed_select_q : head_select_q;
   assign issue_data_o    = payload_head;
   assign empty_o         = !head_valid;
 
   // STORAGE
-  // The group of a clock is written before the reseed of the same clock.
   always_ff @(posedge clk) begin
     if (push_group) begin
-      kind_q[tail_q] <= 1'b0;
       mask_q[tail_q] <= arrive_mask;
       slot_q[tail_q] <= arrive_slot;
     end
-    if (push_reseed) begin
-      kind_q[tail_q+IndexW'(push_group)] <= 1'b1;
-      mask_q[tail_q+IndexW'(push_group)] <= '0;
-      slot_q[tail_q+IndexW'(push_group)] <= '0;
-    end
-    if (issue && !pop) begin
+    if (issue_dump && !pop) begin
       mask_q[head_q] <= head_rest_q;
+    end
+  end
+
+  // A dump's count is taken from the reseeds waiting at its arrival, less
+  // one issued in that clock. A reseed of the same clock arrives after it.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned channel = 0; channel < Channels; channel++) begin
+        seeds_q[channel] <= '0;
+        ahead_q[channel] <= '0;
+      end
+    end else begin
+      for (int unsigned engine = 0; engine < Engines; engine++) begin
+        for (int unsigned slot = 0; slot < SlotsPerSample; slot++) begin
+          logic [ChanW-1:0] channel;
+          logic             seed_in;
+          logic             seed_out;
+          logic             dump_in;
+          channel  = ChanW'(engine * SlotsPerSample + slot);
+          dump_in  = event_i[engine].dump && event_i[engine].slot == SlotW'(slot);
+          seed_in  = push_reseed && reseed_i.channel == ChannelW'(channel);
+          seed_out = issue_seed && seed_select_q[channel];
+          seeds_q[channel] <= seeds_q[channel] + PendW'(seed_in) - PendW'(seed_out);
+          if (dump_in) begin
+            ahead_q[channel] <= seeds_q[channel] - PendW'(seed_out);
+          end else if (seed_out && ahead_q[channel] != '0) begin
+            ahead_q[channel] <= ahead_q[channel] - 1'b1;
+          end
+        end
+      end
     end
   end
 
@@ -186,13 +240,17 @@ module svr_loop_queue
       wait_q       <= '0;
       read_valid_q <= 1'b0;
       head_ready_q <= 1'b0;
+      seed_read_q  <= 1'b0;
+      seed_ready_q <= 1'b0;
     end else begin
-      read_valid_q <= head_valid && !issue;
-      head_ready_q <= read_valid_q && !issue;
-      tail_q  <= tail_q + IndexW'(pushes);
-      head_q  <= head_q + IndexW'(pop);
-      level_q <= level_q + pushes - LevelW'(pop);
-      if (issue) begin
+      read_valid_q <= head_valid && !issue_dump;
+      head_ready_q <= read_valid_q && !issue_dump;
+      seed_read_q  <= payload_valid && !issue_seed;
+      seed_ready_q <= seed_read_q && !issue_seed;
+      tail_q       <= tail_q + IndexW'(push_group);
+      head_q       <= head_q + IndexW'(pop);
+      level_q      <= level_q + LevelW'(push_group) - LevelW'(pop);
+      if (issue_o) begin
         wait_q <= WaitW'(Interval - 1);
       end else if (wait_q != '0) begin
         wait_q <= wait_q - 1'b1;
@@ -205,7 +263,7 @@ module svr_loop_queue
   /* verilator lint_off SYNCASYNCNET */  // checks sample rst_n only to disable themselves
   a_queue_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-    32'(level_q) + 32'(pushes) - 32'(pop) <= QueueDepth)
+    32'(level_q) + 32'(push_group) - 32'(pop) <= QueueDepth)
   else $error("loop queue overflow");
 
   a_payload_room :
@@ -213,15 +271,24 @@ module svr_loop_queue
   else $error("reseed payload FIFO overflow");
 
   a_payload_matches :
-  assert property (@(posedge clk) disable iff (!rst_n) head_ready_q && head_reseed_q |-> payload_valid)
-  else $error("reseed entry without its payload");
+  assert property (@(posedge clk) disable iff (!rst_n) seed_ready_q |-> payload_valid)
+  else $error("reseed stage without its payload");
+
+  a_behind_has_seed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    head_ready_q && head_behind |-> seed_ready_q || seed_read_q || payload_valid)
+  else $error("dump waits for a reseed that is not in the FIFO");
 
   a_one_slot_per_group :
   assert property (@(posedge clk) disable iff (!rst_n) push_group |-> slot_matches(arrive_slot))
   else $error("engines dumped in different slots in one clock");
 
+  a_one_issue :
+  assert property (@(posedge clk) disable iff (!rst_n) !(issue_dump && issue_seed))
+  else $error("a dump and a reseed issued in one clock");
+
   a_issue_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n) issue |=> !issue [* (Interval - 1)])
+  assert property (@(posedge clk) disable iff (!rst_n) issue_o |=> !issue_o [* (Interval - 1)])
   else $error("two issues closer than the service interval");
 
   a_reseed_held :

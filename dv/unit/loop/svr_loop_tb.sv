@@ -9,8 +9,8 @@ module svr_loop_tb #(
   localparam svr_cfg_t Cfg = '{Engines, 1, 13, 20, 32, 64, 4};
   localparam int unsigned Channels = SlotsPerSample * Engines;
   localparam int unsigned IssueToSum = 20;  // the set in use is copied
-  localparam int unsigned IssueToWrite = 54;
-  localparam int unsigned IssueToLate = 61;
+  localparam int unsigned IssueToWrite = 50;
+  localparam int unsigned IssueToLate = 57;
   localparam int unsigned LoneBound = 64;
   localparam int unsigned BurstBound = 512;
   localparam longint Watchdog = 4_000_000;
@@ -144,6 +144,7 @@ module svr_loop_tb #(
     int unsigned channel;
     svr_reseed_t data;
     longint      arrival;
+    int          ahead;  // reseeds of the channel that arrived before the dump
   } item_t;
 
   typedef struct {
@@ -154,7 +155,8 @@ module svr_loop_tb #(
   chan_state_t chan[Channels];
   bit seeded_since[Channels];  // reseed issued after the channel's dump in flight
   int pending_seeds[Channels];  // reseeds arrived and not yet issued
-  item_t queue[$];
+  item_t queue[$];  // dumps
+  item_t seeds[$];  // reseeds
   entry_t flight[longint];  // dumps in flight by issue clock
   longint seed_issue[$];  // reseeds issued, for the lock port check
   svr_reseed_t seed_data[$];
@@ -162,6 +164,7 @@ module svr_loop_tb #(
   logic [31:0][31:0] expect_rec[$];
   longint cycle = 0;
   longint last_issue = -1000;
+  longint last_seed_arrival = -1000;
   longint pending_upd_issue = -1;  // entry whose update waits for its response
   bit upd_open = 0;  // an update is presented and not yet taken
 
@@ -177,6 +180,7 @@ module svr_loop_tb #(
 
   // latency figures
   longint event_clock[Channels];
+  longint last_latency[Channels];
   bit event_alone[Channels];
   longint worst_lone = 0;
   longint worst_any = 0;
@@ -221,7 +225,7 @@ module svr_loop_tb #(
   function automatic void model_step();
     longint issued_at;
 
-    // Write-back of the dump issued 48 clocks ago
+    // Write-back
     issued_at = cycle - IssueToWrite;
     if (flight.exists(issued_at)) begin
       entry_t e;
@@ -251,7 +255,7 @@ module svr_loop_tb #(
       flight[issued_at] = e;
     end
 
-    // Record of the dump issued 55 clocks ago
+    // Record
     issued_at = cycle - IssueToLate;
     if (flight.exists(issued_at)) begin
       logic [31:0][31:0] words;
@@ -310,7 +314,9 @@ module svr_loop_tb #(
         item.channel = SlotsPerSample * engine + 32'(event_w[engine].slot);
         item.arrival = cycle;
         event_clock[item.channel] = cycle;
-        event_alone[item.channel] = queue.size() == 0 && chan[item.channel].busy_until < cycle;
+        item.ahead = pending_seeds[item.channel];
+        event_alone[item.channel] = queue.size() == 0 && chan[item.channel].busy_until < cycle &&
+            pending_seeds[item.channel] == 0;
         queue.push_back(item);
       end
     end
@@ -320,7 +326,8 @@ module svr_loop_tb #(
       item.channel = 32'(reseed_data.channel);
       item.data    = reseed_data;
       item.arrival = cycle;
-      queue.push_back(item);
+      seeds.push_back(item);
+      last_seed_arrival = cycle;
       chan[item.channel].gen_now = int'(reseed_data.gen);
       pending_seeds[item.channel]++;
     end
@@ -354,15 +361,24 @@ module svr_loop_tb #(
     return value;
   endfunction
 
-  // The head of the queue is served when the interval has passed and no dump
-  // of its channel is between issue and write-back.
+  // Dumps are served in arrival order ahead of reseeds, except that a dump
+  // waits for the reseeds of its own channel that arrived before it. A
+  // reseed goes only when no dump waits or the head dump waits for it, and
+  // a dump whose channel is busy holds back both.
   function automatic void check_issue();
     bit    issue;
+    bit    seed_turn;
     item_t head;
     issue = 0;
-    if (queue.size() != 0 && cycle >= last_issue + 8 && queue[0].arrival + 3 <= cycle) begin
-      head  = queue[0];
-      issue = head.reseed || chan[head.channel].busy_until < cycle;
+    seed_turn = queue.size() == 0 || (queue[0].arrival + 3 <= cycle && queue[0].ahead != 0);
+    if (cycle >= last_issue + 8) begin
+      if (queue.size() != 0 && queue[0].arrival + 3 <= cycle && queue[0].ahead == 0) begin
+        head  = queue[0];
+        issue = chan[head.channel].busy_until < cycle;
+      end else if (seed_turn && seeds.size() != 0 && seeds[0].arrival + 3 <= cycle) begin
+        head  = seeds[0];
+        issue = 1;
+      end
     end
     if (dump_rd_valid != (issue && !head.reseed) ||
         (dump_rd_valid && 32'(dump_rd_channel) != head.channel)) begin
@@ -378,7 +394,14 @@ module svr_loop_tb #(
     if (!issue) begin
       return;
     end
-    void'(queue.pop_front());
+    if (head.reseed) begin
+      void'(seeds.pop_front());
+      foreach (queue[k]) begin
+        if (queue[k].channel == head.channel && queue[k].ahead != 0) queue[k].ahead--;
+      end
+    end else begin
+      void'(queue.pop_front());
+    end
     last_issue = cycle;
     if (head.reseed) begin
       ctl_t ctl;
@@ -484,6 +507,7 @@ module svr_loop_tb #(
       int unsigned channel;
       channel = 32'(upd_data.channel);
       latency = cycle - event_clock[channel];
+      last_latency[channel] = latency;
       updates_seen++;
       if (latency > worst_any) worst_any = latency;
       if (event_alone[channel] && latency > worst_lone) worst_lone = latency;
@@ -663,7 +687,8 @@ module svr_loop_tb #(
   endtask
 
   task automatic drain();
-    do idle(64); while (queue.size() != 0 || flight.num() != 0 || expect_rec.size() != 0);
+    do idle(64);
+    while (queue.size() != 0 || seeds.size() != 0 || flight.num() != 0 || expect_rec.size() != 0);
   endtask
 
   int unsigned gen_of[Channels];
@@ -788,6 +813,89 @@ module svr_loop_tb #(
     $display("burst of %0d dumps: last update %0d clocks after its dump event", Channels,
              worst_any);
     if (worst_any > BurstBound) fail("burst exceeded its bound");
+    if (earlier_worst > worst_any) worst_any = earlier_worst;
+  endtask
+
+  // The dump is posted at a falling edge and appears in the next clock.
+  function automatic int unsigned post_next(int unsigned engine);
+    int unsigned channel;
+    channel = SlotsPerSample * engine + (32'(time_now.slot) + 1) % SlotsPerSample;
+    post_dump(channel);
+    return channel;
+  endfunction
+
+  // A lone dump meets a reseed of another channel that entered the queue
+  // shortly before it. In the last round a dump of a third channel is issued
+  // four clocks before the lone dump's event, so a reseed served first would
+  // be issued in t + 4 and the dump in t + 12.
+  task automatic test_lone_behind_reseed();
+    int unsigned lone;
+    int unsigned other;
+    int unsigned early;
+    for (int round = 0; round < 3; round++) begin
+      drain();
+      idle(20);
+      other = SlotsPerSample * 2 + 1;
+      gen_of[other] = (gen_of[other] + 1) % 256;
+      u_engine.gen[other] = GenW'(gen_of[other]);
+      @(negedge clk);
+      if (round == 2) begin
+        early = post_next(3);
+        repeat (5) @(negedge clk);
+      end
+      reseed_valid         <= 1'b1;
+      reseed_data          <= '0;
+      reseed_data.channel  <= ChannelW'(other);
+      reseed_data.gen      <= GenW'(gen_of[other]);
+      reseed_data.hardware <= 1'b1;
+      reseed_data.lock_set <= 2'(other);
+      @(negedge clk);
+      reseed_valid <= 1'b0;
+      // the dump comes two clocks after the reseed's entry, or three in round 1
+      if (round == 1) @(negedge clk);
+      lone = post_next(0);
+      drain();
+      if (!event_alone[lone]) fail($sformatf("dump of channel %0d was not alone", lone));
+      if (last_latency[lone] > LoneBound) fail("lone dump behind a reseed missed its bound");
+      $display("lone dump %0d clocks after a reseed: update %0d clocks after the dump event",
+               round == 1 ? 3 : 2, last_latency[lone]);
+    end
+  endtask
+
+  bit seeds_sending = 0;
+
+  // Every channel dumps in one sample while eight reseeds wait, and the first
+  // dump event falls in the clock of a reseed's issue.
+  task automatic test_burst_with_reseeds();
+    longint earlier_worst;
+    earlier_worst = worst_any;
+    worst_any = 0;
+    seeds_sending = 1;
+    drain();
+    fork
+      begin
+        for (int unsigned k = 0; k < 16; k++) begin
+          start_channel((k * 7 + 1) % Channels, 1, k % 4);
+        end
+        seeds_sending = 0;
+      end
+    join_none
+    // wait for the fourth reseed issue, with the FIFO full behind it
+    for (int issues = 0; issues < 4; issues++) begin
+      do @(negedge clk); while (!(u_dut.issue && u_dut.issue_reseed));
+    end
+    if (seeds.size() < 8) fail($sformatf("%0d reseeds waiting, expected 8", seeds.size()));
+    repeat (7) @(negedge clk);
+    for (int unsigned channel = 0; channel < Channels; channel++) begin
+      post_dump(channel);
+    end
+    @(negedge clk);
+    if (!(u_dut.issue && u_dut.issue_reseed)) fail("no reseed issued in the clock of the first dump");
+    wait (!seeds_sending);
+    drain();
+    $display("burst of %0d dumps with 8 reseeds waiting: last update %0d clocks after its dump event",
+             Channels, worst_any);
+    if (worst_any > BurstBound) fail("burst with reseeds waiting exceeded its bound");
     if (earlier_worst > worst_any) worst_any = earlier_worst;
   endtask
 
@@ -967,6 +1075,12 @@ module svr_loop_tb #(
     test_name = "burst";
     $display("clock %0d: %s", cycle, test_name);
     test_burst();
+    test_name = "lone dump behind a reseed";
+    $display("clock %0d: %s", cycle, test_name);
+    test_lone_behind_reseed();
+    test_name = "burst with reseeds waiting";
+    $display("clock %0d: %s", cycle, test_name);
+    test_burst_with_reseeds();
     test_name = "reseed behind a queued dump";
     $display("clock %0d: %s", cycle, test_name);
     test_reseed_behind();
