@@ -38,17 +38,21 @@ dumps per channel).
 
 The loop is split in two proofs, because neither PDR nor bounded model
 checking got far on the whole unit (see the results). The queue proof states the
-issue stream: entries leave in arrival order (dumps of one clock before a reseed
-of that clock), issues are at least 8 clocks apart, a dump never issues
-while its channel is busy, and a dump that finds ``n`` entries waiting is
-issued within ``8 + 8n`` clocks. The pipeline proof cuts the queue's outputs
-and assumes exactly that stream. It states what follows the issue: the lock
-port entry, one update by ``i + 51`` when the dump is live, hardware, running
+issue stream. A dump leaves as the oldest dump, once the reseeds of its own
+channel that arrived before it have left. A reseed leaves as the oldest
+reseed and never ahead of a dump of its channel that arrived before it.
+Issues are at least 8 clocks apart, a dump never issues while its channel is
+busy, and a dump that finds ``n`` entries waiting is issued within
+``8 + 8n`` clocks. The harness gives the queue a ring of 8 entries, because
+3 channels never have more than 3 dumps waiting. The pipeline proof cuts the
+queue's outputs and assumes a looser stream (spacing, a waiting dump of an
+idle channel, a waiting reseed). It states what follows the issue: the lock
+port entry, one update by ``i + 52`` when the dump is live, hardware, running
 and closes a block, none otherwise, and one record in issue order. The
 bounds from the dump event are the sums. With 3 channels a dump has at most
 2 other dumps and 8 reseeds ahead of it, so it is issued by ``t + 88`` and
-its update is taken by ``t + 139``. A dump into an empty queue is issued by
-``t + 8`` and updated by ``t + 59``, against the requirement of 64.
+its update is taken by ``t + 140``. A dump into an empty queue is issued by
+``t + 8`` and updated by ``t + 60``, against the requirement of 64.
 
 Properties
 ----------
@@ -66,7 +70,9 @@ property                   meaning
 ``a_commit_armed``         a commit needs an arm since the last start, stop or commit
 ``a_gen_change``           the generation changes only at a start or stop (to the
                            command's value) or at a commit epoch (by one)
-``a_order``                the queue issues entries in arrival order
+``a_order``                a dump leaves as the oldest dump after the reseeds of its channel
+                           that arrived before it, a reseed as the oldest reseed and never
+                           ahead of an earlier dump of its channel
 ``a_spacing``              issues are at least 8 clocks apart
 ``a_not_busy``             a dump never issues while its channel's previous dump is in flight
 ``a_in_time``              a dump is issued within ``8 + 8n`` clocks, ``n`` being the entries
@@ -91,7 +97,8 @@ clocks).
 The helpers ``a_chip_in_code``, ``a_guard_count`` and ``a_start_state`` of the
 correlator harness and the ``h_*`` assertions of the queue harness restate
 state the RTL keeps (chip below the code length, the commit guard, the
-queue contents entry by entry), so that induction closes. They are proved
+queue contents entry by entry, the reseeds that each dump waits for and the
+readiness of the two head stages), so that induction closes. They are proved
 like the others.
 
 Results
@@ -105,8 +112,9 @@ proof                  properties                    unit and size     engine   
 =====================  ============================  ================  ====================  =========================  ========  ======
 ``svr_corr.prove``     phase, slew step, commit      ``svr_corr``,     smtbmc bitwuzla,      unbounded                  PASS      268 s
                        guard and arm, generation     1 engine          k-induction, k = 12
-``svr_loop_queue``     order, spacing, busy, issue   queue, 3          smtbmc yices,         unbounded (base case to    FAIL      900 s
-``.prove``             bound, room                   channels          k-induction, k = 4    depth 4 passed)            time-out
+``svr_loop_queue``     order, spacing, busy, issue   queue, 3          smtbmc yices,         unbounded                  PASS      648 s
+``.prove``             bound, room                   channels, ring    k-induction, k = 4
+                                                     of 8
 ``svr_loop.pipe``      lock port order, update       ``svr_loop``,     abc bmc3              depth 56 (no violation     FAIL      900 s
                        owner and time, stale, record 3 channels,                             up to depth 48)            time-out
                        time                          queue cut
@@ -118,9 +126,15 @@ proof                  properties                    unit and size     engine   
 =====================  ============================  ================  ====================  =========================  ========  ======
 
 The whole run took 15 min 6 s of wall time and only 7 min 38 s of processor
-time, because the machine was shared. The four failures are time-outs at
-900 s, none is a counterexample. They stay failures until a run decides
-them.
+time, because the machine was shared. The failures are time-outs at 900 s,
+none is a counterexample. They stay failures until a run decides them.
+
+The queue proof was rerun alone after the queue began to serve dumps ahead
+of reseeds, with its result file as the target of ``make -C formal``
+(``build/formal/results/svr_loop_queue.prove.result``), on the same shared
+machine. Its row above is that run. The other rows are from the whole run
+before the change, and the pipeline proof was not rerun after the loop unit
+changed.
 
 Earlier runs of the loop, outside ``make formal``, gave the following. PDR
 on the whole unit, one property at a time, did not converge in 10 minutes

@@ -40,8 +40,8 @@ module svr_loop_formal
 
   // Service schedule of the loop interface, in clocks after a dump is seen
   // on the lock port, which is three clocks after its issue
-  localparam int unsigned LastAccept = 53;
-  localparam int unsigned InFlight = 54;  // clocks a channel stays busy after the issue of its dump
+  localparam int unsigned LastAccept = 49;
+  localparam int unsigned InFlight = 50;  // clocks a channel stays busy after the issue of its dump
 
   // RESET
   logic init_q = 1'b1;
@@ -496,7 +496,7 @@ module svr_loop_formal
   // SERVED DUMPS
   // The newest served dump of each channel is followed from its lock port
   // entry to the end of its update window. The next dump of the channel is
-  // served at least 49 clocks after it, so one per channel is enough.
+  // served at least 51 clocks after it, so one per channel is enough.
   logic [Channels-1:0] serving_q;
   logic [Channels-1:0] serve_hw_q;
   logic [Channels-1:0] serve_stop_q;

@@ -6,6 +6,7 @@ module svr_loop_queue
     parameter svr_cfg_t Cfg = SvrCfgDefault,
     parameter type eng_event_t = svr_eng_event_t,
     parameter type reseed_t = svr_reseed_t,
+    parameter int unsigned Depth = QueueDepth,  // dump ring entries
     localparam int unsigned Engines = Cfg.Engines,
     localparam int unsigned Channels = SlotsPerSample * Engines
 ) (
@@ -28,8 +29,8 @@ module svr_loop_queue
     output logic                   empty_o           // no dump waits
 );
 
-  localparam int unsigned IndexW = $clog2(QueueDepth);
-  localparam int unsigned LevelW = $clog2(QueueDepth + 1);
+  localparam int unsigned IndexW = $clog2(Depth);
+  localparam int unsigned LevelW = $clog2(Depth + 1);
   localparam int unsigned WaitW = $clog2(Interval);
   localparam int unsigned PendW = $clog2(ReseedSlots + 1);
   localparam int unsigned ChanW = $clog2(Channels);
@@ -38,8 +39,8 @@ module svr_loop_queue
   // DUMP RING
   // An entry holds every dump of one clock as a mask of engines, all of the
   // same slot. Reseeds wait apart in their own FIFO.
-  logic [Engines-1:0] mask_q [QueueDepth];
-  logic [  SlotW-1:0] slot_q [QueueDepth];
+  logic [Engines-1:0] mask_q [Depth];
+  logic [  SlotW-1:0] slot_q [Depth];
   logic [ IndexW-1:0] head_q;
   logic [ IndexW-1:0] tail_q;
   logic [ LevelW-1:0] level_q;
@@ -263,7 +264,7 @@ module svr_loop_queue
   /* verilator lint_off SYNCASYNCNET */  // checks sample rst_n only to disable themselves
   a_queue_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-    32'(level_q) + 32'(push_group) - 32'(pop) <= QueueDepth)
+    32'(level_q) + 32'(push_group) - 32'(pop) <= Depth)
   else $error("loop queue overflow");
 
   a_payload_room :
