@@ -356,6 +356,9 @@ package svr_pkg;
 
   localparam int unsigned LockLatency = 16;  // clocks from lock input to output
 
+  // Secondary slots that svr_lock reads for its channels, one bit a slot.
+  typedef logic [CodeSlots-1:0] svr_sec_held_t;
+
   // SEARCH
   typedef struct packed {
     logic                 first;

@@ -142,6 +142,7 @@ module svr_top
 
   svr_sec_req_t                          sec_req          [2];
   svr_sec_rsp_t                          sec_rsp          [2];
+  svr_sec_held_t                         sec_held;
 
   logic                                  rep_req_valid;
   logic                                  rep_req_ready;
@@ -272,6 +273,7 @@ module svr_top
       .window_o       (windows),
       .sec_req_i      (sec_req),
       .sec_rsp_o      (sec_rsp),
+      .sec_held_i     (sec_held),
       .rep_req_valid_i(rep_req_valid),
       .rep_req_ready_o(rep_req_ready),
       .rep_req_i      (rep_req),
@@ -372,6 +374,7 @@ module svr_top
       .lock_status_o  (lock_status),
       .sec_req_o      (sec_req[SecLock]),
       .sec_rsp_i      (sec_rsp[SecLock]),
+      .sec_held_o     (sec_held),
       .reg_req_valid_i(unit_req_valid[UnitLock]),
       .reg_req_ready_o(unit_req_ready[UnitLock]),
       .reg_req_i      (unit_req[UnitLock]),

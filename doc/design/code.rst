@@ -167,7 +167,9 @@ Every host write to the slot table, the secondary codes or the code memory
 is checked before it is done (``svr_code_guard.sv``). A slot write compares
 the slot with the current and pending slots of all channels, the command
 being loaded and the replica slot in one clock, and commands and replica
-requests are held off until the write is done. A code memory write scans
+requests are held off until the write is done. A write to a slot's
+secondary words, ``PILOT_SEC`` or ``DATA_SEC`` also looks up the slot in
+the mask of slots that ``svr_lock`` holds (``sec_held_i``). A code memory write scans
 the channels one per clock through a registered AND-OR selected by a
 one-hot shift register, because comparing the word with the 192 code ranges
 at once would cost about 16,000 cells. A start must not wait behind the
@@ -221,6 +223,7 @@ port                   dir  type                    meaning
 ``window_o[e]``        out  ``svr_window_t``        windows of the channel in the current slot
 ``sec_req_i[2]``       in   ``svr_sec_req_t``       secondary lookups, one per clock each
 ``sec_rsp_o[2]``       out  ``svr_sec_rsp_t``       answers two clocks after the request
+``sec_held_i``         in   ``svr_sec_held_t``      secondary slots held by ``svr_lock``
 ``rep_req_*``          in   ``svr_replica_req_t``   replica request (slot, component)
 ``rep_*``              out  ``svr_replica_rsp_t``   replica beats of 32 chips from chip 0
 ``window_miss_o``      out  16 bits                 saturating count of missed window words

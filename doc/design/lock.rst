@@ -90,6 +90,18 @@ round-robin order. A queue of 48 searches of 128 chips therefore ends within
 code (1 ms, 98,208 clocks), and every result is ready for the channel's next
 live dump. An assertion checks it.
 
+Secondary slots held
+~~~~~~~~~~~~~~~~~~~~
+
+Each channel keeps a held flag and a 6-bit slot in flops, loaded at stage 4
+of its reseed from the set (the flag is set for an active channel in
+secondary mode). The mask ``sec_held_o`` is the OR of the 48 decoded slots,
+registered, so a reseed accepted in clock ``t`` shows in clock ``t + 6``.
+The flops duplicate what the sync word holds, because the sync word sits in
+a RAM and the mask needs every channel at once. ``svr_code`` reads one bit
+of the mask in the clock of its slot check, so no path crosses both units'
+logic.
+
 Timing
 ~~~~~~
 
@@ -153,5 +165,7 @@ cases cover the detector thresholds, a dump that ``svr_loop`` marks stale in
 the channel's own generation (no jump may leave), and a change of the sync
 mode and secondary slot of a set in use. Register checks cover the reset
 values, written settings, refused accesses and ignored writes to read-only
-registers. With the lint step and the six runs, the target reports 7 passed
+registers. After every reseed the testbench compares ``sec_held_o`` with the
+slots that its own record of reseeds and sets implies, and after a reset
+with zero. With the lint step and the six runs, the target reports 7 passed
 and 0 failed.

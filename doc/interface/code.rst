@@ -133,6 +133,11 @@ SLVERR and changes nothing. Reads are never refused.
   codes, is refused while ``s`` is in use: a channel runs ``s`` or has it
   pending from a start or arm, the command port holds a start or arm of
   ``s``, or the replica stream reads ``s``.
+* A write to the secondary chips of slot ``s``, or to its ``PILOT_SEC`` or
+  ``DATA_SEC``, is also refused while ``svr_lock`` holds ``s`` on
+  ``sec_held_i``, which it does for a lock set's secondary slot whether or
+  not ``s`` is any channel's code slot (see the lock unit). The other words
+  of such a slot can be written.
 * A write to code memory word ``w`` is refused while ``w`` belongs to a
   memory code in use: a component of the current or pending code of a
   channel, of a start or arm being taken, or the component that the replica

@@ -42,6 +42,14 @@ together with the secondary length, and the channel keeps them until its
 next reseed. A later change of these fields applies to the channels reseeded
 after it.
 
+The unit reports on ``sec_held_o`` (``svr_sec_held_t``, one bit a code
+slot) the secondary slots that its channels hold. A reseed of an active
+channel into a set in secondary mode sets the bit of the set's secondary
+slot, and the channel's next reseed releases it. For a reseed accepted in
+clock ``t`` the change shows from clock ``t + 6``. ``svr_code`` refuses
+writes to the secondary chips and lengths of a held slot, so the code that a
+synchronized channel reads does not change under it.
+
 A write to a settings set is in force from the clock of its response. An
 entry accepted in or after that clock sees the new values, and an entry whose
 result left before the write was taken sees the old ones. An entry that is in

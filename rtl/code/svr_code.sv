@@ -14,6 +14,7 @@ module svr_code
     parameter type sec_rsp_t = svr_sec_rsp_t,
     parameter type rep_req_t = svr_replica_req_t,
     parameter type rep_rsp_t = svr_replica_rsp_t,
+    parameter type sec_held_t = svr_sec_held_t,
     parameter int unsigned MissW = 16,
     localparam int unsigned Engines = Cfg.Engines,
     localparam int unsigned SecReaders = 2
@@ -42,6 +43,7 @@ module svr_code
 
     input  sec_req_t sec_req_i[SecReaders],
     output sec_rsp_t sec_rsp_o[SecReaders],
+    input  sec_held_t sec_held_i,  // secondary slots in use by svr_lock
 
     input  logic     rep_req_valid_i,
     output logic     rep_req_ready_o,
@@ -453,6 +455,7 @@ module svr_code
   logic [     SecLenW-1:0] sec_len;
   logic                    guard_valid;
   logic                    guard_memory;
+  logic                    guard_sec;
   logic [   CodeSlotW-1:0] guard_slot;
   logic [CodeMemAddrW-1:0] guard_word;
   logic                    guard_done;
@@ -493,6 +496,7 @@ module svr_code
       .sec_len_o      (sec_len),
       .guard_valid_o  (guard_valid),
       .guard_memory_o (guard_memory),
+      .guard_sec_o    (guard_sec),
       .guard_slot_o   (guard_slot),
       .guard_word_o   (guard_word),
       .guard_done_i   (guard_done),
@@ -529,12 +533,14 @@ module svr_code
 
   // IN-USE CHECK
   svr_code_guard #(
-      .Channels(Channels)
+      .Channels  (Channels),
+      .sec_held_t(sec_held_t)
   ) u_guard (
       .clk            (clk),
       .rst_n          (rst_n),
       .check_valid_i  (guard_valid),
       .check_memory_i (guard_memory),
+      .check_sec_i    (guard_sec),
       .check_slot_i   (guard_slot),
       .check_word_i   (guard_word),
       .check_done_o   (guard_done),
@@ -552,7 +558,8 @@ module svr_code
       .rep_slot_i     (rep_slot),
       .rep_memory_i   (rep_memory),
       .rep_base_i     (rep_base),
-      .rep_last_word_i(rep_last_word)
+      .rep_last_word_i(rep_last_word),
+      .sec_held_i     (sec_held_i)
   );
 
   // REPLICA

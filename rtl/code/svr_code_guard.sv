@@ -3,13 +3,15 @@ module svr_code_guard
   import svr_pkg::*;
   import svr_code_pkg::*;
 #(
-    parameter int unsigned Channels = 48
+    parameter int unsigned Channels = 48,
+    parameter type sec_held_t = svr_sec_held_t
 ) (
     input logic clk,
     input logic rst_n,
 
     input  logic                    check_valid_i,
     input  logic                    check_memory_i,  // a code memory word, else a slot
+    input  logic                    check_sec_i,     // a secondary word or length of the slot
     input  logic [   CodeSlotW-1:0] check_slot_i,
     input  logic [CodeMemAddrW-1:0] check_word_i,
     output logic                    check_done_o,
@@ -30,7 +32,9 @@ module svr_code_guard
     input logic [   CodeSlotW-1:0] rep_slot_i,
     input logic                    rep_memory_i,
     input logic [CodeMemAddrW-1:0] rep_base_i,
-    input logic [CodeWordIdxW-1:0] rep_last_word_i
+    input logic [CodeWordIdxW-1:0] rep_last_word_i,
+
+    input sec_held_t sec_held_i  // secondary slots that svr_lock reads
 );
 
   typedef enum logic [2:0] {
@@ -52,6 +56,7 @@ module svr_code_guard
   logic                           memory_q;
   logic        [   CodeSlotW-1:0] slot_q;
   logic        [CodeMemAddrW-1:0] word_q;
+  logic                           sec_q;
   logic        [    Channels-1:0] scan_q;  // one-hot, the channel picked next
   logic                           picked_q;
   chan_codes_t                    picked_codes_q;
@@ -76,11 +81,15 @@ module svr_code_guard
 
   // SLOT CHECK
   // Every channel, the loader and the replica stream are compared at once.
+  // The secondary words and lengths of a slot are also in use while svr_lock
+  // holds the slot for a channel in secondary mode, which need not be any
+  // channel's code slot.
   logic slot_hit;
 
   always_comb begin
     slot_hit = (loader_busy_i && loader_desc_i.slot == slot_q)
-        || (rep_busy_i && rep_slot_i == slot_q);
+        || (rep_busy_i && rep_slot_i == slot_q)
+        || (sec_q && sec_held_i[slot_q]);
     for (int channel = 0; channel < Channels; channel++) begin
       if ((running_i[channel] && cur_desc_i[channel].slot == slot_q)
           || (pending_i[channel] && pend_desc_i[channel].slot == slot_q)) begin
@@ -129,6 +138,7 @@ module svr_code_guard
       memory_q       <= 1'b0;
       slot_q         <= '0;
       word_q         <= '0;
+      sec_q          <= 1'b0;
       scan_q         <= '0;
       picked_q       <= 1'b0;
       picked_codes_q <= '0;
@@ -145,6 +155,7 @@ module svr_code_guard
             memory_q <= check_memory_i;
             slot_q   <= check_slot_i;
             word_q   <= check_word_i;
+            sec_q    <= check_sec_i && !check_memory_i;
             scan_q   <= Channels'(1);
             hit_q    <= 1'b0;
             state_q  <= check_memory_i ? GuardQuick : GuardSlot;

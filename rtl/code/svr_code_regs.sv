@@ -34,6 +34,7 @@ module svr_code_regs
 
     output logic                    guard_valid_o,
     output logic                    guard_memory_o,
+    output logic                    guard_sec_o,     // a secondary word or length
     output logic [   CodeSlotW-1:0] guard_slot_o,
     output logic [CodeMemAddrW-1:0] guard_word_o,
     input  logic                    guard_done_i,
@@ -158,6 +159,7 @@ module svr_code_regs
 
   assign guard_valid_o   = capture && guarded;
   assign guard_memory_o  = in_memory;
+  assign guard_sec_o     = in_sec || (in_table && (slot_word == WordPilotSec || slot_word == WordDataSec));
   assign guard_slot_o    = in_table ? reg_req_i.addr[6+:CodeSlotW] : reg_req_i.addr[5+:CodeSlotW];
   assign guard_word_o    = reg_req_i.addr[2+:CodeMemAddrW];
   assign hold_o          = guard_hold_i || (req_q.write

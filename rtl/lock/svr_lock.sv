@@ -11,7 +11,8 @@ module svr_lock
     parameter type sec_req_t = svr_sec_req_t,
     parameter type sec_rsp_t = svr_sec_rsp_t,
     parameter type reg_req_t = svr_reg_req_t,
-    parameter type reg_rsp_t = svr_reg_rsp_t
+    parameter type reg_rsp_t = svr_reg_rsp_t,
+    parameter type sec_held_t = svr_sec_held_t
 ) (
     input logic clk,
     input logic rst_n,
@@ -30,8 +31,9 @@ module svr_lock
 
     output logic [MaxChannels-1:0][3:0] lock_status_o,
 
-    output sec_req_t sec_req_o,
-    input  sec_rsp_t sec_rsp_i,
+    output sec_req_t  sec_req_o,
+    input  sec_rsp_t  sec_rsp_i,
+    output sec_held_t sec_held_o,  // secondary slots of active channels in secondary mode
 
     input  logic     reg_req_valid_i,
     output logic     reg_req_ready_o,
@@ -491,6 +493,46 @@ module svr_lock
   logic unused_entry;
   assign unused_entry = ^{lock_i.sample, slew_level, sync_level};
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // SECONDARY SLOTS HELD
+  // A channel holds the secondary slot of its set from stage 4 of its reseed,
+  // where the sync word takes the mode and the slot, until its next reseed.
+  // The code unit refuses writes to the held slots' secondary codes.
+  logic [ Channels-1:0] held_q;
+  logic [CodeSlotW-1:0] held_slot_q[Channels];
+  sec_held_t            sec_held_q;
+  /* verilator lint_off UNUSEDSIGNAL */  // only the mode and the slot are read here
+  svr_lock_set_t        held_set;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [ChanAddrW-1:0] held_index;
+
+  assign held_set   = settings[stage[4].set];
+  assign held_index = ChanAddrW'(stage[4].channel);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_q <= '0;
+      for (int unsigned c = 0; c < Channels; c++) begin
+        held_slot_q[c] <= '0;
+      end
+      sec_held_q <= '0;
+    end else begin
+      if (stage[4].valid && stage[4].reseed) begin
+        held_q[held_index]      <= !stage[4].stop && held_set.sync_mode == SyncSec;
+        held_slot_q[held_index] <= held_set.sec_slot;
+      end
+      for (int unsigned slot = 0; slot < CodeSlots; slot++) begin
+        logic held;
+        held = 1'b0;
+        for (int unsigned c = 0; c < Channels; c++) begin
+          held = held | (held_q[c] && held_slot_q[c] == CodeSlotW'(slot));
+        end
+        sec_held_q[slot] <= held;
+      end
+    end
+  end
+
+  assign sec_held_o = sec_held_q;
 
   // ASSERTIONS
 `ifndef SYNTHESIS

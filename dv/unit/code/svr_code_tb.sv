@@ -67,6 +67,7 @@ module svr_code_tb;
   svr_window_t             window               [Engines];
   svr_sec_req_t            sec_req              [      2];
   svr_sec_rsp_t            sec_rsp              [      2];
+  svr_sec_held_t           sec_held = '0;
   logic                    rep_req_valid = 1'b0;
   logic                    rep_req_ready;
   svr_replica_req_t        rep_req = '0;
@@ -94,6 +95,7 @@ module svr_code_tb;
       .window_o       (window),
       .sec_req_i      (sec_req),
       .sec_rsp_o      (sec_rsp),
+      .sec_held_i     (sec_held),
       .rep_req_valid_i(rep_req_valid),
       .rep_req_ready_o(rep_req_ready),
       .rep_req_i      (rep_req),
@@ -774,6 +776,34 @@ module svr_code_tb;
     if (!error) fail($sformatf("write of 0x%05h to a code in use answered OKAY", addr));
   endtask
 
+  // Slot 63 holds no channel's code here and stands for the secondary slot of
+  // a lock set whose channels are in secondary mode. While svr_lock holds it,
+  // its secondary chips and lengths are refused and its other words are not.
+  // Once it is let go the same words can be written. Accepted writes carry
+  // the stored data, so the secondary lookups still see the model's codes.
+  task automatic lock_slot_checks();
+    int unsigned slot = 63;
+    logic [31:0] source;
+    bit error;
+    int unsigned latency;
+    host_access(1'b0, slot_reg(slot, 4), '0, 4'hF, source, error, latency);
+    sec_held = '0;
+    sec_held[slot] = 1'b1;
+    @(negedge clk);
+    expect_refused(20'h06000 + 20'(32 * slot), ~sec_chips[slot][0][31:0]);
+    expect_refused(20'h06000 + 20'(32 * slot + 16 + 12), ~sec_chips[slot][1][127:96]);
+    expect_refused(slot_reg(slot, 1), sec_length[slot][0] ^ 32'd1);
+    expect_refused(slot_reg(slot, 2), sec_length[slot][1] ^ 32'd1);
+    host_expect(slot_reg(slot, 1), sec_length[slot][0], 1'b0);
+    host_expect(20'h06000 + 20'(32 * slot), sec_chips[slot][0][31:0], 1'b0);
+    host_write(slot_reg(slot, 4), source);
+    host_write(20'h06000 + 20'(32 * (slot - 1)), sec_chips[slot-1][0][31:0]);
+    sec_held[slot] = 1'b0;
+    @(negedge clk);
+    host_write(20'h06000 + 20'(32 * slot), sec_chips[slot][0][31:0]);
+    host_write(slot_reg(slot, 1), sec_length[slot][0]);
+  endtask
+
   task automatic replica_in_use_checks();
     logic [31:0] code_reg = (code_length[0] & 32'h3FFF) | (32'(code_single[0]) << 16);
     replica_request(0, 0);
@@ -925,6 +955,7 @@ module svr_code_tb;
     build_codes();
     program_codes();
     register_checks();
+    lock_slot_checks();
     rates = all_fast ? "BPSK(10) with full slew on every channel" : "mixed rates";
     $display("svr_code_tb: %0d engines, pool %s, %s, codes programmed at cycle %0d", Engines, pool,
              rates, cycle);

@@ -57,6 +57,7 @@ module svr_lock_tb #(
   logic          [MaxChannels-1:0][3:0] lock_status;
   svr_sec_req_t                         sec_req;
   svr_sec_rsp_t                         sec_rsp = '0;
+  svr_sec_held_t                        sec_held;
   logic                                 reg_req_valid = 1'b0;
   logic                                 reg_req_ready;
   svr_reg_req_t                         reg_req = '0;
@@ -82,6 +83,7 @@ module svr_lock_tb #(
       .lock_status_o  (lock_status),
       .sec_req_o      (sec_req),
       .sec_rsp_i      (sec_rsp),
+      .sec_held_o     (sec_held),
       .reg_req_valid_i(reg_req_valid),
       .reg_req_ready_o(reg_req_ready),
       .reg_req_i      (reg_req),
@@ -693,6 +695,21 @@ module svr_lock_tb #(
     repeat ($urandom_range(7, 11)) @(posedge clk);
   endtask
 
+  // SECONDARY SLOTS HELD
+  // A channel holds the slot of its set from a reseed into secondary mode
+  // until its next reseed. The mask is checked after every reseed, which is
+  // at least seven clocks before the next entry.
+  bit held[MaxChannels];
+  int held_slot[MaxChannels];
+  int held_checks = 0;
+
+  function automatic void check_held();
+    svr_sec_held_t want = '0;
+    for (int c = 0; c < Channels; c++) if (held[c]) want[held_slot[c]] = 1'b1;
+    held_checks++;
+    if (sec_held !== want) fail($sformatf("held secondary slots %h, expected %h", sec_held, want));
+  endfunction
+
   task automatic reseed(tb_chan ch, bit stop);
     svr_lock_in_t entry = '0;
     ch.gen = (ch.gen + 1) % 256;
@@ -701,7 +718,10 @@ module svr_lock_tb #(
     entry.gen = GenW'(ch.gen);
     entry.lock_set = 2'(ch.set);
     entry.stop = stop;
+    held[ch.index] = !stop && model.sets[ch.set].sync_mode == 2;
+    held_slot[ch.index] = model.sets[ch.set].sec_slot;
     send(entry);
+    check_held();
     restart(ch);
     ch.next_cycle = cycle + min_interval;
   endtask
@@ -1075,6 +1095,8 @@ module svr_lock_tb #(
     search_known = 0;
     model = new(Channels, codes);
     rst_n <= 1'b1;
+    foreach (held[c]) held[c] = 0;
+    check_held();
     reg_access(1'b0, set_addr(2, 3), '0, 4'hF, rdata, error);
     checks++;
     if (error || rdata != SetReset[3]) fail("first access after the second reset");
@@ -1093,6 +1115,7 @@ module svr_lock_tb #(
     drain();
     compare_registers();
 
+    $display("%0d checks of the held secondary slots", held_checks);
     $display("%0d entries (%0d live), %0d checks, %0d errors, %0d behaviour failures", entries,
              live_entries, checks, errors, behaviour_failures);
     if (errors == 0 && behaviour_failures == 0) $display("self-test PASSED");
