@@ -2,10 +2,32 @@ Tracking loops (svr_loop)
 -------------------------
 
 ``svr_loop`` is one queue and one pipeline of fixed latency shared by all
-channels. The queue keeps dumps and reseeds in arrival order and issues one
-entry at most every 8 clocks. Every entry then follows the same schedule of
-clocks from its issue, given in the specification, so the loop latency does
-not depend on the data or on the other channels beyond the queue wait.
+channels. The queue issues one entry at most every 8 clocks. Every entry
+then follows the same schedule of clocks from its issue, given in the
+specification, so the loop latency does not depend on the data or on the
+other channels beyond the queue wait.
+
+Queue
+~~~~~
+
+Dumps wait in a ring of 64 entries, one entry per clock holding a mask of
+the engines that dumped, and reseeds wait apart in a FIFO of 8. A waiting
+dump goes ahead of the reseeds, so a lone dump that meets another channel's
+reseed is not held up by it. Service order within a channel is kept by one
+count per channel: when a dump enters, it takes the number of reseeds of its
+channel then waiting, and each issue of such a reseed counts it down. The
+head dump is issued when its count is zero. While it is not zero, or no dump
+waits at all, the FIFO head is issued instead, and FIFO order reaches the
+reseed the dump waits for.
+
+* Both heads are read into registers and decoded, one-hot as well as binary,
+  in the next clock. The issue decision is then a few register bits: the
+  interval count, the two ready bits, and the AND-OR of the head's one-hot
+  channel with the busy and waiting-count masks.
+* Unless the decoded head dump waits for a reseed, a reseed is issued only
+  when the ring was empty at the start of the clock. A dump that entered one
+  or two clocks before is not yet decoded, and a reseed issued then would
+  put it 8 clocks further back.
 
 Pipeline
 ~~~~~~~~
@@ -21,18 +43,25 @@ Pipeline
   whole in the next clock, and its mode bits are registered for the six
   coherent sums formed in that clock.
 * The six arm values are saturated, normalized by one shared shift and enter
-  the CORDIC (PLL first, FLL five clocks later) and the restoring divider
-  (DLL). The CORDIC does one iteration per clock and takes 18 clocks, the
-  divider one quotient bit per clock and 17 clocks.
+  the CORDIC (PLL first, FLL four clocks later) and the restoring divider
+  (DLL). The FLL's prompt products take the prompt as it leaves the shifter,
+  and the previous prompt is read a clock earlier for them, so the FLL sums
+  are ready a clock before the DLL sums. The CORDIC does one iteration per
+  clock and takes 16 clocks: the half-plane mirror shares a clock with the
+  first iteration and the rounding with the last, whose x and y are not
+  needed. The divider takes one quotient bit per clock and 17 clocks.
 * Every multiply (four lanes for the FLL and DLL products, one PLL gain
   multiplier shared by three gains, two FLL and two DLL gain multipliers and
   the aiding multiplier) is a ``svr_mul`` with registered operands and two
   stages.
-* The filters write the integrators in the write-back clock. The base is
-  subtracted from the carrier sum at the word's scale, so the aiding operand
-  is ready in the clock of the carrier word, and the update register is
-  loaded from the code word's adder, so the update is offered in the
-  write-back clock.
+* The filters write the integrators in the write-back clock. Every term of
+  the carrier sum that does not depend on the FLL (state, the three PLL
+  products, the base for the aiding operand) is added while the FLL error is
+  still in the CORDIC. The new carrier word and the aiding operand are then
+  three-operand sums formed in the clock of the FLL products. The sums are
+  taken modulo 2^60 as before, so the words do not change. The update
+  register is loaded from the code word's adder, so the update is offered in
+  the write-back clock, 50 clocks after the issue.
 * The update is held until the engine takes it in its channel's slot clock.
   The record waits for the engine's response, then eight beats are formed
   and written into the record buffer, one per clock.
@@ -53,7 +82,7 @@ Record buffer
 
 Records wait in a buffer of 32 records (a two-port RAM of 256 beats of 128
 bits). A slot is reserved at the issue of a dump, the eight beats are written
-in clocks ``i + 62`` to ``i + 69``, and the record is streamed in issue
+in clocks ``i + 58`` to ``i + 65``, and the record is streamed in issue
 order. The stream never holds up the pipeline. A dump that finds the buffer
 full loses its record, counts it in ``LOOP_DROPPED`` and reports it on
 ``rec_drop_o``.
@@ -150,8 +179,11 @@ clock and predicts every read, lock entry (with its verdict), update (clock
 and words) and record word. It follows the coefficient registers through the
 register port, so it predicts the copy each dump takes.
 
-The cases are a lone dump, 48 dumps in one sample, a reseed behind a queued
-dump of the same channel, a stale generation in both forms, software-loop
+The cases are a lone dump, 48 dumps in one sample, a lone dump two or three
+clocks after a reseed of another channel entered the queue (and once with
+another dump issued four clocks before the lone dump's event), 48 dumps in
+one sample with 8 reseeds waiting and one issued in the clock of the first
+event, a reseed behind a queued dump of the same channel, a stale generation in both forms, software-loop
 mode, a dump that follows its reseed at once, a dump of the new generation
 queued ahead of its own reseed, 48 dumps into a record sink that takes
 nothing (16 records dropped, each reported on ``rec_drop_o`` and in
@@ -162,17 +194,24 @@ DLL discriminators and every coefficient set. The host takes records with 0
 to 4 clocks of stall after each record, and with 48 dumps in one sample at
 most 18 of the 32 record slots were in use.
 
-============================  ==========  ==========================
-figure                        measured    requirement
-============================  ==========  ==========================
-lone dump to update taken     63 clocks   64 clocks
-48 dumps, last update taken   432 clocks  512 clocks
-service interval              8 clocks    at most 8 clocks
-issue to update offered       54 clocks   --
-============================  ==========  ==========================
+The figures below are from ``make -C dv/unit/loop test``, the worst over
+the five seeds, each counted from the dump's own event.
 
-The lone-dump figure is the worst over the five seeds, where a dump can
-arrive one clock after another entry's issue and waits out the interval.
+=====================================  ==========  ==========================
+figure                                 measured    requirement
+=====================================  ==========  ==========================
+lone dump to update taken              60 clocks   64 clocks
+48 dumps, last update taken            429 clocks  512 clocks
+48 dumps with 8 reseeds waiting        489 clocks  512 clocks
+service interval                       8 clocks    at most 8 clocks
+issue to update offered                50 clocks   --
+=====================================  ==========  ==========================
+
+The lone-dump figure is the dump announced in the clock in which another
+channel's reseed is issued, which then waits out the interval. A lone dump
+two clocks after a reseed entered took 54 clocks, and behind a dump issued
+four clocks before its event 57 clocks. Before the change the same cases
+took 63 clocks and 69 clocks, the second over the requirement.
 
 SymbiYosys properties of the queue and the pipeline run under ``make
 formal``, and the formal report gives their results. Their concurrent twins

@@ -2,7 +2,7 @@ Tracking loops
 --------------
 
 ``svr_loop`` closes the carrier and code loops of every channel. It takes the
-dumps that the engines announce, serves them one at a time in arrival order,
+dumps that the engines announce, serves them one at a time,
 forms the discriminators, runs the loop filters and writes the new NCO words
 back to the engine. Every served dump is also passed to the lock unit and
 produces one dump record.
@@ -23,29 +23,38 @@ Queue
 
 A dump announced by the engine event in clock ``t`` and a reseed whose
 handshake completes in clock ``t`` enter the queue at the end of clock ``t``.
-Entries keep arrival order. Dumps of one clock are ordered by engine, lowest
-first, and a reseed of the same clock comes after them. The queue holds 64
-entries. ``reseed_ready_o`` is high while fewer than 8 reseeds wait in the
-queue at the start of the clock, so a reseed taken or issued in a clock
-changes it from the next clock. A channel has at most one dump waiting,
-because its holding register is freed only by the read.
+Dumps wait in arrival order in a ring of 64 entries, and the dumps of one
+clock are ordered by engine, lowest first. Reseeds wait in arrival order in a
+FIFO of 8. ``reseed_ready_o`` is high while fewer than 8 reseeds wait at the
+start of the clock, so a reseed taken or issued in a clock changes it from
+the next clock. A channel has at most one dump waiting, because its holding
+register is freed only by the read.
+
+A dump waits for the reseeds of its own channel that were waiting when it
+entered, a reseed of the same clock counting as later. Apart from these,
+waiting dumps are served ahead of every reseed.
 
 Issue
 ^^^^^
 
-The head of the queue is issued in clock ``c`` when all of these hold:
+An entry is issued in clock ``c`` only when no entry was issued in clocks
+``c - 7`` to ``c - 1`` and the entry entered the queue in clock ``c - 3`` or
+earlier. Then:
 
-* no entry was issued in clocks ``c - 7`` to ``c - 1``;
-* the head entered the queue in clock ``c - 3`` or earlier;
-* the head is a reseed, or no earlier dump of its channel is in flight. A
-  dump is in flight from the clock after its issue to its write-back clock
-  ``i + 54`` inclusive.
+* the oldest dump is issued when the reseeds it waits for have all been
+  issued and no earlier dump of its channel is in flight. A dump is in
+  flight from the clock after its issue to its write-back clock ``i + 50``
+  inclusive;
+* otherwise the oldest reseed is issued, provided that no dump waited at the
+  start of clock ``c``, or that the oldest dump entered in clock ``c - 3`` or
+  earlier and waits for a reseed.
 
-A blocked head holds back the whole queue. Two dumps of one channel less than
-55 clocks apart cannot occur with the code lengths of this specification, so
-this wait is never seen in operation. A dump is issued by reading its holding
-register in its issue clock ``i``, and the data and ``dump_info_i`` arrive in
-clock ``i + 2``. A reseed is issued in the same way without a read.
+A dump held back by an earlier dump of its channel holds back the reseeds as
+well. Two dumps of one channel less than 51 clocks apart cannot occur with
+the code lengths of this specification, so this wait is never seen in
+operation. A dump is issued by reading its holding register in its issue
+clock ``i``, and the data and ``dump_info_i`` arrive in clock ``i + 2``. A
+reseed is issued in the same way without a read.
 
 Stages
 ^^^^^^
@@ -62,40 +71,45 @@ clock       step
 ``i + 19``  lock result taken, set in use chosen
 ``i + 20``  set in use copied, coherent sum formed
 ``i + 21``  sum saturated, normalization shift
-``i + 22``  normalized arms
+``i + 22``  normalized arms, prompt products of the FLL started
 ``i + 23``  PLL into the CORDIC
-``i + 28``  FLL into the CORDIC, DLL into the divider
-``i + 41``  PLL error
-``i + 45``  DLL error
-``i + 46``  FLL error
-``i + 54``  every state write of the entry (write-back), update offered
+``i + 27``  FLL into the CORDIC, DLL into the divider
+``i + 39``  PLL error
+``i + 43``  FLL error
+``i + 44``  DLL error
+``i + 50``  every state write of the entry (write-back), update offered
             to the engine
-``i + 61``  loop view written, record beat 0 formed, then one beat a clock
+``i + 57``  loop view written, record beat 0 formed, then one beat a clock
             up to beat 7, each written to the buffer a clock after it is
             formed
-``i + 70``  record readable by the record stream
+``i + 66``  record readable by the record stream
 ==========  =============================================================
 
 The engine takes an update only in the slot clock of its channel, so the
-update is taken in clock ``i + 54``, ``i + 55`` or ``i + 56`` and its
+update is taken in clock ``i + 50``, ``i + 51`` or ``i + 52`` and its
 response, with the first sample run with the new words, arrives three clocks
 later. The record waits for that response.
 
 Latency
 ^^^^^^^
 
-A dump announced in clock ``t`` into an empty queue is issued in ``t + 3``,
-or in ``t + 7`` at the latest when another entry was issued in ``t - 1``, so
-its update is taken by ``t + 63``. When all 48 channels dump in one sample
-period the last dump is issued ``47 x 8`` clocks after the first and its
-update is taken by ``t + 435``. With the 8 reseeds that the queue may also
-hold, and an entry issued in ``t``, the last dump has 55 entries ahead of it
-and its update is taken by ``8 + 55 x 8 + 56 = 504`` clocks. Both
-requirements (64 and 512 clocks) are concurrent assertions on every update.
-The 64-clock requirement is for a dump alone, which is one that finds the
-queue empty when it enters, whatever entries are then in flight. A dump that
-finds another channel's reseed waiting is issued behind it, so its update
-can take up to 67 clocks.
+A dump is alone when it finds no other dump and no reseed of its own channel
+waiting as it enters the queue, whatever entries are then in flight. A dump
+alone announced in clock ``t`` is issued in ``t + 3`` into an idle queue, in
+``t + 7`` at the latest when another entry was issued in ``t - 1``, and in
+``t + 8`` at the latest when a reseed of another channel is issued in ``t``,
+the last clock in which a reseed can still go ahead of it. Its update is
+therefore taken by ``t + 60``.
+
+When all 48 channels dump in one sample period, the last dump has 47 dumps
+ahead of it. The first is issued by ``t + 8``, so the last is issued by
+``t + 8 + 47 x 8 = t + 384`` and its update is taken by ``t + 436``. Only
+the reseeds that were waiting when the dumps entered can go ahead of them,
+and only when a dump waits for one of its own channel. With 8 reseeds
+waiting and one issued in ``t``, the last dump has at most 55 entries ahead
+of it and its update is taken by ``8 + 55 x 8 + 52 = 500`` clocks after
+``t``. Both requirements (64 clocks for a dump alone, 512 clocks for any
+dump) are concurrent assertions on every update.
 
 Generations and reseeds
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -123,7 +137,7 @@ while the new reseed waits and the first once that reseed is issued.
 A live dump counts, updates the previous prompt and the coherent block,
 writes the filter state and the view, and, in a channel in hardware mode that
 is not stopped, sends exactly one update. A reseed of the channel issued in
-clocks ``i + 1`` to ``i + 54`` comes later in service order, so it cancels
+clocks ``i + 1`` to ``i + 50`` comes later in service order, so it cancels
 every state write of the dump (count, control state, coherent sum, previous
 prompt, filter state). The update, the view and the record of the dump are
 not affected. A dump that is not live still gets its discriminators and its
@@ -313,7 +327,7 @@ offset      name                  fields
 
 ``0x88`` to ``0x94`` read zero until the channel's first written update, and
 ``0x98`` and ``0x9C`` until its first live dump. They are updated in clock
-``i + 61`` of the dump, the words and sample only when the engine answered
+``i + 57`` of the dump, the words and sample only when the engine answered
 the update with ``written`` set.
 
 Dump record, loop words
