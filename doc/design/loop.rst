@@ -165,6 +165,20 @@ clock after an earlier read, which costs no latency, and cut the gain
 multipliers' operand fanout. Duplicated registers marked ``keep`` were tried
 and merged by synthesis all the same, so they were taken out again.
 
+With the new queue and the 50-clock pipeline, ``make -C syn synth
+UNITS=loop`` gave -11.637 ns plain and -6.942 ns after repair (4,395 and
+1,588 failing endpoints). The plain worst path is still the coherent sum
+RAM's row select into the sums. After repair the 20 worst paths start at the
+write-back channel register and cross the 48-to-1 select of the channel's
+reseed flag into the write enable of every channel's control state, a net of
+216 loads that repair left unbuffered (7 ns in one NAND). The repaired
+figure is 0.564 ns worse than before this change, so the write enable is now
+built from registers: the channel's one-hot select is registered with the
+channel, the reseed check is registered a clock before the write-back
+(counting a reseed issued in that clock), and the reseed writes of the
+control state use the queue's one-hot select. This version has not been
+through synthesis yet.
+
 Verification
 ~~~~~~~~~~~~
 

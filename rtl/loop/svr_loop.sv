@@ -398,6 +398,8 @@ module svr_loop
   // write-back, from the code word as it leaves its adder, and offered in the
   // write-back clock.
   chan_t                        w_chan_q;
+  logic        [  Channels-1:0] w_select_q;  // the same channel, one-hot
+  logic                         w_keep_q;    // no reseed of the channel since the issue
   logic                         w_live_q;
   logic                         w_run_q;
   logic                         w_active_q;  // hardware mode and not stopped
@@ -416,6 +418,9 @@ module svr_loop
       tag_t tag;
       tag = tag_at_q[StWrite-2];
       w_chan_q           <= e_channel[tag];
+      for (int unsigned channel = 0; channel < Channels; channel++) begin
+        w_select_q[channel] <= e_channel[tag] == ChanW'(channel);
+      end
       w_live_q           <= e_live[tag];
       w_run_q            <= e_run[tag];
       w_active_q         <= e_ctl[tag].hardware && !e_ctl[tag].stopped;
@@ -434,11 +439,20 @@ module svr_loop
 
   // One verdict per dump, taken when its data arrive. A live dump writes its
   // state unless a reseed of the channel was issued after it, because that
-  // reseed comes later in service order. A reseed issued in the write-back
-  // clock itself wins through the order of the assignments below.
+  // reseed comes later in service order. The check is registered a clock
+  // ahead, so a reseed issued in that clock is counted as well, and a reseed
+  // issued in the write-back clock itself wins through the order of the
+  // assignments below. The write enable then fans out to every channel's
+  // control state from registers only.
+  always_ff @(posedge clk) begin
+    if (dump_at_q[StWrite-1]) begin
+      w_keep_q <= !(|(seeded_q & w_select_q)) && !(issue_seed && |(issue_select & w_select_q));
+    end
+  end
+
   assign filter_run = w_run_q && w_active_q;
   assign send = dump_at_q[StWrite-1] && w_live_q && w_active_q;
-  assign state_write = dump_at_q[StWrite] && w_live_q && !seeded_q[w_chan_q];
+  assign state_write = dump_at_q[StWrite] && w_live_q && w_keep_q;
 
   svr_loop_filter #(
       .Cfg(Cfg)
@@ -523,34 +537,38 @@ module svr_loop
       seeded_q    <= '0;
     end else begin
       // Write-back
-      if (dump_at_q[StWrite]) begin
-        busy_q[w_chan_q] <= 1'b0;
-      end
-      if (state_write) begin
-        ctl_q[w_chan_q]      <= w_ctl_q;
-        sum_bank_q[w_chan_q] <= !sum_bank_q[w_chan_q];
-        if (w_run_q) begin
-          prev_bank_q[w_chan_q] <= !prev_bank_q[w_chan_q];
+      for (int unsigned channel = 0; channel < Channels; channel++) begin
+        if (dump_at_q[StWrite] && w_select_q[channel]) begin
+          busy_q[channel] <= 1'b0;
+        end
+        if (state_write && w_select_q[channel]) begin
+          ctl_q[channel]      <= w_ctl_q;
+          sum_bank_q[channel] <= !sum_bank_q[channel];
+          if (w_run_q) begin
+            prev_bank_q[channel] <= !prev_bank_q[channel];
+          end
         end
       end
 
       // Issue
-      if (issue_dump) begin
-        busy_q[issue_chan]   <= 1'b1;
-        seeded_q[issue_chan] <= 1'b0;
-      end
-      if (issue_seed) begin
-        seeded_q[issue_chan]         <= 1'b1;
-        ctl_q[issue_chan].gen        <= issue_data.gen;
-        ctl_q[issue_chan].hardware   <= issue_data.hardware;
-        ctl_q[issue_chan].stopped    <= issue_data.stop;
-        ctl_q[issue_chan].coef_set   <= issue_data.coef_set;
-        ctl_q[issue_chan].lock_set   <= issue_data.lock_set;
-        ctl_q[issue_chan].fresh      <= 1'b1;
-        ctl_q[issue_chan].prev_valid <= 1'b0;
-        ctl_q[issue_chan].sum_open   <= 1'b0;
-        ctl_q[issue_chan].sum_count  <= '0;
-        ctl_q[issue_chan].dump_count <= '0;
+      for (int unsigned channel = 0; channel < Channels; channel++) begin
+        if (issue_dump && issue_select[channel]) begin
+          busy_q[channel]   <= 1'b1;
+          seeded_q[channel] <= 1'b0;
+        end
+        if (issue_seed && issue_select[channel]) begin
+          seeded_q[channel]         <= 1'b1;
+          ctl_q[channel].gen        <= issue_data.gen;
+          ctl_q[channel].hardware   <= issue_data.hardware;
+          ctl_q[channel].stopped    <= issue_data.stop;
+          ctl_q[channel].coef_set   <= issue_data.coef_set;
+          ctl_q[channel].lock_set   <= issue_data.lock_set;
+          ctl_q[channel].fresh      <= 1'b1;
+          ctl_q[channel].prev_valid <= 1'b0;
+          ctl_q[channel].sum_open   <= 1'b0;
+          ctl_q[channel].sum_count  <= '0;
+          ctl_q[channel].dump_count <= '0;
+        end
       end
 
       // Arrival
