@@ -194,24 +194,27 @@ reset, which by specification drops unpublished records and clears
        0's slot clock ``t + 67``, over the 64-clock requirement. The
        specification states the bound only for a dump into an empty queue.
      - medium
-     - Proposed: issue waiting dumps ahead of reseeds of other channels (a
-       reseed still waits for the dumps of its own channel that entered
-       before it), and cut the issue-to-update latency from 54 to at most
-       50 clocks. A dump that arrives just after a reseed's issue is then
-       issued by ``t + 10`` and taken by ``t + 62``.
-     - not yet written: loop unit case, a lone dump two clocks after a
-       reseed of another channel entered the queue, under the 64-clock
-       assertion
+     - Waiting dumps are issued ahead of reseeds, except that a dump waits
+       for the reseeds of its own channel that were waiting when it entered.
+       A reseed is issued only when no dump waited at the start of the
+       clock or the oldest dump waits for a reseed. The issue-to-update
+       latency is 50 clocks. A dump alone is issued by ``t + 8`` and its
+       update taken by ``t + 60``.
+     - loop unit case "lone dump behind a reseed": a lone dump two and
+       three clocks after a reseed of another channel entered the queue,
+       and the case above, under the 64-clock assertion
    * - 48 dumps in one sample with 8 reseeds waiting. One reseed is issued
        in ``t``, so a ninth is taken in ``t + 1``, ahead of the slot-2 dumps
        of ``t + 2``. The last dump has 55 entries ahead, the first issued
        in ``t + 8``, so it is issued in ``t + 448`` and taken in ``t + 504``.
        The stated bound is ``3 + 55 x 8 + 56 = 499``.
      - low
-     - Proposed: state the bound as ``8 + 55 x 8 + 56 = 504`` clocks. No
-       design change is needed, because 504 clocks are within 512.
-     - not yet written: loop unit case, 48 dumps in one sample with 8
-       reseeds waiting and one issued in the clock of the first event
+     - With dumps ahead of reseeds, only a reseed that a dump waits for goes
+       ahead of the burst. The specification states the bound as
+       ``8 + 55 x 8 + 52 = 500`` clocks.
+     - loop unit case "burst with reseeds waiting": 48 dumps in one sample
+       with 8 reseeds waiting and one issued in the clock of the first
+       event, under the 512-clock assertion
    * - The live verdict of a commit epoch's dump depends on when the reseed
        from ``svr_ctx`` enters the loop queue, which the specification does
        not give. Channel 10 reaches a commit epoch announced in ``t``.
@@ -245,15 +248,14 @@ reset, which by specification drops unpublished records and clears
        and a search in progress loads a mix of both codes. This breaks the
        rule that a write which changes a code while it is read is refused.
      - medium
-     - Proposed: ``svr_lock`` exports a mask of the secondary slots held by
-       its active channels in secondary mode. The slot write check of
-       ``svr_code`` then also refuses those slots' secondary words and
-       ``PILOT_SEC`` and ``DATA_SEC``. If that is not built, the
-       specification gives the rule to software and drops the general
-       claim.
-     - not yet written: code and lock case, a write to a lock set's
-       secondary slot while a channel of the set is synchronized, expecting
-       SLVERR
+     - ``svr_lock`` reports the secondary slots held by its active channels
+       in secondary mode (``sec_held_o``). The slot write check of
+       ``svr_code`` also refuses those slots' secondary words and
+       ``PILOT_SEC`` and ``DATA_SEC``.
+     - code unit case ``lock_slot_checks``: writes to a held slot that is
+       no channel's code slot answer SLVERR, other words of the slot and
+       the slot once released are written. Lock unit check of
+       ``sec_held_o`` after every reseed
    * - A second start while the first waits. Channel 3 has start A waiting
        for sample ``S``, with a 4,092-chip code, ``START_CHIP`` 1,022 and a
        ``START_FRAC`` close to one chip. Start B, with a 1,023-chip code and

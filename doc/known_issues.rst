@@ -55,15 +55,9 @@ Loop latency and ordering
    * - Issue
      - Where
      - Reason or figure
-   * - A lone dump that finds another channel's reseed waiting can take 67 clocks to its update, over the 64 of the requirement.
-     - ``svr_loop``
-     - The queue serves entries in arrival order, and a reseed ahead of the dump costs one issue interval. Serving dumps ahead of other channels' reseeds would remove it. The top-level latency check counts such a dump as not alone.
-   * - The lone-dump bound has one clock of margin.
-     - ``svr_loop``
-     - ``make -C dv/unit/loop test``: 63 clocks against 64.
-   * - A code slot's secondary chips can be rewritten while ``svr_lock`` reads them for a lock set.
-     - ``svr_code``, ``svr_lock``
-     - The in-use check covers channel code slots, commands and the replica stream, not the secondary slot named by a lock set.
+   * - The top-level reference model still follows the earlier loop schedule and queue order, and accepts writes to the secondary codes of slots that ``svr_lock`` holds.
+     - ``dv/top`` model
+     - The model offers an update 54 clocks after the issue (the unit now offers it after 50), forms the record from 61 clocks (now 57) and serves dumps and reseeds in arrival order. Tests that check hardware-loop updates against it report every update three clocks early: ``loop_mode_mix`` (seed 41) 240 and ``track_hw_bpsk1`` (seed 40) 4,013 model mismatches, with no check failure and the latency check passing (55 clocks worst). With only the model's schedule constants changed, ``loop_mode_mix`` passes.
    * - A second start whose first start's sample falls between the code unit and the engine taking the second can load the first start with the second's code length.
      - ``svr_ctx``, ``svr_code``
      - The clocks between the two units taking a start are not fenced. Refusing a second start less than 64 samples before the first's sample would close it.
@@ -157,9 +151,9 @@ Verification
    * - The loop unit does not read the secondary-code RAM.
      - ``svr_loop``
      - The reseed carries no code slot. The secondary chip comes from the lock result, and the lookup port is driven to zero.
-   * - The loop queue proof fails induction on its helper invariant of the waiting reseeds.
+   * - The loop pipeline proof was not rerun after the loop unit changed.
      - formal
-     - ``sby`` on ``svr_loop_queue.sby``: the base case passes to depth 4. The concurrent twins pass 100,000 random clocks. The loop pipeline proof was not rerun after the loop unit changed.
+     - Its last run stopped at the 900 s time-out at depth 56 on the earlier pipeline.
    * - The host record-path proof is not decided.
      - ``svr_host``
      - ``prove`` with ``abc pdr`` left 37 of 75 assertions open after 30 minutes. ``bmc`` passes to depth 17 only.
