@@ -113,7 +113,14 @@ netlist                 plain      failing     repaired   failing
 ======================  =========  ==========  =========  ==========
 before                  -10.311    2,754       -7.777     1,970
 after                   -6.433     1,078       -1.891     25
+held slot mask          -6.394     1,036       0.143      0
 ======================  =========  ==========  =========  ==========
+
+The last row is the unit with the mask of held secondary slots added. Its
+worst plain path is the same register address into the settings words, and
+after repair no endpoint fails. The mask's flops and OR tree lie on none of
+the paths listed below, and we did not trace where the gain over the row
+before comes from.
 
 Before, the 20 worst repaired paths all ran from the lock set of stage 6
 through the select of the filter shift (118 loads), a 53-bit barrel shift and
