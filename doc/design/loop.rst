@@ -32,10 +32,9 @@ reseed the dump waits for.
 Pipeline
 ~~~~~~~~
 
-* The queue reads its head entry into registers and decodes the channel in
-  the next clock, one-hot as well as binary. The issue decision is then a
-  register compare and one busy bit, and the one-hot select picks the
-  channel's control state without a wide multiplexer on the index.
+* The queue's one-hot select picks the channel's control state at the issue
+  without a wide multiplexer on the index, and the write-back and reseed
+  writes of the control state use registered one-hot selects too.
 * The dump is read from the engine's holding register, which frees it. The
   verdict (live or stale) is taken when the data arrive and passed to
   ``svr_lock`` with the entry one clock later. The lock result comes back 16
@@ -45,7 +44,7 @@ Pipeline
 * The six arm values are saturated, normalized by one shared shift and enter
   the CORDIC (PLL first, FLL four clocks later) and the restoring divider
   (DLL). The FLL's prompt products take the prompt as it leaves the shifter,
-  and the previous prompt is read a clock earlier for them, so the FLL sums
+  with the previous prompt read in the clock after the sum, so the FLL sums
   are ready a clock before the DLL sums. The CORDIC does one iteration per
   clock and takes 16 clocks: the half-plane mirror shares a clock with the
   first iteration and the rounding with the last, whose x and y are not
@@ -58,8 +57,8 @@ Pipeline
   the carrier sum that does not depend on the FLL (state, the three PLL
   products, the base for the aiding operand) is added while the FLL error is
   still in the CORDIC. The new carrier word and the aiding operand are then
-  three-operand sums formed in the clock of the FLL products. The sums are
-  taken modulo 2^60 as before, so the words do not change. The update
+  three-operand sums formed in the clock of the FLL products. All sums are
+  modulo 2^60, so the grouping does not change the words. The update
   register is loaded from the code word's adder, so the update is offered in
   the write-back clock, 50 clocks after the issue.
 * The update is held until the engine takes it in its channel's slot clock.
