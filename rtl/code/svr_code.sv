@@ -41,9 +41,9 @@ module svr_code
     /* verilator lint_on UNUSEDSIGNAL */
     output window_t window_o[Engines],
 
-    input  sec_req_t sec_req_i[SecReaders],
+    input sec_req_t sec_req_i[SecReaders],
     output sec_rsp_t sec_rsp_o[SecReaders],
-    input  sec_held_t sec_held_i,  // secondary slots in use by svr_lock
+    input sec_held_t sec_held_i,  // secondary slots in use by svr_lock
 
     input  logic     rep_req_valid_i,
     output logic     rep_req_ready_o,

@@ -33,7 +33,7 @@ module svr_lock
 
     output sec_req_t  sec_req_o,
     input  sec_rsp_t  sec_rsp_i,
-    output sec_held_t sec_held_o,  // secondary slots of active channels in secondary mode
+    output sec_held_t sec_held_o, // secondary slots of active channels in secondary mode
 
     input  logic     reg_req_valid_i,
     output logic     reg_req_ready_o,
@@ -498,13 +498,13 @@ module svr_lock
   // A channel holds the secondary slot of its set from stage 4 of its reseed,
   // where the sync word takes the mode and the slot, until its next reseed.
   // The code unit refuses writes to the held slots' secondary codes.
-  logic [ Channels-1:0] held_q;
-  logic [CodeSlotW-1:0] held_slot_q[Channels];
-  sec_held_t            sec_held_q;
+  logic          [ Channels-1:0] held_q;
+  logic          [CodeSlotW-1:0] held_slot_q[Channels];
+  sec_held_t                     sec_held_q;
   /* verilator lint_off UNUSEDSIGNAL */  // only the mode and the slot are read here
-  svr_lock_set_t        held_set;
+  svr_lock_set_t                 held_set;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [ChanAddrW-1:0] held_index;
+  logic          [ChanAddrW-1:0] held_index;
 
   assign held_set   = settings[stage[4].set];
   assign held_index = ChanAddrW'(stage[4].channel);

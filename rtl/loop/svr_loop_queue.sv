@@ -39,8 +39,8 @@ module svr_loop_queue
   // DUMP RING
   // An entry holds every dump of one clock as a mask of engines, all of the
   // same slot. Reseeds wait apart in their own FIFO.
-  logic [Engines-1:0] mask_q [Depth];
-  logic [  SlotW-1:0] slot_q [Depth];
+  logic [Engines-1:0] mask_q      [Depth];
+  logic [  SlotW-1:0] slot_q      [Depth];
   logic [ IndexW-1:0] head_q;
   logic [ IndexW-1:0] tail_q;
   logic [ LevelW-1:0] level_q;
@@ -97,8 +97,8 @@ module svr_loop_queue
   // changes at an issue or when the ring fills from empty, and either leaves
   // the two register stages stale for one clock each.
   logic                  head_valid;
-  logic                  read_valid_q;   // the read stage holds the current head
-  logic                  head_ready_q;   // the decoded stage holds the current head
+  logic                  read_valid_q;  // the read stage holds the current head
+  logic                  head_ready_q;  // the decoded stage holds the current head
   logic [   Engines-1:0] read_mask_q;
   logic [     SlotW-1:0] read_slot_q;
   logic [   Engines-1:0] head_first;
@@ -177,13 +177,13 @@ module svr_loop_queue
   logic [WaitW-1:0] wait_q;
   logic             pop;
 
-  assign head_behind  = |(behind & head_select_q);
-  assign head_blocked = |(busy_i & head_select_q);
-  assign seed_turn    = !head_valid || (head_ready_q && head_behind);
-  assign issue_dump   = wait_q == '0 && head_ready_q && !head_behind && !head_blocked;
-  assign issue_seed   = wait_q == '0 && seed_ready_q && seed_turn;
-  assign pop          = issue_dump && head_rest_q == '0;
-  assign payload_pop  = issue_seed;
+  assign head_behind     = |(behind & head_select_q);
+  assign head_blocked    = |(busy_i & head_select_q);
+  assign seed_turn       = !head_valid || (head_ready_q && head_behind);
+  assign issue_dump      = wait_q == '0 && head_ready_q && !head_behind && !head_blocked;
+  assign issue_seed      = wait_q == '0 && seed_ready_q && seed_turn;
+  assign pop             = issue_dump && head_rest_q == '0;
+  assign payload_pop     = issue_seed;
 
   assign issue_o         = issue_dump || issue_seed;
   assign issue_reseed_o  = issue_seed;
