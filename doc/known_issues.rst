@@ -57,7 +57,7 @@ Loop latency and ordering
      - Reason or figure
    * - The top-level reference model still follows the earlier loop schedule and queue order, and accepts writes to the secondary codes of slots that ``svr_lock`` holds.
      - ``dv/top`` model
-     - The model offers an update 54 clocks after the issue (the unit now offers it after 50), forms the record from 61 clocks (now 57) and serves dumps and reseeds in arrival order. Tests that check hardware-loop updates against it report every update three clocks early: ``loop_mode_mix`` (seed 41) 240 and ``track_hw_bpsk1`` (seed 40) 4,013 model mismatches, with no check failure and the latency check passing (55 clocks worst). ``loop_burst_full_ring`` (full build, seed 42) stops at its first record, whose update sample is one sample before the model's. With only the model's schedule constants changed, ``loop_mode_mix`` passes.
+     - The model offers an update 54 clocks after the issue (the unit now offers it after 50), forms the record from 61 clocks (now 57) and serves dumps and reseeds in arrival order. Tests that check hardware-loop updates against it report every update three clocks early: ``loop_mode_mix`` (seed 41) 240 and ``track_hw_bpsk1`` (seed 40) 4,013 model mismatches, with no check failure and the latency check passing (55 clocks worst). ``loop_burst_full_ring`` (full build, seed 42) stops at its first record, whose update sample is one sample before the model's. With only the model's schedule constants changed, ``loop_mode_mix`` and ``track_hw_bpsk1`` pass.
    * - A second start whose first start's sample falls between the code unit and the engine taking the second can load the first start with the second's code length.
      - ``svr_ctx``, ``svr_code``
      - The clocks between the two units taking a start are not fenced. Refusing a second start less than 64 samples before the first's sample would close it.
