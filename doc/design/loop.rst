@@ -175,8 +175,13 @@ figure is 0.564 ns worse than before this change, so the write enable is now
 built from registers: the channel's one-hot select is registered with the
 channel, the reseed check is registered a clock before the write-back
 (counting a reseed issued in that clock), and the reseed writes of the
-control state use the queue's one-hot select. This version has not been
-through synthesis yet.
+control state use the queue's one-hot select.
+
+With that, the same target gives -11.528 ns plain and -6.177 ns after repair
+(4,464 and 1,147 failing endpoints). The worst path before and after repair
+is again the coherent sum RAM's row select into the sums. Both worst figures
+are better than before the queue and pipeline change (-16.748 ns and
+-6.378 ns), but 561 more endpoints fail before repair.
 
 Verification
 ~~~~~~~~~~~~
