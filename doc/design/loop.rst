@@ -2,18 +2,39 @@ Tracking loops (svr_loop)
 -------------------------
 
 ``svr_loop`` is one queue and one pipeline of fixed latency shared by all
-channels. The queue keeps dumps and reseeds in arrival order and issues one
-entry at most every 8 clocks. Every entry then follows the same schedule of
-clocks from its issue, given in the specification, so the loop latency does
-not depend on the data or on the other channels beyond the queue wait.
+channels. The queue issues one entry at most every 8 clocks. Every entry
+then follows the same schedule of clocks from its issue, given in the
+specification, so the loop latency does not depend on the data or on the
+other channels beyond the queue wait.
+
+Queue
+~~~~~
+
+Dumps wait in a ring of 64 entries, one entry per clock holding a mask of
+the engines that dumped, and reseeds wait apart in a FIFO of 8. A waiting
+dump goes ahead of the reseeds, so a lone dump that meets another channel's
+reseed is not held up by it. Service order within a channel is kept by one
+count per channel: when a dump enters, it takes the number of reseeds of its
+channel then waiting, and each issue of such a reseed counts it down. The
+head dump is issued when its count is zero. While it is not zero, or no dump
+waits at all, the FIFO head is issued instead, and FIFO order reaches the
+reseed the dump waits for.
+
+* Both heads are read into registers and decoded, one-hot as well as binary,
+  in the next clock. The issue decision is then a few register bits: the
+  interval count, the two ready bits, and the AND-OR of the head's one-hot
+  channel with the busy and waiting-count masks.
+* Unless the decoded head dump waits for a reseed, a reseed is issued only
+  when the ring was empty at the start of the clock. A dump that entered one
+  or two clocks before is not yet decoded, and a reseed issued then would
+  put it 8 clocks further back.
 
 Pipeline
 ~~~~~~~~
 
-* The queue reads its head entry into registers and decodes the channel in
-  the next clock, one-hot as well as binary. The issue decision is then a
-  register compare and one busy bit, and the one-hot select picks the
-  channel's control state without a wide multiplexer on the index.
+* The queue's one-hot select picks the channel's control state at the issue
+  without a wide multiplexer on the index, and the write-back and reseed
+  writes of the control state use registered one-hot selects too.
 * The dump is read from the engine's holding register, which frees it. The
   verdict (live or stale) is taken when the data arrive and passed to
   ``svr_lock`` with the entry one clock later. The lock result comes back 16
@@ -21,18 +42,25 @@ Pipeline
   whole in the next clock, and its mode bits are registered for the six
   coherent sums formed in that clock.
 * The six arm values are saturated, normalized by one shared shift and enter
-  the CORDIC (PLL first, FLL five clocks later) and the restoring divider
-  (DLL). The CORDIC does one iteration per clock and takes 18 clocks, the
-  divider one quotient bit per clock and 17 clocks.
+  the CORDIC (PLL first, FLL four clocks later) and the restoring divider
+  (DLL). The FLL's prompt products take the prompt as it leaves the shifter,
+  with the previous prompt read in the clock after the sum, so the FLL sums
+  are ready a clock before the DLL sums. The CORDIC does one iteration per
+  clock and takes 16 clocks: the half-plane mirror shares a clock with the
+  first iteration and the rounding with the last, whose x and y are not
+  needed. The divider takes one quotient bit per clock and 17 clocks.
 * Every multiply (four lanes for the FLL and DLL products, one PLL gain
   multiplier shared by three gains, two FLL and two DLL gain multipliers and
   the aiding multiplier) is a ``svr_mul`` with registered operands and two
   stages.
-* The filters write the integrators in the write-back clock. The base is
-  subtracted from the carrier sum at the word's scale, so the aiding operand
-  is ready in the clock of the carrier word, and the update register is
-  loaded from the code word's adder, so the update is offered in the
-  write-back clock.
+* The filters write the integrators in the write-back clock. Every term of
+  the carrier sum that does not depend on the FLL (state, the three PLL
+  products, the base for the aiding operand) is added while the FLL error is
+  still in the CORDIC. The new carrier word and the aiding operand are then
+  three-operand sums formed in the clock of the FLL products. All sums are
+  modulo 2^60, so the grouping does not change the words. The update
+  register is loaded from the code word's adder, so the update is offered in
+  the write-back clock, 50 clocks after the issue.
 * The update is held until the engine takes it in its channel's slot clock.
   The record waits for the engine's response, then eight beats are formed
   and written into the record buffer, one per clock.
@@ -53,7 +81,7 @@ Record buffer
 
 Records wait in a buffer of 32 records (a two-port RAM of 256 beats of 128
 bits). A slot is reserved at the issue of a dump, the eight beats are written
-in clocks ``i + 62`` to ``i + 69``, and the record is streamed in issue
+in clocks ``i + 58`` to ``i + 65``, and the record is streamed in issue
 order. The stream never holds up the pipeline. A dump that finds the buffer
 full loses its record, counts it in ``LOOP_DROPPED`` and reports it on
 ``rec_drop_o``.
@@ -136,6 +164,25 @@ clock after an earlier read, which costs no latency, and cut the gain
 multipliers' operand fanout. Duplicated registers marked ``keep`` were tried
 and merged by synthesis all the same, so they were taken out again.
 
+With the new queue and the 50-clock pipeline, ``make -C syn synth
+UNITS=loop`` gave -11.637 ns plain and -6.942 ns after repair (4,395 and
+1,588 failing endpoints). The plain worst path is still the coherent sum
+RAM's row select into the sums. After repair the 20 worst paths start at the
+write-back channel register and cross the 48-to-1 select of the channel's
+reseed flag into the write enable of every channel's control state, a net of
+216 loads that repair left unbuffered (7 ns in one NAND). The repaired
+figure is 0.564 ns worse than before this change, so the write enable is now
+built from registers: the channel's one-hot select is registered with the
+channel, the reseed check is registered a clock before the write-back
+(counting a reseed issued in that clock), and the reseed writes of the
+control state use the queue's one-hot select.
+
+With that, the same target gives -11.528 ns plain and -6.177 ns after repair
+(4,464 and 1,147 failing endpoints). The worst path before and after repair
+is again the coherent sum RAM's row select into the sums. Both worst figures
+are better than before the queue and pipeline change (-16.748 ns and
+-6.378 ns), but 561 more endpoints fail before repair.
+
 Verification
 ~~~~~~~~~~~~
 
@@ -150,8 +197,11 @@ clock and predicts every read, lock entry (with its verdict), update (clock
 and words) and record word. It follows the coefficient registers through the
 register port, so it predicts the copy each dump takes.
 
-The cases are a lone dump, 48 dumps in one sample, a reseed behind a queued
-dump of the same channel, a stale generation in both forms, software-loop
+The cases are a lone dump, 48 dumps in one sample, a lone dump two or three
+clocks after a reseed of another channel entered the queue (and once with
+another dump issued four clocks before the lone dump's event), 48 dumps in
+one sample with 8 reseeds waiting and one issued in the clock of the first
+event, a reseed behind a queued dump of the same channel, a stale generation in both forms, software-loop
 mode, a dump that follows its reseed at once, a dump of the new generation
 queued ahead of its own reseed, 48 dumps into a record sink that takes
 nothing (16 records dropped, each reported on ``rec_drop_o`` and in
@@ -162,17 +212,24 @@ DLL discriminators and every coefficient set. The host takes records with 0
 to 4 clocks of stall after each record, and with 48 dumps in one sample at
 most 18 of the 32 record slots were in use.
 
-============================  ==========  ==========================
-figure                        measured    requirement
-============================  ==========  ==========================
-lone dump to update taken     63 clocks   64 clocks
-48 dumps, last update taken   432 clocks  512 clocks
-service interval              8 clocks    at most 8 clocks
-issue to update offered       54 clocks   --
-============================  ==========  ==========================
+The figures below are from ``make -C dv/unit/loop test``, the worst over
+the five seeds, each counted from the dump's own event.
 
-The lone-dump figure is the worst over the five seeds, where a dump can
-arrive one clock after another entry's issue and waits out the interval.
+=====================================  ==========  ==========================
+figure                                 measured    requirement
+=====================================  ==========  ==========================
+lone dump to update taken              60 clocks   64 clocks
+48 dumps, last update taken            429 clocks  512 clocks
+48 dumps with 8 reseeds waiting        489 clocks  512 clocks
+service interval                       8 clocks    at most 8 clocks
+issue to update offered                50 clocks   --
+=====================================  ==========  ==========================
+
+The lone-dump figure is the dump announced in the clock in which another
+channel's reseed is issued, which then waits out the interval. A lone dump
+two clocks after a reseed entered took 54 clocks, and behind a dump issued
+four clocks before its event 57 clocks. Before the change the same cases
+took 63 clocks and 69 clocks, the second over the requirement.
 
 SymbiYosys properties of the queue and the pipeline run under ``make
 formal``, and the formal report gives their results. Their concurrent twins
