@@ -7,6 +7,7 @@ localparam logic [19:0] TicPeriod = 20'h0_1008;
 localparam logic [19:0] TicCtrl = 20'h0_100C;
 localparam logic [19:0] MeasEnLo = 20'h0_1014;
 localparam logic [19:0] MeasEnHi = 20'h0_1018;
+localparam logic [19:0] LockSetBase = 20'h0_4800;
 localparam logic [31:0] Bpsk10Rate = 32'h5000_0000;  // 0.3125 chip per sample
 
 svr_rf_sat sats[$];

@@ -4,7 +4,6 @@ import "DPI-C" function int svr_model_slew_drops();
 localparam logic [19:0] TicSeq = 20'h0_1010;
 localparam logic [19:0] SlewDrops = 20'h0_101C;
 localparam logic [19:0] Overruns = 20'h0_1028;
-localparam logic [19:0] LockSetBase = 20'h0_4800;
 localparam logic [31:0] QuarterRate = 32'h4000_0000;  // 0.25 chip per sample, 512 samples per 128 chips
 
 // Reseed handshakes and dump events as the interconnect shows them, in clocks of the watchdog count

@@ -1,5 +1,4 @@
 // BIT SYNC, SECONDARY SYNC AND EXTENDED INTEGRATION
-localparam logic [19:0] LockSetBase = 20'h0_4800;
 localparam logic [31:0] LoopFourQuadrant = 32'h2;
 
 function automatic logic [31:0] sync_set_word(int set);
