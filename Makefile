@@ -42,7 +42,8 @@ elab:
 
 # TESTS
 # Five at a time, each with its own Verilator threads. The top-level builds
-# compile while the unit tests run.
+# compile while the unit tests run. Unit benches compile their C++ at -O1,
+# because their runs are short and the compile takes most of their time.
 test:
 	$(MAKE) --no-print-directory -j5 test-units top-build
 	$(MAKE) --no-print-directory test-top

@@ -46,7 +46,7 @@ lint:
 
 $(BUILD)/obj_%/svr_rsmp_tb: $(DEPS)
 	@mkdir -p $(@D)
-	cd $(ROOT) && verilator --binary --timing --assert -O2 -j $(THREADS) \
+	cd $(ROOT) && verilator --binary -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" --timing --assert -O2 -j $(THREADS) \
 	  -GBands=$(word 1,$(subst _, ,$*)) -GLog2Max=$(word 2,$(subst _, ,$*)) \
 	  $(RTL) $(TB) --top-module svr_rsmp_tb -Mdir $(@D) -o svr_rsmp_tb \
 	  > $(@D)/build.log 2>&1 || { tail -30 $(@D)/build.log; exit 1; }
