@@ -58,6 +58,9 @@ Loop latency and ordering
    * - The top-level reference model still follows the earlier loop schedule and queue order, and accepts writes to the secondary codes of slots that ``svr_lock`` holds.
      - ``dv/top`` model
      - The model offers an update 54 clocks after the issue (the unit now offers it after 50), forms the record from 61 clocks (now 57) and serves dumps and reseeds in arrival order. Tests that check hardware-loop updates against it report every update three clocks early: ``loop_mode_mix`` (seed 41) 240 and ``track_hw_bpsk1`` (seed 40) 4,013 model mismatches, with no check failure and the latency check passing (55 clocks worst). ``loop_burst_full_ring`` (full build, seed 42) stops at its first record, whose update sample is one sample before the model's. With only the model's schedule constants changed, ``loop_mode_mix`` and ``track_hw_bpsk1`` pass.
+   * - A start written at one offset before a TIC sample reaches the TIC copy of some channels and not of others.
+     - ``svr_ctx``
+     - ``make -C dv/top test``: ``small:tic_start_split`` and ``two:tic_start_split``, known failures. Written 22 clocks before the TIC sample, the start of channel 0 is missing from its copy and those of channels 1 and 2 are in theirs. The hold of starts and syncs out of the TIC copy clocks moved the split by one clock, so it follows the channel's slot, not the engine's copy clock. The cause is not yet found.
 
 Search
 ------

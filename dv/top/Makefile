@@ -30,7 +30,7 @@ RUNS := \
   two:track_bpsk1:22 two:track_all:23 two:slip:25 two:start_live:24 two:engines_fast:26 two:regs:21 \
   small:search_l1:41 small:search_bin_offsets:44 small:search_refusals:42 small:search_ncoh2:43 \
   small:search_handoff_live:47 two:dual_band:45 wide:search_time_e1:46 wide:search_periods:48 \
-  mid:track_range:41 mid:regs:47 mid:engines_fast:48 full:track_range:42 \
+  mid:track_range:41 mid:regs:47 mid:engines_fast:48 full:track_range:42 full:search_handoff_live:56 \
   two:notch_cw:43 two:notch_off:44 two:blank_bands:45 small:agc_step:46 \
   small:ctx_registers:51 small:ctx_tic_enable:52 small:ctx_start_arm:53 small:start_waiting:54 \
   small:tic_start_split:55 small:commit_reseed:56 small:ctx_reset_tic:57 small:ctx_tic_traffic:58 \
@@ -41,10 +41,9 @@ RUNS := \
 #   small:search_bin_offsets the five-row Doppler of a 45 dB-Hz search is 518 Hz off, outside 1/(4T)
 #   wide:search_periods      after the handoff, prompt power over three dumps at 45 dB-Hz is not twice the early power
 #   two:notch_cw             both notches settle between two equal tones, and prompt power is below late under a notch
-#   small:start_waiting      a start is accepted while an earlier start waits for a sample less than StartLead ahead
-#   small:tic_start_split    a start applied in the first clocks of a TIC sample reaches the TIC copy of some
-#   two:tic_start_split      channels and not of others
-KNOWN_FAIL := small:search_l1 small:search_bin_offsets wide:search_periods two:notch_cw small:start_waiting \
+#   small:tic_start_split    a start written at one offset before a TIC sample reaches the TIC copy of some
+#   two:tic_start_split      channels and not of others, by the channel's slot
+KNOWN_FAIL := small:search_l1 small:search_bin_offsets wide:search_periods two:notch_cw \
   small:tic_start_split two:tic_start_split
 
 RTL_LIST ?= -F rtl/svr.f
