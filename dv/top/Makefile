@@ -16,8 +16,12 @@ wide_PARAMS := -GEngines=1 -GBands=1 -GFftLog2Max=15
 
 # TEST LIST
 # build:test:seed
-# The longest runs come first, because xargs starts the list in order.
-RUNS := \
+# The longest runs come first, because xargs starts the list in order. The target runs
+# measure the requirements' targets and get their own time-out.
+TARGET_RUNS := small:noise_bpsk1_40:51 small:noise_bpsk1_45:52 small:noise_boc11_40:53 \
+  small:noise_boc11_45:54 small:side_peaks:55 small:main_peak:56 small:cn0_35:57
+TARGET_TIMEOUT ?= 5400
+RUNS := $(TARGET_RUNS) \
   small:track_hw_bpsk1:40 small:track_hw_bpsk1:43 full:loop_burst_full_ring:42 small:loop_mode_mix:41 \
   full:engines_fast:31 full:start_live:32 full:bpsk10_slew:33 full:regs:34 \
   small:track_bpsk1:8 small:slew_epoch:10 small:blank_dump:11 small:tic_epoch:12 small:refusals:15 \
@@ -58,8 +62,10 @@ test: build
 	@mkdir -p $(BUILD)/logs
 	@printf '%s\n' $(RUNS) | xargs -P $(JOBS) -I{} bash -c 'r={}; IFS=: read b t s <<< "$$r"; \
 	  log=$(BUILD)/logs/$$b-$$t-$$s.log; \
-	  timeout 900 $(BUILD)/$$b/svr_tb_top +test=$$t +seed=$$s +verilator+seed+$$s +verilator+error+limit+100000 \
+	  limit=900; case " $(TARGET_RUNS) " in *" $$r "*) limit=$(TARGET_TIMEOUT);; esac; \
+	  timeout $$limit $(BUILD)/$$b/svr_tb_top +test=$$t +seed=$$s +verilator+seed+$$s +verilator+error+limit+100000 \
 	    +search_dump=$(BUILD)/logs/$$b-$$t-$$s.search +search_check=$(ROOT)/dv/top/search_check.py \
+	    +target_dump=$(BUILD)/logs/$$b-$$t-$$s.target +target_check=$(ROOT)/dv/top/target_check.py \
 	    > $$log 2>&1; echo $$? > $$log.rc' || true
 	@pass=0; fail=0; known=0; known_names=""; \
 	for r in $(RUNS); do \

@@ -694,6 +694,7 @@ module svr_tb_top #(
         svr_rf_sat sat = truth_sat[channel];
         longint rf_index = sample - DfeLatency + rf_offset[truth_band[channel]];
         real error = wrap_chips(prompt - sat.code_phase(rf_index), sat.code_length);
+        target_record(channel, sample, words, error);
         if ($test$plusargs("show_truth"))
           $display("truth: channel %0d sample %0d prompt %.5f true %.5f error %.5f offset %0d", channel, sample,
                    prompt, sat.code_phase(rf_index), error, rf_offset[truth_band[channel]]);
@@ -846,5 +847,6 @@ module svr_tb_top #(
 `include "svr_tb_tests_track.svh"
 `include "svr_tb_tests_search.svh"
 `include "svr_tb_tests_front.svh"
+`include "svr_tb_tests_targets.svh"
 
 endmodule
