@@ -72,7 +72,10 @@ test it needs and says so.
      - medium
      - B_L = 2 Hz, at least 5 s after settling, three satellites per run,
        and non-commensurate code Doppler.
-     - not yet written: the code-noise target run
+     - ``noise_bpsk1_40``, ``noise_bpsk1_45``, ``noise_boc11_40`` and
+       ``noise_boc11_45`` in ``make test`` (``dv/top``), three satellites
+       each, but at B_L = 20 Hz over 150 ms after settling, not 2 Hz over
+       5 s (see the known issues)
    * - Bit-reversed inverse FFT output meets a noncoherent buffer banked by
        parity.
      - medium

@@ -142,6 +142,13 @@ m       +0    +1    +2    +3    +4    +5    +6    +7
 56      929   941   953   965   977   989   1001  1012
 ======  ====  ====  ====  ====  ====  ====  ====  ====
 
+The estimate must agree with the C/N0 of the signal at the sample ports
+within 1 dB, for a channel tracking with its loops closed at 1 ms dumps
+from 35 to 45 dB-Hz, taken as the mean of the estimates from 0.1 s after the
+start with the power shift at its reset value. The bound covers the
+requantization to 3 bits, the 16-phase carrier wipe-off and the prompt loss
+from code jitter, which together cost a few tenths of a dB.
+
 Epoch position
 ~~~~~~~~~~~~~~
 
