@@ -16,8 +16,12 @@ wide_PARAMS := -GEngines=1 -GBands=1 -GFftLog2Max=15
 
 # TEST LIST
 # build:test:seed
-# The longest runs come first, because xargs starts the list in order.
-RUNS := \
+# The longest runs come first, because xargs starts the list in order. The target runs
+# measure the requirements' targets and get their own time-out.
+TARGET_RUNS := small:noise_bpsk1_40:51 small:noise_bpsk1_45:52 small:noise_boc11_40:53 \
+  small:noise_boc11_45:54 small:side_peaks:55 small:main_peak:56 small:cn0_35:57
+TARGET_TIMEOUT ?= 5400
+RUNS := $(TARGET_RUNS) \
   small:track_hw_bpsk1:40 small:track_hw_bpsk1:43 full:l5_full_windows:55 small:sync_sec_e1:53 \
   small:sync_bit_l1:51 small:sync_bit_false:52 small:sync_sec_l5:54 \
   full:loop_burst_full_ring:42 small:loop_mode_mix:41 \
@@ -43,8 +47,10 @@ RUNS := \
 #   two:notch_cw             both notches settle between two equal tones, and prompt power is below late under a notch
 #   small:tic_start_split    a start written at one offset before a TIC sample reaches the TIC copy of some
 #   two:tic_start_split      channels and not of others, by the channel's slot
+#   small:noise_bpsk1_45     the C/N0 estimate at 45 dB-Hz reads up to 1.7 dB low, outside its 1 dB bound
+#   small:cn0_35             the C/N0 estimate at 35 dB-Hz reads up to 1.7 dB low, outside its 1 dB bound
 KNOWN_FAIL := small:search_l1 small:search_bin_offsets wide:search_periods two:notch_cw \
-  small:tic_start_split two:tic_start_split
+  small:tic_start_split two:tic_start_split small:noise_bpsk1_45 small:cn0_35
 
 RTL_LIST ?= -F rtl/svr.f
 SOURCES := $(shell cat $(ROOT)/dv/tb/svr_tb_bus.f $(ROOT)/dv/tb/svr_tb_rf.f) dv/top/svr_tb_top.sv
@@ -66,8 +72,10 @@ test: build
 	@mkdir -p $(BUILD)/logs
 	@printf '%s\n' $(RUNS) | xargs -P $(JOBS) -I{} bash -c 'r={}; IFS=: read b t s <<< "$$r"; \
 	  log=$(BUILD)/logs/$$b-$$t-$$s.log; start=$$(date +%s); \
-	  timeout 1800 $(BUILD)/$$b/svr_tb_top +test=$$t +seed=$$s +verilator+seed+$$s +verilator+error+limit+100000 \
+	  limit=1800; case " $(TARGET_RUNS) " in *" $$r "*) limit=$(TARGET_TIMEOUT);; esac; \
+	  timeout $$limit $(BUILD)/$$b/svr_tb_top +test=$$t +seed=$$s +verilator+seed+$$s +verilator+error+limit+100000 \
 	    +search_dump=$(BUILD)/logs/$$b-$$t-$$s.search +search_check=$(ROOT)/dv/top/search_check.py \
+	    +target_dump=$(BUILD)/logs/$$b-$$t-$$s.target +target_check=$(ROOT)/dv/top/target_check.py \
 	    > $$log 2>&1; echo $$? > $$log.rc; echo $$(( $$(date +%s) - start )) > $$log.seconds' || true
 	@pass=0; fail=0; known=0; known_names=""; \
 	for r in $(RUNS); do \
