@@ -258,6 +258,7 @@ void Model::reset() {
   due_updates_.clear();
   due_slews_.clear();
   due_syncs_.clear();
+  slew_drops_ = 0;
   writes_.clear();
   tic_period_ = 32736;
   tic_enabled_ = false;
@@ -1063,6 +1064,7 @@ void Model::apply_lock_commands(int64_t n) {
       fail("bump-jump slew of channel " + std::to_string(slew.channel) +
            ": an epoch or a generation change falls in its transfer (ambiguous test timing)");
     if (slew.gen == channel.gen) channel.pending = saturate(channel.pending + slew.slew, 44);
+    else slew_drops_++;
   }
   while (!due_syncs_.empty() && int64_t(due_syncs_.front().clock) / 3 + kCommandSettle <= n) {
     const svr_lock_sync sync = due_syncs_.front();

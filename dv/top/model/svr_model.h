@@ -282,6 +282,7 @@ class Model {
   void update_seen(int64_t cycle, int channel, int gen, uint32_t carr_inc, uint32_t code_inc);
   void command_seen(int64_t cycle, int channel, bool carrier);
   uint64_t updates_checked() const { return updates_checked_; }
+  uint32_t slew_drops() const { return slew_drops_; }
 
   void mask_word(int ring, int word, uint32_t bits) { masks_[ring][word] |= bits; }
 
@@ -327,6 +328,7 @@ class Model {
   std::deque<svr_lock_slew> due_slews_;
   std::deque<svr_lock_sync> due_syncs_;
   uint64_t updates_checked_ = 0;
+  uint32_t slew_drops_ = 0;  // loop slews found stale by svr_ctx, SLEW_DROPS
 
   uint32_t tic_period_ = 32736;
   bool tic_enabled_ = false;

@@ -87,6 +87,8 @@ int svr_model_checked() { return model->records_checked; }
 
 int svr_model_dumps() { return model->dumps_made; }
 
+int svr_model_slew_drops() { return int(model->slew_drops()); }
+
 void svr_model_reseed(long long cycle, int channel, int gen, int hardware, int coef_set, int lock_set, int stop) {
   svr_loop_reseed seed;
   seed.channel = channel;
