@@ -846,5 +846,6 @@ module svr_tb_top #(
 `include "svr_tb_tests_track.svh"
 `include "svr_tb_tests_search.svh"
 `include "svr_tb_tests_front.svh"
+`include "svr_tb_tests_boc.svh"
 
 endmodule
