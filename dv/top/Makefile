@@ -18,7 +18,7 @@ wide_PARAMS := -GEngines=1 -GBands=1 -GFftLog2Max=15
 # build:test:seed
 # The longest runs come first, because xargs starts the list in order.
 RUNS := \
-  small:track_hw_e1:50 small:bump_e1:51 small:lock_e1:52 \
+  small:track_hw_e1:50 small:track_hw_e1:53 small:bump_e1:51 small:lock_e1:52 \
   small:track_hw_bpsk1:40 small:track_hw_bpsk1:43 full:loop_burst_full_ring:42 small:loop_mode_mix:41 \
   full:engines_fast:31 full:start_live:32 full:bpsk10_slew:33 full:regs:34 \
   small:track_bpsk1:8 small:slew_epoch:10 small:blank_dump:11 small:tic_epoch:12 small:refusals:15 \
