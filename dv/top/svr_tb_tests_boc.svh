@@ -1,33 +1,33 @@
 // E1 BOC AND CBOC WITH HARDWARE LOOPS
 import "DPI-C" function int svr_model_slew_drops();
 
-localparam logic [19:0] LockSetBase = 20'h0_4800;
-localparam logic [19:0] SecondaryBase = 20'h0_6000;
-localparam logic [19:0] SlewDrops = 20'h0_101C;
+localparam logic [19:0] E1LockSetBase = 20'h0_4800;
+localparam logic [19:0] E1SecondaryBase = 20'h0_6000;
+localparam logic [19:0] E1SlewDrops = 20'h0_101C;
 localparam real BocErrorLsb = 1.0 / 24576.0;  // chip, dot product on the BOC(1,1) peak at 1/12 chip
-localparam int SixthSpacing = 341;  // E and L offset, 1/6 chip between them
-localparam int SidePeakOffset = 2048;  // VE and VL offset, 0.5 chip
+localparam int E1SixthSpacing = 341;  // E and L offset, 1/6 chip between them
+localparam int E1SidePeakOffset = 2048;  // VE and VL offset, 0.5 chip
 localparam int E1EpochModulus = 'h0119;  // M1 = 25 on the secondary chips, M2 = 1
 localparam real E1Dump = 4.0e-3;
-localparam real MsSamples = 32736.0;
-localparam int ModSinBoc = 2;
-localparam int ModCboc = 3;
+localparam real E1MsSamples = 32736.0;
+localparam int E1ModSinBoc = 2;
+localparam int E1ModCboc = 3;
 
 // Lock settings: every field but CTRL and BUMP is the same in each set
-localparam logic [31:0] BumpDefault = 32'h0201_0810;  // R 16, J 8, D 1, H 2
-localparam logic [31:0] PhaseShort = 32'h0003_4D80;   // PL_ON 0.5, PL_OFF 0.3, shift 3
-localparam logic [31:0] CodeShort = 32'h0003_2028;    // CL_ON 2.5, CL_OFF 2, shift 3
-localparam logic [31:0] MiscLong = 32'h0000_0110;     // LOCK_MIN 16, BLOCK_LEN 1
-localparam logic [31:0] Cn0FourMs = 32'd6139;
+localparam logic [31:0] E1BumpDefault = 32'h0201_0810;  // R 16, J 8, D 1, H 2
+localparam logic [31:0] E1PhaseShort = 32'h0003_4D80;   // PL_ON 0.5, PL_OFF 0.3, shift 3
+localparam logic [31:0] E1CodeShort = 32'h0003_2028;    // CL_ON 2.5, CL_OFF 2, shift 3
+localparam logic [31:0] E1MiscLong = 32'h0000_0110;     // LOCK_MIN 16, BLOCK_LEN 1
+localparam logic [31:0] E1Cn0FourMs = 32'd6139;
 
-task automatic write_lock_set(int set, bit bump);
-  logic [19:0] base = LockSetBase + 20'(set * 'h40);
+task automatic write_e1_lock_set(int set, bit bump);
+  logic [19:0] base = E1LockSetBase + 20'(set * 'h40);
   wr(base + 'h00, 32'(bump));
-  wr(base + 'h04, BumpDefault);
-  wr(base + 'h08, PhaseShort);
-  wr(base + 'h0C, CodeShort);
-  wr(base + 'h10, MiscLong);
-  wr(base + 'h14, Cn0FourMs);
+  wr(base + 'h04, E1BumpDefault);
+  wr(base + 'h08, E1PhaseShort);
+  wr(base + 'h0C, E1CodeShort);
+  wr(base + 'h10, E1MiscLong);
+  wr(base + 'h14, E1Cn0FourMs);
 endtask
 
 function automatic svr_rf_sat add_e1_satellite(longint unsigned sat_seed, svr_rf_mod_e modulation, real doppler,
@@ -45,8 +45,8 @@ task automatic load_e1_code(svr_rf_sat sat, int slot, int first_word);
   logic [31:0] chips = '0;
   load_memory_code(slot, first_word, pilot, 1'b0, data);
   foreach (sat.pilot_secondary[k]) chips[k] = sat.pilot_secondary[k];
-  wr(SecondaryBase + 20'(slot * 'h20), chips);
-  for (int w = 1; w < 8; w++) wr(SecondaryBase + 20'(slot * 'h20 + 4 * w), 0);
+  wr(E1SecondaryBase + 20'(slot * 'h20), chips);
+  for (int w = 1; w < 8; w++) wr(E1SecondaryBase + 20'(slot * 'h20 + 4 * w), 0);
   wr(SlotBase + 20'(slot * 'h40 + 'h04), sat.pilot_secondary.size());
 endtask
 
@@ -61,7 +61,7 @@ task automatic start_e1(int channel, svr_rf_sat sat, int slot, longint start, re
   cfg = '{slot: slot, modulation: modulation, band: 0,
           carr_inc: carrier_word(sat.if_hz + sat.doppler_hz + hz_offset),
           code_inc: code_word(ChipRate + (sat.doppler_hz + hz_offset) / sat.carrier_ratio),
-          early_late: SixthSpacing, very: SidePeakOffset, epoch_modulus: E1EpochModulus, loop: loops};
+          early_late: E1SixthSpacing, very: E1SidePeakOffset, epoch_modulus: E1EpochModulus, loop: loops};
   stage_channel(channel, cfg);
   if (sinboc) wr(chan_reg(channel, 'h00), 32'(slot) | (32'(modulation) << 8) | (32'(1) << 13));
   truth_start(sat, 0, start, chip, frac);
@@ -87,11 +87,11 @@ task automatic e1_scene_up();
   ring_setup(0, 32'h1000_0000, 16);
 endtask
 
-function automatic longint after_ms(longint start, real ms);
-  return start + longint'(ms * MsSamples);
+function automatic longint e1_after_ms(longint start, real ms);
+  return start + longint'(ms * E1MsSamples);
 endfunction
 
-task automatic read_lock_bump(int channel, output int ve, output int vl, output int jumps);
+task automatic read_e1_lock_bump(int channel, output int ve, output int vl, output int jumps);
   logic [31:0] value;
   rd(chan_reg(channel, 'hC8), value);
   ve = int'(value[7:0]);
@@ -99,9 +99,9 @@ task automatic read_lock_bump(int channel, output int ve, output int vl, output 
   jumps = int'(value[31:24]);
 endtask
 
-task automatic check_slew_drops();
+task automatic check_e1_slew_drops();
   logic [31:0] drops;
-  rd(SlewDrops, drops);
+  rd(E1SlewDrops, drops);
   wait_model();
   if (drops != 32'(svr_model_slew_drops()))
     fail($sformatf("SLEW_DROPS %0d, the model dropped %0d stale loop slews", drops, svr_model_slew_drops()));
@@ -128,15 +128,15 @@ task automatic watch_e1(longint start, real run_ms, longint locked_from = 0);
            - truth_sat[c].carrier_freq(period_now() - DfeLatency + rf_offset[0]);
       if (k % 2 == 1)
         $display("%.0f ms channel %0d: LOCK_STATE %02h, C/N0 %.1f dB-Hz, carrier word %.1f Hz off, e_p %.3f e_f %.3f",
-                 (period_now() - start) / MsSamples, c, state[7:0], cn0[15:0] / 256.0, hz,
+                 (period_now() - start) / E1MsSamples, c, state[7:0], cn0[15:0] / 256.0, hz,
                  real'(signed'(disc[15:0])) / 65536.0, real'(signed'(disc[31:16])) / 65536.0);
       if (locked_from != 0 && period_now() >= locked_from && state[1:0] != 2'b11)
-        fail($sformatf("channel %0d LOCK_STATE %08h at %.1f ms", c, state, (period_now() - start) / MsSamples));
+        fail($sformatf("channel %0d LOCK_STATE %08h at %.1f ms", c, state, (period_now() - start) / E1MsSamples));
     end
   end
 endtask
 
-task automatic report_cn0(int channel);
+task automatic report_e1_cn0(int channel);
   if (cn0_count[channel] != 0)
     $display("channel %0d mean C/N0 %.1f dB-Hz over %0d dumps", channel, cn0_sum[channel] / cn0_count[channel],
              cn0_count[channel]);
@@ -163,30 +163,30 @@ task automatic test_track_hw_e1();
     load_e1_code(sat[k], k, 256 * k);
   end
   write_e1_loops(1);
-  write_lock_set(1, 1'b0);
+  write_e1_lock_set(1, 1'b0);
   release_input();
   wait_clocks(600);
   start = period_now() + 600;
   truth_limit = 0.35;
-  start_e1(0, sat[0], 0, start, seed[0] ? -0.24 : 0.24, seed[1] ? -doppler_offset : doppler_offset, ModSinBoc,
+  start_e1(0, sat[0], 0, start, seed[0] ? -0.24 : 0.24, seed[1] ? -doppler_offset : doppler_offset, E1ModSinBoc,
            1'b0, loop_word(1'b1, 1, 1));
-  start_e1(1, sat[1], 1, start, seed[1] ? 0.24 : -0.24, seed[0] ? -doppler_offset : doppler_offset, ModCboc,
+  start_e1(1, sat[1], 1, start, seed[1] ? 0.24 : -0.24, seed[0] ? -doppler_offset : doppler_offset, E1ModCboc,
            1'b0, loop_word(1'b1, 1, 1));
-  start_e1(2, sat[2], 2, start, seed[0] ? 0.24 : -0.24, seed[1] ? doppler_offset : -doppler_offset, ModCboc,
+  start_e1(2, sat[2], 2, start, seed[0] ? 0.24 : -0.24, seed[1] ? doppler_offset : -doppler_offset, E1ModCboc,
            1'b1, loop_word(1'b1, 1, 1));
-  track_settled = after_ms(start, 100.0);
-  track_locked = after_ms(start, 110.0);
+  track_settled = e1_after_ms(start, 100.0);
+  track_locked = e1_after_ms(start, 110.0);
   track_code_limit = 0.04;
   track_carrier_limit = 25.0;
-  watch_e1(start, 140.0, after_ms(start, 110.0));
+  watch_e1(start, 140.0, e1_after_ms(start, 110.0));
   final_ring(0);
   for (int c = 0; c < 3; c++) begin
     report_tracking(c, start);
-    report_cn0(c);
-    read_lock_bump(c, ve, vl, jumps);
+    report_e1_cn0(c);
+    read_e1_lock_bump(c, ve, vl, jumps);
     if (jumps != 0) fail($sformatf("channel %0d jumped %0d times with bump-jumping off", c, jumps));
   end
-  check_slew_drops();
+  check_e1_slew_drops();
 endtask
 
 `SVR_TEST(track_hw_e1)
@@ -206,27 +206,27 @@ task automatic test_bump_e1();
   sat.doppler_rate = 12.0;
   load_e1_code(sat, 0, 0);
   write_e1_loops(1);
-  write_lock_set(2, 1'b1);
+  write_e1_lock_set(2, 1'b1);
   release_input();
   wait_clocks(600);
   start = period_now() + 600;
   truth_limit = 0.75;
-  start_e1(0, sat, 0, start, 0.5, seed[0] ? 10.0 : -10.0, ModCboc, 1'b0, loop_word(1'b1, 1, 2));
-  start_e1(1, sat, 0, start, -0.5, seed[1] ? -10.0 : 10.0, ModCboc, 1'b1, loop_word(1'b1, 1, 2));
-  start_e1(2, sat, 0, start, 0.0, seed[0] ? -10.0 : 10.0, ModCboc, 1'b0, loop_word(1'b1, 1, 2));
-  track_settled = after_ms(start, 100.0);
+  start_e1(0, sat, 0, start, 0.5, seed[0] ? 10.0 : -10.0, E1ModCboc, 1'b0, loop_word(1'b1, 1, 2));
+  start_e1(1, sat, 0, start, -0.5, seed[1] ? -10.0 : 10.0, E1ModCboc, 1'b1, loop_word(1'b1, 1, 2));
+  start_e1(2, sat, 0, start, 0.0, seed[0] ? -10.0 : 10.0, E1ModCboc, 1'b0, loop_word(1'b1, 1, 2));
+  track_settled = e1_after_ms(start, 100.0);
   track_code_limit = 0.1;
   watch_e1(start, 128.0);
   final_ring(0);
   for (int c = 0; c < 3; c++) begin
-    read_lock_bump(c, ve, vl, jumps);
+    read_e1_lock_bump(c, ve, vl, jumps);
     $display("channel %0d: %0d jumps, ve %0d, vl %0d", c, jumps, ve, vl);
     if (jumps != want[c]) fail($sformatf("channel %0d jumped %0d times, %0d expected", c, jumps, want[c]));
-    report_cn0(c);
+    report_e1_cn0(c);
   end
   $display("after 100 ms: %0d dumps, worst code %.4f chips", track_settled_dumps, track_code_worst);
   if (track_settled_dumps < 12) fail($sformatf("only %0d dumps after 100 ms", track_settled_dumps));
-  check_slew_drops();
+  check_e1_slew_drops();
 endtask
 
 `SVR_TEST(bump_e1)
@@ -244,18 +244,18 @@ task automatic test_lock_e1();
   sat = add_e1_satellite(41, SVR_RF_CBOC, 2990.0, 40.0, 901.5);
   load_e1_code(sat, 0, 0);
   write_e1_loops(1);
-  write_lock_set(3, 1'b0);
+  write_e1_lock_set(3, 1'b0);
   release_input();
   wait_clocks(600);
   start = period_now() + 600;
   truth_limit = 0.2;
-  start_e1(0, sat, 0, start, 0.0, 0.0, ModCboc, 1'b0, loop_word(1'b1, 1, 3));
-  start_e1(1, sat, 0, start, 100.0, 0.0, ModCboc, 1'b0, loop_word(1'b1, 1, 3));
-  start_e1(2, sat, 0, start, 0.0, 1000.0, ModCboc, 1'b0, loop_word(1'b1, 1, 3));
+  start_e1(0, sat, 0, start, 0.0, 0.0, E1ModCboc, 1'b0, loop_word(1'b1, 1, 3));
+  start_e1(1, sat, 0, start, 100.0, 0.0, E1ModCboc, 1'b0, loop_word(1'b1, 1, 3));
+  start_e1(2, sat, 0, start, 0.0, 1000.0, E1ModCboc, 1'b0, loop_word(1'b1, 1, 3));
   truth_sat[1] = null;
   truth_sat[2] = null;
-  track_settled = after_ms(start, 60.0);
-  track_locked = after_ms(start, 80.0);
+  track_settled = e1_after_ms(start, 60.0);
+  track_locked = e1_after_ms(start, 80.0);
   track_code_limit = 0.05;
 
   // Channels off the signal are read every 3 ms
@@ -266,20 +266,20 @@ task automatic test_lock_e1();
       reads++;
       if (state[1:0] != 0)
         fail($sformatf("channel %0d off the signal shows LOCK_STATE %08h at %.1f ms", c, state,
-                       (period_now() - start) / MsSamples));
+                       (period_now() - start) / E1MsSamples));
     end
     check_ring(0);
   end
   final_ring(0);
   report_tracking(0, start);
-  report_cn0(0);
+  report_e1_cn0(0);
   for (int c = 1; c < 3; c++) begin
     logic [31:0] status;
     rd(chan_reg(c, 'h2C), status);
     if (status[17] || status[18]) fail($sformatf("channel %0d off the signal ends with STATUS %08h", c, status));
   end
   $display("%0d lock state reads of the channels off the signal", reads);
-  check_slew_drops();
+  check_e1_slew_drops();
 endtask
 
 `SVR_TEST(lock_e1)
