@@ -22,6 +22,7 @@ TARGET_RUNS := small:noise_bpsk1_40:51 small:noise_bpsk1_45:52 small:noise_boc11
   small:noise_boc11_45:54 small:side_peaks:55 small:main_peak:56 small:cn0_35:57
 TARGET_TIMEOUT ?= 5400
 RUNS := $(TARGET_RUNS) \
+  small:track_hw_e1:50 small:track_hw_e1:53 small:bump_e1:51 small:lock_e1:52 \
   small:track_hw_bpsk1:40 small:track_hw_bpsk1:43 full:l5_full_windows:55 small:sync_sec_e1:53 \
   small:sync_bit_l1:51 small:sync_bit_false:52 small:sync_sec_l5:54 \
   full:loop_burst_full_ring:42 small:loop_mode_mix:41 \

@@ -850,5 +850,6 @@ module svr_tb_top #(
 `include "svr_tb_tests_sync.svh"
 `include "svr_tb_tests_ctx.svh"
 `include "svr_tb_tests_targets.svh"
+`include "svr_tb_tests_boc.svh"
 
 endmodule

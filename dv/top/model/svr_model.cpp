@@ -258,13 +258,13 @@ void Model::reset() {
   due_updates_.clear();
   due_slews_.clear();
   due_syncs_.clear();
+  slew_drops_ = 0;
   writes_.clear();
   tic_period_ = 32736;
   tic_enabled_ = false;
   meas_enable_[0] = meas_enable_[1] = 0;
   tic_ = TicWindow();
   tic_candidates_.clear();
-  slew_drops_ = 0;
   for (int r = 0; r < 3; r++) {
     expected_[r].clear();
     skipped_[r] = produced_[r] = matched_[r] = 0;

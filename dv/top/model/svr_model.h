@@ -333,7 +333,7 @@ class Model {
   std::deque<svr_lock_slew> due_slews_;
   std::deque<svr_lock_sync> due_syncs_;
   uint64_t updates_checked_ = 0;
-  uint32_t slew_drops_ = 0;  // SLEW_DROPS
+  uint32_t slew_drops_ = 0;  // loop slews found stale by svr_ctx, SLEW_DROPS
 
   uint32_t tic_period_ = 32736;
   bool tic_enabled_ = false;
