@@ -15,6 +15,8 @@ TOPS := $(addprefix svr_,$(UNITS))
 ifeq ($(FULL),1)
 TOPS += svr_top
 endif
+# The whole block is the glue of svr_top linked with the unit netlists
+TOP_NETLISTS := $(BUILD)/svr_top/glue.v $(foreach unit,$(UNITS),$(BUILD)/svr_$(unit)/netlist.v)
 
 RTL := $(shell find $(ROOT)/rtl -name '*.sv' -o -name '*.f')
 SCRIPTS := synth.tcl
@@ -73,6 +75,32 @@ $(BUILD)/%/repaired.tsv: $(BUILD)/%/netlist.v sta.tcl svr.sdc
 	  || { echo "openroad $*: failed, see $(@D)/repaired.log"; tail -20 $(@D)/repaired.log; exit 1; }
 	@grep -q '^\[ERROR' $(@D)/repaired.log && { echo "openroad $*: errors in $(@D)/repaired.log"; rm -f $@; exit 1; } || true
 	@test -s $@ || { echo "openroad $*: no summary"; exit 1; }
+
+# WHOLE BLOCK
+# svr_top keeps its hierarchy: only its own logic is synthesized, with the
+# units as black boxes, and timing links that glue with the unit netlists.
+$(BUILD)/svr_top/glue.v: $(RTL) synth_top.tcl
+	@mkdir -p $(@D)
+	@cd $(ROOT) && SYNTH_OUT=$@ SYNTH_DIR=$(@D) SYNTH_PERIOD_PS=$(PERIOD_PS) SYNTH_RTL_F=$(ROOT)/rtl/svr.f \
+	  timeout 1h yosys -q -l $(@D)/glue.log -c $(SYN)/synth_top.tcl > /dev/null \
+	  || { echo "synth svr_top: yosys failed, see $(@D)/glue.log"; tail -20 $(@D)/glue.log; exit 1; }
+	@echo "synth svr_top: glue netlist written"
+
+$(BUILD)/svr_top/summary.tsv: $(TOP_NETLISTS) sta_top.tcl svr.sdc svr_top.sdc
+	@STA_NETLISTS="$(TOP_NETLISTS)" STA_SDC=svr_top.sdc STA_SUMMARY=$@ STA_CELLS=$(@D)/area.rpt \
+	  STA_CROSS=$(@D)/cross.tsv timeout 4h sta -no_init -no_splash -exit sta_top.tcl > $(@D)/sta.log 2>&1 \
+	  || { echo "sta svr_top: failed, see $(@D)/sta.log"; tail -20 $(@D)/sta.log; exit 1; }
+	@! grep -E '^Error|black box|port .* not found' $(@D)/sta.log || { echo "sta svr_top: see $(@D)/sta.log"; rm -f $@; exit 1; }
+	@test -s $@ || { echo "sta svr_top: no summary"; exit 1; }
+
+$(BUILD)/svr_top/repaired.tsv: $(TOP_NETLISTS) sta_top.tcl svr.sdc svr_top.sdc
+	@STA_NETLISTS="$(TOP_NETLISTS)" STA_SDC=svr_top.sdc STA_SUMMARY=$@ STA_CELLS=$(@D)/area_repaired.rpt \
+	  STA_CROSS=$(@D)/cross_repaired.tsv STA_REPAIR=1 timeout 4h openroad -no_init -no_splash -exit sta_top.tcl \
+	  > $(@D)/repaired.log 2>&1 \
+	  || { echo "openroad svr_top: failed, see $(@D)/repaired.log"; tail -20 $(@D)/repaired.log; exit 1; }
+	@! grep -E '^\[ERROR|^Error|black box|port .* not found' $(@D)/repaired.log \
+	  || { echo "openroad svr_top: see $(@D)/repaired.log"; rm -f $@; exit 1; }
+	@test -s $@ || { echo "openroad svr_top: no summary"; exit 1; }
 
 pnr:
 	@echo "pnr: not implemented"
