@@ -77,9 +77,14 @@ proc path_logic {path} {
   set levels -1
   set fanout 0
   set driver "-"
+  set nets {}
   foreach point [get_property $path points] {
     set pin [get_property $point pin]
-    set unit [unit_of [get_full_name $pin]]
+    set name [get_full_name $pin]
+    if {[info exists ::entry($name)]} {
+      lappend nets $::entry($name)
+    }
+    set unit [unit_of $name]
     if {$unit eq ""} {
       set unit glue
     }
@@ -95,7 +100,7 @@ proc path_logic {path} {
       }
     }
   }
-  return [list [join $chain >] $levels $fanout $driver]
+  return [list [join $chain >] [join $nets ,] $levels $fanout $driver]
 }
 
 foreach net [get_nets *] {
@@ -116,6 +121,7 @@ foreach net [get_nets *] {
     set to [unit_of [get_full_name $pin]]
     if {$to ne "" && $to ne $from} {
       lappend entering($to) $pin
+      set entry([get_full_name $pin]) [get_full_name $net]
     }
   }
 }
@@ -157,12 +163,12 @@ set crossing [lsort -real -index 0 $crossing]
 
 proc write_crossing {file rows} {
   set handle [open $file w]
-  puts $handle [join {slack from to units levels fanout driver start end} "\t"]
+  puts $handle [join {slack from to units nets levels fanout driver start end} "\t"]
   foreach row $rows {
     lassign $row slack from to start end logic
-    lassign $logic chain levels fanout driver
-    puts $handle [join [list [format "%.3f" $slack] $from $to $chain $levels $fanout $driver \
-      $start $end] "\t"]
+    lassign $logic chain nets levels fanout driver
+    puts $handle [join [list [format "%.3f" $slack] $from $to $chain $nets $levels $fanout \
+      $driver $start $end] "\t"]
   }
   close $handle
 }
