@@ -52,14 +52,14 @@ came out worse.
 unit       before       before       after        after        meets
            plain        repaired     plain        repaired     clock
 =========  ===========  ===========  ===========  ===========  =========
-``host``   +1.354       +1.213       +1.350       +1.344       yes
+``host``   +1.354       +1.213       +0.906       +0.890       yes
 ``rsmp``   +0.216       +0.216       +0.216       +0.216       yes
-``ctx``    -15.520      -0.021       +1.249       +1.249       yes
+``ctx``    -15.520      -0.021       +1.406       +1.525       yes
 ``acq``    -6.747       -1.243       -5.569       +0.222       repaired
 ``dfe``    -17.297      +0.472       -0.928       +0.200       repaired
 ``fft``    -3.048       -1.622       -2.277       -0.192       no
 ``lock``   -10.311      -7.777       -6.433       -1.891       no
-``loop``   -20.860      -9.086       -16.748      -6.378       no
+``loop``   -20.860      -9.086       -16.951      -7.790       no
 ``corr``   -859.656     -42.457      -6.423       -4.366       no
 ``code``   -778.290     -29.949      -18.638      -7.973       no
 =========  ===========  ===========  ===========  ===========  =========
@@ -67,6 +67,13 @@ unit       before       before       after        after        meets
 The ``before`` rows of host, rsmp, ctx, acq, dfe, fft, lock and loop come
 from one run of the unchanged tree. That run did not finish for corr and
 code, whose ``before`` rows are the earlier figures of the same scripts.
+
+The ``after`` rows of host, ctx and loop are from the run of main at
+commit ``32ed358`` that the whole block below is built from. The earlier
+run had given +1.350 and +1.344 ns for host, +1.249 and +1.249 ns for ctx,
+and -16.748 and -6.378 ns for loop. No file under ``rtl/`` has changed
+between the commit that recorded those figures (``bcf4533``) and
+``32ed358``.
 
 Each unit's design note has a "Timing" section that names the worst paths
 before and after, the logic and fanout they cross, and what was changed.
@@ -85,10 +92,109 @@ Three observations hold for every unit:
 Whole block
 -----------
 
-``make synth FULL=1`` synthesizes and times the whole default build with
-the SRAMs as macros. A run on the merged tree was started and was still in
-technology mapping (ABC) after more than two hours, so this release
-has no figure for the whole block, its cell and macro counts, or the paths
-that cross unit boundaries. The unit figures above assume 3 ns of the cycle
-on each side of every unit port. The correlator and the code unit alone
-hold about 770,000 and 785,000 cells.
+``make synth FULL=1`` times the whole default build (16 engines, 48
+channels, two bands, 32,768 points) with the SRAMs as macros. A flat
+synthesis of ``svr_top`` was still in technology mapping (ABC) after more
+than two hours, so the run keeps the hierarchy and takes about as long as
+the slowest unit:
+
+* ``syn/synth_top.tcl`` reads the design as ``synth.tcl`` does but keeps
+  the hierarchy, turns the ten units into black boxes and maps only what
+  ``svr_top`` holds itself: the reset synchronizer (two flops), two tie
+  cells and the wiring. It writes ``build/syn/svr_top/glue.v`` in about
+  20 seconds.
+* ``syn/sta_top.tcl`` links the glue with the ten unit netlists of
+  ``make synth`` (``build/syn/svr_<unit>/netlist.v``), plain with OpenSTA
+  and after ``repair_design`` with OpenROAD, as ``sta.tcl`` does for a
+  unit. These are the units of the default top: ``svr_top`` sets only
+  ``Cfg`` on each unit, to ``SvrCfgDefault``, which is each unit's default.
+* ``syn/svr_top.sdc`` applies ``svr.sdc`` to ``svr_top``, so the clock and
+  the 3 ns budget hold on the block's own ports only. A path from one unit
+  to another is timed through both with the whole cycle. The synchronized
+  reset is not timed, as ``rst_n`` is not in the unit runs.
+
+No logic is optimized across a unit boundary, so the netlists are those of
+the unit table. The paths between units are found from the nets of
+``svr_top``: for each unit, the worst path to each of its endpoints among
+those that enter it from another unit. The 20 worst whose start and end lie
+in two units are in ``build/syn/svr_top/cross.tsv`` (``cross_repaired.tsv``
+after repair), with the net of ``svr_top`` they cross, their cell levels and
+their largest fanout, and ``cross_pairs.tsv`` has the worst path of each
+pair of units. The cell and macro counts are in ``area.rpt``.
+
+The figures are of the tree of main at commit ``32ed358``, from which the
+unit runs were started. Changes made to ``svr_ctx``, ``svr_loop`` and
+``svr_code`` after that commit are not in them.
+
+The figures below were measured by the ``svr_top`` rules of ``make synth
+FULL=1`` (``make -C syn FULL=1 build/syn/svr_top/summary.tsv
+build/syn/svr_top/repaired.tsv``), started at 00:17 UTC on 21 December,
+when the last unit netlist of ``make synth`` was written. The glue took 20 seconds and the plain timing of the
+block four and a half minutes. The figure after ``repair_design`` was still
+running at 00:30 UTC and is not in this section; it will be in
+``build/syn/svr_top/repaired.tsv``, ``cross_repaired.tsv`` and
+``area_repaired.rpt``.
+
+=============================  ===============  =================
+figure                         plain            after repair
+=============================  ===============  =================
+cells                          2,613,384        not finished
+SRAM macros                    104              not finished
+worst setup slack              -18.638 ns       not finished
+failing endpoints              75,097           not finished
+total negative slack           -296,850.8 ns    not finished
+worst path between units       -6.956 ns        not finished
+=============================  ===============  =================
+
+The cells are those of the unit table's netlists: corr 773,132, code
+785,235, loop 323,701, fft 251,673, lock 154,543, ctx 114,427, acq 87,824,
+dfe 77,653, rsmp 23,881, host 21,311, and 4 in the glue. The macros are
+in loop (28), acq (28), lock (22), fft (12), code (6), host (4), ctx (2)
+and rsmp (2).
+
+The worst path of the block is the code unit's own, from a Gold
+generator's job slot into a channel's fetch word, with the unit's figure.
+The ten unit runs, with 3 ns on every unit port, fail at 75,085 endpoints
+together.
+
+The 20 worst paths between units all start at one register of the host,
+``u_host/unit_req_o[38]``, a bit of the register request that reaches six
+units (net ``unit_req[95]`` of ``svr_top``). It drives 175 loads without a
+buffer and takes 4.27 ns. Five paths reach the enables of the loop's view
+RAM macros at -6.956 ns, through 5 cells of the loop's register decode, the
+last with 161 loads, against the macro's 6.96 ns setup time. Fifteen reach
+the bypass data registers of the same RAM at -2.029 ns after 7 cells. The
+worst path of each pair of units, plain:
+
+==================  ==========  ========================  ======  ======
+from, to            slack (ns)  net of ``svr_top``        cells   fanout
+==================  ==========  ========================  ======  ======
+host, loop          -6.956      ``unit_req[95]``          5       175
+corr, loop          -1.732      ``engine_events[977]``    67      183
+host, dfe           +0.241      ``unit_req[95]``          25      175
+host, code          +0.706      ``unit_req[95]``          21      175
+host, acq           +0.749      ``unit_req[95]``          23      175
+loop, host          +1.300      ``rec_beat[366]``         5       131
+corr, ctx           +2.187      ``engine_events[832]``    59      4
+lock, code          +2.213      ``sec_req[6]``            50      42
+loop, host, ctx     +2.712      ``rec_valid[2]``,         47      9
+                                ``rec_ready[1]``
+host, ctx           +3.001      ``unit_req[95]``          3       175
+host, lock          +3.032      ``unit_req[95]``          2       175
+dfe, corr           +3.857      ``samples[1]``            41      34
+code, corr          +4.022      ``windows[5697]``         2       168
+lock, ctx           +4.300      ``sync[10]``              15      48
+loop, lock          +4.987      ``lock_in[427]``          26      14
+acq, fft            +5.732      ``fft_in[52]``            10      54
+ctx, rsmp           +6.108      ``time_now[22]``          16      20
+acq, rsmp           +6.617      ``play_valid``            18      23
+==================  ==========  ========================  ======  ======
+
+"Cells" counts the cells after the launching register, and "fanout" is the
+largest fanout on the path. The second row starts at the correlator's event
+register ``event_o[67]`` (183 loads) and runs through 67 cells into the
+loop's queue. The loop, host, ctx row starts in the loop's record buffer
+and crosses the host's record arbiter combinationally (``rec_valid`` in,
+``rec_ready`` out) into the ctx's record drop count. Pairs
+missing from the table had no path among the 200 worst endpoints that
+each unit is entered at.
