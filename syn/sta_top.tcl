@@ -1,8 +1,3 @@
-# Static timing of the whole block for make synth FULL=1: the glue netlist of
-# synth_top.tcl linked with the ten unit netlists of synth.tcl, so the paths
-# between units are timed through their ports. The reports and the summary
-# line are those of sta.tcl, plus the cell count and the worst paths that
-# cross unit boundaries.
 set kit $::env(PDK_ROOT)/ihp-sg13g2/libs.ref
 set top svr_top
 set units {corr code ctx loop lock dfe rsmp fft acq host}

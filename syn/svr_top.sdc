@@ -1,7 +1,5 @@
-# Whole block, for make synth FULL=1.
-# The clock, and the budget of the block's own ports, are those of the unit
-# runs: svr.sdc applied to svr_top constrains only its real ports. Ports
-# between units get no budget here, because their paths are timed through.
+# Only the block's own ports get the budget of svr.sdc. Paths between units
+# are timed through.
 source [file join [file dirname [info script]] svr.sdc]
 
 # RESET

@@ -1,9 +1,3 @@
-# Glue of the whole block for make synth FULL=1.
-#
-# The units are synthesized one by one by synth.tcl. This script keeps the
-# hierarchy of svr_top, turns the ten units into black boxes and maps only
-# what svr_top holds itself: the reset synchronizer and the wiring. Static
-# timing then links this netlist with the ten unit netlists.
 yosys -import
 
 set top svr_top
