@@ -1,7 +1,6 @@
 // E1 BOC AND CBOC WITH HARDWARE LOOPS
 
 localparam logic [19:0] E1SecondaryBase = 20'h0_6000;
-localparam real BocErrorLsb = 1.0 / 24576.0;  // chip, dot product on the BOC(1,1) peak at 1/12 chip
 localparam int E1SixthSpacing = 341;  // E and L offset, 1/6 chip between them
 localparam int E1SidePeakOffset = 2048;  // VE and VL offset, 0.5 chip
 localparam int E1EpochModulus = 'h0119;  // M1 = 25 on the secondary chips, M2 = 1

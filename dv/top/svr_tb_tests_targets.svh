@@ -164,7 +164,6 @@ endtask
 // restarted at a new sample. A side trial starts half a chip early or late and ends once
 // three dumps in a row are within a quarter chip of the truth, or after 100 ms. A main-peak
 // trial starts on the truth and runs 200 ms.
-localparam logic [19:0] LockSetBase = 20'h0_4800;
 localparam int SideTrials = 40;
 localparam int MainTrials = 3;
 
