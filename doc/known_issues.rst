@@ -25,10 +25,10 @@ Timing
      - -18.638 ns plain, -7.973 ns after repair (785,235 cells, 8,159 failing endpoints after repair), from the code SRAM fill's destination through the channel decode (a node of 738 loads) into the ring words, and from a Gold generator's job slot (about 370 loads) into a channel's fetch word. The first restructure gave -1046.6 ns and -35.0 ns. Before: -778.290 ns and -29.949 ns.
    * - The unit misses 98.208 MHz after two attempts.
      - ``svr_loop``
-     - -16.748 ns plain, -6.378 ns after repair, in the coherent sum RAM read into the sum and in the filter's gain multipliers.
-   * - The unit misses 98.208 MHz after two attempts.
+     - -11.528 ns plain (4,464 endpoints), -6.177 ns after repair (1,147 endpoints) on the RTL with the 50-clock pipeline, in the coherent sum RAM read into the sum and in the filter's gain multipliers. The earlier RTL gave -16.748 ns and -6.378 ns.
+   * - The plain netlist misses 98.208 MHz. The repaired one meets it.
      - ``svr_lock``
-     - -6.433 ns plain, -1.891 ns after repair (25 endpoints), in the first stage of the threshold and square multipliers, whose registered ratio drives 111 loads.
+     - -6.394 ns plain (1,036 endpoints), +0.143 ns after repair, in the first stage of the threshold and square multipliers, whose registered ratio drives 111 loads.
    * - The unit misses 98.208 MHz after two attempts.
      - ``svr_fft``
      - -2.277 ns plain, -0.192 ns after repair (4 endpoints), from a rotator twiddle register with 125 loads into a product slice, and the entry select of span 2^12.

@@ -54,12 +54,12 @@ unit       before       before       after        after        meets
 =========  ===========  ===========  ===========  ===========  =========
 ``host``   +1.354       +1.213       +0.906       +0.890       yes
 ``rsmp``   +0.216       +0.216       +0.216       +0.216       yes
-``ctx``    -15.520      -0.021       +1.406       +1.525       yes
+``ctx``    -15.520      -0.021       +1.528       +1.528       yes
 ``acq``    -6.747       -1.243       -5.569       +0.222       repaired
 ``dfe``    -17.297      +0.472       -0.928       +0.200       repaired
 ``fft``    -3.048       -1.622       -2.277       -0.192       no
-``lock``   -10.311      -7.777       -6.433       -1.891       no
-``loop``   -20.860      -9.086       -16.951      -7.790       no
+``lock``   -10.311      -7.777       -6.394       +0.143       repaired
+``loop``   -20.860      -9.086       -11.528      -6.177       no
 ``corr``   -859.656     -42.457      -6.423       -4.366       no
 ``code``   -778.290     -29.949      -18.638      -7.973       no
 =========  ===========  ===========  ===========  ===========  =========
@@ -68,12 +68,14 @@ The ``before`` rows of host, rsmp, ctx, acq, dfe, fft, lock and loop come
 from one run of the unchanged tree. That run did not finish for corr and
 code, whose ``before`` rows are the earlier figures of the same scripts.
 
-The ``after`` rows of host, ctx and loop are from the run of main at
-commit ``32ed358`` that the whole block below is built from. The earlier
-run had given +1.350 and +1.344 ns for host, +1.249 and +1.249 ns for ctx,
-and -16.748 and -6.378 ns for loop. No file under ``rtl/`` has changed
-between the commit that recorded those figures (``bcf4533``) and
-``32ed358``.
+The ``after`` row of host is from the run of main at commit ``32ed358``
+that the whole block below is built from. The earlier run had given +1.350
+and +1.344 ns, and no file under ``rtl/`` had changed between the two runs.
+The ``after`` rows of ctx, lock and loop are from the RTL that refuses a
+start behind a waiting start, issues dumps ahead of other channels'
+reseeds and guards the held secondary codes. On ``32ed358`` these units
+gave +1.406 and +1.525 ns (ctx), -6.433 and -1.891 ns (lock) and -16.951
+and -7.790 ns (loop).
 
 Each unit's design note has a "Timing" section that names the worst paths
 before and after, the logic and fanout they cross, and what was changed.

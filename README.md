@@ -133,19 +133,21 @@ Worst setup slack at the slow corner, per unit of the default build, from
 
 | unit | plain (ns) | repaired (ns) |
 |---|---|---|
-| svr_host | +1.350 | +1.344 |
-| svr_ctx | +1.249 | +1.249 |
+| svr_host | +0.906 | +0.890 |
+| svr_ctx | +1.528 | +1.528 |
 | svr_rsmp | +0.216 | +0.216 |
 | svr_acq | -5.569 | +0.222 |
 | svr_dfe | -0.928 | +0.200 |
 | svr_fft | -2.277 | -0.192 |
-| svr_lock | -6.433 | -1.891 |
-| svr_loop | -16.748 | -6.378 |
+| svr_lock | -6.394 | +0.143 |
+| svr_loop | -11.528 | -6.177 |
 | svr_corr | -6.423 | -4.366 |
 | svr_code | -18.638 | -7.973 |
 
-The block does not yet close timing at 98.208 MHz. Five units miss after two
-restructures each, the whole block has no synthesis figure, and `make pnr`
+The block does not yet close timing at 98.208 MHz. Four units (fft, loop,
+corr and code) miss after two restructures each. The whole block, timed from
+the unit netlists by `make synth FULL=1`, misses by 18.638 ns plain in the
+code unit, and its worst path between units is -6.956 ns plain. `make pnr`
 is not implemented. The details are in `doc/timing.rst` and
 `doc/known_issues.rst`.
 
