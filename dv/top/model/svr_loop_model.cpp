@@ -14,14 +14,15 @@ const uint64_t LockLatency = 16;
 const uint64_t LockTaken = 19;
 const uint64_t SetChosen = 19;     // SYNC_SET read
 const uint64_t SetCopied = 20;     // nine words of the set in use
-const uint64_t WriteBack = 54;
-const uint64_t UpdateOffer = 54;
-const uint64_t UpdateResponseFirst = 57;
-const uint64_t UpdateResponseLast = 59;
-const uint64_t RecordBeat = 61;    // view written, beat 0 formed
-const uint64_t RecordReady = 70;
+const uint64_t WriteBack = 50;
+const uint64_t UpdateOffer = 50;
+const uint64_t UpdateResponseFirst = 53;
+const uint64_t UpdateResponseLast = 55;
+const uint64_t RecordBeat = 57;    // view written, beat 0 formed
+const uint64_t RecordReady = 66;
 const uint64_t LoopWriteSeen = 1;  // a write taken in c is seen from c + 1
 const uint64_t LockWriteSeen = 2;  // in force from the response clock
+const uint64_t HeldDelay = 6;      // reseed accept to sec_held_o
 const size_t QueueDepth = 64;
 const int ReseedsQueued = 8;
 
@@ -200,6 +201,18 @@ uint32_t svr_loop_model::lock_status(int channel) const {
   return lock[channel].status;
 }
 
+int svr_loop_model::secondary_held(int slot, uint64_t first, uint64_t last) const {
+  int before = 0;
+  bool changed = false;
+  for (const held_change& h : held_changes) {
+    if (h.slot != slot) continue;
+    if (h.clock <= first) before += h.delta;
+    else if (h.clock <= last) changed = true;
+  }
+  if (changed) return -1;
+  return before > 0 ? 1 : 0;
+}
+
 bool svr_loop_model::reseed_ready() const { return reseeds_waiting < ReseedsQueued; }
 
 // CLOCK LOOP
@@ -219,14 +232,16 @@ uint64_t svr_loop_model::next_activity(uint64_t after) const {
   if (!write_inputs.empty()) best = std::min(best, write_inputs.begin()->first);
   if (!response_inputs.empty()) best = std::min(best, response_inputs.begin()->first);
   if (!actions.empty()) best = std::min(best, actions.begin()->first);
-  if (!queue.empty()) {
+  if (!dump_queue.empty() || !reseed_queue.empty()) {
     uint64_t clock = after;
     if (any_issue) clock = std::max(clock, last_issue + ServiceInterval);
-    const entry& head = queue.front();
-    clock = std::max(clock, head.arrival + IssueDelay);
-    if (!head.reseed) {
-      const loop_channel& state = loop[head.dump.channel];
-      if (state.busy) clock = std::max(clock, state.busy_until + 1);
+    if (!dump_queue.empty()) {
+      const entry& oldest = dump_queue.front();
+      clock = std::max(clock, oldest.arrival + IssueDelay);
+      const loop_channel& state = loop[oldest.dump.channel];
+      if (!dump_waits_for_reseed(oldest) && state.busy) clock = std::max(clock, state.busy_until + 1);
+    } else {
+      clock = std::max(clock, reseed_queue.front().arrival + IssueDelay);
     }
     best = std::min(best, clock);
   }
@@ -350,11 +365,14 @@ void svr_loop_model::end_of_clock(uint64_t clock) {
       entry e;
       e.arrival = clock;
       e.dump = d;
-      queue.push_back(e);
+      for (const entry& r : reseed_queue)
+        if (r.seed.channel == d.channel) e.waits_for = r.serial;
+      dump_queue.push_back(e);
     }
     dump_inputs.erase(dumped);
   }
 
+  // Reseeds of this clock enter after the dumps, so no dump of the clock waits for them.
   auto reseeded = reseed_inputs.find(clock);
   if (reseeded != reseed_inputs.end()) {
     for (const svr_loop_reseed& r : reseeded->second) {
@@ -362,29 +380,51 @@ void svr_loop_model::end_of_clock(uint64_t clock) {
       entry e;
       e.reseed = true;
       e.arrival = clock;
+      e.serial = ++reseed_serial;
       e.seed = r;
-      queue.push_back(e);
+      reseed_queue.push_back(e);
       ++reseeds_waiting;
       loop[r.channel].gen_now = r.gen;
     }
     reseed_inputs.erase(reseeded);
   }
 
-  if (queue.size() > QueueDepth) error(clock, "dump queue holds more than 64 entries");
+  if (dump_queue.size() > QueueDepth) error(clock, "dump queue holds more than 64 entries");
+}
+
+bool svr_loop_model::dump_waits_for_reseed(const entry& dump) const {
+  if (dump.waits_for == 0) return false;
+  return std::any_of(reseed_queue.begin(), reseed_queue.end(), [&](const entry& r) {
+    return r.seed.channel == dump.dump.channel && r.serial <= dump.waits_for;
+  });
 }
 
 void svr_loop_model::try_issue(uint64_t clock) {
-  if (queue.empty()) return;
   if (any_issue && clock < last_issue + ServiceInterval) return;
-  const entry& head = queue.front();
-  if (clock < head.arrival + IssueDelay) return;
-  if (!head.reseed) {
-    const loop_channel& state = loop[head.dump.channel];
-    if (state.busy && clock <= state.busy_until) return;
+
+  // Oldest dump first
+  if (!dump_queue.empty()) {
+    const entry& oldest = dump_queue.front();
+    if (clock < oldest.arrival + IssueDelay) return;
+    if (!dump_waits_for_reseed(oldest)) {
+      const loop_channel& state = loop[oldest.dump.channel];
+      if (state.busy && clock <= state.busy_until) return;
+      entry e = dump_queue.front();
+      dump_queue.pop_front();
+      issue(clock, e);
+      return;
+    }
   }
 
-  entry e = queue.front();
-  queue.pop_front();
+  // Reseed, with no dump waiting or the oldest dump waiting for one
+  if (reseed_queue.empty()) return;
+  if (clock < reseed_queue.front().arrival + IssueDelay) return;
+  entry e = reseed_queue.front();
+  reseed_queue.pop_front();
+  issue(clock, e);
+}
+
+void svr_loop_model::issue(uint64_t clock, entry e) {
   any_issue = true;
   last_issue = clock;
 
@@ -424,8 +464,8 @@ void svr_loop_model::try_issue(uint64_t clock) {
 
   // Live verdict, from the control state and the queue at the start of the issue clock
   loop_channel& state = loop[e.dump.channel];
-  bool reseed_waits = std::any_of(queue.begin(), queue.end(), [&](const entry& later) {
-    return later.reseed && later.seed.channel == e.dump.channel;
+  bool reseed_waits = std::any_of(reseed_queue.begin(), reseed_queue.end(), [&](const entry& later) {
+    return later.seed.channel == e.dump.channel;
   });
   f.live = e.dump.gen == state.gen && !reseed_waits;
 
@@ -469,6 +509,11 @@ svr_lock_result svr_loop_model::run_lock(const svr_lock_entry& in, uint64_t acce
     fresh.sec_length = secondary_length(fresh.sec_slot, fresh.sec_comp);
     fresh.last_entry = accept;
     out.uncertain = lock_sets[fresh.set].written_in(unsure_first, unsure_last);
+    if (ch.held_slot >= 0) held_changes.push_back({accept + HeldDelay, ch.held_slot, -1});
+    if (fresh.active && fresh.mode == 2) {
+      fresh.held_slot = fresh.sec_slot;
+      held_changes.push_back({accept + HeldDelay, fresh.sec_slot, 1});
+    }
     ch = fresh;
     return out;
   }

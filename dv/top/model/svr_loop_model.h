@@ -122,14 +122,16 @@ struct svr_loop_record {
 //
 // Outputs, each stamped with its clock:
 //   next_service()     every issued entry, at its issue clock i
-//   next_update()      every NCO update, at i + 54 (first clock of upd_valid_o)
+//   next_update()      every NCO update, at i + 50 (first clock of upd_valid_o)
 //   next_lock()        every svr_lock_out_t at i + 19, with the lock_o entry
 //   next_slew()        every bump-jump slew at i + 19, as it enters the FIFO
 //   next_sync()        every epoch sync at i + 19, as it enters the FIFO
-//   next_record()      every dump record, words 0 to 31, readable at i + 70
+//   next_record()      every dump record, words 0 to 31, readable at i + 66
 //   next_error()       input rules and unit assertions that were broken
 //   lock_status()      lock_status_o of a channel after the last tick
 //   reseed_ready()     reseed_ready_o in the clock after the last tick
+//   secondary_held()   sec_held_o of a code slot over a range of clocks, known for
+//                      clocks up to ten before the last tick
 //
 // Results marked uncertain depend on a lock settings write taken while the
 // entry was in the lock pipeline, where each field may be old or new. Word 1
@@ -162,6 +164,7 @@ class svr_loop_model {
   bool next_error(std::string& out);
   int error_count() const { return error_total; }
   uint32_t lock_status(int channel) const;
+  int secondary_held(int slot, uint64_t first, uint64_t last) const;  // 1 held throughout, 0 free, -1 mixed
   bool reseed_ready() const;
   uint64_t now() const { return clock_now; }
 
@@ -191,6 +194,8 @@ class svr_loop_model {
   struct entry {
     bool reseed = false;
     uint64_t arrival = 0;
+    uint64_t serial = 0;       // reseeds, in arrival order from 1
+    uint64_t waits_for = 0;    // dumps, newest reseed of the channel waiting at entry
     svr_loop_dump dump;
     svr_loop_reseed seed;
   };
@@ -251,6 +256,7 @@ class svr_loop_model {
     int pending_offset = 0;
     int block_pos = 0;
     bool run = false;
+    int held_slot = -1;  // secondary slot shown on sec_held_o
     uint32_t status = 0;
     uint64_t last_entry = 0;
   };
@@ -278,6 +284,8 @@ class svr_loop_model {
   void advance(uint64_t clock);
   uint64_t next_activity(uint64_t after) const;
   void try_issue(uint64_t clock);
+  bool dump_waits_for_reseed(const entry& dump) const;
+  void issue(uint64_t clock, entry e);
   void end_of_clock(uint64_t clock);
   svr_lock_result run_lock(const svr_lock_entry& in, uint64_t accept);
   void write_back(flight& f);
@@ -306,11 +314,20 @@ class svr_loop_model {
   std::map<uint64_t, std::vector<register_write>> write_inputs;
   std::map<uint64_t, std::vector<response_input>> response_inputs;
 
-  std::deque<entry> queue;
+  std::deque<entry> dump_queue;
+  std::deque<entry> reseed_queue;
+  uint64_t reseed_serial = 0;
   int reseeds_waiting = 0;
   int reseeds_at_start = 0;
   uint64_t last_issue = 0;
   bool any_issue = false;
+
+  struct held_change {
+    uint64_t clock = 0;
+    int slot = 0;
+    int delta = 0;
+  };
+  std::vector<held_change> held_changes;
 
   std::vector<loop_channel> loop;
   std::vector<lock_channel> lock;

@@ -320,7 +320,7 @@ void test_latency() {
   b.run_to(b.clock + 200);
   bool lone_ok = b.updates.size() == first_update + 1;
   uint64_t lone_take = lone_ok ? b.accepted[first_update] : 0;
-  lone_ok = lone_ok && b.services.back().issue == announce + 3 && b.updates.back().clock == announce + 57;
+  lone_ok = lone_ok && b.services.back().issue == announce + 3 && b.updates.back().clock == announce + 53;
   check(lone_ok && lone_take - announce <= 64, "lone dump update taken within 64 clocks",
         std::to_string(lone_take - announce) + " clocks");
 
@@ -364,10 +364,141 @@ void test_latency() {
   check(lock_timing && b.locks.size() == b.services.size(), "every entry gets its lock result 16 clocks after lock_o");
   bool record_timing = true;
   for (const svr_loop_record& r : b.records)
-    if (r.clock != r.issue + 70) record_timing = false;
-  check(record_timing && b.records.size() == 97, "every dump gives one record, readable at issue + 70",
+    if (r.clock != r.issue + 66) record_timing = false;
+  check(record_timing && b.records.size() == 97, "every dump gives one record, readable at issue + 66",
         std::to_string(b.records.size()));
   check(b.errors.empty(), "latency run has no model errors", b.errors.empty() ? "" : b.errors.front());
+}
+
+// QUEUE ORDER
+
+void test_queue_order() {
+  bench b(12);
+  cplx arms[7] = {cplx(0, 0), cplx(1000, 300), cplx(2000, 700), cplx(900, 300), cplx(0, 0), cplx(0, 0), cplx(0, 0)};
+  b.start(3, 1, true, 0, 0);
+  b.start(4, 1, true, 0, 0);
+  b.run_to(b.clock + 100);
+
+  auto service_of = [&](int channel, bool reseed, uint8_t gen) -> const svr_loop_service* {
+    for (const svr_loop_service& s : b.services)
+      if (s.channel == channel && s.reseed == reseed && s.gen == gen) return &s;
+    return nullptr;
+  };
+
+  // Dump of another channel overtakes a waiting reseed
+  uint64_t t = b.clock + 1;
+  svr_loop_reseed other;
+  other.channel = 4;
+  other.gen = 2;
+  other.hardware = true;
+  b.reseed(other);
+  b.run_to(b.clock + 1);
+  b.dump(make_dump(3, 1, arms, 0x1000, 0x2000));
+  b.run_to(b.clock + EpochClocks);
+  const svr_loop_service* dump = service_of(3, false, 1);
+  const svr_loop_service* seed = service_of(4, true, 2);
+  bool ok = dump && seed && dump->issue == t + 4 && seed->issue == t + 12;
+  check(ok, "dump goes ahead of another channel's waiting reseed",
+        dump && seed ? std::to_string(dump->issue - t) + " and " + std::to_string(seed->issue - t) : "missing");
+
+  // A reseed issued before the dump is old enough to go
+  t = b.clock + 1;
+  other.gen = 3;
+  b.reseed(other);
+  b.run_to(b.clock + 3);
+  b.dump(make_dump(3, 1, arms, 0x1000, 0x2000));
+  b.run_to(b.clock + EpochClocks);
+  seed = service_of(4, true, 3);
+  dump = nullptr;
+  for (const svr_loop_service& s : b.services)
+    if (s.channel == 3 && !s.reseed && s.arrival == t + 3) dump = &s;
+  ok = dump && seed && seed->issue == t + 3 && dump->issue == t + 11;
+  check(ok, "reseed issued before the dump is waiting keeps its place",
+        dump && seed ? std::to_string(seed->issue - t) + " and " + std::to_string(dump->issue - t) : "missing");
+
+  // Dump behind its own channel's reseed
+  t = b.clock + 1;
+  svr_loop_reseed own;
+  own.channel = 3;
+  own.gen = 2;
+  own.hardware = true;
+  b.reseed(own);
+  b.run_to(b.clock + 1);
+  b.dump(make_dump(3, 2, arms, 0x1000, 0x2000));
+  b.run_to(b.clock + EpochClocks);
+  seed = service_of(3, true, 2);
+  dump = service_of(3, false, 2);
+  const svr_loop_record* record = nullptr;
+  for (const svr_loop_record& r : b.records)
+    if (dump && r.channel == 3 && r.issue == dump->issue) record = &r;
+  ok = dump && seed && seed->issue == t + 4 && dump->issue == t + 12 && record && !(record->word[0] >> 20 & 1) &&
+       (record->word[1] >> 16) == 1;
+  check(ok, "dump waits for its own channel's earlier reseed and is live",
+        dump && seed ? std::to_string(seed->issue - t) + " and " + std::to_string(dump->issue - t) : "missing");
+
+  // A reseed of the dump's clock counts as later
+  t = b.clock + 1;
+  own.gen = 3;
+  b.reseed(own);
+  b.dump(make_dump(3, 2, arms, 0x1000, 0x2000));
+  b.run_to(b.clock + EpochClocks);
+  seed = service_of(3, true, 3);
+  dump = nullptr;
+  for (const svr_loop_service& s : b.services)
+    if (s.channel == 3 && !s.reseed && s.arrival == t) dump = &s;
+  record = nullptr;
+  for (const svr_loop_record& r : b.records)
+    if (dump && r.channel == 3 && r.issue == dump->issue) record = &r;
+  ok = dump && seed && dump->issue == t + 3 && seed->issue == t + 11 && record && (record->word[0] >> 20 & 1);
+  check(ok, "reseed of the dump's own clock goes after it and leaves it stale",
+        dump && seed ? std::to_string(dump->issue - t) + " and " + std::to_string(seed->issue - t) : "missing");
+
+  // Reseeds wait out a stream of dumps
+  t = b.clock + 1;
+  own.gen = 4;
+  other.gen = 4;
+  b.reseed(other);
+  b.run_to(b.clock + 1);
+  for (int k = 0; k < 4; ++k) {
+    b.dump(make_dump(6 + k, 0, arms, 0x1000, 0x2000));
+    b.run_to(b.clock + 6);
+  }
+  b.run_to(b.clock + EpochClocks);
+  seed = service_of(4, true, 4);
+  uint64_t last_dump = 0;
+  for (const svr_loop_service& s : b.services)
+    if (!s.reseed && s.channel >= 6 && s.channel < 10) last_dump = std::max(last_dump, s.issue);
+  ok = seed && last_dump && seed->issue == last_dump + 8;
+  check(ok, "reseed waits until no dump is waiting", seed ? std::to_string(seed->issue - t) : "missing");
+  check(b.errors.empty(), "queue order run has no model errors", b.errors.empty() ? "" : b.errors.front());
+}
+
+// SECONDARY SLOT HOLD
+
+void test_secondary_hold() {
+  bench b(6);
+  b.write(0x04840, 0x20);
+  b.write(0x0485C, 5);
+  b.run_to(b.clock + 10);
+
+  uint64_t t = b.clock + 1;
+  b.start(2, 1, true, 0, 1);
+  b.run_to(b.clock + 40);
+  const svr_loop_service& seed = b.services.back();
+  uint64_t shown = seed.issue + 3 + 6;
+  bool ok = seed.reseed && b.model.secondary_held(5, t, shown - 1) == 0 && b.model.secondary_held(5, shown, b.clock - 20) == 1 &&
+            b.model.secondary_held(4, t, b.clock - 20) == 0;
+  check(ok, "reseed into a secondary-mode set holds its slot from accept + 6");
+
+  b.start(2, 2, true, 0, 0);
+  b.run_to(b.clock + 40);
+  uint64_t released = b.services.back().issue + 3 + 6;
+  ok = b.model.secondary_held(5, shown, released - 1) == 1 && b.model.secondary_held(5, released, b.clock - 20) == 0;
+  check(ok, "next reseed releases the slot");
+
+  b.start(3, 1, true, 0, 1, true);
+  b.run_to(b.clock + 40);
+  check(b.model.secondary_held(5, released, b.clock - 20) == 0, "stopped channel holds no slot");
 }
 
 // GENERATIONS, MODES AND COUNTS
@@ -668,6 +799,8 @@ int main() {
   test_carrier_loops();
   test_code_loop();
   test_latency();
+  test_queue_order();
+  test_secondary_hold();
   test_generations();
   test_bump_jump();
   test_cn0();

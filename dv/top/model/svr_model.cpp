@@ -301,6 +301,13 @@ void Model::write(uint32_t addr, uint32_t data, uint32_t strb, int resp, int64_t
     const int64_t clock = std::max<int64_t>(hi_cycle - origin_ - kRegisterTaken, loop_ticked_ + 1);
     loop_->write_register(uint64_t(std::max<int64_t>(clock, 0)), offset, data, strb);
   }
+
+  // Secondary chips and lengths of a slot that svr_lock holds must be refused
+  int slot = -1;
+  if (offset >= 0x06000 && offset < 0x06800) slot = int(offset - 0x06000) >> 5;
+  if (offset >= 0x05000 && offset < 0x06000 && ((offset & 0x3F) == 0x04 || (offset & 0x3F) == 0x08))
+    slot = int(offset - 0x05000) >> 6;
+  if (slot >= 0 && resp == 0) held_checks_.push_back({hi_cycle - origin_, slot, offset});
 }
 
 void Model::queue_write(const PendingWrite& write) {
@@ -1023,6 +1030,20 @@ void Model::run_loop(int64_t n) {
 
   std::string text;
   while (loop_->next_error(text)) fail("loop model: " + text);
+
+  // The hold of a reseed is known once its lock entry has run, 19 clocks after its issue.
+  while (!held_checks_.empty() && held_checks_.front().clock + 32 <= end) {
+    const HeldCheck& check = held_checks_.front();
+    const uint64_t last = uint64_t(std::max<int64_t>(check.clock, 0));
+    const uint64_t first = last >= kHeldMargin ? last - kHeldMargin : 0;
+    if (loop_->secondary_held(check.slot, first, last) == 1) {
+      char address[16];
+      std::snprintf(address, sizeof address, "0x%05X", check.addr);
+      fail(std::string("write to ") + address + " answered OKAY, expected SLVERR while svr_lock holds slot " +
+           std::to_string(check.slot));
+    }
+    held_checks_.pop_front();
+  }
   svr_loop_service service;
   while (loop_->next_service(service)) {
   }

@@ -189,6 +189,7 @@ constexpr int64_t kUpdateResponseDelay = 3;  // response after the update is tak
 constexpr int64_t kReseedWindow = 64;        // reseed handshake after its command or commit epoch
 constexpr int64_t kCommandSettle = 24;       // samples a loop slew or sync may take to reach the channel
 constexpr int64_t kRegisterTaken = 2;        // a loop or lock register is taken this long before its response
+constexpr uint64_t kHeldMargin = 4;          // a code write is taken at most this long before its response
 
 struct Dump {
   int channel = 0;
@@ -319,6 +320,12 @@ class Model {
 
   std::unique_ptr<svr_loop_model> loop_;
   int64_t loop_ticked_ = -1;  // last clock the loop model has run
+  struct HeldCheck {
+    int64_t clock = 0;  // response clock of an accepted secondary code write
+    int slot = 0;
+    uint32_t addr = 0;
+  };
+  std::deque<HeldCheck> held_checks_;
   std::deque<Dump> notes_[kMaxChannels];
   std::deque<ExpectedReseed> expected_reseeds_;
   std::deque<SeenReseed> seen_reseeds_;
