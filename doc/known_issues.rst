@@ -45,20 +45,6 @@ Timing
      - ``syn``
      - The layout build has no flow configuration yet.
 
-Loop latency and ordering
--------------------------
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 12 48
-
-   * - Issue
-     - Where
-     - Reason or figure
-   * - The top-level reference model still follows the earlier loop schedule and queue order, and accepts writes to the secondary codes of slots that ``svr_lock`` holds.
-     - ``dv/top`` model
-     - The model offers an update 54 clocks after the issue (the unit now offers it after 50), forms the record from 61 clocks (now 57) and serves dumps and reseeds in arrival order. Tests that check hardware-loop updates against it report every update three clocks early: ``loop_mode_mix`` (seed 41) 240 and ``track_hw_bpsk1`` (seed 40) 4,013 model mismatches, with no check failure and the latency check passing (55 clocks worst). ``loop_burst_full_ring`` (full build, seed 42) stops at its first record, whose update sample is one sample before the model's. With only the model's schedule constants changed, ``loop_mode_mix`` and ``track_hw_bpsk1`` pass.
-
 Search
 ------
 
@@ -145,6 +131,9 @@ Verification
    * - The top-level model takes each reseed of ``svr_ctx`` at the handshake it sees, so the specified reseed clock is checked only in the context unit testbench.
      - ``svr_ctx``, ``dv``
      - The model does not predict the reseed schedule yet. ``commit_reseed`` checks that the commit's reseed comes in the same clock with the loop queue idle and busy, and the live verdict of the dump against the model, not the clock itself.
+   * - No top-level test writes the secondary code of a slot that ``svr_lock`` holds.
+     - ``dv/top``
+     - The reference model reports an accepted write to the secondary chips, ``PILOT_SEC`` or ``DATA_SEC`` of a held slot, but no test makes such a write, so the check has not fired in a top-level run. The modelled hold is exercised only by the model's self-test (``make -C dv/top/model selftest``).
    * - The loop unit does not read the secondary-code RAM.
      - ``svr_loop``
      - The reseed carries no code slot. The secondary chip comes from the lock result, and the lookup port is driven to zero.

@@ -486,8 +486,8 @@ void test_secondary_hold() {
   b.run_to(b.clock + 40);
   const svr_loop_service& seed = b.services.back();
   uint64_t shown = seed.issue + 3 + 6;
-  bool ok = seed.reseed && b.model.secondary_held(5, t, shown - 1) == 0 && b.model.secondary_held(5, shown, b.clock - 20) == 1 &&
-            b.model.secondary_held(4, t, b.clock - 20) == 0;
+  bool ok = seed.reseed && b.model.secondary_held(5, t, shown - 1) == 0 &&
+            b.model.secondary_held(5, shown, b.clock - 20) == 1 && b.model.secondary_held(4, t, b.clock - 20) == 0;
   check(ok, "reseed into a secondary-mode set holds its slot from accept + 6");
 
   b.start(2, 2, true, 0, 0);
