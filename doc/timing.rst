@@ -130,12 +130,10 @@ unit runs were started. Changes made to ``svr_ctx``, ``svr_loop`` and
 
 The figures below were measured by the ``svr_top`` rules of ``make synth
 FULL=1`` (``make -C syn FULL=1 build/syn/svr_top/summary.tsv
-build/syn/svr_top/repaired.tsv``), started at 00:17 UTC on 21 December,
-when the last unit netlist of ``make synth`` was written. The glue took 20 seconds and the plain timing of the
-block four and a half minutes. The figure after ``repair_design`` was still
-running at 00:30 UTC and is not in this section; it will be in
-``build/syn/svr_top/repaired.tsv``, ``cross_repaired.tsv`` and
-``area_repaired.rpt``.
+build/syn/svr_top/repaired.tsv``) once the unit netlists of ``make synth``
+were written. The glue took 20 seconds and the plain timing of the block
+four and a half minutes. The run after ``repair_design`` holds the flattened
+block in about 9 GB.
 
 =============================  ===============  =================
 figure                         plain            after repair
