@@ -132,7 +132,7 @@ Verification
      - Reason or figure
    * - The C/N0 estimate misses its 1 dB bound at 35 and 45 dB-Hz on BPSK(1).
      - ``svr_lock``
-     - ``make test`` (``dv/top``), known failures ``small:cn0_35`` (0.86, 1.62 and 1.69 dB low at 35 dB-Hz) and ``small:noise_bpsk1_45`` (1.64, 0.77 and 1.69 dB low at 45 dB-Hz), means from 0.1 s after the start. At 40 dB-Hz six channels read 0.43 to 0.94 dB low, and SinBOC(1,1) at 45 dB-Hz 0.23 to 0.77 dB low, all within the bound. Every record agrees with the reference model, so the block follows the specified estimator. In 15 ms means the estimates of one channel wander by up to 1.9 dB over a run (45.1 to 43.2 dB-Hz on channel 0 at 45 dB-Hz), so the 150 ms of a run are short beside the 64-dump power filters. The cause of the loss beyond the expected few tenths of a dB is not known.
+     - ``make test`` (``dv/top``), known failures ``small:cn0_35`` (0.87, 1.71 and 1.68 dB low at 35 dB-Hz) and ``small:noise_bpsk1_45`` (1.63, 0.77 and 1.70 dB low at 45 dB-Hz), means from 0.1 s after the start. At 40 dB-Hz six channels read 0.39 to 0.91 dB low, and SinBOC(1,1) at 45 dB-Hz 0.23 to 0.79 dB low, all within the bound. Every record agrees with the reference model, so the block follows the specified estimator. In 15 ms means the estimates of one channel wander by up to 1.9 dB over a run (45.1 to 43.2 dB-Hz on channel 0 at 45 dB-Hz), so the 150 ms of a run are short beside the 64-dump power filters. The cause of the loss beyond the expected few tenths of a dB is not known.
    * - The code-noise target is measured over 150 ms after settling with a DLL of B_L = 20 Hz, not over the requirement's 2 s of signal, and not at the design review's B_L = 2 Hz over 5 s.
      - targets
      - ``make test`` (``dv/top``), ``noise_*`` runs of 200 ms with three satellites each (0.45 channel-seconds per figure). One second of signal costs about 50 minutes of one core on the ``small`` build, which the CI budget does not allow. The figures pass with their 95 % intervals in the logs, and the requirement's length was not run.

@@ -115,15 +115,15 @@ specification's (1 dB).
 | loop update after a lone dump | 64 clocks | 54 clocks, 60 clocks behind another channel's reseed (unit), 55 clocks (block) | `make -C dv/unit/loop test`, `make test` (`dv/top`) |
 | last update of 48 dumps in one sample | 512 clocks | 429 clocks, 489 clocks with 8 reseeds waiting (unit), 427 clocks (block) | `make -C dv/unit/loop test`, `make test` (`full:loop_burst_full_ring`) |
 | E1 search, 4 ms, 81 rows, 32,768 points | 33 ms from the last captured sample | 30.70 ms to the record's write response (38.70 ms from the first captured sample) | `make test` (`wide:search_time_e1`) |
-| side peaks, SinBOC(1,1) at 40 dB-Hz | 19 of 20 per side reach the main peak in 100 ms | 20 of 20 per side, 10.1 to 14.0 ms (3 satellites, 40 restarts) | `make test` (`small:side_peaks`) |
+| side peaks, SinBOC(1,1) at 40 dB-Hz | 19 of 20 per side reach the main peak in 100 ms | 20 of 20 per side, 10.0 to 14.0 ms (3 satellites, 40 restarts) | `make test` (`small:side_peaks`) |
 | no false jump from the main peak, 40 dB-Hz | 20 runs of 200 ms | 3 runs of 200 ms, no jump (20 not run) | `make test` (`small:main_peak`) |
-| code noise, BPSK(1) at 40 dB-Hz | within 30 % of 0.0332 chip | 0.0376 chip (+13 %) | `make test` (`small:noise_bpsk1_40`) |
+| code noise, BPSK(1) at 40 dB-Hz | within 30 % of 0.0332 chip | 0.0392 chip (+18 %) | `make test` (`small:noise_bpsk1_40`) |
 | code noise, BPSK(1) at 45 dB-Hz | within 30 % of 0.0181 chip | 0.0154 chip (-15 %) | `make test` (`small:noise_bpsk1_45`) |
-| code noise, BOC(1,1) at 40 dB-Hz | within 30 % of 0.00957 chip | 0.0103 chip (+7 %) | `make test` (`small:noise_boc11_40`) |
-| code noise, BOC(1,1) at 45 dB-Hz | within 30 % of 0.00521 chip | 0.00544 chip (+4 %) | `make test` (`small:noise_boc11_45`) |
-| C/N0 from the noise arm at 35 dB-Hz | within 1 dB | 0.86 to 1.69 dB low, missed (known failure) | `make test` (`small:cn0_35`) |
-| C/N0 from the noise arm at 40 dB-Hz | within 1 dB | 0.43 to 0.94 dB low (6 channels) | `make test` (`small:noise_bpsk1_40`, `small:noise_boc11_40`) |
-| C/N0 from the noise arm at 45 dB-Hz | within 1 dB | BPSK(1) 0.77 to 1.69 dB low, missed (known failure); SinBOC(1,1) 0.23 to 0.77 dB low | `make test` (`small:noise_bpsk1_45`, `small:noise_boc11_45`) |
+| code noise, BOC(1,1) at 40 dB-Hz | within 30 % of 0.00957 chip | 0.0103 chip (+8 %) | `make test` (`small:noise_boc11_40`) |
+| code noise, BOC(1,1) at 45 dB-Hz | within 30 % of 0.00521 chip | 0.00535 chip (+3 %) | `make test` (`small:noise_boc11_45`) |
+| C/N0 from the noise arm at 35 dB-Hz | within 1 dB | 0.87 to 1.71 dB low, missed (known failure) | `make test` (`small:cn0_35`) |
+| C/N0 from the noise arm at 40 dB-Hz | within 1 dB | 0.39 to 0.91 dB low (6 channels) | `make test` (`small:noise_bpsk1_40`, `small:noise_boc11_40`) |
+| C/N0 from the noise arm at 45 dB-Hz | within 1 dB | BPSK(1) 0.77 to 1.70 dB low, missed (known failure), and SinBOC(1,1) 0.23 to 0.79 dB low | `make test` (`small:noise_bpsk1_45`, `small:noise_boc11_45`) |
 | top-level tests | | 49 passed, 0 failed, 4 known failures (`long_code`, added after that run, passes alone) | `make test` (`dv/top`) |
 | mutants | 30, at most 2 waived | 25 killed, 4 equivalent, 1 waived | `make mutants` |
 | formal | | not rerun on this tree, see `doc/formal.rst` | `make formal` |
