@@ -116,8 +116,8 @@ proof                  properties                    unit and size     engine   
 ``.prove``             bound, room                   channels, ring    k-induction, k = 4
                                                      of 8
 ``svr_loop.pipe``      lock port order, update       ``svr_loop``,     abc bmc3              depth 56 (no violation     FAIL      900 s
-                       owner and time, stale, record 3 channels,                             up to depth 48)            time-out
-                       time                          queue cut
+                       owner and time, stale,        3 channels,                             up to depth 48)            time-out
+                       record time                   queue cut
 ``svr_rec.bmc``        record path (host proof)      record writer     abc bmc3              depth 17                   FAIL      900 s
                                                                                                                         time-out
 ``svr_rec.prove``      record path (host proof)      record writer     abc pdr               unbounded                  FAIL      901 s
