@@ -42,10 +42,10 @@ elab:
 
 # TESTS
 # Five at a time, each with its own Verilator threads. The top-level builds
-# compile while the unit tests run. Unit benches compile their C++ at -O1,
+# compile first, beside the unit tests. Unit benches compile their C++ at -O1,
 # because their runs are short and the compile takes most of their time.
 test:
-	$(MAKE) --no-print-directory -j5 test-units top-build
+	$(MAKE) --no-print-directory -j5 top-build test-units
 	$(MAKE) --no-print-directory test-top
 
 test-units: $(addprefix unit-,$(UNITS))
