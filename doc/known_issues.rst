@@ -171,4 +171,4 @@ Verification
      - The 90 % line and branch coverage run is not built yet.
    * - ``.ci/run`` takes longer than the ten minutes aimed at.
      - CI
-     - One run of ``.ci/run`` took about an hour on this 8-core machine with other jobs running: about 24 minutes of unit tests, 20 of top-level builds and tests and 15 of mutants. The 16-engine builds of the correlator and top-level tests and the hardware-loop tracking runs take most of it.
+     - The last ``.ci/run`` in a clean clone took 67 minutes on this 8-core machine while a whole-block timing run held one core: 3 minutes of lint and elaboration, 26 of unit tests beside the top-level builds (the builds alone took 13 to 16 minutes each, five at a time), 25 of top-level runs and 13 of mutants. The seven target runs take 12 to 16 minutes each and set the length of the top-level part. ``make test`` prints the time of every unit test, top-level build and top-level run.
