@@ -40,7 +40,7 @@ Timing
      - -0.928 ns plain (a multiplier operand register with 164 loads), +0.200 ns after repair.
    * - The whole default build misses 98.208 MHz.
      - ``svr_top``
-     - -18.638 ns plain (75,097 failing endpoints, 2,613,384 cells, 104 SRAM macros) from ``make synth FULL=1`` on main at ``32ed358``, in the code unit's own worst path. The worst path between units is -6.956 ns plain, from the host's register request ``u_host/unit_req_o[38]`` (175 loads) through the loop's register decode into its view RAM enables. The figure after repair is in ``doc/timing.rst``.
+     - -18.638 ns plain (75,097 failing endpoints, 2,613,384 cells, 104 SRAM macros) from ``make synth FULL=1`` on main at ``32ed358``, in the code unit's own worst path. The worst path between units is -6.956 ns plain, from the host's register request ``u_host/unit_req_o[38]`` (175 loads) through the loop's register decode into its view RAM enables. The run after ``repair_design`` had not finished after 80 minutes, so there is no repaired figure.
    * - ``make pnr`` is not implemented, so no layout, hold or gate-level check has run.
      - ``syn``
      - The layout build has no flow configuration yet.

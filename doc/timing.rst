@@ -133,7 +133,9 @@ FULL=1`` (``make -C syn FULL=1 build/syn/svr_top/summary.tsv
 build/syn/svr_top/repaired.tsv``) once the unit netlists of ``make synth``
 were written. The glue took 20 seconds and the plain timing of the block
 four and a half minutes. The run after ``repair_design`` holds the flattened
-block in about 9 GB.
+block in about 9 GB. A first repaired run stopped without a result, and a
+second had not finished after 80 minutes, so the block has no repaired
+figure.
 
 =============================  ===============  =================
 figure                         plain            after repair
