@@ -59,6 +59,45 @@ a bare product two clocks after its operands, so the complex sum and the
 rounding would need a third clock, which the three-clock recurrence does not
 have.
 
+Notch adaptation
+~~~~~~~~~~~~~~~~
+
+The zeros adapt by sign-regressor LMS, with the output of the second notch
+as the error of the first. We moved to this rule because sign-error LMS
+(``G = sgn(y) conj(f[n-1])``) could not separate two equal tones. With the
+zero between two tones, ``sgn(y)`` follows the stronger tone in the output,
+which is the one farther from the zero, so the gradient pulls the zero back
+toward the midpoint. In a bit-exact model of the chain (below), both zeros
+of the two-tone scene in the "Settling" table stayed between the tones,
+457 to 591 kHz from the nearer one on average over the last quarter of the
+run (two seeds).
+
+Sign-regressor LMS alone weights the error linearly, and the resonance of
+the pole state makes ``sgn(f)`` follow the nearer tone, so each zero moves
+to a tone. In the same model the first notch then sat 49 to 50 kHz off its
+tone (two seeds), because the other tone is still in its own output and a single zero
+settles where the two tones balance. Taking the first notch's error after
+the second notch removes that bias. The second notch sees only the residue
+of the first notch's tone, so it moves to the other one, and a second notch
+that first falls on the same tone is pushed off it as the first notch takes
+the tone out.
+
+The zero is kept with 15 more fraction bits than the multiplier uses, so the
+gradient is added without rounding. With the old rounding to the nearest
+``2^-14``, a gradient under ``2^(m-1)`` was lost, and a 4-bit port never
+gives a gradient large enough at ``m`` of 9 or more. With the new rule the
+rounding also left the first notch of the two-tone scene 24 kHz off its
+tone, because a small gradient fell into the dead band.
+
+The figures of the "Settling" section come from an analysis of the
+arithmetic: a bit-exact Python model of the band chain, from the port
+sample through DC removal and both notches to the bus code, run on 16 seeds
+of the +3 dB scene, 8 of the single 20 dB tone and 12 of the two tones. The
+worst cases were 15,500, 11,500 and 29,750 samples to settle (at 20 kHz),
+39.3 dB of tone power removed in ``w`` and 29.6 dB of tone-to-noise ratio
+removed on the bus. The bounds in the section leave about a third in hand.
+The model is not part of the repository.
+
 Timing
 ~~~~~~
 

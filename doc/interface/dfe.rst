@@ -122,13 +122,14 @@ blanked one.
 Notches
 ^^^^^^^
 
-Each notch has a 16-bit complex zero ``z`` with 14 fraction bits and an
-18-bit complex pole state ``f`` in 1/16 LSB, both zero after reset. With
-``K`` the pole setting, the filter is ``(1 - z q^-1) / (1 - (1 - 2^-K) z
-q^-1)``, so the zero sits on the tone and the pole just inside it sets the
-notch width. The first notch filters ``v`` and the second filters the output
-of the first, blanked samples included. For sample ``n`` with input ``u``
-(12 bits):
+Each notch has a complex zero accumulator ``Z`` of 31 bits per part with 29
+fraction bits, and an 18-bit complex pole state ``f`` in 1/16 LSB, both zero
+after reset. The filter uses the zero ``z = floor(Z / 2^15)`` on each part,
+a 16-bit value with 14 fraction bits. With ``K`` the pole setting, the
+filter is ``(1 - z q^-1) / (1 - (1 - 2^-K) z q^-1)``, so the zero sits on the
+tone and the pole just inside it sets the notch width. The first notch
+filters ``v`` and the second filters the output of the first, blanked
+samples included. For sample ``n`` with input ``u`` (12 bits):
 
 * ``P = z[n] f[n-1]``, the exact complex product;
 * ``p = floor((P + 2^13) / 2^14)`` and ``r = floor((P + 2^(13+K)) /
@@ -137,19 +138,25 @@ of the first, blanked samples included. For sample ``n`` with input ``u``
   r + p)``;
 * when it is disabled, ``y = u`` and ``f[n] = 0``.
 
-The zero adapts by sign-error LMS. With ``sgn(a) = -1`` for a negative ``a``
-and +1 otherwise, ``k = sgn(y_re) + j sgn(y_im)`` and ``G = k conj(f[n-1])``:
+The zero adapts by sign-regressor LMS on an error ``e`` of sample ``n``.
+The error of the second notch is its own output ``y``. The error of the
+first notch is the output of the second notch, ``w``, so the first notch
+does not chase a tone that the second one already removes. With the second
+notch disabled, ``w`` is the output of the first notch. With ``sgn(a) = -1``
+for a negative ``a`` and +1 otherwise, the regressor sign is ``s =
+sgn(f_re[n-1]) + j sgn(f_im[n-1])`` and ``G = e conj(s)``, that is ``G_re =
+s_re e_re + s_im e_im`` and ``G_im = s_re e_im - s_im e_re``:
 
-* ``g[n] = floor((G + h) / 2^m)`` on each part, where ``h = 2^(m-1)`` for
-  ``m > 0`` and 0 for ``m = 0``, when the notch is enabled and sample ``n``
-  is not blanked;
-* ``g[n] = 0`` otherwise;
-* ``z[n+1] = sat_16(z[n] + g[n-1])`` when the notch is enabled for sample
-  ``n``, and 0 when it is disabled.
+* ``g[n] = 2^(15-m) G`` when the notch is enabled and sample ``n`` is not
+  blanked, and ``g[n] = 0`` otherwise;
+* ``Z[n+1] = sat_31(Z[n] + g[n-d])`` when the notch is enabled for sample
+  ``n+1-d``, and 0 when it is disabled for that sample.
 
-The gradient is applied one sample late. ``m`` and ``K`` are those of sample
-``n`` for ``g[n]``. ``NOTCHx_ZERO`` returns ``z``, and the tone frequency
-estimate is ``arg(z) x 32.736 MHz / 2 pi``.
+The delay ``d`` is 2 for the first notch and 1 for the second, because the
+error of the first notch is ready one stage later. ``m`` and ``K`` are those
+of sample ``n`` for ``g[n]``. The update is exact for every ``m`` from 0 to
+15, so a small gradient is never rounded away. ``NOTCHx_ZERO`` returns
+``z``, and the tone frequency estimate is ``arg(z) x 32.736 MHz / 2 pi``.
 
 Requantization
 ^^^^^^^^^^^^^^
@@ -194,15 +201,44 @@ continue from the manual code when manual mode is cleared.
 Settling
 ^^^^^^^^
 
-A notch starts from ``z = 0`` when it is enabled, and sign-error LMS moves
-``z`` by a step that scales with ``2^-m`` times the tone amplitude, so the
-zero walks out along the tone's frequency and its magnitude grows linearly.
-We call the notch converged when ``abs(z)`` of the first notch reaches 0.9.
-With the reset settings (``m`` = 6, ``K`` = 4) and a tone at +3 dB J/N on
-complex noise of 2 LSB rms per rail (the AGC level below), this takes at most
-12,000 samples (0.37 ms) after the enable. A tone of amplitude ``A`` in 1/16
-LSB converges in about ``9,200 x 2^m / A`` samples. After 48,000 samples the
-tone is at least 20 dB weaker on the bus than at the port.
+A notch starts from ``Z = 0`` when it is enabled. Sign-regressor LMS moves
+``z`` by ``2^-m`` times the error, so the zero walks out toward the tone at
+a rate set by the tone amplitude and slows down as the notch takes the tone
+out. A tone of amplitude ``A`` in 1/16 LSB well above the noise brings
+``abs(z)`` to 0.9 in about ``13,000 x 2^m / A`` samples, so every step of
+``m`` doubles the time.
+
+The scenes below hold at the reset settings (``m`` = 6, ``K`` = 4). In each,
+the port sample is complex Gaussian noise of ``sigma`` LSB rms per rail plus
+the tones, rounded to the nearest level and clipped to -8 and +7, with DC
+removal at its reset settings, blanking off and a fixed gain code. The
+notches are enabled with ``Z = 0`` at sample 0, and the scene runs for
+113,536 samples. A notch is settled from the
+first sample after which, up to the end of the scene, every ``z`` has
+``abs(z) >= 0.9`` and an estimate within 20 kHz of the frequency of its tone.
+
+===========================  ==========================================  =========  =======  ==========
+scene                        tones at the port                           ``sigma``  notches  settled by
+===========================  ==========================================  =========  =======  ==========
+one tone at +3 dB J/N        4.0 LSB, 0.5 to 12 MHz either side          2.0 LSB    both     20,000
+one tone at 20 dB J/N        4.48 LSB at +310 kHz                        0.317 LSB  first    16,000
+two tones at 20 dB J/N each  2.52 LSB at +770 kHz rising by 250 kHz/s,   0.178 LSB  both     40,000
+                             and 2.52 LSB at -420 kHz
+===========================  ==========================================  =========  =======  ==========
+
+Tone phases are free. The two 20 dB scenes are 20 dB J/N per tone on noise
+of 2 LSB rms at gain code 32, with the gain held at code 16 and 11. With two
+tones, each notch settles on a tone of its own. In the single-tone scene
+with both notches, only the first notch is held to the bound, because the
+second one has no tone left to settle on.
+
+The power of a tone in a signal ``x`` is ``abs(mean(x[n] exp(-j phi[n])))^2``
+over a window, with ``phi`` the phase of the tone, and its tone-to-noise
+ratio is that power over the rest of ``mean(abs(x[n])^2)``. On the bus,
+``x`` is the complex level ``2c + 1``. Over samples 48,000 to 113,535 of
+every scene, the power of each tone in ``w`` is at least 30 dB below its
+power in ``v``, and the tone-to-noise ratio of each tone is at least 20 dB
+lower on the bus than at the port.
 
 In automatic mode the gain code moves by one per window until the count of a
 window lies between the marks, and then holds. At the reset settings
