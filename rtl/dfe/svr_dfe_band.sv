@@ -149,6 +149,9 @@ module svr_dfe_band
   );
 
   // NOTCHES
+  // The cascade output is the error of both notches. It holds the sample that
+  // left the second notch in slot 0, so both gradients are taken in slot 1,
+  // and the first notch's zero lags its own output by one more sample.
   logic [NumNotches-1:0][FilterW-1:0] state_next_re;
   logic [NumNotches-1:0][FilterW-1:0] state_next_im;
   logic [NumNotches:0][NotchW-1:0] chain_re;  // index 0 is the notch input
@@ -188,7 +191,10 @@ module svr_dfe_band
         .blank_i        (chain_blank[notch]),
         .y_re_o         (chain_re[notch+1]),
         .y_im_o         (chain_im[notch+1]),
-        .blank_o        (chain_blank[notch+1])
+        .blank_o        (chain_blank[notch+1]),
+        .error_valid_i  (slot_mid),
+        .error_re_i     (chain_re[NumNotches]),
+        .error_im_i     (chain_im[NumNotches])
     );
   end
 

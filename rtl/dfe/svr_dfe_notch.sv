@@ -1,4 +1,4 @@
-// First-order complex adaptive notch whose zero follows a tone by sign-error LMS.
+// First-order complex adaptive notch whose zero follows a tone by sign-regressor LMS.
 module svr_dfe_notch
   import svr_dfe_pkg::*;
 (
@@ -24,12 +24,16 @@ module svr_dfe_notch
     input  logic                     blank_i,
     output logic signed [NotchW-1:0] y_re_o,
     output logic signed [NotchW-1:0] y_im_o,
-    output logic                     blank_o
+    output logic                     blank_o,
+
+    input logic                     error_valid_i,  // error_i holds the last sample's error
+    input logic signed [NotchW-1:0] error_re_i,
+    input logic signed [NotchW-1:0] error_im_i
 );
 
   localparam int unsigned PartW = ProdW - ZeroFracW;
   localparam int unsigned SumW = PartW + 2;
-  localparam int unsigned ZeroSumW = GradW + 1;
+  localparam int unsigned ZeroSumW = ZeroAccW + 1;
 
   // Saturate to the full two's complement range of the narrower word
   function automatic logic signed [NotchW-1:0] clip_output(logic signed [SumW-1:0] value);
@@ -50,32 +54,31 @@ module svr_dfe_notch
 
   // The zero update is the longest path of the notch, so its limit tests the
   // bits above the result instead of comparing.
-  function automatic logic signed [ZeroW-1:0] clip_zero(logic signed [ZeroSumW-1:0] value);
+  function automatic logic signed [ZeroAccW-1:0] clip_zero(logic signed [ZeroSumW-1:0] value);
     logic fits;
-    fits = value[ZeroSumW-1:ZeroW-1] == '0 || value[ZeroSumW-1:ZeroW-1] == '1;
-    if (fits) return ZeroW'(value);
-    return value[ZeroSumW-1] ? {1'b1, {(ZeroW - 1) {1'b0}}} : {1'b0, {(ZeroW - 1) {1'b1}}};
+    fits = value[ZeroSumW-1] == value[ZeroAccW-1];
+    if (fits) return ZeroAccW'(value);
+    return value[ZeroSumW-1] ? {1'b1, {(ZeroAccW - 1) {1'b0}}} : {1'b0, {(ZeroAccW - 1) {1'b1}}};
   endfunction
 
   function automatic logic signed [GradW-1:0] signed_term(logic negate,
-                                                          logic signed [FilterW-1:0] value);
+                                                          logic signed [NotchW-1:0] value);
     return negate ? -GradW'(value) : GradW'(value);
   endfunction
 
-  logic                      enable_q;  // settings of the sample in flight
-  logic        [  StepW-1:0] sample_step_q;
-  logic signed [  ZeroW-1:0] zero_re_q;
-  logic signed [  ZeroW-1:0] zero_im_q;
-  logic signed [FilterW-1:0] state_re_q;
-  logic signed [FilterW-1:0] state_im_q;
-  logic signed [FilterW-1:0] last_re_q;  // pole state of the sample before
-  logic signed [FilterW-1:0] last_im_q;
-  logic        [  StepW-1:0] step_q;
-  logic                      adapt_q;
-  logic signed [  GradW-1:0] grad_re_q;
-  logic signed [  GradW-1:0] grad_im_q;
-  logic                      grad_stb_q;
-  logic                      update_stb_q;
+  logic                        enable_q;  // settings of the sample in flight
+  logic        [    StepW-1:0] sample_step_q;
+  logic signed [ ZeroAccW-1:0] zero_re_q;
+  logic signed [ ZeroAccW-1:0] zero_im_q;
+  logic signed [  FilterW-1:0] state_re_q;
+  logic signed [  FilterW-1:0] state_im_q;
+  logic signed [  FilterW-1:0] last_re_q;  // pole state of the sample before
+  logic signed [  FilterW-1:0] last_im_q;
+  logic        [    StepW-1:0] step_q;
+  logic                        adapt_q;
+  logic signed [StepGradW-1:0] grad_re_q;
+  logic signed [StepGradW-1:0] grad_im_q;
+  logic                        update_stb_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -87,8 +90,8 @@ module svr_dfe_notch
     end
   end
 
-  assign zero_re_o = zero_re_q;
-  assign zero_im_o = zero_im_q;
+  assign zero_re_o = zero_re_q[ZeroAccW-1-:ZeroW];
+  assign zero_im_o = zero_im_q[ZeroAccW-1-:ZeroW];
 
   // FILTER
   // The input less the pole term (z f / 2^pole) is the output, and adding
@@ -150,32 +153,31 @@ module svr_dfe_notch
   end
 
   // GRADIENT
-  // The update lands one sample late, which leaves the whole period to the
-  // filter recurrence. A sample that was blanked or bypassed adds nothing.
-  logic                    sign_re;  // set for a negative output
-  logic                    sign_im;
-  logic signed [GradW-1:0] half;
+  // Both notches take the cascade output as their error, so the first notch
+  // does not chase the tone the second one removes. The gradient is shifted
+  // up by 15 - m rather than down by m, to avoid rounding small steps away.
+  logic                    negative_re;  // regressor signs
+  logic                    negative_im;
   logic signed [GradW-1:0] grad_re;
   logic signed [GradW-1:0] grad_im;
+  logic        [StepW-1:0] shift;
 
-  assign sign_re = y_re_o[NotchW-1];
-  assign sign_im = y_im_o[NotchW-1];
-  assign half    = step_q == '0 ? '0 : GradW'(1) <<< (step_q - 1'b1);
-  assign grad_re = signed_term(sign_re, last_re_q) + signed_term(sign_im, last_im_q) + half;
-  assign grad_im = signed_term(sign_im, last_re_q) + signed_term(!sign_re, last_im_q) + half;
+  assign negative_re = last_re_q[FilterW-1];
+  assign negative_im = last_im_q[FilterW-1];
+  assign grad_re = signed_term(negative_re, error_re_i) + signed_term(negative_im, error_im_i);
+  assign grad_im = signed_term(negative_re, error_im_i) + signed_term(!negative_im, error_re_i);
+  assign shift = ~step_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      grad_stb_q   <= 1'b0;
       update_stb_q <= 1'b0;
       grad_re_q    <= '0;
       grad_im_q    <= '0;
     end else begin
-      grad_stb_q   <= finish_i;
-      update_stb_q <= grad_stb_q;
-      if (grad_stb_q) begin
-        grad_re_q <= adapt_q ? grad_re : '0;
-        grad_im_q <= adapt_q ? grad_im : '0;
+      update_stb_q <= error_valid_i;
+      if (error_valid_i) begin
+        grad_re_q <= adapt_q ? StepGradW'(grad_re) <<< shift : '0;
+        grad_im_q <= adapt_q ? StepGradW'(grad_im) <<< shift : '0;
       end
     end
   end
@@ -184,8 +186,8 @@ module svr_dfe_notch
   logic signed [ZeroSumW-1:0] zero_sum_re;
   logic signed [ZeroSumW-1:0] zero_sum_im;
 
-  assign zero_sum_re = ZeroSumW'(zero_re_q) + ZeroSumW'(grad_re_q >>> step_q);
-  assign zero_sum_im = ZeroSumW'(zero_im_q) + ZeroSumW'(grad_im_q >>> step_q);
+  assign zero_sum_re = ZeroSumW'(zero_re_q) + ZeroSumW'(grad_re_q);
+  assign zero_sum_im = ZeroSumW'(zero_im_q) + ZeroSumW'(grad_im_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -221,7 +223,19 @@ module svr_dfe_notch
 
   assert property (@(posedge clk) disable iff (!rst_n) update_stb_q |-> !operand_i)
   else $error("zero updated in the clock the multiplier reads it");
+
+  assert property (@(posedge clk) disable iff (!rst_n) finish_i |-> !error_valid_i)
+  else $error("gradient taken in the clock the sample registers change");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      update_stb_q && !enable_q |=> zero_re_q == '0 && zero_im_q == '0)
+  else $error("disabled notch kept its zero");
   /* verilator lint_on SYNCASYNCNET */
 `endif
+
+  // PARAMETER CHECKS
+  if (ZeroExtraW != (1 << StepW) - 1) begin : g_bad_extra
+    $error("svr_dfe_notch shifts by the inverted step, so the zero needs 2^StepW - 1 extra bits");
+  end
 
 endmodule

@@ -16,9 +16,12 @@ package svr_dfe_pkg;
   localparam int unsigned FilterW = 18;  // notch pole state
   localparam int unsigned ZeroW = 16;
   localparam int unsigned ZeroFracW = 14;
+  localparam int unsigned ZeroExtraW = 15;  // zero fraction bits below the multiplier operand
+  localparam int unsigned ZeroAccW = ZeroW + ZeroExtraW;
   localparam int unsigned StepW = 4;
   localparam int unsigned PoleW = 3;
-  localparam int unsigned GradW = FilterW + 2;
+  localparam int unsigned GradW = NotchW + 2;
+  localparam int unsigned StepGradW = GradW + ZeroExtraW;  // gradient scaled by 2^(15 - m)
   localparam int unsigned OperandAW = ZeroW;
   localparam int unsigned OperandBW = FilterW;
   localparam int unsigned ProdW = OperandAW + OperandBW + 1;

@@ -46,14 +46,19 @@ package svr_dfe_ref_pkg;
     // STATE
     longint acc[2];
     int hold;
-    longint zero_re[Notches];
+    longint zero_re[Notches];  // accumulator, 29 fraction bits
     longint zero_im[Notches];
-    longint zero_used_re[Notches];  // zero of the last sample
+    longint zero_used_re[Notches];  // zero of the last sample, 14 fraction bits
     longint zero_used_im[Notches];
     longint pole_re[Notches];
     longint pole_im[Notches];
-    longint grad_re[Notches];
-    longint grad_im[Notches];
+    longint grad_re[Notches][2];  // gradients of the last two samples, newest first
+    longint grad_im[Notches][2];
+    bit regress_re[Notches];  // sign of the pole state the last sample met
+    bit regress_im[Notches];
+    bit adapt[Notches];
+    int step_used[Notches];
+    bit enable_used[Notches][2];  // enables of the last two samples, newest first
     bit toggle[2];
     int agc_count;
     int agc_samples;
@@ -96,8 +101,9 @@ package svr_dfe_ref_pkg;
         zero_used_im[k] = 0;
         pole_re[k]      = 0;
         pole_im[k]      = 0;
-        grad_re[k]      = 0;
-        grad_im[k]      = 0;
+        grad_re[k]      = '{0, 0};
+        grad_im[k]      = '{0, 0};
+        enable_used[k]  = '{0, 0};
       end
       toggle      = '{0, 0};
       agc_count   = 0;
@@ -157,7 +163,7 @@ package svr_dfe_ref_pkg;
         32'h04: return {16'(acc[1] >>> 12), 16'(acc[0] >>> 12)};
         32'h10: return blank_count;
         32'h14: return {16'(dropped_count), 16'(missing_count)};
-        32'h24: return {16'(zero_im[0]), 16'(zero_re[0])};
+        32'h24: return {16'(zero_im[0] >>> 15), 16'(zero_re[0] >>> 15)};
         32'h2C: return {16'(zero_used_im[1]), 16'(zero_used_re[1])};
         32'h50: return {24'(last_count), 2'b00, 6'(gain_before)};
         default: begin
@@ -182,53 +188,61 @@ package svr_dfe_ref_pkg;
                         output longint out_im);
       int     ctrl = offset_ctrl(index);
       bit     enable = field(ctrl, 0, 1) != 0;
-      int     step = field(ctrl, 8, 4);
       int     pole = field(ctrl, 16, 3);
-      longint prod_re = zero_re[index] * pole_re[index] - zero_im[index] * pole_im[index];
-      longint prod_im = zero_re[index] * pole_im[index] + zero_im[index] * pole_re[index];
+      longint used_re = zero_re[index] >>> 15;
+      longint used_im = zero_im[index] >>> 15;
+      longint prod_re = used_re * pole_re[index] - used_im * pole_im[index];
+      longint prod_im = used_re * pole_im[index] + used_im * pole_re[index];
       longint near_re = (prod_re + (longint'(1) << 13)) >>> 14;
       longint near_im = (prod_im + (longint'(1) << 13)) >>> 14;
       longint far_re = (prod_re + (longint'(1) << (13 + pole))) >>> (14 + pole);
       longint far_im = (prod_im + (longint'(1) << (13 + pole))) >>> (14 + pole);
-      longint next_re;
-      longint next_im;
+
+      regress_re[index]     = pole_re[index] < 0;
+      regress_im[index]     = pole_im[index] < 0;
+      adapt[index]          = enable && !blank;
+      step_used[index]      = field(ctrl, 8, 4);
+      enable_used[index][1] = enable_used[index][0];
+      enable_used[index][0] = enable;
+      zero_used_re[index]   = used_re;
+      zero_used_im[index]   = used_im;
+      if (enable) begin
+        out_re         = saturate(in_re - far_re, 12);
+        out_im         = saturate(in_im - far_im, 12);
+        pole_re[index] = saturate(in_re - far_re + near_re, 18);
+        pole_im[index] = saturate(in_im - far_im + near_im, 18);
+      end else begin
+        out_re         = in_re;
+        out_im         = in_im;
+        pole_re[index] = 0;
+        pole_im[index] = 0;
+      end
+    endfunction
+
+    // Sign-regressor gradient on the cascade output. The first notch's zero
+    // takes a gradient two samples late, the second notch's one sample late.
+    function void adapt_zero(int index, longint error_re, longint error_im);
+      int     late = index == 0 ? 1 : 0;
+      longint sign_re = regress_re[index] ? -1 : 1;
+      longint sign_im = regress_im[index] ? -1 : 1;
       longint g_re = 0;
       longint g_im = 0;
 
-      if (enable) begin
-        out_re  = saturate(in_re - far_re, 12);
-        out_im  = saturate(in_im - far_im, 12);
-        next_re = saturate(in_re - far_re + near_re, 18);
-        next_im = saturate(in_im - far_im + near_im, 18);
-      end else begin
-        out_re  = in_re;
-        out_im  = in_im;
-        next_re = 0;
-        next_im = 0;
+      if (adapt[index]) begin
+        g_re = (sign_re * error_re + sign_im * error_im) <<< (15 - step_used[index]);
+        g_im = (sign_re * error_im - sign_im * error_re) <<< (15 - step_used[index]);
       end
-
-      // Sign-error gradient against the pole state of the sample before
-      if (enable && !blank) begin
-        longint half = step > 0 ? longint'(1) << (step - 1) : 0;
-        longint big_re = sign_of(out_re) * pole_re[index] + sign_of(out_im) * pole_im[index];
-        longint big_im = sign_of(out_im) * pole_re[index] - sign_of(out_re) * pole_im[index];
-        g_re = (big_re + half) >>> step;
-        g_im = (big_im + half) >>> step;
-      end
-
-      zero_used_re[index] = zero_re[index];
-      zero_used_im[index] = zero_im[index];
-      if (enable) begin
-        zero_re[index] = saturate(zero_re[index] + grad_re[index], 16);
-        zero_im[index] = saturate(zero_im[index] + grad_im[index], 16);
+      if (enable_used[index][late]) begin
+        zero_re[index] = saturate(zero_re[index] + grad_re[index][late], 31);
+        zero_im[index] = saturate(zero_im[index] + grad_im[index][late], 31);
       end else begin
         zero_re[index] = 0;
         zero_im[index] = 0;
       end
-      grad_re[index] = g_re;
-      grad_im[index] = g_im;
-      pole_re[index] = next_re;
-      pole_im[index] = next_im;
+      grad_re[index][1] = grad_re[index][0];
+      grad_im[index][1] = grad_im[index][0];
+      grad_re[index][0] = g_re;
+      grad_im[index][0] = g_im;
     endfunction
 
     static function int offset_ctrl(int index);
@@ -330,6 +344,7 @@ package svr_dfe_ref_pkg;
       u_re = y_re;
       u_im = y_im;
       notch(1, blank, u_re, u_im, y_re, y_im);
+      for (int k = 0; k < Notches; k++) adapt_zero(k, y_re, y_im);
 
       // Requantization
       out.blank  = blank;

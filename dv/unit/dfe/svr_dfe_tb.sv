@@ -9,7 +9,9 @@ module svr_dfe_tb;
   localparam svr_cfg_t Cfg = Bands == 1 ? SvrCfgSmall : SvrCfgDefault;
   localparam int Ring = 16;
   localparam int BandBase = 32'h0_2000;
-  localparam int NotchSettle = 12000;  // samples until |z| of the first notch reaches 0.9
+  localparam int NotchSettle = 20000;  // samples until |z| of the first notch reaches 0.9
+  localparam int NotchTwoSettle = 40000;  // samples until each notch holds a tone of its own
+  localparam real NotchTolerance = 20.0e3;  // Hz, every read once settled
   localparam int AgcStepWindows = 30;
   localparam real StepGain = 3.1623;  // +10 dB
   localparam real AgcRmsLow = 1.69;  // the marks' rms band widened by one code step
@@ -1087,6 +1089,98 @@ module svr_dfe_tb;
     end
   endtask
 
+  // Two equal tones 20 dB over the noise with the gain held at code 11, one rising at 250 kHz/s.
+  // A notch is settled from the first read after which every read lies within the tolerance of
+  // one tone with |z| of at least 0.9, and the two notches must settle on different tones.
+  task automatic test_notch_two();
+    localparam int Reads = 454;  // 113,500 samples
+    real    tone_start[2] = '{770.0e3, -420.0e3};
+    real    offset[Bands][2][Reads];
+    real    radius[Bands][2][Reads];
+    int     nearest[Bands][2];
+    longint start;
+    bit     [31:0] data;
+
+    for (int band = 0; band < Bands; band++) begin
+      svr_rf_band rf = rf_band(band);
+      use_rf[band]  = 1'b1;
+      tone_hz[band] = tone_start[1];
+      rf.cw_on      = 1'b1;
+      rf.cw_hz      = tone_start[0];
+      rf.cw_rate    = 250.0e3;
+      rf.cw_jn_db   = 20.0;
+      rf.cw_phase0  = uniform();
+      rf.cw2_on     = 1'b1;
+      rf.cw2_hz     = tone_start[1];
+      rf.cw2_jn_db  = 20.0;
+    end
+    reset_dut();
+    for (int band = 0; band < Bands; band++) reg_write(band, AgcCtrl, 32'h0003_0B01);
+    run_periods(64);
+    for (int band = 0; band < Bands; band++) begin
+      reg_write(band, Notch0Ctrl, 32'h0004_0601);
+      reg_write(band, Notch1Ctrl, 32'h0004_0601);
+    end
+
+    // Trace both zeros
+    start = longint'(time_q.sample);
+    measure_clear();
+    measure_from = start + 48000;
+    measure_to   = measure_from + 65536;
+    measure_on   = 1'b1;
+    for (int read = 0; read < Reads; read++) begin
+      run_periods(250);
+      for (int band = 0; band < Bands; band++) begin
+        real now_hz[2];
+        now_hz[0] = tone_start[0] + rf_band(band).cw_rate * real'(u_rf.smp_index[band]) / SampleRate;
+        now_hz[1] = tone_start[1];
+        for (int notch = 0; notch < 2; notch++) begin
+          real error[2];
+          reg_read(band, notch == 0 ? Notch0Zero : Notch1Zero, data);
+          radius[band][notch][read] = zero_radius(data);
+          for (int tone = 0; tone < 2; tone++) error[tone] = zero_hz(data) - now_hz[tone];
+          nearest[band][notch] = absolute(error[1]) < absolute(error[0]) ? 1 : 0;
+          offset[band][notch][read] = error[nearest[band][notch]];
+          if ($test$plusargs("trace"))
+            $display("trace %0d %0d %0d %0d %.1f %.4f", band, notch, read, nearest[band][notch],
+                     offset[band][notch][read] / 1.0e3, radius[band][notch][read]);
+        end
+      end
+    end
+    run_periods(64);
+    measure_on = 1'b0;
+
+    for (int band = 0; band < Bands; band++) begin
+      real ratio_in = tone_ratio(in_sum_re[band], in_sum_im[band], in_power[band], in_count[band]);
+      real ratio_out = tone_ratio(
+          out_sum_re[band], out_sum_im[band], out_power[band], out_count[band]
+      );
+      for (int notch = 0; notch < 2; notch++) begin
+        int settled = 0;
+        for (int read = Reads - 1; read >= 0; read--) begin
+          if (radius[band][notch][read] < 0.9 || absolute(offset[band][notch][read]) > NotchTolerance)
+          begin
+            settled = read + 1;
+            break;
+          end
+        end
+        $display("band %0d notch %0d: on the tone at %.0f kHz, settled by sample %0d, last %.1f kHz off",
+                 band, notch, tone_start[nearest[band][notch]] / 1.0e3, (settled + 1) * 250,
+                 offset[band][notch][Reads-1] / 1.0e3);
+        if ((settled + 1) * 250 > NotchTwoSettle)
+          fail($sformatf("band %0d notch %0d: not settled within %0d samples", band, notch,
+                         NotchTwoSettle));
+      end
+      if (nearest[band][0] == nearest[band][1])
+        fail($sformatf("band %0d: both notches on the tone at %.0f kHz", band,
+                       tone_start[nearest[band][0]] / 1.0e3));
+      $display("band %0d: fixed tone J/N %.2f dB at the port, %.2f dB at the output", band,
+               ratio_in, ratio_out);
+      if (ratio_in - ratio_out < 20.0)
+        fail($sformatf("band %0d: fixed tone removed by less than 20 dB", band));
+    end
+  endtask
+
   initial begin
     string test;
     int    seed;
@@ -1114,6 +1208,7 @@ module svr_dfe_tb;
       "quant":  test_quant();
       "agc":    test_agc();
       "notch":  test_notch();
+      "notch_two": test_notch_two();
       default:  fail($sformatf("unknown test %s", test));
     endcase
 
