@@ -1001,6 +1001,8 @@ module svr_dfe_tb;
   endtask
 
   // NOTCHES
+  // The gain is held at code 32, where the RF model's noise is 2 LSB rms, because the automatic
+  // gain would step down under the tone and slow the notch.
   task automatic test_notch();
     real           zero_re  [2];
     real           zero_im  [2];
@@ -1020,6 +1022,7 @@ module svr_dfe_tb;
     end
     reset_dut();
     for (int band = 0; band < Bands; band++) begin
+      reg_write(band, AgcCtrl, 32'h0003_2001);
       reg_write(band, Notch0Ctrl, 32'h0004_0601);
       reg_write(band, Notch1Ctrl, 32'h0004_0601);
     end
@@ -1094,12 +1097,13 @@ module svr_dfe_tb;
   // one tone with |z| of at least 0.9, and the two notches must settle on different tones.
   task automatic test_notch_two();
     localparam int Reads = 454;  // 113,500 samples
-    real    tone_start[2] = '{770.0e3, -420.0e3};
-    real    offset[Bands][2][Reads];
-    real    radius[Bands][2][Reads];
-    int     nearest[Bands][2];
+    real tone_start[2] = '{770.0e3, -420.0e3};
+    real offset[Bands][2][Reads];  // from the nearer tone, Hz
+    real radius[Bands][2][Reads];
+    int nearest[Bands][2];
+
     longint start;
-    bit     [31:0] data;
+    bit [31:0] data;
 
     for (int band = 0; band < Bands; band++) begin
       svr_rf_band rf = rf_band(band);
@@ -1132,7 +1136,8 @@ module svr_dfe_tb;
       run_periods(250);
       for (int band = 0; band < Bands; band++) begin
         real now_hz[2];
-        now_hz[0] = tone_start[0] + rf_band(band).cw_rate * real'(u_rf.smp_index[band]) / SampleRate;
+        now_hz[0] = tone_start[0] +
+            rf_band(band).cw_rate * real'(u_rf.smp_index[band]) / SampleRate;
         now_hz[1] = tone_start[1];
         for (int notch = 0; notch < 2; notch++) begin
           real error[2];
@@ -1142,8 +1147,15 @@ module svr_dfe_tb;
           nearest[band][notch] = absolute(error[1]) < absolute(error[0]) ? 1 : 0;
           offset[band][notch][read] = error[nearest[band][notch]];
           if ($test$plusargs("trace"))
-            $display("trace %0d %0d %0d %0d %.1f %.4f", band, notch, read, nearest[band][notch],
-                     offset[band][notch][read] / 1.0e3, radius[band][notch][read]);
+            $display(
+                "trace %0d %0d %0d %0d %.1f %.4f",
+                band,
+                notch,
+                read,
+                nearest[band][notch],
+                offset[band][notch][read] / 1.0e3,
+                radius[band][notch][read]
+            );
         end
       end
     end
@@ -1158,22 +1170,27 @@ module svr_dfe_tb;
       for (int notch = 0; notch < 2; notch++) begin
         int settled = 0;
         for (int read = Reads - 1; read >= 0; read--) begin
-          if (radius[band][notch][read] < 0.9 || absolute(offset[band][notch][read]) > NotchTolerance)
-          begin
+          if (radius[band][notch][read] < 0.9 || absolute(
+                  offset[band][notch][read]
+              ) > NotchTolerance) begin
             settled = read + 1;
             break;
           end
         end
-        $display("band %0d notch %0d: on the tone at %.0f kHz, settled by sample %0d, last %.1f kHz off",
-                 band, notch, tone_start[nearest[band][notch]] / 1.0e3, (settled + 1) * 250,
-                 offset[band][notch][Reads-1] / 1.0e3);
+        $display(
+            "band %0d notch %0d: on the tone at %.0f kHz, settled by sample %0d, last %.1f kHz off",
+            band, notch, tone_start[nearest[band][notch]] / 1.0e3, (settled + 1) * 250,
+            offset[band][notch][Reads-1] / 1.0e3);
         if ((settled + 1) * 250 > NotchTwoSettle)
-          fail($sformatf("band %0d notch %0d: not settled within %0d samples", band, notch,
-                         NotchTwoSettle));
+          fail($sformatf(
+               "band %0d notch %0d: not settled within %0d samples", band, notch, NotchTwoSettle));
       end
       if (nearest[band][0] == nearest[band][1])
-        fail($sformatf("band %0d: both notches on the tone at %.0f kHz", band,
-                       tone_start[nearest[band][0]] / 1.0e3));
+        fail($sformatf(
+             "band %0d: both notches on the tone at %.0f kHz",
+             band,
+             tone_start[nearest[band][0]] / 1.0e3
+             ));
       $display("band %0d: fixed tone J/N %.2f dB at the port, %.2f dB at the output", band,
                ratio_in, ratio_out);
       if (ratio_in - ratio_out < 20.0)
@@ -1200,16 +1217,16 @@ module svr_dfe_tb;
     $display("test %s, seed %0d, %0d band(s)", test, seed, Bands);
 
     case (test)
-      "regs":   test_regs();
-      "retime": test_retime();
-      "slips":  test_slips();
-      "dc":     test_dc();
-      "blank":  test_blank();
-      "quant":  test_quant();
-      "agc":    test_agc();
-      "notch":  test_notch();
+      "regs":      test_regs();
+      "retime":    test_retime();
+      "slips":     test_slips();
+      "dc":        test_dc();
+      "blank":     test_blank();
+      "quant":     test_quant();
+      "agc":       test_agc();
+      "notch":     test_notch();
       "notch_two": test_notch_two();
-      default:  fail($sformatf("unknown test %s", test));
+      default:     fail($sformatf("unknown test %s", test));
     endcase
 
     run_periods(8);
