@@ -37,7 +37,7 @@ Timing
      - -5.569 ns plain (the read pointer of the input FIFO, 210 loads), +0.222 ns after repair.
    * - The plain netlist misses 98.208 MHz. The repaired one meets it.
      - ``svr_dfe``
-     - -0.928 ns plain (a multiplier operand register with 164 loads), +0.200 ns after repair.
+     - -1.069 ns plain (a multiplier operand register with 109 loads into the partial products), +0.025 ns after repair.
    * - The whole default build misses 98.208 MHz.
      - ``svr_top``
      - -18.638 ns plain (75,097 failing endpoints, 2,613,384 cells, 104 SRAM macros) from ``make synth FULL=1`` on main at ``32ed358``, in the code unit's own worst path. The worst path between units is -6.956 ns plain, from the host's register request ``u_host/unit_req_o[38]`` (175 loads) through the loop's register decode into its view RAM enables. The run after ``repair_design`` had not finished after 80 minutes, so there is no repaired figure.
@@ -115,10 +115,7 @@ Front end
      - Reason or figure
    * - Two equal CW tones 20 dB above the noise are never separated by the two notches, and a channel under one notch shows more late than prompt power.
      - ``svr_dfe``
-     - ``make -C dv/top test``: ``two:notch_cw``, a known failure. The notch zeros wander by ±595 kHz. The notch at the reset settings is about 320 kHz wide.
-   * - A notch with step ``m`` of 9 or more never leaves zero, and single frequency reads at ``m = 6`` jitter by about ±25 kHz.
-     - ``svr_dfe``
-     - With 4-bit input the gradient stays under 2^(m-1).
+     - ``make -C dv/top test``: ``two:notch_cw``, a known failure. With sign-error LMS the notch zeros wandered by ±595 kHz between the tones. The unit now adapts by sign-regressor LMS and separates the tones in ``make -C dv/unit/dfe test`` (``notch_two``), but the top-level reference model still follows the earlier rule, so the top-level test has not been run on the new arithmetic. The late-over-prompt power under a notch has not been rechecked.
 
 Verification
 ------------

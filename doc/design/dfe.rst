@@ -82,6 +82,12 @@ of the first notch's tone, so it moves to the other one, and a second notch
 that first falls on the same tone is pushed off it as the first notch takes
 the tone out.
 
+Both notches form their gradient in slot 1, from the cascade output that
+the second notch loaded in slot 0, and update their zero in slot 2. The
+first notch's operands for the next sample are loaded in that same slot 2
+from the zero before the update, so its gradient lands two samples late and
+the second notch's one sample late.
+
 The zero is kept with 15 more fraction bits than the multiplier uses, so the
 gradient is added without rounding. With the old rounding to the nearest
 ``2^-14``, a gradient under ``2^(m-1)`` was lost, and a 4-bit port never
@@ -109,6 +115,7 @@ netlist                             plain      failing   repaired
 ==================================  =========  ========  =========
 operands selected in front          -17.297    1,033     +0.472
 operands registered                 -0.928     57        +0.200
+sign-regressor notches              -1.069     32        +0.025
 ==================================  =========  ========  =========
 
 With the operand select in front of the multiplier, the one-hot slot flop of
@@ -118,6 +125,15 @@ into the partial products, and the repaired worst path is the same path in
 band 1. The zero update of a notch was the repaired worst path of the first
 run with registered operands (-0.169 ns). Its saturation now tests the bits
 above the result instead of comparing, and it has +0.332 ns.
+
+The sign-regressor notches left the worst paths where they were. All 32
+failing endpoints of the plain netlist are partial products of the
+multiplier, fed by an operand register with 109 loads, and the repaired
+worst path is the same path in band 0. The wider zero accumulator and its
+gradient shift are not among the 200 worst endpoints of either netlist,
+which all have at least 1.1 ns of slack past the multiplier. The figures of
+this row and of the row before come from separate synthesis runs of
+different RTL, and the multiplier itself did not change between them.
 
 Ports
 ~~~~~
@@ -151,53 +167,73 @@ bus sample, gain code and slip pulse in every clock, and every register
 response, against a reference model written from the specification. Each
 test runs with its own seed.
 
-==========  ================================================================
-test        contents
-==========  ================================================================
-``regs``    reset values, byte strobes, SLVERR cases, ignored writes to
-            read-only registers, counter clears
-``retime``  every strobe phase on every band, phase changes between runs,
-            each output compared with its port sample four periods earlier
-``slips``   random missing samples and one or two extra strobes per period,
-            counts compared with the injected slips
-``dc``      offsets on both rails, estimate and residual mean
-``blank``   random pulses from the testbench and from the RF model, hold
-            across pulses, notches running, counts
-``quant``   random scale changes including 0, 1 and 1023, every code reached
-``agc``     closed loop with the RF model, stepping up and down, power
-            steps of +10 dB and back, manual override and release
-``notch``   CW tone at +3 dB J/N, convergence, suppression and frequency
-            estimate
-==========  ================================================================
+=============  ================================================================
+test           contents
+=============  ================================================================
+``regs``       reset values, byte strobes, SLVERR cases, ignored writes to
+               read-only registers, counter clears
+``retime``     every strobe phase on every band, phase changes between runs,
+               each output compared with its port sample four periods earlier
+``slips``      random missing samples and one or two extra strobes per period,
+               counts compared with the injected slips
+``dc``         offsets on both rails, estimate and residual mean
+``blank``      random pulses from the testbench and from the RF model, hold
+               across pulses, notches running, counts
+``quant``      random scale changes including 0, 1 and 1023, every code reached
+``agc``        closed loop with the RF model, stepping up and down, power
+               steps of +10 dB and back, manual override and release
+``notch``      CW tone at +3 dB J/N, convergence, suppression and frequency
+               estimate
+``notch_two``  two equal tones 20 dB over the noise, one rising at 250 kHz/s,
+               each notch settled on a tone of its own, suppression
+=============  ================================================================
 
-The notch test places a tone at a random frequency between 0.5 and 12 MHz
-from the band centre, reads the first notch's zero every 250 samples for
-48,000 samples to find when ``abs(z)`` reaches 0.9, and then
-compares the tone-to-noise ratio at the port and on the bus over 65,536
-samples. It passes when the ratio falls by at least 20 dB and the estimate of
-the first notch, averaged over 16 reads, is within 30 kHz of the tone.
+The notch test holds the gain at code 32, where the RF model gives 2 LSB rms
+of noise, and places a tone at a random frequency between 0.5 and 12 MHz
+from the band centre. It reads the first notch's zero every 250 samples for
+48,000 samples to find when ``abs(z)`` reaches 0.9, and then compares the
+tone-to-noise ratio at the port and on the bus over 65,536 samples. It
+passes when ``abs(z)`` reached 0.9 within 20,000 samples, the ratio falls by
+at least 20 dB and the estimate of the first notch, averaged over 16 reads,
+is within 30 kHz of the tone.
 
-=====================================  ====================================
-result (seeds 1 to 9, both bands)      value
-=====================================  ====================================
-tone removed                           30.4 to 32.4 dB
-error of the frequency estimate        at most 10.8 kHz
-``abs(z)`` of the first notch          0.997 to 0.999
-DC estimate error (``dc``, seed 1)     at most 0.020 LSB
-=====================================  ====================================
+The two-tone test is the two-tone scene of the "Settling" section, on the
+RF model with the gain held at code 11. It reads both zeros every 250
+samples for 113,500 samples and passes when each notch is settled by sample
+40,000 on its own tone, as the section defines it, and the tone-to-noise
+ratio of the fixed tone is at least 20 dB lower on the bus than at the port
+over samples 48,000 to 113,535. On a copy of the RTL and reference model
+with sign-error LMS, this test failed on both bands, with the zeros 452 to
+574 kHz from the nearer tone at the last read and the fixed tone removed by 0.6 to 1.1 dB.
 
-The convergence and AGC figures below were run with seeds 1 to 6 (notch)
-and 1 to 3 (AGC) on the two-band build.
+The notch figures below were run with seeds 1 to 6 on the two-band build.
+The DC and AGC figures come from earlier runs with the seeds given and were
+not repeated after the notch change.
 
-=========================================  ==============================
-result                                     value
-=========================================  ==============================
-``abs(z)`` reaches 0.9 after the enable    9,325 to 9,828 samples
-AGC step of +10 dB and back, windows to    7 to 9 windows
-within one code of the final code
-settled level                              1.90 to 2.13 LSB rms per rail
-=========================================  ==============================
+==========================================  ==============================
+result                                      value
+==========================================  ==============================
+``notch``: ``abs(z)`` reaches 0.9           15,373 to 15,624 samples
+``notch``: tone removed                     37.8 to 41.3 dB
+``notch``: error of the frequency estimate  at most 1.2 kHz
+``notch``: ``abs(z)`` of the first notch    0.9993 to 0.9996
+``notch_two``: settled by                   28,000 to 29,250 samples
+``notch_two``: last read off its tone       at most 1.1 kHz
+``notch_two``: fixed tone removed           32.0 to 34.5 dB
+DC estimate error (``dc``, seed 1)          at most 0.020 LSB
+AGC step of +10 dB and back, windows to     7 to 9 windows
+within one code of the final code (seeds
+1 to 3)
+settled level (``agc``, seeds 1 to 3)       1.90 to 2.13 LSB rms per rail
+==========================================  ==============================
+
+In all twelve two-tone runs the first notch took the fixed tone at
+-420 kHz and the second the rising one. A step ``m`` of 9 or more was run
+only in the numeric model, where ``abs(z)`` reached 0.9 after 122,250
+samples in the +3 dB scene at ``m`` = 9.
 
 Each of six faults planted in a copy of the RTL (gradient sign, hold length,
 strobe choice, AGC mark comparison, scale timing, zero alternation) made the
-matching test fail.
+matching test fail. The gradient-sign fault was planted again in the
+sign-regressor gradient (the sign of the ``e_re`` term of ``G_im``), and
+``notch`` failed on the first register read of a zero.
