@@ -116,6 +116,9 @@ Front end
    * - Two equal CW tones 20 dB above the noise are never separated by the two notches, and a channel under one notch shows more late than prompt power.
      - ``svr_dfe``
      - ``make -C dv/top test``: ``two:notch_cw``, a known failure. With sign-error LMS the notch zeros wandered by ±595 kHz between the tones. The unit now adapts by sign-regressor LMS and separates the tones in ``make -C dv/unit/dfe test`` (``notch_two``), but the top-level reference model still follows the earlier rule, so the top-level test has not been run on the new arithmetic. The late-over-prompt power under a notch has not been rechecked.
+   * - Two equal tones far apart take longer to settle than the two-tone bound of the "Settling" section, which holds for its own scene only.
+     - ``svr_dfe``
+     - In the bit-exact numeric model (one seed each, not in a test), tones at +5 and -3 MHz settled by sample 69,250 and tones at +300 and -100 kHz by 44,250, against 29,750 for the specified scene. The second notch first falls on the same tone as the first and is pushed off it only as the first notch takes the tone out.
 
 Verification
 ------------
