@@ -52,8 +52,8 @@ module svr_dfe_notch
     return FilterW'(value);
   endfunction
 
-  // The zero update is the longest path of the notch, so its limit tests the
-  // bits above the result instead of comparing.
+  // The zero limit tests the top bit of the sum instead of comparing, which
+  // keeps the 32-bit add and the limit short enough for one clock.
   function automatic logic signed [ZeroAccW-1:0] clip_zero(logic signed [ZeroSumW-1:0] value);
     logic fits;
     fits = value[ZeroSumW-1] == value[ZeroAccW-1];
