@@ -13,7 +13,7 @@ BUILDS := default:svr_top: small:svr_top_build:1 layout:svr_top_build:2
 UNITS := ctx code corr loop lock host acq dfe rsmp rf common fft bus
 JOBS ?= $(shell nproc)
 
-.PHONY: all lint elab test test-units top-build test-top formal mutants synth pnr model clean $(addprefix unit-,$(UNITS))
+.PHONY: all lint elab test test-units top-build test-top coverage formal mutants synth pnr model clean $(addprefix unit-,$(UNITS))
 
 all: lint elab test
 
@@ -60,6 +60,25 @@ top-build:
 
 test-top:
 	$(MAKE) --no-print-directory -C dv/top test
+
+# COVERAGE
+# Merges the data files that the unit and top-level runs of the last make test left
+# in the build folder. The mutant copies are left out.
+COVERAGE := $(BUILD)/coverage
+
+coverage:
+	@mkdir -p $(COVERAGE)
+	@find $(BUILD) -name '*.dat' -not -path '$(COVERAGE)/*' -not -path '$(BUILD)/mutants/*' \
+	  -exec grep -l -m1 '^# SystemC::Coverage' {} + | sort > $(COVERAGE)/inputs.txt || true
+	@[ -s $(COVERAGE)/inputs.txt ] || { echo "coverage: no coverage data under $(BUILD), run make test first"; exit 1; }
+	@verilator_coverage --write $(COVERAGE)/merged.dat --write-info $(COVERAGE)/merged.info \
+	  $$(cat $(COVERAGE)/inputs.txt) > $(COVERAGE)/merge.log 2>&1 || { cat $(COVERAGE)/merge.log; exit 1; }
+	@verilator_coverage --filter-type user --write-info $(COVERAGE)/cover.info $(COVERAGE)/merged.dat \
+	  >> $(COVERAGE)/merge.log 2>&1 || { cat $(COVERAGE)/merge.log; exit 1; }
+	@echo "coverage of $$(wc -l < $(COVERAGE)/inputs.txt) runs:" \
+	  "$$(grep -c '^$(BUILD)/top/' $(COVERAGE)/inputs.txt || true) top-level, the rest unit"
+	@python3 scripts/coverage.py $(COVERAGE)/merged.info --exclusions dv/coverage_exclusions.tsv \
+	  --cover $(COVERAGE)/cover.info | tee $(COVERAGE)/report.txt
 
 # FORMAL
 formal:

@@ -7,12 +7,18 @@ export TMPDIR := /tmp
 
 # BUILDS
 # name, engines, bands, log2 of the largest FFT
-BUILDS := small two mid full wide
+BUILDS := small two mid full wide small_cov
 small_PARAMS := -GEngines=1 -GBands=1 -GFftLog2Max=13
 two_PARAMS := -GEngines=2 -GBands=2 -GFftLog2Max=13
 mid_PARAMS := -GEngines=4 -GBands=1 -GFftLog2Max=14
 full_PARAMS := -GEngines=16 -GBands=2 -GFftLog2Max=15
 wide_PARAMS := -GEngines=1 -GBands=1 -GFftLog2Max=15
+
+# COVERAGE
+# The short small runs use their own instrumented copy of the small build, because
+# coverage on every build would slow the long target runs, which set the length of CI.
+small_cov_PARAMS := $(small_PARAMS)
+small_cov_COVERAGE := --coverage-line --coverage-user
 
 # TEST LIST
 # build:test:seed
@@ -73,8 +79,10 @@ test: build
 	@mkdir -p $(BUILD)/logs
 	@printf '%s\n' $(RUNS) | xargs -P $(JOBS) -I{} bash -c 'r={}; IFS=: read b t s <<< "$$r"; \
 	  log=$(BUILD)/logs/$$b-$$t-$$s.log; start=$$(date +%s); \
-	  limit=1800; case " $(TARGET_RUNS) " in *" $$r "*) limit=$(TARGET_TIMEOUT);; esac; \
-	  timeout $$limit $(BUILD)/$$b/svr_tb_top +test=$$t +seed=$$s +verilator+seed+$$s +verilator+error+limit+100000 \
+	  limit=1800; bin=$$b; [ $$b != small ] || bin=small_cov; \
+	  case " $(TARGET_RUNS) " in *" $$r "*) limit=$(TARGET_TIMEOUT); bin=$$b;; esac; \
+	  timeout $$limit $(BUILD)/$$bin/svr_tb_top +test=$$t +seed=$$s +verilator+seed+$$s +verilator+error+limit+100000 \
+	    +verilator+coverage+file+$(BUILD)/logs/$$b-$$t-$$s.dat \
 	    +search_dump=$(BUILD)/logs/$$b-$$t-$$s.search +search_check=$(ROOT)/dv/top/search_check.py \
 	    +target_dump=$(BUILD)/logs/$$b-$$t-$$s.target +target_check=$(ROOT)/dv/top/target_check.py \
 	    > $$log 2>&1; echo $$? > $$log.rc; echo $$(( $$(date +%s) - start )) > $$log.seconds' || true
@@ -108,7 +116,7 @@ $(MODEL_LIB): $(MODEL_SOURCES) $(wildcard $(ROOT)/dv/top/model/*.h)
 $(BUILD)/%/svr_tb_top: $(DEPS)
 	@mkdir -p $(BUILD)/$*
 	@rm -f $@
-	@start=$$(date +%s); cd $(ROOT) && verilator $(VFLAGS) $($*_PARAMS) $(RTL_LIST) $(SOURCES) $(MODEL_LIB) \
+	@start=$$(date +%s); cd $(ROOT) && verilator $(VFLAGS) $($*_PARAMS) $($*_COVERAGE) $(RTL_LIST) $(SOURCES) $(MODEL_LIB) \
 	  -Mdir $(BUILD)/$* -o svr_tb_top > $(BUILD)/$*/build.log 2>&1 || { tail -30 $(BUILD)/$*/build.log; exit 1; }; \
 	  echo "top build $* took $$(( $$(date +%s) - start )) s"
 

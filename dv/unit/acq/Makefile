@@ -6,6 +6,7 @@ SET ?= unit
 SEED ?= 1
 ONLY ?=
 THREADS ?= 4
+COVERAGE := --coverage-line --coverage-user
 
 PKG := rtl/svr_pkg.sv
 COMMON := $(addprefix rtl/common/,$(shell cat $(ROOT)/rtl/common/svr_common.f))
@@ -47,13 +48,14 @@ lint:
 
 $(BIN): $(addprefix $(ROOT)/,$(RTL) $(FFT) $(TB))
 	@mkdir -p $(OBJ)
-	cd $(ROOT) && verilator --binary -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" --timing --assert -O2 -j $(THREADS) -Wno-fatal -Wno-lint -Wno-style \
+	cd $(ROOT) && verilator --binary -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" --timing --assert $(COVERAGE) -O2 -j $(THREADS) -Wno-fatal -Wno-lint -Wno-style \
 	  -GLog2Max=$(LOG2MAX) $(RTL) $(FFT) $(TB) --top-module svr_acq_tb -Mdir $(OBJ) -o svr_acq_tb \
 	  > $(OBJ)/build.log 2>&1 || { tail -20 $(OBJ)/build.log; exit 1; }
 
 run: $(BIN)
 	cd $(ROOT) && $(CHECK) gen $(RUN) --log2-max $(LOG2MAX) --set $(SET) --seed $(SEED) $(if $(ONLY),--only $(ONLY))
 	cd $(ROOT) && $(BIN) +plan=$(RUN)/plan.txt +out=$(RUN)/sim +verilator+seed+$(SEED) \
+	  +verilator+coverage+file+$(RUN)/coverage.dat \
 	  > $(RUN)/run.log 2>&1 || { tail -20 $(RUN)/run.log; exit 1; }
 	cd $(ROOT) && $(CHECK) check $(RUN) > $(RUN)/check.log; status=$$?; cat $(RUN)/check.log; exit $$status
 

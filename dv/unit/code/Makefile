@@ -2,6 +2,7 @@ ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))../../..)
 BUILD := $(ROOT)/build/code
 MACROS ?= 0
 THREADS ?= 2
+COVERAGE := --coverage-line --coverage-user
 
 RTL := rtl/svr_pkg.sv $(addprefix rtl/common/,$(shell cat $(ROOT)/rtl/common/svr_common.f)) \
   $(addprefix rtl/code/,$(shell cat $(ROOT)/rtl/code/svr_code.f))
@@ -48,14 +49,15 @@ lint:
 
 $(BUILD)/obj_$(VARIANT)_%/svr_code_tb: $(addprefix $(ROOT)/,$(RTL) $(TB))
 	@mkdir -p $(dir $@)
-	cd $(ROOT) && verilator --binary -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" --timing --assert -O2 -j $(THREADS) -GEngines=$* $(DEFINES) $(RTL) $(TB) \
+	cd $(ROOT) && verilator --binary -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" --timing --assert $(COVERAGE) -O2 -j $(THREADS) -GEngines=$* $(DEFINES) $(RTL) $(TB) \
 	  --top-module svr_code_tb -Mdir $(dir $@) -o svr_code_tb > $(dir $@)build.log 2>&1 \
 	  || { tail -20 $(dir $@)build.log; exit 1; }
 
 define run_rule
 $(1): $(BUILD)/obj_$(VARIANT)_$(word 1,$($(1)_ARGS))/svr_code_tb
 	cd $(ROOT) && $$< +samples=$(word 2,$($(1)_ARGS)) +seed=$(word 3,$($(1)_ARGS)) \
-	  $(wordlist 4,9,$($(1)_ARGS)) > $(BUILD)/$(1)_$(VARIANT).log 2>&1 \
+	  $(wordlist 4,9,$($(1)_ARGS)) +verilator+coverage+file+$(BUILD)/$(1)_$(VARIANT).dat \
+	  > $(BUILD)/$(1)_$(VARIANT).log 2>&1 \
 	  || { tail -20 $(BUILD)/$(1)_$(VARIANT).log; exit 1; }
 	@grep "svr_code_tb" $(BUILD)/$(1)_$(VARIANT).log && grep -q "svr_code_tb PASSED" $(BUILD)/$(1)_$(VARIANT).log
 endef

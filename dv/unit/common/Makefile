@@ -1,6 +1,7 @@
 ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))../../..)
 BUILD := $(ROOT)/build/common
 THREADS ?= 8
+COVERAGE := --coverage-line --coverage-user
 SEEDS ?= 1 2
 
 SOURCES := $(addprefix $(ROOT)/rtl/common/,$(shell cat $(ROOT)/rtl/common/svr_common.f)) \
@@ -21,7 +22,7 @@ test:
 
 $(BUILD)/%/Vsvr_common_tb: $(SOURCES)
 	@mkdir -p $(@D)
-	cd $(ROOT) && verilator --binary -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" --timing --assert -j $(THREADS) --top-module svr_common_tb -Mdir $(@D) \
+	cd $(ROOT) && verilator --binary -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" --timing --assert $(COVERAGE) -j $(THREADS) --top-module svr_common_tb -Mdir $(@D) \
 	  -F rtl/common/svr_common.f -F dv/unit/common/svr_common_tb.f $(DEFINES.$*) \
 	  > $(@D).log 2>&1 || { tail -20 $(@D).log; exit 1; }
 
@@ -29,7 +30,7 @@ $(BUILD)/%/Vsvr_common_tb: $(SOURCES)
 .SECONDEXPANSION:
 $(RUNS): %: $$(BUILD)/$$(firstword $$(subst -, ,$$*))/Vsvr_common_tb
 	@variant=$(firstword $(subst -, ,$*)); seed=$(lastword $(subst -, ,$*)); log=$(BUILD)/$${variant}_seed$$seed.log; \
-	if $< +verilator+seed+$$seed > $$log 2>&1 && grep -q "svr_common_tb PASSED" $$log; then \
+	if $< +verilator+seed+$$seed +verilator+coverage+file+$${log%.log}.dat > $$log 2>&1 && grep -q "svr_common_tb PASSED" $$log; then \
 	  echo "$$variant seed $$seed passed"; \
 	else \
 	  grep -E "%Error|%Fatal|Assertion" $$log | head -10; echo "$$variant seed $$seed FAILED"; exit 1; \

@@ -1,6 +1,7 @@
 ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))../../..)
 BUILD := $(ROOT)/build/corr
 THREADS ?= 1
+COVERAGE := --coverage-line --coverage-user
 JOBS ?= 2
 TESTS := bpsk start commit slew blank tic boc overrun limits miss mixed
 SEEDS := 1 2 3
@@ -33,7 +34,7 @@ test:
 
 $(BUILD)/e%/svr_corr_tb: $(SOURCES)
 	@mkdir -p $(@D)
-	cd $(ROOT) && verilator --binary -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" --timing --assert -Wno-fatal -Wno-lint -Wno-style -j $(THREADS) \
+	cd $(ROOT) && verilator --binary -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" --timing --assert $(COVERAGE) -Wno-fatal -Wno-lint -Wno-style -j $(THREADS) \
 	  --top-module svr_corr_tb -GEngines=$* -f dv/unit/corr/svr_corr_tb.f -Mdir $(@D) -o svr_corr_tb \
 	  > $(@D)/build.log 2>&1 || { tail -20 $(@D)/build.log; exit 1; }
 
@@ -44,7 +45,8 @@ $(RUNS): e%: $$(BUILD)/e$$(word 1,$$(subst -, ,$$*))/svr_corr_tb
 	@mkdir -p $(BUILD)/results
 	@engines=$(word 1,$(subst -, ,$*)); test=$(word 2,$(subst -, ,$*)); seed=$(word 3,$(subst -, ,$*)); \
 	log=$(BUILD)/results/$@.log; verdict=PASS; \
-	$< +test=$$test +seed=$$seed +verilator+seed+$$seed +verilator+error+limit+1000000 > $$log 2>&1 \
+	$< +test=$$test +seed=$$seed +verilator+seed+$$seed +verilator+error+limit+1000000 \
+	  +verilator+coverage+file+$(BUILD)/results/$@.dat > $$log 2>&1 \
 	  && grep -q "^RESULT PASS" $$log || verdict=FAIL; \
 	for name in a_no_overrun a_window_word_present; do \
 	  expected=$$(sed -n "s/^EXPECT $$name \([0-9]*\)$$/\1/p" $$log); \

@@ -1,6 +1,7 @@
 ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))../../..)
 BUILD := $(ROOT)/build/ctx
 THREADS ?= 4
+COVERAGE := --coverage-line --coverage-user
 
 RTL := rtl/svr_pkg.sv $(addprefix rtl/common/,$(shell cat $(ROOT)/rtl/common/svr_common.f)) \
   $(addprefix rtl/ctx/,$(shell cat $(ROOT)/rtl/ctx/svr_ctx.f))
@@ -40,13 +41,14 @@ lint:
 
 $(BUILD)/obj_%/svr_ctx_tb: $(addprefix $(ROOT)/,$(RTL) $(TB))
 	@mkdir -p $(dir $@)
-	cd $(ROOT) && verilator --binary -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" --timing --assert -O2 -j $(THREADS) -Wno-fatal -Wno-lint -Wno-style \
+	cd $(ROOT) && verilator --binary -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" --timing --assert $(COVERAGE) -O2 -j $(THREADS) -Wno-fatal -Wno-lint -Wno-style \
 	  -GEngines=$* $(RTL) $(TB) --top-module svr_ctx_tb -Mdir $(dir $@) -o svr_ctx_tb \
 	  > $(dir $@)build.log 2>&1 || { tail -20 $(dir $@)build.log; exit 1; }
 
 define run_rule
 $(1): $(BUILD)/obj_$(word 1,$($(1)_ARGS))/svr_ctx_tb
 	cd $(ROOT) && $$< +seed=$(word 2,$($(1)_ARGS)) +event_latency=$(word 3,$($(1)_ARGS)) \
+	  +verilator+coverage+file+$(BUILD)/$(1).dat \
 	  > $(BUILD)/$(1).log 2>&1 || { tail -20 $(BUILD)/$(1).log; exit 1; }
 	@grep "svr_ctx_tb:" $(BUILD)/$(1).log | head -1; grep -q "^PASS" $(BUILD)/$(1).log
 endef

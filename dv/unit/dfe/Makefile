@@ -4,12 +4,13 @@ SEED ?= 1
 TESTS ?= regs retime slips dc blank quant agc notch
 SMALL_TESTS ?= $(TESTS)
 THREADS ?= 4
+COVERAGE := --coverage-line --coverage-user
 RUNS := $(addprefix b2-,$(TESTS)) $(addprefix b1-,$(SMALL_TESTS))
 
 RTL := rtl/svr_pkg.sv $(addprefix rtl/dfe/,$(shell cat $(ROOT)/rtl/dfe/svr_dfe.f))
 TB := $(shell cat $(ROOT)/dv/tb/svr_tb_rf.f) dv/unit/dfe/svr_dfe_ref_pkg.sv dv/unit/dfe/svr_dfe_tb.sv
 DEPS := $(addprefix $(ROOT)/,$(RTL) $(TB) rtl/dfe/svr_dfe.f)
-SIM_FLAGS := --binary -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" --timing --assert -O2 -j $(THREADS) -Wno-fatal --timescale 1ns/1ps --top-module svr_dfe_tb
+SIM_FLAGS := --binary -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" --timing --assert $(COVERAGE) -O2 -j $(THREADS) -Wno-fatal --timescale 1ns/1ps --top-module svr_dfe_tb
 
 .PHONY: all test lint run run_small mutant-build mutant-test $(RUNS)
 
@@ -46,7 +47,7 @@ $(BUILD)/obj1/svr_dfe_tb: $(DEPS)
 .SECONDEXPANSION:
 $(RUNS): b%: $$(BUILD)/obj$$(firstword $$(subst -, ,$$*))/svr_dfe_tb
 	@bands=$(firstword $(subst -, ,$*)); test=$(lastword $(subst -, ,$*)); log=$(BUILD)/$${bands}_$$test.log; \
-	$< +test=$$test +seed=$(SEED) +verilator+seed+$(SEED) > $$log 2>&1; \
+	$< +test=$$test +seed=$(SEED) +verilator+seed+$(SEED) +verilator+coverage+file+$${log%.log}.dat > $$log 2>&1; \
 	if grep -q "^PASS $$test" $$log; then echo "PASS $$bands band(s) $$test"; \
 	else grep -E "ERROR|FAIL|%Error|%Fatal" $$log | head -5; echo "FAIL $$bands band(s) $$test (see $$log)"; exit 1; fi
 

@@ -6,6 +6,7 @@ SET ?= default
 SEED ?= 1
 MACROS ?= 0
 THREADS ?= 4
+COVERAGE := --coverage-line --coverage-user
 
 RTL := rtl/svr_pkg.sv rtl/common/svr_mul.sv rtl/common/svr_ram_1p.sv $(addprefix rtl/fft/,$(shell cat $(ROOT)/rtl/fft/svr_fft.f))
 TB := dv/unit/fft/svr_fft_tb.sv
@@ -53,7 +54,7 @@ lint:
 
 $(BIN): $(addprefix $(ROOT)/,$(RTL) $(TB) rtl/fft/svr_fft.f)
 	@mkdir -p $(OBJ)
-	cd $(ROOT) && verilator --binary -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" --timing --assert -O2 -j $(THREADS) -GLog2Max=$(LOG2MAX) \
+	cd $(ROOT) && verilator --binary -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" --timing --assert $(COVERAGE) -O2 -j $(THREADS) -GLog2Max=$(LOG2MAX) \
 	  $(DEFINES) $(RTL) $(TB) --top-module svr_fft_tb -Mdir $(OBJ) -o svr_fft_tb \
 	  > $(OBJ)/build.log 2>&1 || { tail -20 $(OBJ)/build.log; exit 1; }
 
@@ -62,6 +63,7 @@ frames:
 
 run: $(BIN) frames
 	cd $(ROOT) && $(BIN) +frames=$(RUN)/frames.txt +out=$(RUN)/out.txt +verilator+seed+$(SEED) \
+	  +verilator+coverage+file+$(RUN)/coverage.dat \
 	  > $(RUN)/sim.log 2>&1 || { tail -20 $(RUN)/sim.log; exit 1; }
 	cd $(ROOT) && $(CHECK) check $(RUN) > $(RUN)/check.log; status=$$?; cat $(RUN)/check.log; exit $$status
 

@@ -5,12 +5,13 @@ SEEDS ?= 1 2 3 4 5
 BUILDS ?= 0 1
 TESTS ?= all
 THREADS ?= 4
+COVERAGE := --coverage-line --coverage-user
 RUNS := $(foreach build,$(BUILDS),$(foreach test,$(TESTS),$(addprefix b$(build)-$(test)-,$(SEEDS))))
 
 RTL := rtl/svr_pkg.sv rtl/common/svr_ram_2p.sv $(addprefix rtl/host/,$(shell cat $(ROOT)/rtl/host/svr_host.f))
 TB := $(shell cat $(ROOT)/dv/tb/svr_tb_bus.f) dv/unit/host/svr_host_tb_pkg.sv \
       dv/unit/host/svr_host_unit_stub.sv dv/unit/host/svr_host_tb.sv
-SIM_FLAGS := --binary -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" --timing --assert -O2 -j $(THREADS) -Wno-fatal -Wno-lint -Wno-style --top-module svr_host_tb
+SIM_FLAGS := --binary -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" --timing --assert $(COVERAGE) -O2 -j $(THREADS) -Wno-fatal -Wno-lint -Wno-style --top-module svr_host_tb
 
 .PHONY: all test lint run mutant-build mutant-test $(RUNS)
 
@@ -41,7 +42,7 @@ run: $(RUNS)
 $(RUNS): b%: $$(BUILD)/obj_$$(word 1,$$(subst -, ,$$*))/svr_host_tb
 	@build=$(word 1,$(subst -, ,$*)); test=$(word 2,$(subst -, ,$*)); seed=$(word 3,$(subst -, ,$*)); \
 	log=$(BUILD)/run_b$${build}_$${test}_s$$seed.log; \
-	if $< +test=$$test +seed=$$seed > $$log 2>&1 && grep -q "^PASS" $$log; then \
+	if $< +test=$$test +seed=$$seed +verilator+coverage+file+$${log%.log}.dat > $$log 2>&1 && grep -q "^PASS" $$log; then \
 	  echo "build $$build $$test seed $$seed passed"; \
 	else \
 	  grep -E "ERROR|FAIL|Assertion|%Error|%Fatal" $$log | head -10; \

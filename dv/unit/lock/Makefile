@@ -6,6 +6,7 @@ ENGINES ?= 3 16
 SCALE.3 := 2
 SCALE.16 := 1
 THREADS ?= 4
+COVERAGE := --coverage-line --coverage-user
 RUNS := $(foreach engines,$(ENGINES),$(addprefix e$(engines)-,$(SEEDS)))
 
 RTL := rtl/svr_pkg.sv rtl/common/svr_mul.sv rtl/common/svr_fifo.sv rtl/common/svr_rr_arb.sv rtl/common/svr_ram_2p.sv \
@@ -15,7 +16,7 @@ SOURCES := $(RTL) dv/unit/lock/svr_lock_ref_pkg.sv dv/unit/lock/svr_lock_tb.sv
 # The shared package holds parameters of every unit, so UNUSEDPARAM is
 # waived for it as a whole.
 LINT_FLAGS := --lint-only -Wall -Wno-UNUSEDPARAM
-SIM_FLAGS := --binary -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" --timing --assert -O2 -j $(THREADS) -Wno-fatal --top-module svr_lock_tb
+SIM_FLAGS := --binary -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" --timing --assert $(COVERAGE) -O2 -j $(THREADS) -Wno-fatal --top-module svr_lock_tb
 
 .PHONY: all test lint run mutant-build mutant-test $(RUNS)
 
@@ -48,7 +49,7 @@ $(RUNS): e%: $$(BUILD)/obj_$$(firstword $$(subst -, ,$$*))/svr_lock_tb
 	@engines=$(firstword $(subst -, ,$*)); seed=$(lastword $(subst -, ,$*)); \
 	log=$(BUILD)/run_e$${engines}_s$$seed.log; \
 	scale=$$( [ $$engines = 3 ] && echo $(SCALE.3) || echo $(SCALE.16) ); \
-	if $< +seed=$$seed +scale=$$scale > $$log 2>&1 && grep -q "self-test PASSED" $$log; then \
+	if $< +seed=$$seed +scale=$$scale +verilator+coverage+file+$${log%.log}.dat > $$log 2>&1 && grep -q "self-test PASSED" $$log; then \
 	  echo "engines $$engines seed $$seed passed"; \
 	else \
 	  grep -E "ERROR|FAIL|Assertion|%Error" $$log | head -10; \

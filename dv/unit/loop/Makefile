@@ -3,6 +3,7 @@ BUILD := $(ROOT)/build/loop
 BIN := $(BUILD)/obj/svr_loop_tb
 SEEDS ?= 1 2 3 4 5
 THREADS ?= 4
+COVERAGE := --coverage-line --coverage-user
 BUILDS := SvrCfgDefault SvrCfgSmall SvrCfgLayout
 RTL := rtl/svr_pkg.sv rtl/common/svr_fifo.sv rtl/common/svr_ram_2p.sv rtl/common/svr_mul.sv $(addprefix rtl/loop/,$(shell cat $(ROOT)/rtl/loop/svr_loop.f))
 
@@ -39,7 +40,7 @@ elab:
 
 $(BIN): $(addprefix $(ROOT)/,$(RTL)) $(wildcard $(ROOT)/dv/unit/loop/*.sv) $(ROOT)/dv/unit/loop/svr_loop_tb.f
 	mkdir -p $(BUILD)
-	cd $(ROOT) && verilator --binary -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" --timing --assert -j $(THREADS) -Wno-fatal -Wno-lint -Wno-style \
+	cd $(ROOT) && verilator --binary -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" --timing --assert $(COVERAGE) -j $(THREADS) -Wno-fatal -Wno-lint -Wno-style \
 	  -f dv/unit/loop/svr_loop_tb.f --top-module svr_loop_tb -Mdir $(BUILD)/obj -o svr_loop_tb \
 	  > $(BUILD)/build.log 2>&1 || { tail -20 $(BUILD)/build.log; exit 1; }
 
@@ -47,7 +48,7 @@ run: $(addprefix seed-,$(SEEDS))
 
 seed-%: $(BIN)
 	@log=$(BUILD)/seed$*.log; \
-	if $(BIN) +seed=$* > $$log 2>&1 && grep -q "self-test PASSED" $$log; then \
+	if $(BIN) +seed=$* +verilator+coverage+file+$(BUILD)/seed$*.dat > $$log 2>&1 && grep -q "self-test PASSED" $$log; then \
 	  echo "seed $* passed: $$(grep 'worst lone' $$log)"; \
 	else \
 	  tail -5 $$log; echo "seed $* FAILED"; exit 1; \

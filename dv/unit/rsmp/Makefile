@@ -3,6 +3,7 @@ BUILD := $(ROOT)/build/rsmp
 export PYTHONDONTWRITEBYTECODE := 1
 SEED ?= 1
 THREADS ?= 4
+COVERAGE := --coverage-line --coverage-user
 
 RTL := rtl/svr_pkg.sv rtl/common/svr_fifo.sv rtl/common/svr_ram_1p.sv \
   $(addprefix rtl/rsmp/,$(shell cat $(ROOT)/rtl/rsmp/svr_rsmp.f))
@@ -46,7 +47,7 @@ lint:
 
 $(BUILD)/obj_%/svr_rsmp_tb: $(DEPS)
 	@mkdir -p $(@D)
-	cd $(ROOT) && verilator --binary -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" --timing --assert -O2 -j $(THREADS) \
+	cd $(ROOT) && verilator --binary -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" --timing --assert $(COVERAGE) -O2 -j $(THREADS) \
 	  -GBands=$(word 1,$(subst _, ,$*)) -GLog2Max=$(word 2,$(subst _, ,$*)) \
 	  $(RTL) $(TB) --top-module svr_rsmp_tb -Mdir $(@D) -o svr_rsmp_tb \
 	  > $(@D)/build.log 2>&1 || { tail -30 $(@D)/build.log; exit 1; }
@@ -60,7 +61,8 @@ run-$(1): $(BUILD)/obj_$(2)_$(3)/svr_rsmp_tb
 	  --seed $(SEED)
 	cd $(ROOT) && $(BUILD)/obj_$(2)_$(3)/svr_rsmp_tb +input=$(BUILD)/$(1)_seed$(SEED)/input.txt \
 	  +commands=$(BUILD)/$(1)_seed$(SEED)/commands.txt +log=$(BUILD)/$(1)_seed$(SEED)/sim.txt \
-	  +seed=$(SEED) +verilator+seed+$(SEED) > $(BUILD)/$(1)_seed$(SEED)/sim.log 2>&1 \
+	  +seed=$(SEED) +verilator+seed+$(SEED) +verilator+coverage+file+$(BUILD)/$(1)_seed$(SEED)/coverage.dat \
+	  > $(BUILD)/$(1)_seed$(SEED)/sim.log 2>&1 \
 	  || { tail -20 $(BUILD)/$(1)_seed$(SEED)/sim.log; exit 1; }
 	cd $(ROOT) && $(CHECK) check $(BUILD)/$(1)_seed$(SEED) > $(BUILD)/$(1)_seed$(SEED)/check.log; \
 	  status=$$$$?; cat $(BUILD)/$(1)_seed$(SEED)/check.log; \

@@ -68,7 +68,7 @@ search records into rings in system memory. It runs on one clock of
 The test command is:
 
 ```
-make lint elab test mutants
+make lint elab test coverage mutants
 ```
 
 `.ci/run` installs the Python packages it uses and runs exactly that.
@@ -78,6 +78,7 @@ make lint elab test mutants
 | `make lint` | Verilator `-Wall` and slang on the three builds |
 | `make elab` | Yosys reads the default build and finds no latch, loop, undriven or multiply driven net |
 | `make test` | unit tests and top-level tests |
+| `make coverage` | line and branch coverage of `rtl/` from the runs of the last `make test` |
 | `make formal` | SymbiYosys proofs |
 | `make mutants` | the mutant campaign of `dv/mutants/table.tsv` |
 | `make synth` | synthesis and static timing of every unit at the slow corner |
