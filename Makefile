@@ -73,12 +73,10 @@ coverage:
 	@[ -s $(COVERAGE)/inputs.txt ] || { echo "coverage: no coverage data under $(BUILD), run make test first"; exit 1; }
 	@verilator_coverage --write $(COVERAGE)/merged.dat --write-info $(COVERAGE)/merged.info \
 	  $$(cat $(COVERAGE)/inputs.txt) > $(COVERAGE)/merge.log 2>&1 || { cat $(COVERAGE)/merge.log; exit 1; }
-	@verilator_coverage --filter-type user --write-info $(COVERAGE)/cover.info $(COVERAGE)/merged.dat \
-	  >> $(COVERAGE)/merge.log 2>&1 || { cat $(COVERAGE)/merge.log; exit 1; }
 	@echo "coverage of $$(wc -l < $(COVERAGE)/inputs.txt) runs:" \
 	  "$$(grep -c '^$(BUILD)/top/' $(COVERAGE)/inputs.txt || true) top-level, the rest unit"
-	@python3 scripts/coverage.py $(COVERAGE)/merged.info --exclusions dv/coverage_exclusions.tsv \
-	  --cover $(COVERAGE)/cover.info | tee $(COVERAGE)/report.txt
+	@python3 scripts/coverage.py $(COVERAGE)/merged.dat --exclusions dv/coverage_exclusions.tsv \
+	  | tee $(COVERAGE)/report.txt
 
 # FORMAL
 formal:

@@ -166,9 +166,15 @@ Verification
    * - The host record-path proof is not decided.
      - ``svr_host``
      - ``prove`` with ``abc pdr`` left 37 of 75 assertions open after 30 minutes. ``bmc`` passes to depth 17 only.
-   * - The coverage target is not implemented.
+   * - The coverage figures have not been measured after a whole ``make test``.
      - ``dv``
-     - The 90 % line and branch coverage run is not built yet.
+     - ``make coverage`` after part of the campaign (41 unit runs of seven units and 37 short top-level runs) gave 97.4 % of lines and 93.0 % of branches, above the 90 % target. The unit runs of ``ctx``, ``code``, ``corr`` and ``loop`` and the long top-level runs were not in it. The test plan lists what was held.
+   * - The cover points of the test plan are not collected.
+     - ``dv``
+     - No bench has a cover property or covergroup, so the five corner cases of the requirements are aimed at by tests but not counted. ``make coverage`` reports no cover point.
+   * - The slowdown of the instrumented top-level build was not measured.
+     - ``dv/top``
+     - The plain ``small`` build for the comparison was stopped because the shared machine ran out of memory. The target runs stay on the plain build, so the slowdown touches only the short runs.
    * - ``.ci/run`` takes longer than the ten minutes aimed at.
      - CI
      - The last ``.ci/run`` in a clean clone took 67 minutes on this 8-core machine while a whole-block timing run held one core: 3 minutes of lint and elaboration, 26 of unit tests beside the top-level builds (the builds alone took 13 to 16 minutes each, five at a time), 25 of top-level runs and 13 of mutants. The seven target runs take 12 to 16 minutes each and set the length of the top-level part. ``make test`` prints the time of every unit test, top-level build and top-level run.

@@ -1,11 +1,17 @@
 #!/usr/bin/env python3
-"""Line and branch coverage of rtl/ from merged lcov data, less the listed exclusions."""
+"""Line and branch coverage of rtl/ from merged Verilator coverage data, less the listed exclusions."""
 
 import argparse
 import csv
+import re
 import sys
 from collections import defaultdict
 from pathlib import Path
+
+POINT = re.compile(r"^C '(.*)' (\d+)$")
+
+# Points of these kinds open a statement block, and every other kind is an arm of a branch
+BLOCKS = ("block", "")
 
 
 def fail(message):
@@ -17,7 +23,7 @@ def read_exclusions(path):
     exclusions = defaultdict(list)
     with open(path, newline="") as handle:
         for row in csv.DictReader(handle, delimiter="\t"):
-            if not row.get("reason", "").strip():
+            if not (row.get("reason") or "").strip():
                 fail(f"{path}: exclusion without a reason: {row}")
             try:
                 first, _, last = row["lines"].partition("-")
@@ -27,32 +33,23 @@ def read_exclusions(path):
     return exclusions
 
 
-def read_lcov(path):
-    """Return {file: (hits by line, branch points)} for the files under rtl/."""
-    records = {}
-    name = None
+def read_points(path):
+    """Return the hits of every point, summed over the instances of its source line."""
+    points = defaultdict(int)
     with open(path) as handle:
         for number, text in enumerate(handle, 1):
-            key, _, value = text.strip().partition(":")
-            try:
-                if key == "SF":
-                    name = value if value.startswith("rtl/") else None
-                    if name:
-                        records.setdefault(name, ({}, []))
-                elif name and key == "DA":
-                    line, count = value.split(",")[:2]
-                    hits = records[name][0]
-                    hits[int(line)] = max(hits.get(int(line), 0), int(count))
-                elif name and key == "BRDA":
-                    # Points of one line can share a name, so each is kept on its own
-                    line, _, _, count = value.split(",")
-                    records[name][1].append((int(line), 0 if count == "-" else int(count)))
-                elif key not in ("TN", "SF", "DA", "BRDA", "BRF", "BRH", "LF", "LH", "FN", "FNDA", "FNF", "FNH",
-                                 "end_of_record", ""):
-                    fail(f"{path}:{number}: unparsable line: {text.strip()}")
-            except ValueError:
-                fail(f"{path}:{number}: unparsable line: {text.strip()}")
-    return records
+            if text.startswith("#") or not text.strip():
+                continue
+            match = POINT.match(text.rstrip("\n"))
+            if not match:
+                fail(f"{path}:{number}: unparsable line")
+            fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01") if "\x02" in item)
+            if not {"f", "l", "t"} <= fields.keys():
+                fail(f"{path}:{number}: point without file, line or type")
+            key = (fields["t"], fields["f"], int(fields["l"]), fields.get("n", ""), fields.get("o", ""),
+                   fields.get("S", fields["l"]))
+            points[key] += int(match.group(2))
+    return points
 
 
 def percent(hit, total):
@@ -61,61 +58,78 @@ def percent(hit, total):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("info", help="merged lcov data")
+    parser.add_argument("data", help="merged coverage data (verilator_coverage --write)")
     parser.add_argument("--exclusions", required=True, help="file, lines and reason, tab separated")
-    parser.add_argument("--cover", help="lcov data of the cover points only")
     parser.add_argument("--target", type=float, default=90.0)
     args = parser.parse_args()
 
-    if not Path(args.info).is_file():
-        fail(f"no merged data at {args.info}")
-    records = read_lcov(args.info)
-    if not records:
-        fail(f"{args.info} holds no rtl/ file")
+    if not Path(args.data).is_file():
+        fail(f"no merged data at {args.data}")
+    points = read_points(args.data)
     exclusions = read_exclusions(args.exclusions)
+
+    # LINES AND BRANCHES
+    # Every bench compiles from the repository root, so RTL files are named rtl/...
+    lines = defaultdict(int)
+    branches = {}
+    covers = []
+    excluded = set()
+    for (kind, name, line, column, label, statements), count in points.items():
+        if kind == "user":
+            covers.append(count)
+        if kind not in ("line", "branch") or not name.startswith("rtl/"):
+            continue
+        listed = lambda number: any(first <= number <= last for first, last in exclusions.get(name, []))
+        if label not in BLOCKS and not listed(line):
+            branches[(name, line, column, label)] = count
+
+        # A point counts for the lines of the statements it opens, as in lcov output
+        for span in statements.split(","):
+            first, _, last = span.partition("-")
+            for number in range(int(first), int(last or first) + 1):
+                if listed(number):
+                    excluded.add((name, number))
+                else:
+                    lines[(name, number)] = max(lines[(name, number)], count)
+    if not lines:
+        fail(f"{args.data} holds no rtl/ point")
     for name in exclusions:
-        if name not in records:
+        if not any(key[0] == name for key in list(lines) + list(excluded)):
             fail(f"excluded file {name} has no coverage data")
 
     # PER UNIT
     totals = defaultdict(lambda: [0, 0, 0, 0, 0])
-    for name, (lines, branches) in sorted(records.items()):
-        parts = name.split("/")
-        unit = parts[1] if len(parts) > 2 else Path(name).stem.removeprefix("svr_")
-        excluded = lambda line: any(first <= line <= last for first, last in exclusions.get(name, []))
-        kept_lines = [count for line, count in lines.items() if not excluded(line)]
-        kept_branches = [count for line, count in branches if not excluded(line)]
-        total = totals[unit]
-        total[0] += sum(count > 0 for count in kept_lines)
-        total[1] += len(kept_lines)
-        total[2] += sum(count > 0 for count in kept_branches)
-        total[3] += len(kept_branches)
-        total[4] += len(lines) - len(kept_lines)
+    unit_of = lambda name: name.split("/")[1] if name.count("/") > 1 else Path(name).stem.removeprefix("svr_")
+    for (name, _), count in lines.items():
+        totals[unit_of(name)][0] += count > 0
+        totals[unit_of(name)][1] += 1
+    for (name, *_), count in branches.items():
+        totals[unit_of(name)][2] += count > 0
+        totals[unit_of(name)][3] += 1
+    for name, _ in excluded:
+        totals[unit_of(name)][4] += 1
 
-    print(f"{'unit':8} {'lines':>16} {'':7} {'branches':>16} {'':7} {'excluded lines':>14}")
+    print(f"{'unit':8} {'lines':>24} {'branches':>24} {'excluded lines':>15}")
     overall = [0, 0, 0, 0, 0]
-    for unit, total in sorted(totals.items()):
-        overall = [a + b for a, b in zip(overall, total)]
+    for unit, total in sorted(totals.items()) + [("total", None)]:
+        if total is None:
+            total = overall
+        else:
+            overall = [a + b for a, b in zip(overall, total)]
         print(f"{unit:8} {total[0]:7} of {total[1]:5} {percent(total[0], total[1])} "
-              f"{total[2]:7} of {total[3]:5} {percent(total[2], total[3])} {total[4]:14}")
-    print(f"{'total':8} {overall[0]:7} of {overall[1]:5} {percent(overall[0], overall[1])} "
-          f"{overall[2]:7} of {overall[3]:5} {percent(overall[2], overall[3])} {overall[4]:14}")
+              f"{total[2]:7} of {total[3]:5} {percent(total[2], total[3])} {total[4]:15}")
 
     # COVER POINTS
-    if args.cover:
-        hits = []
-        with open(args.cover) as handle:
-            hits = [int(text.split(",")[1]) for text in handle if text.startswith("DA:")]
-        print(f"cover points: {sum(count > 0 for count in hits)} of {len(hits)} hit"
-              if hits else "cover points: none collected, because no bench has a cover property or covergroup")
+    if covers:
+        print(f"cover points: {sum(count > 0 for count in covers)} of {len(covers)} hit")
+    else:
+        print("cover points: none collected, because no bench has a cover property or covergroup")
 
     # TARGET
-    line_rate = 100.0 * overall[0] / overall[1] if overall[1] else 0.0
+    line_rate = 100.0 * overall[0] / overall[1]
     branch_rate = 100.0 * overall[2] / overall[3] if overall[3] else 0.0
-    if min(line_rate, branch_rate) < args.target:
-        print(f"coverage target of {args.target:.0f} % MISSED: lines {line_rate:.1f} %, branches {branch_rate:.1f} %")
-    else:
-        print(f"coverage target of {args.target:.0f} % met: lines {line_rate:.1f} %, branches {branch_rate:.1f} %")
+    verdict = "met" if min(line_rate, branch_rate) >= args.target else "MISSED"
+    print(f"coverage target of {args.target:.0f} % {verdict}: lines {line_rate:.1f} %, branches {branch_rate:.1f} %")
 
 
 if __name__ == "__main__":
