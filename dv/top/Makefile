@@ -15,8 +15,8 @@ full_PARAMS := -GEngines=16 -GBands=2 -GFftLog2Max=15
 wide_PARAMS := -GEngines=1 -GBands=1 -GFftLog2Max=15
 
 # COVERAGE
-# The short small runs use their own instrumented copy of the small build, because
-# coverage on every build would slow the long target runs, which set the length of CI.
+# The short small runs use an instrumented copy of the small build, so that the long
+# target runs, which set the length of CI, keep the plain build and its speed.
 small_cov_PARAMS := $(small_PARAMS)
 small_cov_COVERAGE := --coverage-line --coverage-user
 
