@@ -41,7 +41,7 @@ module svr_fft #(
     if (span_log2 < 2 || span_log2 % 2 != 0) begin
       return 0;
     end
-    return (int'(CircleW) - 2 - int'(span_log2) < int'(FineW)) ? 6 : 3;
+    return (int'(CircleW) - 2 - int'(span_log2) < int'(FineW)) ? 7 : 3;
   endfunction
 
   function automatic pos_t last_pos(log2_t size_log2);
@@ -250,11 +250,32 @@ module svr_fft #(
       assign re     = feed_re_q;
       assign im     = feed_im_q;
     end else begin : g_chain
+      logic bypass;
+
+      // The sample select runs straight into the butterfly adders, so it
+      // takes an inverted copy of the entry flag of its own. Being inverted,
+      // synthesis cannot merge it with the entry flag.
+      if (b + 1 >= Log2Min) begin : g_bypass
+        logic bypass_q;
+
+        always_ff @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            bypass_q <= b + 1 != Log2Max;
+          end else begin
+            bypass_q <= 32'(mode_q.size_log2) != b + 1;
+          end
+        end
+
+        assign bypass = bypass_q;
+      end else begin : g_no_bypass
+        assign bypass = 1'b1;
+      end
+
       assign first  = enter ? feed_first_q : chain_first[b+1];
       assign scale  = enter ? feed_scale_q : chain_scale[b+1];
       assign parity = enter ? feed_parity_q : chain_parity[b+1];
-      assign re     = enter ? feed_re_q : chain_re[b+1];
-      assign im     = enter ? feed_im_q : chain_im[b+1];
+      assign re     = bypass ? chain_re[b+1] : feed_re_q;
+      assign im     = bypass ? chain_im[b+1] : feed_im_q;
     end
 
     if (b + 1 < FrameW) begin : g_headed

@@ -6,10 +6,12 @@ module svr_fft_cmul #(
     parameter int unsigned OutWidth = 16
 ) (
     input  logic                       clk,
-    input  logic signed [  AWidth-1:0] a_re_i,  // registered by the caller
+    input  logic signed [  AWidth-1:0] a_re_i,          // registered by the caller
     input  logic signed [  AWidth-1:0] a_im_i,
     input  logic signed [  BWidth-1:0] b_re_i,
     input  logic signed [  BWidth-1:0] b_im_i,
+    input  logic signed [  BWidth-1:0] b_re_negated_i,  // -b_re_i from a register of its own
+    input  logic signed [  BWidth-1:0] b_im_negated_i,
     output logic signed [OutWidth-1:0] re_o,
     output logic signed [OutWidth-1:0] im_o,
     output logic                       clip_o
@@ -23,6 +25,9 @@ module svr_fft_cmul #(
   localparam logic signed [RoundedW-1:0] Limit = RoundedW'((1 << (OutWidth - 1)) - 1);
 
   // PRODUCTS
+  // Every b register feeds one product only, which halves its load. The real
+  // part adds a_im * -b_im and the imaginary part subtracts a_im * -b_re, so
+  // the sums are those of the plain complex product.
   logic [ProductW-1:0] re_re;
   logic [ProductW-1:0] im_im;
   logic [ProductW-1:0] re_im;
@@ -48,7 +53,7 @@ module svr_fft_cmul #(
   ) u_im_im (
       .clk(clk),
       .a_i(a_im_i),
-      .b_i(b_im_i),
+      .b_i(b_im_negated_i),
       .p_o(im_im)
   );
 
@@ -72,7 +77,7 @@ module svr_fft_cmul #(
   ) u_im_re (
       .clk(clk),
       .a_i(a_im_i),
-      .b_i(b_re_i),
+      .b_i(b_re_negated_i),
       .p_o(im_re)
   );
 
@@ -85,8 +90,8 @@ module svr_fft_cmul #(
   logic                       re_clip;
   logic                       im_clip;
 
-  assign re_sum     = SumW'($signed(re_re)) - SumW'($signed(im_im)) + Half;
-  assign im_sum     = SumW'($signed(re_im)) + SumW'($signed(im_re)) + Half;
+  assign re_sum     = SumW'($signed(re_re)) + SumW'($signed(im_im)) + Half;
+  assign im_sum     = SumW'($signed(re_im)) - SumW'($signed(im_re)) + Half;
   assign re_rounded = RoundedW'(re_sum >>> Shift);
   assign im_rounded = RoundedW'(im_sum >>> Shift);
   assign re_clip    = re_rounded > Limit || re_rounded < -Limit;

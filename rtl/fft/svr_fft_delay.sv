@@ -48,6 +48,7 @@ module svr_fft_delay #(
     } pair_t;
 
     logic              write_phase_q;
+    logic              early_phase_q;  // inverse of write_phase_q
     logic  [AddrW-1:0] word_q;
     logic  [AddrW-1:0] next_word;
     logic  [Width-1:0] early_q;
@@ -62,9 +63,11 @@ module svr_fft_delay #(
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         write_phase_q <= 1'b0;
+        early_phase_q <= 1'b1;
         word_q        <= '0;
       end else begin
         write_phase_q <= !write_phase_q;
+        early_phase_q <= write_phase_q;
         if (write_phase_q) begin
           word_q <= next_word;
         end
@@ -75,7 +78,9 @@ module svr_fft_delay #(
     // The macro output goes straight into read_pair_q on every clock, because
     // its slow-corner access leaves no room for an enable mux. It holds the
     // pair read on the last even clock while the early sample is sent, and
-    // late_q keeps the late sample for the clock after.
+    // late_q keeps the late sample for the clock after. The output select
+    // runs into the butterfly adders and has a phase register of its own,
+    // inverted so that synthesis does not merge it with write_phase_q.
     assign write_pair = '{late: data_i, early: early_q};
 
     always_ff @(posedge clk) begin
@@ -86,7 +91,7 @@ module svr_fft_delay #(
       late_q      <= read_pair_q.late;
     end
 
-    assign data_o = write_phase_q ? late_q : read_pair_q.early;
+    assign data_o = early_phase_q ? read_pair_q.early : late_q;
 
     // STORAGE
     svr_ram_1p #(
@@ -109,5 +114,15 @@ module svr_fft_delay #(
     end
 
   end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  if (Length != 0 && Ram) begin : g_ram_checks
+    /* verilator lint_off SYNCASYNCNET */  // checks sample rst_n only to disable themselves
+    assert property (@(posedge clk) disable iff (!rst_n) g_ram.early_phase_q == !g_ram.write_phase_q)
+    else $error("output phase copy disagrees with the write phase");
+    /* verilator lint_on SYNCASYNCNET */
+  end
+`endif
 
 endmodule

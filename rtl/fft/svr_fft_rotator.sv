@@ -6,7 +6,7 @@ module svr_fft_rotator #(
     parameter int unsigned CircleW = 15,  // twiddle index bits, a full turn is 2^CircleW
     parameter int unsigned FineW = 6,  // index bits resolved by the fine table
     localparam bit Fine = int'(CircleW) - 2 - int'(Log2Span) < int'(FineW),
-    localparam int unsigned LeadSteps = Fine ? 6 : 3
+    localparam int unsigned LeadSteps = Fine ? 7 : 3
 ) (
     input  logic                      clk,
     input  logic                      rst_n,
@@ -94,9 +94,17 @@ module svr_fft_rotator #(
   );
 
   if (Fine) begin : g_fine
+    localparam int unsigned CombineSteps = MulSteps + 1;
+
     logic signed [TwiddleW-1:0] fine_cos;
     logic signed [TwiddleW-1:0] fine_sin;
-    logic        [         1:0] quadrant_line_q[MulSteps];
+    logic signed [TwiddleW-1:0] coarse_cos_q;
+    logic signed [TwiddleW-1:0] coarse_sin_q;
+    logic signed [TwiddleW-1:0] fine_cos_q;
+    logic signed [TwiddleW-1:0] fine_sin_q;
+    logic signed [TwiddleW-1:0] fine_cos_negated_q;
+    logic signed [TwiddleW-1:0] fine_sin_negated_q;
+    logic        [         1:0] quadrant_line_q    [CombineSteps];
     logic                       unused_clip;
 
     svr_fft_twiddle_rom #(
@@ -108,6 +116,18 @@ module svr_fft_rotator #(
         .sin_o  (fine_sin)
     );
 
+    // TABLE OPERANDS
+    // The fine point is registered with both signs, so that each register of
+    // it feeds one product. Table values lie within 2^16 and negate exactly.
+    always_ff @(posedge clk) begin
+      coarse_cos_q       <= coarse_cos;
+      coarse_sin_q       <= coarse_sin;
+      fine_cos_q         <= fine_cos;
+      fine_sin_q         <= fine_sin;
+      fine_cos_negated_q <= -fine_cos;
+      fine_sin_negated_q <= -fine_sin;
+    end
+
     // The angles add, so the product of the two table points is formed with
     // the sines taken as imaginary parts.
     svr_fft_cmul #(
@@ -116,24 +136,26 @@ module svr_fft_rotator #(
         .Shift   (16),
         .OutWidth(TwiddleW)
     ) u_combine (
-        .clk   (clk),
-        .a_re_i(coarse_cos),
-        .a_im_i(coarse_sin),
-        .b_re_i(fine_cos),
-        .b_im_i(fine_sin),
-        .re_o  (turn_cos),
-        .im_o  (turn_sin),
-        .clip_o(unused_clip)
+        .clk           (clk),
+        .a_re_i        (coarse_cos_q),
+        .a_im_i        (coarse_sin_q),
+        .b_re_i        (fine_cos_q),
+        .b_im_i        (fine_sin_q),
+        .b_re_negated_i(fine_cos_negated_q),
+        .b_im_negated_i(fine_sin_negated_q),
+        .re_o          (turn_cos),
+        .im_o          (turn_sin),
+        .clip_o        (unused_clip)
     );
 
     always_ff @(posedge clk) begin
       quadrant_line_q[0] <= quadrant_q;
-      for (int unsigned tap = 1; tap < MulSteps; tap++) begin
+      for (int unsigned tap = 1; tap < CombineSteps; tap++) begin
         quadrant_line_q[tap] <= quadrant_line_q[tap-1];
       end
     end
 
-    assign turn_quadrant = quadrant_line_q[MulSteps-1];
+    assign turn_quadrant = quadrant_line_q[CombineSteps-1];
   end else begin : g_coarse_only
     logic [FineW-1:0] unused_fine;
     assign unused_fine   = index_q[FineW-1:0];
@@ -144,27 +166,38 @@ module svr_fft_rotator #(
 
   // QUADRANT
   // The twiddle is exp(-j*angle), so the sine goes in negated before the
-  // quadrant turns the point by a multiple of -j.
+  // quadrant turns the point by a multiple of -j. The twiddle is also kept
+  // negated, one register per product.
   logic signed [TwiddleW-1:0] twiddle_re_q;
   logic signed [TwiddleW-1:0] twiddle_im_q;
+  logic signed [TwiddleW-1:0] twiddle_re_negated_q;
+  logic signed [TwiddleW-1:0] twiddle_im_negated_q;
 
   always_ff @(posedge clk) begin
     unique case (turn_quadrant)
       2'd0: begin
-        twiddle_re_q <= turn_cos;
-        twiddle_im_q <= -turn_sin;
+        twiddle_re_q         <= turn_cos;
+        twiddle_im_q         <= -turn_sin;
+        twiddle_re_negated_q <= -turn_cos;
+        twiddle_im_negated_q <= turn_sin;
       end
       2'd1: begin
-        twiddle_re_q <= -turn_sin;
-        twiddle_im_q <= -turn_cos;
+        twiddle_re_q         <= -turn_sin;
+        twiddle_im_q         <= -turn_cos;
+        twiddle_re_negated_q <= turn_sin;
+        twiddle_im_negated_q <= turn_cos;
       end
       2'd2: begin
-        twiddle_re_q <= -turn_cos;
-        twiddle_im_q <= turn_sin;
+        twiddle_re_q         <= -turn_cos;
+        twiddle_im_q         <= turn_sin;
+        twiddle_re_negated_q <= turn_cos;
+        twiddle_im_negated_q <= -turn_sin;
       end
       default: begin
-        twiddle_re_q <= turn_sin;
-        twiddle_im_q <= turn_cos;
+        twiddle_re_q         <= turn_sin;
+        twiddle_im_q         <= turn_cos;
+        twiddle_re_negated_q <= -turn_sin;
+        twiddle_im_negated_q <= -turn_cos;
       end
     endcase
   end
@@ -178,14 +211,16 @@ module svr_fft_rotator #(
       .Shift   (16),
       .OutWidth(SampleW)
   ) u_rotate (
-      .clk   (clk),
-      .a_re_i(re_i),
-      .a_im_i(im_i),
-      .b_re_i(twiddle_re_q),
-      .b_im_i(twiddle_im_q),
-      .re_o  (re_o),
-      .im_o  (im_o),
-      .clip_o(clip)
+      .clk           (clk),
+      .a_re_i        (re_i),
+      .a_im_i        (im_i),
+      .b_re_i        (twiddle_re_q),
+      .b_im_i        (twiddle_im_q),
+      .b_re_negated_i(twiddle_re_negated_q),
+      .b_im_negated_i(twiddle_im_negated_q),
+      .re_o          (re_o),
+      .im_o          (im_o),
+      .clip_o        (clip)
   );
 
   // FRAME TRACKING
@@ -247,6 +282,17 @@ module svr_fft_rotator #(
 
   assert property (@(posedge clk) disable iff (!rst_n) first_i |-> !active_q)
   else $error("frame started before the previous one ended");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      twiddle_re_negated_q == -twiddle_re_q && twiddle_im_negated_q == -twiddle_im_q)
+  else $error("negated twiddle copy disagrees with the twiddle");
+
+  if (Fine) begin : g_fine_checks
+    assert property (@(posedge clk) disable iff (!rst_n)
+        g_fine.fine_cos_negated_q == -g_fine.fine_cos_q
+        && g_fine.fine_sin_negated_q == -g_fine.fine_sin_q)
+    else $error("negated fine table copy disagrees with the table");
+  end
   /* verilator lint_on SYNCASYNCNET */
 `endif
 
