@@ -56,9 +56,9 @@ module svr_fft_stage #(
   } control_t;
 
   // FRAME POSITION
-  // The half and -j flags of the next position are registered, so the
-  // butterfly selects wait only for first_i, which puts a sample at
-  // position 0 and so in the first half.
+  // The half and -j flags of the next position are registered. Both are low
+  // whenever no frame is active, and a frame only starts then, so the
+  // butterfly selects need not wait for first_i.
   logic [FrameW-1:0] count_q;
   logic [FrameW-1:0] pos;
   logic [FrameW-1:0] next_count;
@@ -78,7 +78,7 @@ module svr_fft_stage #(
   assign pending     = first_i || pending_q;
   assign next_count  = active ? pos + 1'b1 : count_q;
   assign next_active = active && pos != last_pos_i;
-  assign second_half = !first_i && half_q;
+  assign second_half = half_q;
 
   if (HasRotateJ) begin : g_rotate_j
     logic rotate_q;
@@ -91,7 +91,7 @@ module svr_fft_stage #(
       end
     end
 
-    assign rotate_j = !first_i && rotate_q;
+    assign rotate_j = rotate_q;
   end else begin : g_no_rotate_j
     logic unused_headed;
     assign unused_headed = headed_i;
@@ -303,6 +303,9 @@ module svr_fft_stage #(
 
   assert property (@(posedge clk) disable iff (!rst_n) second_half == (active && pos[Log2Span]))
   else $error("registered half flag disagrees with the position");
+
+  assert property (@(posedge clk) disable iff (!rst_n) !active_q |-> !half_q && !rotate_j)
+  else $error("butterfly flags set outside a frame");
 
   assert property (@(posedge clk) disable iff (!rst_n) lead_o |-> active)
   else $error("lead outside a frame");
