@@ -26,12 +26,12 @@ Timing
    * - The unit misses 98.208 MHz after two attempts.
      - ``svr_loop``
      - -11.528 ns plain (4,464 endpoints), -6.177 ns after repair (1,147 endpoints) on the RTL with the 50-clock pipeline, in the coherent sum RAM read into the sum and in the filter's gain multipliers. The earlier RTL gave -16.748 ns and -6.378 ns.
+   * - The unit meets 98.208 MHz with little margin.
+     - ``svr_fft``
+     - +0.044 ns plain, +0.117 ns after repair (250,925 cells), in the sum stage of a rotator product behind span 2^12. The registered -j flag of span 2^6 still drives 91 loads (+0.184 ns plain).
    * - The plain netlist misses 98.208 MHz. The repaired one meets it.
      - ``svr_lock``
      - -6.394 ns plain (1,036 endpoints), +0.143 ns after repair, in the first stage of the threshold and square multipliers, whose registered ratio drives 111 loads.
-   * - The unit misses 98.208 MHz after two attempts.
-     - ``svr_fft``
-     - -2.277 ns plain, -0.192 ns after repair (4 endpoints), from a rotator twiddle register with 125 loads into a product slice, and the entry select of span 2^12.
    * - The plain netlist misses 98.208 MHz. The repaired one meets it.
      - ``svr_acq``
      - -5.569 ns plain (the read pointer of the input FIFO, 210 loads), +0.222 ns after repair.

@@ -57,7 +57,7 @@ unit       before       before       after        after        meets
 ``ctx``    -15.520      -0.021       +1.528       +1.528       yes
 ``acq``    -6.747       -1.243       -5.569       +0.222       repaired
 ``dfe``    -17.297      +0.472       -0.928       +0.200       repaired
-``fft``    -3.048       -1.622       -2.277       -0.192       no
+``fft``    -3.048       -1.622       +0.044       +0.117       yes
 ``lock``   -10.311      -7.777       -6.394       +0.143       repaired
 ``loop``   -20.860      -9.086       -11.528      -6.177       no
 ``corr``   -859.656     -42.457      -6.423       -4.366       no

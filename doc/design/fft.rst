@@ -15,7 +15,14 @@ difference in registers of its own. Every butterfly has two pipeline stages.
 The complex multiply of a rotator (``svr_fft_cmul``) takes its four products
 from the shared two-stage ``svr_mul``, fed by registered samples and
 twiddles, and adds the pair, the rounding constant and the clip in a third
-stage.
+stage. The twiddle is registered with both signs, so that each twiddle
+register feeds one product only. The real part then adds the sample's
+imaginary part times the negated imaginary twiddle, and the imaginary part
+subtracts it times the negated real twiddle. The fine table point is
+registered the same way before it is combined with the coarse one, which
+gives the twiddle counter of a fine rotator a lead of seven clocks instead
+of six. The lead is internal to the rotator and does not change the
+latency.
 
 ===============  ============================================  ============================
 stage span       delay line                                    rotator behind it
@@ -70,6 +77,14 @@ second change   -2.277    -0.192     plain: the fine table register into the sli
                                      behind span 2^8 (-0.192), and the registered entry
                                      flag of span 2^12 through the input select into its
                                      butterfly (-0.150), 4 endpoints
+third change    -0.365    -0.024     plain: the ``first`` flag into span 1 through the -j
+                                     and half selects into the butterfly adders (-0.365,
+                                     45 loads). plain and repaired: the sum stage of a
+                                     rotator product behind span 4 (-0.041 and -0.024)
+fourth change   +0.044    +0.117     plain and repaired: the sum stage of a rotator
+                                     product behind span 2^12, then the registered -j
+                                     flag of span 2^6 (91 loads) into its butterfly
+                                     (+0.184 plain), no failing endpoint
 ==============  ========  =========  =====================================================
 
 The changes:
@@ -80,16 +95,25 @@ The changes:
 - The RAM delay lines register the macro output on every clock.
 - The stage-entry and heading flags and the frame length are registered
   copies of the mode.
-- A stage registers its half and -j flags for the next position, so only
-  ``first_i`` gates them, and the -j butterfly selects between two
-  precomputed sums instead of negating in front of the adders.
+- A stage registers its half and -j flags for the next position, and the
+  -j butterfly selects between two precomputed sums instead of negating in
+  front of the adders. Both flags are low outside a frame, and a frame only
+  starts then, so ``first_i`` does not gate them (fourth change).
 - ``in_ready_o`` comes from registers (the held mode change above).
+- Every twiddle register feeds one product, which halves the loads of the
+  rotator twiddles and of the fine table point (third change).
+- The sample select of an entry stage has its own copy of the entry flag,
+  and the output select of a RAM delay line its own copy of the phase
+  (third change). Both copies are held inverted, because synthesis merges
+  registers that have the same input.
 
-None of these changes the latency of a frame. The unit still misses the
-clock by 0.192 ns after repair. We stopped after two synthesis runs. The
-remaining paths want the twiddle registers duplicated per product and the
-stage-entry select moved in front of the stage register. The second change
-grew the unit from 234,243 to 251,673 cells.
+None of these changes the latency of a frame. The second change grew the
+unit from 234,243 to 251,673 cells, the third to 253,721, and the fourth
+left 250,925. The unit meets the clock plain and after repair, but only
+by 0.044 ns plain. The worst paths are the carry chains of the sum stage
+of ``svr_mul``. ABC is given the full period as its delay target, without
+the clock uncertainty and the setup time, so it stretches such chains up
+to the clock and their slack comes out small either way.
 
 Ports
 ~~~~~
