@@ -1,6 +1,7 @@
 #include "svr_model.h"
 
 #include <algorithm>
+#include <cmath>
 #include <cstdio>
 #include <cstdlib>
 
@@ -53,45 +54,49 @@ int Model::fail(const std::string& text) {
 }
 
 // SAMPLE FRONT END
-static void run_notch(Notch& notch, bool enable, int step, int pole, bool blanked, int64_t ur, int64_t ui,
-                      int64_t& yr, int64_t& yi) {
-  const int64_t pr_full = notch.zr * notch.fr - notch.zi * notch.fi;
-  const int64_t pi_full = notch.zr * notch.fi + notch.zi * notch.fr;
+uint32_t Notch::zero() const { return (uint32_t(zr >> 15) & 0xFFFF) | (uint32_t(zi >> 15) << 16); }
+
+// Filter step. The pole state of the previous sample stays in the notch for the gradient.
+static void run_notch(const Notch& notch, bool enable, int pole, int64_t ur, int64_t ui, int64_t& yr,
+                      int64_t& yi, int64_t& fr, int64_t& fi) {
+  const int64_t zr = notch.zr >> 15;
+  const int64_t zi = notch.zi >> 15;
+  const int64_t pr_full = zr * notch.fr - zi * notch.fi;
+  const int64_t pi_full = zr * notch.fi + zi * notch.fr;
   const int64_t pr = (pr_full + (int64_t(1) << 13)) >> 14;
   const int64_t pi = (pi_full + (int64_t(1) << 13)) >> 14;
   const int64_t rr = (pr_full + (int64_t(1) << (13 + pole))) >> (14 + pole);
   const int64_t ri = (pi_full + (int64_t(1) << (13 + pole))) >> (14 + pole);
-  int64_t fr = 0, fi = 0;
+  fr = 0;
+  fi = 0;
+  yr = ur;
+  yi = ui;
   if (enable) {
     yr = saturate(ur - rr, 12);
     yi = saturate(ui - ri, 12);
     fr = saturate(ur - rr + pr, 18);
     fi = saturate(ui - ri + pi, 18);
-  } else {
-    yr = ur;
-    yi = ui;
   }
+}
 
-  // Sign-error gradient, applied one sample late
-  const int64_t cr = yr < 0 ? -1 : 1;
-  const int64_t ci = yi < 0 ? -1 : 1;
-  const int64_t gr_full = cr * notch.fr + ci * notch.fi;
-  const int64_t gi_full = ci * notch.fr - cr * notch.fi;
-  const int64_t half = step > 0 ? int64_t(1) << (step - 1) : 0;
+// Sign-regressor gradient on the error e, added to Z after a delay of one or two samples
+static void adapt_notch(Notch& notch, bool enable, int step, bool blanked, int delay, int64_t er, int64_t ei,
+                        int64_t fr, int64_t fi) {
+  const int64_t sr = notch.fr < 0 ? -1 : 1;
+  const int64_t si = notch.fi < 0 ? -1 : 1;
   int64_t gr = 0, gi = 0;
   if (enable && !blanked) {
-    gr = (gr_full + half) >> step;
-    gi = (gi_full + half) >> step;
+    gr = (sr * er + si * ei) * (int64_t(1) << (15 - step));
+    gi = (sr * ei - si * er) * (int64_t(1) << (15 - step));
   }
-  if (enable) {
-    notch.zr = saturate(notch.zr + notch.gr, 16);
-    notch.zi = saturate(notch.zi + notch.gi, 16);
-  } else {
-    notch.zr = 0;
-    notch.zi = 0;
-  }
-  notch.gr = gr;
-  notch.gi = gi;
+  const bool update = delay == 1 ? enable : notch.enabled;
+  notch.zr = update ? saturate(notch.zr + notch.gr[delay - 1], 31) : 0;
+  notch.zi = update ? saturate(notch.zi + notch.gi[delay - 1], 31) : 0;
+  notch.gr[1] = notch.gr[0];
+  notch.gi[1] = notch.gi[0];
+  notch.gr[0] = gr;
+  notch.gi[0] = gi;
+  notch.enabled = enable;
   notch.fr = fr;
   notch.fi = fi;
 }
@@ -144,15 +149,22 @@ BusSample Dfe::step(int strobes, int xi, int xq) {
   }
 
   // Notches
-  int64_t ur = blanked ? 0 : d[0];
-  int64_t ui = blanked ? 0 : d[1];
+  // Both zeros adapt on w, the output of the second notch.
+  notch_in[0] = blanked ? 0 : d[0];
+  notch_in[1] = blanked ? 0 : d[1];
+  int64_t ur = notch_in[0];
+  int64_t ui = notch_in[1];
+  int64_t fr[2], fi[2];
   for (int k = 0; k < 2; k++) {
     const uint32_t ctrl = regs.notch_ctrl[k];
-    int64_t yr, yi;
-    run_notch(notch[k], ctrl & 1, (ctrl >> 8) & 0xF, (ctrl >> 16) & 0x7, blanked, ur, ui, yr, yi);
-    ur = yr;
-    ui = yi;
+    run_notch(notch[k], ctrl & 1, (ctrl >> 16) & 0x7, ur, ui, ur, ui, fr[k], fi[k]);
   }
+  for (int k = 0; k < 2; k++) {
+    const uint32_t ctrl = regs.notch_ctrl[k];
+    adapt_notch(notch[k], ctrl & 1, (ctrl >> 8) & 0xF, blanked, 2 - k, ur, ui, fr[k], fi[k]);
+  }
+  notch_out[0] = ur;
+  notch_out[1] = ui;
 
   // Requantization
   BusSample out;
@@ -287,6 +299,45 @@ uint32_t Model::dfe_counter(int band, int which) const {
 uint32_t Model::notch_zero(int band, int notch, int64_t sample) const {
   if (sample < 0 || sample >= next_sample_ || sample < next_sample_ - kZeroLog) return 0xDEADBEEFu;
   return zero_log_[band][notch][sample % kZeroLog];
+}
+
+void Model::probe_tone(int band, int tone, int64_t first, int64_t last, double hz, double rate) {
+  probes_[band][tone] = ToneProbe{first, last, hz, rate};
+}
+
+void Model::run_probes(int band, int64_t n, const BusSample& out) {
+  const Dfe& dfe = dfe_[band];
+  const bool absent = port_[band].strobes == 0;
+  const double signal[4][2] = {{absent ? 0.0 : double(port_[band].xi), absent ? 0.0 : double(port_[band].xq)},
+                               {double(dfe.notch_in[0]), double(dfe.notch_in[1])},
+                               {double(dfe.notch_out[0]), double(dfe.notch_out[1])},
+                               {out.blank ? 0.0 : 2.0 * out.i + 1.0, out.blank ? 0.0 : 2.0 * out.q + 1.0}};
+  for (ToneProbe& probe : probes_[band]) {
+    if (n < probe.first || n > probe.last) continue;
+    const double t = double(n - probe.first) / 32.736e6;
+    const double cycles = probe.hz * t + probe.rate * t * t / 2.0;
+    const double angle = -2.0 * M_PI * (cycles - std::floor(cycles));
+    const double c = std::cos(angle), s = std::sin(angle);
+    for (int k = 0; k < 4; k++) {
+      probe.sum[k][0] += signal[k][0] * c - signal[k][1] * s;
+      probe.sum[k][1] += signal[k][0] * s + signal[k][1] * c;
+      probe.energy[k] += signal[k][0] * signal[k][0] + signal[k][1] * signal[k][1];
+    }
+  }
+}
+
+double Model::tone_power(int band, int tone, int signal) const {
+  const ToneProbe& probe = probes_[band][tone];
+  if (probe.first < 0 || next_sample_ <= probe.last) return -1.0;
+  const double count = double(probe.last - probe.first + 1);
+  const double re = probe.sum[signal][0] / count, im = probe.sum[signal][1] / count;
+  return re * re + im * im;
+}
+
+double Model::mean_power(int band, int tone, int signal) const {
+  const ToneProbe& probe = probes_[band][tone];
+  if (probe.first < 0 || next_sample_ <= probe.last) return -1.0;
+  return probe.energy[signal] / double(probe.last - probe.first + 1);
 }
 
 // REGISTER WRITES
@@ -640,11 +691,9 @@ void Model::step(const int agc_seen[kMaxBands]) {
     if (agc_seen[b] >= 0 && agc_seen[b] != expected)
       fail("band " + std::to_string(b) + " agc_gain_o " + std::to_string(agc_seen[b]) + ", expected " +
            std::to_string(expected));
-    for (int k = 0; k < 2; k++) {
-      const Notch& notch = dfe_[b].notch[k];
-      zero_log_[b][k][n % kZeroLog] = (uint32_t(notch.zr) & 0xFFFF) | (uint32_t(notch.zi) << 16);
-    }
+    for (int k = 0; k < 2; k++) zero_log_[b][k][n % kZeroLog] = dfe_[b].notch[k].zero();
     bus_[b].push_back(dfe_[b].step(port_[b].strobes, port_[b].xi, port_[b].xq));
+    run_probes(b, n, bus_[b].back());
     agc_due_[b].push_back(dfe_[b].gain);
     input[b] = bus_[b].front();
     bus_[b].pop_front();

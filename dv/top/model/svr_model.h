@@ -45,9 +45,13 @@ struct DfeRegs {
 };
 
 struct Notch {
-  int64_t zr = 0, zi = 0;  // zero, 2^-14
-  int64_t fr = 0, fi = 0;  // pole state of the previous sample
-  int64_t gr = 0, gi = 0;  // gradient of the previous sample
+  int64_t zr = 0, zi = 0;              // zero accumulator Z, 2^-29
+  int64_t fr = 0, fi = 0;              // pole state of the previous sample
+  int64_t gr[2] = {0, 0};              // gradients of the last two samples, newest first
+  int64_t gi[2] = {0, 0};
+  bool enabled = false;                // enable of the previous sample
+
+  uint32_t zero() const;  // z of the next sample, as NOTCHx_ZERO packs it
 };
 
 class Dfe {
@@ -56,6 +60,8 @@ class Dfe {
   int64_t acc[2] = {0, 0};  // DC accumulators, 2^-20 LSB
   int hold = 0;
   Notch notch[2];
+  int64_t notch_in[2] = {0, 0};   // v and w of the last sample
+  int64_t notch_out[2] = {0, 0};
   uint32_t agc_count = 0;
   int zero_code[2] = {0, 0};  // inner level of the next zero product, per rail
   uint32_t agc_samples = 0;
@@ -283,6 +289,11 @@ class Model {
   uint32_t dfe_counter(int band, int which) const;
   uint32_t notch_zero(int band, int notch, int64_t sample) const;
 
+  // Tone power over a window of samples, in the port sample, v, w and the bus level (signals 0 to 3)
+  void probe_tone(int band, int tone, int64_t first, int64_t last, double hz, double rate);
+  double tone_power(int band, int tone, int signal) const;  // negative until the window is done
+  double mean_power(int band, int tone, int signal) const;
+
   // What the interconnect showed, by cycle: reseed handshakes and updates taken
   void reseed_seen(int64_t cycle, const svr_loop_reseed& seed);
   void update_seen(int64_t cycle, int channel, int gen, uint32_t carr_inc, uint32_t code_inc);
@@ -313,6 +324,14 @@ class Model {
   std::deque<int> agc_due_[kMaxBands];
   static constexpr int kZeroLog = 8192;  // samples of notch zeros kept for register reads
   uint32_t zero_log_[kMaxBands][2][kZeroLog] = {};
+  struct ToneProbe {
+    int64_t first = -1, last = -1;
+    double hz = 0.0, rate = 0.0;  // at sample first, Hz and Hz/s
+    double sum[4][2] = {};        // signal turned by the tone, real and imaginary
+    double energy[4] = {};
+  };
+  ToneProbe probes_[kMaxBands][2];
+  void run_probes(int band, int64_t n, const BusSample& out);
 
   CodeStore code_;
   Channel channels_[kMaxChannels];

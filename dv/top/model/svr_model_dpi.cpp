@@ -85,6 +85,14 @@ int svr_model_notch_zero(int band, int notch, long long sample) {
   return int(model->notch_zero(band, notch, sample));
 }
 
+void svr_model_probe_tone(int band, int tone, long long first, long long last, double hz, double rate) {
+  model->probe_tone(band, tone, first, last, hz, rate);
+}
+
+double svr_model_tone_power(int band, int tone, int signal) { return model->tone_power(band, tone, signal); }
+
+double svr_model_mean_power(int band, int tone, int signal) { return model->mean_power(band, tone, signal); }
+
 int svr_model_checked() { return model->records_checked; }
 
 int svr_model_dumps() { return model->dumps_made; }
