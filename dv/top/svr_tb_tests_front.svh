@@ -2,9 +2,6 @@
 localparam logic [19:0] DfeBase = 20'h0_2000;
 localparam int AgcWindow = 4096;  // reset value of AGC_WINDOW
 localparam int ShortCode = 255;   // chips, a dump every 8,184 samples at 1.023 Mchip/s
-localparam int NotchPolls = 160;
-localparam real NotchTolerance = 30.0e3;  // Hz, one estimate
-localparam real NotchBias = 8.0e3;        // Hz, mean of the last quarter
 
 function automatic logic [19:0] dfe_reg(int band, int offset);
   return DfeBase + 20'(band * 'h100 + offset);
@@ -54,7 +51,23 @@ task automatic test_track_range();
 endtask
 
 // NOTCHES
-// Every read of a zero is checked against the model once the model has run its window.
+// The scenes of the notch settling table. A scene runs from the release of the port, which
+// is its sample 0, because the zeros stay at 0 on the quiet input before it. Every read of a
+// zero is checked against the model once the model has run its window.
+localparam int NotchPoll = 1000;             // samples between zero reads
+localparam longint SceneSamples = 113_536;
+localparam longint SceneWindow = 48_000;     // first sample of the tone power window
+localparam longint NotchRun = 131_000;       // samples of the run, four dumps of the channels
+localparam real SettledMagnitude = 0.9;
+localparam real SettledHz = 20.0e3;
+localparam real NotchRemoved = 30.0;         // dB of tone power from v to w
+localparam real NotchRatioDrop = 20.0;       // dB of tone-to-noise ratio from the port to the bus
+
+import "DPI-C" function void svr_model_probe_tone(int band, int tone, longint first, longint last, real hz,
+                                                  real rate);
+import "DPI-C" function real svr_model_tone_power(int band, int tone, int signal);
+import "DPI-C" function real svr_model_mean_power(int band, int tone, int signal);
+
 typedef struct {
   int          band;
   int          notch;
@@ -77,6 +90,14 @@ function automatic real zero_magnitude(logic [31:0] value);
   real re = real'(signed'(value[15:0]));
   real im = real'(signed'(value[31:16]));
   return $sqrt(re * re + im * im) / 16384.0;
+endfunction
+
+function automatic real wrapped_hz(real hz);
+  return hz - SampleRate * $floor(hz / SampleRate + 0.5);
+endfunction
+
+function automatic real decibels(real value);
+  return value > 0.0 ? 10.0 * $log10(value) : -999.0;
 endfunction
 
 task automatic read_zero(int band, int notch, output logic [31:0] value);
@@ -107,34 +128,80 @@ function automatic real tone_hz(int band, int tone, longint rf_index);
   return rf_band.cw2_hz;
 endfunction
 
-// One tone 20 dB over the noise on band 0 and two on band 1, the first of them sweeping at 250 kHz/s,
-// with a channel tracking on each band. Band 0 runs one notch, band 1 both. The port LSB is left
-// free, because forced odd samples leave a 3-bit converter that the tone fills. The gain is held
-// near the code the automatic loop settles at (16 for one tone, 11 for two), so the time a notch
-// takes is not hidden behind 20 windows of gain steps.
-task automatic notch_scene(bit notches_on);
+// Tone power over the window, from the model's own chain on the port samples the block took.
+// The bus level is the model's, which matches the block's wherever the records do.
+task automatic check_tone_power(int band, int tone, bit notches_on);
+  real power[4];
+  real rest[4];
+  real removed;
+  real port_ratio;
+  real bus_ratio;
+  for (int signal = 0; signal < 4; signal++) begin
+    power[signal] = svr_model_tone_power(band, tone, signal);
+    rest[signal] = svr_model_mean_power(band, tone, signal) - power[signal];
+  end
+  if (power[0] < 0.0) begin
+    fail($sformatf("band %0d tone %0d: the model has not run the power window", band, tone));
+    return;
+  end
+  removed = decibels(power[1]) - decibels(power[2]);
+  port_ratio = decibels(power[0]) - decibels(rest[0]);
+  bus_ratio = decibels(power[3]) - decibels(rest[3]);
+  $display("band %0d tone %0d: %.1f dB weaker in w than in v, tone-to-noise %.1f dB at the port, %.1f dB on the bus",
+           band, tone, removed, port_ratio, bus_ratio);
+  if (notches_on && (removed < NotchRemoved || port_ratio - bus_ratio < NotchRatioDrop))
+    fail($sformatf("band %0d tone %0d is %.1f dB weaker in w and %.1f dB weaker on the bus, bounds %.0f and %.0f dB",
+                   band, tone, removed, port_ratio - bus_ratio, NotchRemoved, NotchRatioDrop));
+endtask
+
+// Sets up a scene on every band with a channel tracking on each. The 20 dB scene puts one tone
+// at +310 kHz on band 0 under the first notch, and two on band 1 under both, the first of them
+// sweeping at 250 kHz/s. The +3 dB scene puts one tone at +3 dB J/N anywhere from 0.5 to 12 MHz
+// either side on every band under both notches. Its band 1 runs at step 11, where the table
+// holds no bound, to show that a small gradient still moves the zero. The port LSB is left free,
+// because forced odd samples leave a 3-bit converter that the tone fills. The gain is held, so
+// the time a notch takes is not hidden behind windows of gain steps.
+task automatic notch_scene(bit near_noise, bit notches_on);
   svr_rf_sat sat[2];
   svr_rf_band rf_band;
   int tones[2];
+  real rates[2] = '{0.0, 0.0};
+  int notches[2];
+  int step[2] = '{6, 6};
+  longint settled_by[2];
+  logic [31:0] last_zero[2][2];
   longint released;
-  longint read_at[2][2][NotchPolls];
-  real estimate[2][2][NotchPolls];
-  real offset_hz[2][2][NotchPolls];
-  int chosen[2][2];
+  longint last_miss[2][2][2];
+  bit probed = 1'b0;
   bring_up();
   odd_input = 1'b0;
   for (int b = 0; b < Bands; b++) begin
     rf_band = u_rf.band(b);
     rf_band.cw_on = 1'b1;
-    rf_band.cw_jn_db = 20.0;
-    rf_band.cw_hz = b == 0 ? 310.0e3 : 770.0e3;
     tones[b] = 1;
-    if (b == 1) begin
+    if (near_noise) begin
+      rf_band.cw_jn_db = 10.0 * $log10(2.0);
+      rf_band.cw_hz = ($urandom_range(1) != 0 ? 1.0 : -1.0) * real'($urandom_range(12_000_000, 500_000));
+      rf_band.cw_phase0 = real'($urandom_range(999)) / 1000.0;
+      notches[b] = 2;
+      settled_by[b] = 20_000;
+      if (b == 1) step[b] = 11;
+    end else if (b == 0) begin
+      rf_band.cw_jn_db = 20.0;
+      rf_band.cw_hz = 310.0e3;
+      notches[b] = 1;
+      settled_by[b] = 16_000;
+    end else begin
+      rf_band.cw_jn_db = 20.0;
+      rf_band.cw_hz = 770.0e3;
       rf_band.cw_rate = 250.0e3;
+      rates[b] = rf_band.cw_rate;
       rf_band.cw2_on = 1'b1;
       rf_band.cw2_hz = -420.0e3;
       rf_band.cw2_jn_db = 20.0;
       tones[b] = 2;
+      notches[b] = 2;
+      settled_by[b] = 40_000;
     end
   end
   sat[0] = add_satellite(0, SVR_RF_L1CA, 501, 600.0, 48.0, 200.0);
@@ -142,80 +209,76 @@ task automatic notch_scene(bit notches_on);
   ring_setup(0, 32'h1000_0000, 16);
   load_satellite_code(sat[0], 0, 0);
   load_satellite_code(sat[1], 1, 40);
-  for (int b = 0; b < Bands; b++) manual_gain(b, tones[b] == 2 ? 11 : 16);
+  for (int b = 0; b < Bands; b++) manual_gain(b, near_noise ? 32 : tones[b] == 2 ? 11 : 16);
   if (notches_on)
-    for (int b = 0; b < Bands; b++) begin
-      wr(dfe_reg(b, 'h20), 32'h0004_0601);
-      if (tones[b] == 2) wr(dfe_reg(b, 'h28), 32'h0004_0601);
-    end
+    for (int b = 0; b < Bands; b++)
+      for (int k = 0; k < notches[b]; k++)
+        wr(dfe_reg(b, k == 0 ? 'h20 : 'h28), 32'h0004_0001 | 32'(step[b]) << 8);
   release_input();
   released = period_now();
+  foreach (last_miss[b, k, j]) last_miss[b][k][j] = 0;
   wait_clocks(600);
   start_on_satellite(0, sat[0], 0, period_now() + 400);
   if (Channels > 1) start_on_satellite(1, sat[1], 1, period_now() + 400, 0.0, Bands - 1);
 
-  // Poll every zero through four dumps
-  for (int poll = 0; poll < NotchPolls; poll++) begin
-    wait_clocks(4 * 98208 / NotchPolls);
+  // Polls of every zero
+  // A poll that misses the settled test moves the notch's settling past it, for every tone.
+  for (longint at = NotchPoll; at <= NotchRun; at += NotchPoll) begin
+    wait_period(released + at);
+    if (!probed && at >= SceneWindow - 8 * NotchPoll) begin
+      probed = 1'b1;
+      for (int b = 0; b < Bands; b++)
+        for (int j = 0; j < tones[b]; j++)
+          svr_model_probe_tone(b, j, released + SceneWindow, released + SceneSamples - 1,
+                               tone_hz(b, j, released + SceneWindow + rf_offset[b]),
+                               j == 0 ? rates[b] : 0.0);
+    end
     if (notches_on)
       for (int b = 0; b < Bands; b++)
-        for (int k = 0; k < tones[b]; k++) begin
+        for (int k = 0; k < notches[b]; k++) begin
           logic [31:0] value;
           longint rf_index = u_rf.smp_index[b];
           read_zero(b, k, value);
-          read_at[b][k][poll] = period_now() - released;
-          estimate[b][k][poll] = zero_hz(value);
-          offset_hz[b][k][poll] = estimate[b][k][poll] - tone_hz(b, 0, rf_index);
-          if (tones[b] == 2) begin
-            real other = estimate[b][k][poll] - tone_hz(b, 1, rf_index);
-            if ((other < 0 ? -other : other) < (offset_hz[b][k][poll] < 0 ? -offset_hz[b][k][poll] : offset_hz[b][k][poll])) begin
-              offset_hz[b][k][poll] = other;
-              chosen[b][k] = 1;
-            end else chosen[b][k] = 0;
-          end else chosen[b][k] = 0;
-          if (poll == NotchPolls - 1 || $test$plusargs("show_notch"))
-            $display("band %0d notch %0d: zero %08h, |z| %.4f, %.1f Hz, tone %0d at %.1f Hz", b, k, value,
-                     zero_magnitude(value), estimate[b][k][poll], chosen[b][k],
-                     tone_hz(b, chosen[b][k], rf_index));
+          last_zero[b][k] = value;
+          for (int j = 0; j < tones[b]; j++)
+            if (at <= SceneSamples && (zero_magnitude(value) < SettledMagnitude ||
+                                       wrapped_hz(zero_hz(value) - tone_hz(b, j, rf_index)) > SettledHz ||
+                                       wrapped_hz(zero_hz(value) - tone_hz(b, j, rf_index)) < -SettledHz))
+              last_miss[b][k][j] = at;
+          if ($test$plusargs("show_notch") || at == SceneSamples / NotchPoll * NotchPoll)
+            $display("band %0d notch %0d at sample %0d: zero %08h, |z| %.4f, %.1f Hz", b, k, at, value,
+                     zero_magnitude(value), zero_hz(value));
         end
     check_zero_reads();
-    if (poll % (NotchPolls / 4) == NotchPolls / 4 - 1) check_ring(0);
+    if (at % 32_000 == 0) check_ring(0);
   end
   final_ring(0);
+  wait_model();
   check_zero_reads();
 
-  // Each notch on a tone of its own. A single estimate jitters by about 20 kHz at step 6, so the
-  // mean of the last quarter of the polls is held to the tone and convergence is the first poll
-  // after which every estimate stays within the wider tolerance.
+  // Settling, judged at the polls
+  // A notch sits on the tone it missed least recently, and two notches of a band on tones of their own.
   if (notches_on) begin
     for (int b = 0; b < Bands; b++) begin
-      for (int k = 0; k < tones[b]; k++) begin
-        int settled = -1;
-        real mean = 0.0;
-        real lowest = 1.0e9;
-        real highest = -1.0e9;
-        for (int poll = 3 * NotchPolls / 4; poll < NotchPolls; poll++) begin
-          mean += offset_hz[b][k][poll];
-          if (offset_hz[b][k][poll] < lowest) lowest = offset_hz[b][k][poll];
-          if (offset_hz[b][k][poll] > highest) highest = offset_hz[b][k][poll];
-        end
-        mean /= NotchPolls / 4;
-        $display("band %0d notch %0d: offsets of the last quarter from %.1f to %.1f Hz", b, k, lowest, highest);
-        for (int poll = NotchPolls - 1; poll >= 0 && settled < 0; poll--)
-          if (offset_hz[b][k][poll] > NotchTolerance || offset_hz[b][k][poll] < -NotchTolerance) settled = poll + 1;
-        if (settled < 0) settled = 0;
-        if (mean > NotchBias || mean < -NotchBias || settled >= NotchPolls)
-          fail($sformatf("band %0d notch %0d ends %.1f Hz off tone %0d on average", b, k, mean, chosen[b][k]));
-        else
-          $display("band %0d notch %0d: mean offset %.1f Hz, within %.0f Hz of tone %0d from sample %0d (%.1f us)",
-                   b, k, mean, NotchTolerance, chosen[b][k], read_at[b][k][settled],
-                   read_at[b][k][settled] / SampleRate * 1.0e6);
+      int chosen[2] = '{0, 0};
+      int held = step[b] != 6 ? 0 : tones[b] == 1 ? 1 : notches[b];
+      if (step[b] != 6 && last_zero[b][0] == 0)
+        fail($sformatf("band %0d notch 0 at step %0d never left zero", b, step[b]));
+      for (int k = 0; k < held; k++) begin
+        for (int j = 1; j < tones[b]; j++) if (last_miss[b][k][j] < last_miss[b][k][chosen[k]]) chosen[k] = j;
+        $display("band %0d notch %0d: on tone %0d from the poll at sample %0d, bound %0d", b, k, chosen[k],
+                 last_miss[b][k][chosen[k]] + NotchPoll, settled_by[b]);
+        if (last_miss[b][k][chosen[k]] >= settled_by[b])
+          fail($sformatf("band %0d notch %0d misses tone %0d at sample %0d, after the bound of %0d", b, k,
+                         chosen[k], last_miss[b][k][chosen[k]], settled_by[b]));
       end
-      if (tones[b] == 2 && chosen[b][0] == chosen[b][1])
-        fail($sformatf("both notches of band %0d sit on tone %0d", b, chosen[b][0]));
+      if (held == 2 && chosen[0] == chosen[1])
+        fail($sformatf("both notches of band %0d sit on tone %0d", b, chosen[0]));
     end
     if (zero_checked == 0) fail("no zero read was checked against the model");
   end
+  for (int b = 0; b < Bands; b++)
+    for (int j = 0; j < tones[b]; j++) check_tone_power(b, j, notches_on && step[b] == 6);
 
   // Losses are reported, the notched channels must keep the prompt above early and late
   for (int c = 0; c < (Channels > 1 ? 2 : 1); c++) begin
@@ -227,11 +290,15 @@ task automatic notch_scene(bit notches_on);
 endtask
 
 task automatic test_notch_cw();
-  notch_scene(1'b1);
+  notch_scene(1'b0, 1'b1);
 endtask
 
 task automatic test_notch_off();
-  notch_scene(1'b0);
+  notch_scene(1'b0, 1'b0);
+endtask
+
+task automatic test_notch_weak();
+  notch_scene(1'b1, 1'b1);
 endtask
 
 // PULSE BLANKING
@@ -395,5 +462,6 @@ endtask
 `SVR_TEST(track_range)
 `SVR_TEST(notch_cw)
 `SVR_TEST(notch_off)
+`SVR_TEST(notch_weak)
 `SVR_TEST(blank_bands)
 `SVR_TEST(agc_step)
