@@ -113,12 +113,9 @@ Front end
    * - Issue
      - Where
      - Reason or figure
-   * - Two equal CW tones 20 dB above the noise are never separated by the two notches, and a channel under one notch shows more late than prompt power.
+   * - A channel on band 1 of the two-tone scene (gain code 11, both notches on their tones) loses code lock after about 20 ms of closed-loop tracking. The channel under the single notch of band 0 keeps lock, but its C/N0 estimate reads 8 to 9 dB below the 48 dB-Hz at the port.
      - ``svr_dfe``
-     - ``make -C dv/top test``: ``two:notch_cw``, a known failure. The notch zeros wander by ±595 kHz. The notch at the reset settings is about 320 kHz wide.
-   * - A notch with step ``m`` of 9 or more never leaves zero, and single frequency reads at ``m = 6`` jitter by about ±25 kHz.
-     - ``svr_dfe``
-     - With 4-bit input the gradient stays under 2^(m-1).
+     - ``make -C dv/top test``: ``two:notch_cw``, a known failure. Every zero read and record matches the model, and every settling bound is met, so the loss lies in the front end's rules or the scene. The cause has not been measured.
 
 Verification
 ------------

@@ -57,7 +57,9 @@ endtask
 localparam int NotchPoll = 1000;             // samples between zero reads
 localparam longint SceneSamples = 113_536;
 localparam longint SceneWindow = 48_000;     // first sample of the tone power window
-localparam longint NotchRun = 131_000;       // samples of the run, four dumps of the channels
+localparam longint NotchRun = 982_080;       // samples of the run, 30 ms
+localparam longint NotchTrackFrom = 327_360;  // first sample of the C/N0 and power means, 10 ms
+localparam int NotchLatePoll = 8000;          // samples between zero reads after the scene
 localparam real SettledMagnitude = 0.9;
 localparam real SettledHz = 20.0e3;
 localparam real NotchRemoved = 30.0;         // dB of tone power from v to w
@@ -154,13 +156,15 @@ task automatic check_tone_power(int band, int tone, bit notches_on);
                    band, tone, removed, port_ratio - bus_ratio, NotchRemoved, NotchRatioDrop));
 endtask
 
-// Sets up a scene on every band with a channel tracking on each. The 20 dB scene puts one tone
+// Sets up a scene on every band with a channel tracking on each, its carrier and code loops
+// closed (PLL3 at 15 Hz, DLL2 at 20 Hz). The 20 dB scene puts one tone
 // at +310 kHz on band 0 under the first notch, and two on band 1 under both, the first of them
 // sweeping at 250 kHz/s. The +3 dB scene puts one tone at +3 dB J/N anywhere from 0.5 to 12 MHz
 // either side on every band under both notches. Its band 1 runs at step 11, where the table
 // holds no bound, to show that a small gradient still moves the zero. The port LSB is left free,
 // because forced odd samples leave a 3-bit converter that the tone fills. The gain is held, so
-// the time a notch takes is not hidden behind windows of gain steps.
+// the time a notch takes is not hidden behind windows of gain steps. The noise follows the seed.
+// Without the notches the tones jam the channels, so their code is reported and not held to the truth.
 task automatic notch_scene(bit near_noise, bit notches_on);
   svr_rf_sat sat[2];
   svr_rf_band rf_band;
@@ -173,10 +177,16 @@ task automatic notch_scene(bit near_noise, bit notches_on);
   longint released;
   longint last_miss[2][2][2];
   bit probed = 1'b0;
+  bit tracked = 1'b0;
+  longint ring_at = 0;
+  clock_limit = 3 * NotchRun + 1_000_000;
   bring_up();
   odd_input = 1'b0;
+  if (!notches_on) truth_limit = 1.0e9;
   for (int b = 0; b < Bands; b++) begin
     rf_band = u_rf.band(b);
+    rf_band.seed = mix64({32'(seed), 32'(16'h7C00 + b)});
+    rf_band.restart();
     rf_band.cw_on = 1'b1;
     tones[b] = 1;
     if (near_noise) begin
@@ -210,6 +220,7 @@ task automatic notch_scene(bit near_noise, bit notches_on);
   load_satellite_code(sat[0], 0, 0);
   load_satellite_code(sat[1], 1, 40);
   for (int b = 0; b < Bands; b++) manual_gain(b, near_noise ? 32 : tones[b] == 2 ? 11 : 16);
+  write_loop_set(1, 1.0e-3, 15.0, 0.0, 20.0);
   if (notches_on)
     for (int b = 0; b < Bands; b++)
       for (int k = 0; k < notches[b]; k++)
@@ -218,13 +229,22 @@ task automatic notch_scene(bit near_noise, bit notches_on);
   released = period_now();
   foreach (last_miss[b, k, j]) last_miss[b][k][j] = 0;
   wait_clocks(600);
-  start_on_satellite(0, sat[0], 0, period_now() + 400);
-  if (Channels > 1) start_on_satellite(1, sat[1], 1, period_now() + 400, 0.0, Bands - 1);
+  start_off_truth(0, sat[0], 0, period_now() + 400, 0.0, 0.0, loop_word(1'b1, 1, 0));
+  if (Channels > 1) start_off_truth(1, sat[1], 1, period_now() + 400, 0.0, 0.0, loop_word(1'b1, 1, 0), Bands - 1);
 
   // Polls of every zero
   // A poll that misses the settled test moves the notch's settling past it, for every tone.
-  for (longint at = NotchPoll; at <= NotchRun; at += NotchPoll) begin
+  for (longint at = NotchPoll; at <= NotchRun; at += at < SceneSamples ? NotchPoll : NotchLatePoll) begin
     wait_period(released + at);
+    if (!tracked && at >= NotchTrackFrom) begin
+      tracked = 1'b1;
+      drain_expected();
+      foreach (cn0_sum[c]) begin
+        cn0_sum[c] = 0.0;
+        cn0_count[c] = 0;
+        power_sum[c] = '{0.0, 0.0, 0.0};
+      end
+    end
     if (!probed && at >= SceneWindow - 8 * NotchPoll) begin
       probed = 1'b1;
       for (int b = 0; b < Bands; b++)
@@ -250,7 +270,10 @@ task automatic notch_scene(bit near_noise, bit notches_on);
                      zero_magnitude(value), zero_hz(value));
         end
     check_zero_reads();
-    if (at % 32_000 == 0) check_ring(0);
+    if (at - ring_at >= 64_000) begin
+      check_ring(0);
+      ring_at = at;
+    end
   end
   final_ring(0);
   wait_model();
@@ -276,11 +299,12 @@ task automatic notch_scene(bit near_noise, bit notches_on);
         fail($sformatf("both notches of band %0d sit on tone %0d", b, chosen[0]));
     end
     if (zero_checked == 0) fail("no zero read was checked against the model");
+    $display("%0d zero reads matched the model", zero_checked);
   end
   for (int b = 0; b < Bands; b++)
     for (int j = 0; j < tones[b]; j++) check_tone_power(b, j, notches_on && step[b] == 6);
 
-  // Losses are reported, the notched channels must keep the prompt above early and late
+  // Losses are reported from 10 ms on, the notched channels must keep the prompt above early and late
   for (int c = 0; c < (Channels > 1 ? 2 : 1); c++) begin
     $display("channel %0d, notches %s: mean C/N0 %.2f dB-Hz over %0d dumps, powers E %.4g P %.4g L %.4g", c,
              notches_on ? "on" : "off", cn0_count[c] != 0 ? cn0_sum[c] / cn0_count[c] : 0.0, cn0_count[c],
