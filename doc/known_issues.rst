@@ -113,7 +113,7 @@ Front end
    * - Issue
      - Where
      - Reason or figure
-   * - A channel on band 1 of the two-tone scene (gain code 11, both notches on their tones) loses code lock after about 20 ms of closed-loop tracking. The channel under the single notch of band 0 keeps lock, but its C/N0 estimate reads 8 to 9 dB below the 48 dB-Hz at the port.
+   * - A channel on band 1 of the two-tone scene (gain code 11, both notches on their tones) loses code lock after about 17 ms of closed-loop tracking. The channel under the single notch of band 0 keeps lock, but its C/N0 estimate reads 7 to 9 dB below the 48 dB-Hz at the port.
      - ``svr_dfe``
      - ``make -C dv/top test``: ``two:notch_cw``, a known failure. Every zero read and record matches the model, and every settling bound is met, so the loss lies in the front end's rules or the scene. The cause has not been measured.
 
