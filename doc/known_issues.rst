@@ -37,7 +37,7 @@ Timing
      - -5.569 ns plain (the read pointer of the input FIFO, 210 loads), +0.222 ns after repair.
    * - The plain netlist misses 98.208 MHz. The repaired one meets it.
      - ``svr_dfe``
-     - -0.928 ns plain (a multiplier operand register with 164 loads), +0.200 ns after repair.
+     - -1.069 ns plain (a multiplier operand register with 109 loads into the partial products), +0.025 ns after repair.
    * - The whole default build misses 98.208 MHz.
      - ``svr_top``
      - -18.638 ns plain (75,097 failing endpoints, 2,613,384 cells, 104 SRAM macros) from ``make synth FULL=1`` on main at ``32ed358``, in the code unit's own worst path. The worst path between units is -6.956 ns plain, from the host's register request ``u_host/unit_req_o[38]`` (175 loads) through the loop's register decode into its view RAM enables. The run after ``repair_design`` had not finished after 80 minutes, so there is no repaired figure.
@@ -115,7 +115,10 @@ Front end
      - Reason or figure
    * - A channel on band 1 of the two-tone scene (gain code 11, both notches on their tones) loses code lock after about 17 ms of closed-loop tracking. The channel under the single notch of band 0 keeps lock, but its C/N0 estimate reads 7 to 9 dB below the 48 dB-Hz at the port.
      - ``svr_dfe``
-     - ``make -C dv/top test``: ``two:notch_cw``, a known failure. Every zero read and record matches the model, and every settling bound is met, so the loss lies in the front end's rules or the scene. The cause has not been measured.
+     - ``make -C dv/top test``: ``two:notch_cw``, a known failure. Every zero read and record matches the model, and every settling bound is met, so the loss lies in the front end's rules or the scene. The cause has not been measured. The figures predate the last two-line change to ``svr_dfe_notch``, which has not been run at the top level.
+   * - Two equal tones far apart take longer to settle than the two-tone bound of the "Settling" section, which holds for its own scene only.
+     - ``svr_dfe``
+     - In the bit-exact numeric model (one seed each, not in a test), tones at +5 and -3 MHz settled by sample 69,250 and tones at +300 and -100 kHz by 44,250, against 29,750 for the specified scene. The second notch first falls on the same tone as the first and is pushed off it only as the first notch takes the tone out.
 
 Verification
 ------------
