@@ -42,7 +42,7 @@ RUNS := $(TARGET_RUNS) \
   small:search_l1:41 small:search_bin_offsets:44 small:search_refusals:42 small:search_ncoh2:43 \
   small:search_handoff_live:47 two:dual_band:45 wide:search_time_e1:46 wide:search_periods:48 \
   mid:track_range:41 mid:regs:47 mid:engines_fast:48 full:track_range:42 mid:search_handoff_live:57 \
-  two:notch_cw:43 two:notch_off:44 two:blank_bands:45 small:agc_step:46 \
+  two:notch_cw:43 two:notch_off:44 two:notch_weak:47 two:blank_bands:45 small:agc_step:46 \
   small:ctx_registers:51 small:ctx_tic_enable:52 small:ctx_start_arm:53 small:start_waiting:54 \
   small:tic_start_split:55 small:commit_reseed:56 small:ctx_reset_tic:57 small:ctx_tic_traffic:58 \
   small:handoff_commit:59 two:tic_start_split:55
@@ -51,7 +51,7 @@ RUNS := $(TARGET_RUNS) \
 #   small:search_l1          the five-row Doppler of a 50 dB-Hz search is 508 Hz off, more than half a row
 #   small:search_bin_offsets the five-row Doppler of a 45 dB-Hz search is 518 Hz off, outside 1/(4T)
 #   wide:search_periods      after the handoff, prompt power over three dumps at 45 dB-Hz is not twice the early power
-#   two:notch_cw             both notches settle between two equal tones, and prompt power is below late under a notch
+#   two:notch_cw             the channel on band 1 loses code lock under the two notched tones
 #   small:tic_start_split    a start written at one offset before a TIC sample reaches the TIC copy of some
 #   two:tic_start_split      channels and not of others, by the channel's slot
 #   small:noise_bpsk1_45     the C/N0 estimate at 45 dB-Hz reads up to 1.7 dB low, outside its 1 dB bound
