@@ -46,8 +46,9 @@ clears. A start is refused when that sample lies in ``n`` to ``n + 63``,
 because the engine could then load the earlier start between ``svr_code``
 and the engine taking the later one. The channel's sample is selected into
 a register during the word load and compared a clock later, like the lead.
-The register block also holds a start that would be applied in the four
-clocks from the start of a TIC sample (see the measurement collector).
+The register block also holds a start or stop that would be applied in
+clocks ``X - 5`` to ``X + 3`` around the start of a TIC sample (see the
+measurement collector).
 
 The stage registers live in one ``svr_ram_1p`` of 32-bit words, 16 words per
 channel at address ``16 x channel + word``. After reset the RAM is written
@@ -106,11 +107,17 @@ releases the windows as soon as it takes a start or a stop. In the other
 order the engine could, until its slot clock, commit an armed code or load
 an earlier start with the length of the new start's code, and read empty
 windows for up to four clocks. A start needs its code only at its start
-sample, at least 64 samples later. Commands from
-the register block go ahead of queued loop slews. Loop slews enter the queue
-unchecked and are checked against the generation at its head, which keeps
-the generation select out of the path from the slew port to the queue. The engine output holds one
-command until the engine takes it in the channel's slot.
+sample, at least 64 samples later.
+
+Commands from the register block go ahead of queued loop slews. Loop slews
+enter the queue unchecked and are checked against the generation at its
+head, which keeps the generation select out of the path from the slew port
+to the queue. The engine output holds one command until the engine takes it
+in the channel's slot. No loop slew is loaded into it from the decode of a
+host request to its issue, so a start or stop always finds the output free.
+The output then takes a start or stop exactly two clocks after it is
+applied to the channel (three for a handoff start), and the engine takes it
+in the next clock of the channel's slot.
 
 Measurement collector
 ~~~~~~~~~~~~~~~~~~~~~
@@ -124,6 +131,20 @@ clocks would reach some copies and not others. The sync port is therefore
 not ready in clocks ``X`` to ``X + 3``, and the register block holds a start
 that would be applied in them until ``X + 4``, when the last copy is taken
 with the counts from before the start.
+
+The generation, the running flag and the NCO words of a record come from the
+engine's snapshot, which sees only the commands the engine took before the
+channel's slot clock of the TIC sample. With the hold in ``X`` to ``X + 3``
+alone, a start applied in ``X - 4`` cleared the counts in every copy but
+reached the snapshot only of channels in slots 1 and 2. It reached the
+engine output in ``X - 2``, and the next slot-0 clock was ``X``. The split moved with the slot
+and the command path, from ``X - 5`` for a handoff in slot 0 to ``X - 2``
+for a host start in slot 2. The hold of starts and stops therefore begins at
+``X - 5``, from a flag of the timebase that is high in the two samples
+before the TIC sample. A start or stop applied before ``X - 5`` reaches the
+engine output by ``X - 3``, the first clock of the sample before the TIC, so
+the engine takes it in that sample at the latest. Stops are held as well
+because they change the generation and the running flag of the snapshot.
 
 The collector latches ``MEAS_EN``, the TIC sample and the sequence at the
 TIC, waits ``SnapDelay`` clocks and takes the enabled channels in ascending
@@ -244,7 +265,10 @@ snapshot at the TIC sample. Each dump moves the stub's NCO words, as a loop
 update would. The stub also plays the loop unit's side of the holding
 register: it reads every dump at a random time after its event, makes an
 overrun when a dump finds the last one unread, and checks every dump
-information answer. It keeps the counts, NCO words and generation that the
+information answer. Like an engine, it applies the command of a clock after
+that clock's sample, so a snapshot does not see the command taken in its
+own slot clock. It refuses commands at random, except in one case that
+switches it to take every command in its slot clock as ``svr_corr`` does. It keeps the counts, NCO words and generation that the
 specification predicts, and the testbench compares every record with them.
 It checks:
 
@@ -283,7 +307,12 @@ It checks:
   commit's pick;
 * a sync and a handoff start in each of clocks ``X`` to ``X + 3`` of a TIC
   sample for a channel of each strobe group, with the records' counts from
-  before them and the handoff answer delayed by the hold.
+  before them and the handoff answer delayed by the hold;
+* a host start, a stop and a handoff start applied in each of clocks
+  ``X - 8`` to ``X`` on a channel of each slot, with loop slews reaching
+  the queue as each is applied. The snapshot's generation and the record's
+  counts must show the command when it was applied before ``X - 5`` and not
+  show it otherwise, on every slot.
 
 The target lints the unit (Verilator ``-Wall``, slang and Yosys) and runs
 eight seeds on 16, 1 and 2 engines with event latencies from 1 to 8 clocks.

@@ -119,8 +119,8 @@ Register access
   sent only after the resulting command has left for the engines, so a
   later read sees its effect. A start is applied to the channel 14 clocks
   after the request is taken, a stop 2 clocks after, and a handoff start 4
-  clocks after. A start that falls in the first clocks of a TIC sample is
-  applied later (see the epoch counters).
+  clocks after. A start or stop that falls in the clocks around the start
+  of a TIC sample is applied later (see the epoch counters).
 * Write-only registers ignore the byte strobes and read as zero.
 * ``SLEW`` is converted to the 2^-32 chip units of the slew by a left shift
   of 12 bits, keeping the sign in 44 bits.
@@ -143,8 +143,8 @@ A handoff start follows the start rules of the channel operation section,
 with the sample ``n`` at which ``svr_ctx`` takes it. The answer comes five
 clocks later with ``now`` equal to ``n``, ``accepted`` set when the start
 was accepted, and the new generation (or the current one when the start was
-refused). A start held in a TIC sample (see the epoch counters) is answered
-in the clock after it is applied, up to four clocks later. The handoff takes
+refused). A start held for a TIC (see the epoch counters) is answered in the
+clock after it is applied, up to nine clocks later. The handoff takes
 its epoch moduli from the channel's ``STAGE_EPOCH`` and its loop settings
 from the search registers. It does not change the stage registers.
 
@@ -169,10 +169,15 @@ epoch.
   count after every epoch up to the TIC sample.
 * A start or a sync does not change the copy. The channels take their copy
   in clocks ``X + 1`` to ``X + 4``, where ``X`` is the first clock of the
-  TIC sample. A start that would be applied in clocks ``X`` to ``X + 3`` is
-  held and applied in ``X + 4``, which no copy sees, and the sync port is
-  not ready in those four clocks. A start or sync applied before ``X`` is in
-  the copy of every channel.
+  TIC sample. The sync port is not ready in clocks ``X`` to ``X + 3``, and a
+  sync applied before ``X`` is in the copy of every channel.
+* A start or stop that would be applied in clocks ``X - 5`` to ``X + 3`` is
+  held and applied in ``X + 4``. One applied before ``X - 5`` shows in the
+  measurement record of every channel, in its counts and in the engine's
+  snapshot (generation, running flag and NCO words), and one applied in
+  ``X + 4`` or later shows in none. The hold starts before the TIC sample
+  because the engine takes a start or stop only in its channel's slot
+  clock, two to five clocks after it is applied.
 
 Measurement records
 ~~~~~~~~~~~~~~~~~~~

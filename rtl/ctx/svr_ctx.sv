@@ -87,6 +87,7 @@ module svr_ctx #(
 
   time_t                                    now;
   logic                                     tic_next;
+  logic                                     tic_near;
   logic                                     tic_start;
   logic            [ SampleW-1:0]           tic_sample;
   logic            [   DataW-1:0]           tic_seq;
@@ -118,6 +119,7 @@ module svr_ctx #(
   logic            [     TicSpread:0]       tic_copy_q;     // TIC start, delayed by the index
   logic            [SlotsPerSample-1:0]     slot_strobe_q;  // high in the slot of the index
   logic                                     tic_hold_q;     // while any TIC copy is to come
+  logic                                     start_hold_q;   // no start or stop is applied
 
   logic                                     info_valid_q;
   logic            [Channels-1:0]           info_select_q;
@@ -134,6 +136,7 @@ module svr_ctx #(
   logic                                     ctl_valid;
   logic                                     ctl_ready;
   chcmd_t                                   ctl_cmd;
+  logic                                     ctl_coming;
 
   logic            [Channels-1:0]           reseed_req;
   logic            [Channels-1:0]           reseed_open;  // requests not in the pick register
@@ -170,6 +173,7 @@ module svr_ctx #(
       .rst_n       (rst_n),
       .time_o      (now),
       .tic_next_o  (tic_next),
+      .tic_near_o  (tic_near),
       .tic_start_o (tic_start),
       .tic_sample_o(tic_sample),
       .tic_seq_o   (tic_seq),
@@ -209,6 +213,12 @@ module svr_ctx #(
   // A start or sync would reach the copies of some strobes and not of
   // others, so one that falls in clocks X to X + 3 waits until X + 4. The
   // register block holds a start and the sync port is not ready.
+  //
+  // The engine output takes a start or stop two clocks after it is applied
+  // here, three for a handoff, and the engine takes it in its channel's next
+  // slot clock. Whether the engine's snapshot of the TIC sample sees a start
+  // applied in X - 5 to X - 1 therefore depends on the slot, so the register
+  // block holds starts and stops from X - 5 to X + 3 as well.
   for (genvar engine = 0; engine < Cfg.Engines; engine++) begin : g_engine
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -225,10 +235,12 @@ module svr_ctx #(
     if (!rst_n) begin
       tic_copy_q    <= '0;
       tic_hold_q    <= 1'b0;
+      start_hold_q  <= 1'b0;
       slot_strobe_q <= '0;
     end else begin
-      tic_copy_q <= {tic_copy_q[TicSpread-1:0], tic_next};
-      tic_hold_q <= tic_next || |tic_copy_q[TicSpread-2:0];
+      tic_copy_q   <= {tic_copy_q[TicSpread-1:0], tic_next};
+      tic_hold_q   <= tic_next || |tic_copy_q[TicSpread-2:0];
+      start_hold_q <= tic_near || |tic_copy_q[TicSpread-2:0];
       for (int slot = 0; slot < SlotsPerSample; slot++) begin
         slot_strobe_q[slot] <= now.slot == SlotW'((slot + SlotsPerSample - 1) % SlotsPerSample);
       end
@@ -267,7 +279,7 @@ module svr_ctx #(
       .timebase_sample_o(timebase_sample),
       .timebase_rdata_i (timebase_rdata),
       .timebase_error_i (timebase_error),
-      .tic_hold_i       (tic_hold_q),
+      .tic_hold_i       (start_hold_q),
       .ram_req_o        (regs_ram_req),
       .ram_we_o         (regs_ram_we),
       .ram_addr_o       (regs_ram_addr),
@@ -281,6 +293,7 @@ module svr_ctx #(
       .cmd_valid_o      (ctl_valid),
       .cmd_ready_i      (ctl_ready),
       .cmd_o            (ctl_cmd),
+      .cmd_coming_o     (ctl_coming),
       .stale_write_o    (stale_write_o)
   );
 
@@ -430,6 +443,7 @@ module svr_ctx #(
       .ctl_valid_i     (ctl_valid),
       .ctl_ready_o     (ctl_ready),
       .ctl_cmd_i       (ctl_cmd),
+      .ctl_coming_i    (ctl_coming),
       .slew_valid_i    (slew_valid_i),
       .slew_ready_o    (slew_ready_o),
       .slew_i          (slew_i),
@@ -570,6 +584,16 @@ module svr_ctx #(
       |tic_copy_q[TicSpread-1:0] |-> tic_hold_q && !(op_valid && op.op == OpStart) &&
       !(sync_valid_i && sync_ready_o))
   else $error("start or sync applied in the first clocks of a TIC sample");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      start_hold_q |-> !(op_valid && op.op inside {OpStart, OpStop}))
+  else $error("start or stop applied in the TIC hold");
+
+  // Holds with engines that take a command in its slot clock, as svr_corr does
+  assert property (@(posedge clk) disable iff (!rst_n)
+      |tic_copy_q[SlotsPerSample-1:0] |->
+      !(corr_cmd_valid_o && corr_cmd_o.op inside {CmdStart, CmdStop}))
+  else $error("start or stop waits for an engine in a TIC sample");
 
   for (genvar engine = 0; engine < Cfg.Engines; engine++) begin : g_engine_checks
     assert property (@(posedge clk) disable iff (!rst_n)

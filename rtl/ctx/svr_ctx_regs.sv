@@ -33,7 +33,7 @@ module svr_ctx_regs #(
     output logic                         [ DataW/8-1:0] timebase_strb_o,
     output logic                         [ SampleW-1:0] timebase_sample_o,
     input  logic                         [   DataW-1:0] timebase_rdata_i,
-    input  logic                                        tic_hold_i,  // no start in this clock
+    input  logic                                        tic_hold_i,  // no start or stop now
     input  logic                                        timebase_error_i,
     output logic                                        ram_req_o,
     output logic                                        ram_we_o,
@@ -48,6 +48,7 @@ module svr_ctx_regs #(
     output logic                                        cmd_valid_o,
     input  logic                                        cmd_ready_i,
     output chcmd_t                                      cmd_o,
+    output logic                                        cmd_coming_o,  // loop slews must wait
     output logic                                        stale_write_o
 );
 
@@ -358,9 +359,11 @@ module svr_ctx_regs #(
             end
           end
           KindStop: begin
-            op_valid_o = 1'b1;
-            op_o.op    = OpStop;
-            state_d    = StIssue;
+            if (!tic_hold_i) begin
+              op_valid_o = 1'b1;
+              op_o.op    = OpStop;
+              state_d    = StIssue;
+            end
           end
           default: begin
             // Host slews and immediate writes
@@ -616,6 +619,11 @@ module svr_ctx_regs #(
     endcase
   end
   assign cmd_valid_o = state_q == StIssue;
+
+  // From the decode to the issue no loop slew enters the engine output, so a
+  // start or stop finds it free and reaches the engine a fixed number of
+  // clocks after it is applied. The TIC hold relies on that.
+  assign cmd_coming_o = state_q inside {StDecode, StLoad, StCheck, StAnswer, StIssue};
 
   // Fields the handoff request carries that svr_ctx fills or ignores
   /* verilator lint_off UNUSEDSIGNAL */

@@ -10,6 +10,7 @@ module svr_ctx_timebase #(
     output time_t                time_o,
     output logic                 tic_next_o,    // a TIC sample starts in the next clock
     output logic                 tic_start_o,   // first clock of a TIC sample
+    output logic                 tic_near_o,    // the next TIC sample is one of the next two
     output logic  [ SampleW-1:0] tic_sample_o,
     output logic  [   DataW-1:0] tic_seq_o,
     output logic  [Channels-1:0] meas_en_o,
@@ -208,6 +209,7 @@ module svr_ctx_timebase #(
 
   assign tic_next_o   = tic_fire;
   assign tic_start_o  = tic_start_q;
+  assign tic_near_o   = enable_q && countdown_q[DataW-1:1] == '0;
   assign tic_sample_o = tic_sample_q;
   assign tic_seq_o    = seq_q;
   assign meas_en_o    = meas_en_q;

@@ -84,6 +84,7 @@ module svr_ctx_engine_stub #(
   longint                cycle = 0;
   int                    read_delay_max = 40;  // clocks a dump may wait for its read
   bit                    make_faults = 1'b0;  // saturate now and then
+  bit                    prompt = 1'b0;  // take every command in its slot clock, as svr_corr does
   int                    overruns = 0;
   int                    dumps = 0;
   int                    info_checks = 0;
@@ -126,7 +127,7 @@ module svr_ctx_engine_stub #(
   endfunction
 
   // HANDSHAKES
-  assign corr_ready_o = rst_n && corr_valid_i && accept_q && !hold_i &&
+  assign corr_ready_o = rst_n && corr_valid_i && (accept_q || prompt) && !hold_i &&
                         32'(corr_cmd_i.channel) % SlotsPerSample == 32'(time_i.slot);
   assign code_ready_o = rst_n && code_valid_i && code_accept_q;
 
@@ -136,6 +137,8 @@ module svr_ctx_engine_stub #(
   end
 
   // COMMANDS
+  // The engine applies a command after the sample of its slot clock, so the
+  // commands are taken at the end of the sample step below.
   always @(posedge clk) begin
     if (rst_n && code_valid_i && code_ready_o) begin
       if (!(code_cmd_i.op inside {CmdStart, CmdArm, CmdStop})) begin
@@ -156,8 +159,10 @@ module svr_ctx_engine_stub #(
       code_pend[code_cmd_i.channel] = code_cmd_i;
       code_pend_valid[code_cmd_i.channel] = code_cmd_i.op != CmdStop;
     end
+  end
 
-    if (rst_n && corr_valid_i && corr_ready_o) begin
+  task automatic take_command();
+    if (corr_valid_i && corr_ready_o) begin
       automatic int c = int'(corr_cmd_i.channel);
       commands++;
       if (corr_cmd_i.op inside {CmdStart, CmdStop}) begin
@@ -216,7 +221,7 @@ module svr_ctx_engine_stub #(
         default: ;
       endcase
     end
-  end
+  endtask
 
   // The code unit's pending code must be the one the engine loads or commits,
   // else the engine would take the length of another command's code
@@ -418,6 +423,7 @@ module svr_ctx_engine_stub #(
         pipe[e][0] = engine_event;
         event_o[e] <= pipe[e][latency-1];
       end
+      take_command();
       serve_dump_reads();
     end
   end

@@ -582,6 +582,26 @@ module svr_ctx_tb #(
     slew_valid = 1'b0;
   endtask
 
+  // Loop slews of two channels, the first handshake at the end of the given
+  // clock counted from reset
+  task automatic slews_at(longint clock, int first, int second);
+    @(negedge clk);
+    while (3 * longint'(now.sample) + longint'(now.slot) < clock) @(negedge clk);
+    for (int k = 0; k < 3; k++) begin
+      int c = (k % 2 == 0) ? first : second;
+      send_slew(c, gen_exp[c], 44'(k + 1));
+    end
+  endtask
+
+  // Drops the loop slews from the engine command log
+  task automatic drop_logged_slews();
+    svr_chcmd_t kept[$];
+    foreach (corr_log[k]) begin
+      if (corr_log[k].op != CmdSlew) kept.push_back(corr_log[k]);
+    end
+    corr_log = kept;
+  endtask
+
   task automatic send_sync(int c, byte unsigned gen, logic [7:0] primary, bit bit_sync,
                            bit secondary_sync, input longint at_sample = -1, input int at_slot = 0);
     @(negedge clk);
@@ -1631,6 +1651,125 @@ module svr_ctx_tb #(
     end
   endtask
 
+  // Starts and stops applied in each clock from X - 8 to X, on a channel of
+  // each slot, with engines that take every command in its slot clock. One
+  // applied before X - 5 is in the channel's copy and in the engine's
+  // snapshot, and one applied later is held to X + 4 and in neither. Host
+  // starts are applied 14 clocks after their handshake, stops 2 and handoff
+  // starts 4.
+  task automatic test_tic_start_split();
+    localparam int HoldFrom = -5;
+    longint period = 1024;
+    int chans[SlotsPerSample];
+    logic [Channels-1:0] mask = '0;
+    logic [31:0] data;
+    bit error;
+    longint handshake;
+    int outcomes[3][SlotsPerSample];
+    $display("starts and stops just before the TIC sample");
+    u_stub.prompt = 1'b1;
+
+    // Every channel waits for a far start sample, so its counts stay put
+    for (int slot = 0; slot < SlotsPerSample; slot++) begin
+      int c = SlotsPerSample * ((5 * slot) % Engines) + slot;
+      chans[slot] = c;
+      mask[c] = 1'b1;
+      stage_channel(c, 40, 1'b0, 16'h0000, 64'd1 << 40, 3);
+      reg_write(chan_addr(c, 'h28), 32'h1);
+      gen_exp[c]++;
+      hw_exp[c] = 1'b0;
+      expect_control(CmdStart, c, gen_exp[c], "start before the TIC split test");
+      expect_reseed(c, gen_exp[c], 1'b0, 1'b0, "start before the TIC split test");
+      tic_count_exp[c] = 0;
+    end
+
+    reg_write(TimebaseBase + 20'h008, 32'(period));
+    reg_write(TimebaseBase + 20'h014, 32'(64'(mask)));
+    reg_write(TimebaseBase + 20'h018, 32'(64'(mask) >> 32));
+    reg_access(1'b1, TimebaseBase + 20'h00C, 32'h1, 4'hF, data, error, -1, handshake);
+    tic_next    = handshake + period;
+    tic_period  = period;
+    tic_seq_exp = 0;
+    meas_en_exp = mask;
+    tic_pending = '0;
+    tic_check   = 1'b1;
+
+    for (int offset = -8; offset <= 0; offset++) begin
+      for (int kind = 0; kind < 3; kind++) begin
+        for (int slot = 0; slot < SlotsPerSample; slot++) begin
+          int c = chans[slot];
+          longint tic = tic_next;
+          bit seen = offset < HoldFrom;
+          int delay = (kind == 0) ? 14 : (kind == 1) ? 2 : 4;
+          longint at = 3 * tic + longint'(offset - delay);
+          logic [31:0] counts;
+          svr_cmd_op_e op = (kind == 1) ? CmdStop : CmdStart;
+          svr_start_rsp_t answer;
+          svr_chcmd_t cmd;
+
+          // Counts that a start would clear
+          wait_sample(tic - 200);
+          reg_read(chan_addr(c, 'h40), counts);
+          send_sync(c, gen_exp[c], counts[7:0] + 8'd9, 1'b0, 1'b0);
+          reg_read(chan_addr(c, 'h40), counts);
+          tic_count_exp[c] = (seen && op == CmdStart) ? 0 : int'(counts[15:0]);
+
+          // Loop slews reach the queue as the start or stop is applied and
+          // must not delay it
+          fork
+            slews_at(at + delay - 2, chans[(slot+1)%SlotsPerSample],
+                     chans[(slot+2)%SlotsPerSample]);
+          join_none
+
+          if (kind == 2) begin
+            handoff(c, 64'd1 << 30, 1'b0, answer, handshake, at / 3, int'(at % 3),
+                    seen ? 5 : int'(3 * tic + 5 - at));
+            check(answer.accepted, "handoff before the TIC refused");
+            gen_exp[c]++;
+            wait fork;
+            drop_logged_slews();
+            next_command(cmd, "handoff before the TIC");
+            pop_code_copy(cmd, "handoff before the TIC");
+          end else begin
+            reg_access(1'b1, chan_addr(c, 'h28), (kind == 0) ? 32'h1 : 32'h4, 4'hF, data, error,
+                       at / 3, handshake, int'(at % 3));
+            check(!error, "start or stop before the TIC refused");
+            gen_exp[c]++;
+            wait fork;
+            drop_logged_slews();
+            expect_control(op, c, gen_exp[c], "start or stop before the TIC");
+          end
+          expect_reseed(c, gen_exp[c], kind == 1, 1'b0, "start or stop before the TIC");
+
+          while (!(tic_next > tic && tic_pending == '0)) @(posedge clk);
+          wait_clocks(10);
+          drop_logged_slews();
+          tic_count_exp[c] = (op == CmdStart) ? 0 : int'(counts[15:0]);
+          outcomes[kind][slot] = (u_stub.snapshot[c].gen == gen_exp[c]) ? 1 : 0;
+          check(outcomes[kind][slot] == int'(seen), $sformatf(
+                "%s of channel %0d applied %0d clocks from the TIC sample: snapshot gen %0d, expected %0d",
+                (kind == 0) ? "host start" : (kind == 1) ? "stop" : "handoff start", c, offset,
+                u_stub.snapshot[c].gen, seen ? gen_exp[c] : byte'(gen_exp[c] - 1)));
+        end
+      end
+      $display("applied at X%0d: snapshot shows host start %0d %0d %0d, stop %0d %0d %0d, handoff %0d %0d %0d",
+               offset, outcomes[0][0], outcomes[0][1], outcomes[0][2], outcomes[1][0],
+               outcomes[1][1], outcomes[1][2], outcomes[2][0], outcomes[2][1], outcomes[2][2]);
+    end
+
+    reg_write(TimebaseBase + 20'h00C, 32'h0);
+    tic_check = 1'b0;
+    reg_write(TimebaseBase + 20'h014, 32'h0);
+    reg_write(TimebaseBase + 20'h018, 32'h0);
+    meas_en_exp = '0;
+    for (int slot = 0; slot < SlotsPerSample; slot++) begin
+      reg_write(chan_addr(chans[slot], 'h28), 32'h4);
+      gen_exp[chans[slot]]++;
+      tic_count_exp[chans[slot]] = -1;
+    end
+    u_stub.prompt = 1'b0;
+  endtask
+
   // Drain the expected commands so later checks start clean
   task automatic flush_logs();
     wait_clocks(200);
@@ -1680,6 +1819,8 @@ module svr_ctx_tb #(
     test_reseed_clock();
     flush_logs();
     test_tic_window();
+    flush_logs();
+    test_tic_start_split();
     flush_logs();
     test_reset_in_traffic();
 
