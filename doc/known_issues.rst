@@ -45,20 +45,6 @@ Timing
      - ``syn``
      - The layout build has no flow configuration yet.
 
-Ordering
---------
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 12 48
-
-   * - Issue
-     - Where
-     - Reason or figure
-   * - A start written at one offset before a TIC sample reaches the TIC copy of some channels and not of others.
-     - ``svr_ctx``
-     - ``make -C dv/top test``: ``small:tic_start_split`` and ``two:tic_start_split``, known failures. Written 22 clocks before the TIC sample, the start of channel 0 is missing from its copy and those of channels 1 and 2 are in theirs. The hold of starts and syncs out of the TIC copy clocks moved the split by one clock, so it follows the channel's slot, not the engine's copy clock. The cause is not yet found.
-
 Search
 ------
 

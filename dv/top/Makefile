@@ -51,7 +51,7 @@ RUNS := $(TARGET_RUNS) \
 #   small:noise_bpsk1_45     the C/N0 estimate at 45 dB-Hz reads up to 1.7 dB low, outside its 1 dB bound
 #   small:cn0_35             the C/N0 estimate at 35 dB-Hz reads up to 1.7 dB low, outside its 1 dB bound
 KNOWN_FAIL := small:search_l1 small:search_bin_offsets wide:search_periods two:notch_cw \
-  small:tic_start_split two:tic_start_split small:noise_bpsk1_45 small:cn0_35
+  small:noise_bpsk1_45 small:cn0_35
 
 RTL_LIST ?= -F rtl/svr.f
 SOURCES := $(shell cat $(ROOT)/dv/tb/svr_tb_bus.f $(ROOT)/dv/tb/svr_tb_rf.f) dv/top/svr_tb_top.sv
