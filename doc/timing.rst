@@ -54,7 +54,7 @@ unit       before       before       after        after        meets
 =========  ===========  ===========  ===========  ===========  =========
 ``host``   +1.354       +1.213       +0.906       +0.890       yes
 ``rsmp``   +0.216       +0.216       +0.216       +0.216       yes
-``ctx``    -15.520      -0.021       +1.528       +1.528       yes
+``ctx``    -15.520      -0.021       +1.455       +1.455       yes
 ``acq``    -6.747       -1.243       -5.569       +0.222       repaired
 ``dfe``    -17.297      +0.472       -0.928       +0.200       repaired
 ``fft``    -3.048       -1.622       -2.277       -0.192       no
@@ -75,7 +75,9 @@ The ``after`` rows of ctx, lock and loop are from the RTL that refuses a
 start behind a waiting start, issues dumps ahead of other channels'
 reseeds and guards the held secondary codes. On ``32ed358`` these units
 gave +1.406 and +1.525 ns (ctx), -6.433 and -1.891 ns (lock) and -16.951
-and -7.790 ns (loop).
+and -7.790 ns (loop). The ctx row was measured again after the hold of
+starts and stops before a TIC sample was added. The RTL before that change
+gave +1.528 ns plain and after repair.
 
 Each unit's design note has a "Timing" section that names the worst paths
 before and after, the logic and fanout they cross, and what was changed.

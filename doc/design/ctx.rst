@@ -209,6 +209,8 @@ after           +1.249  +1.249      ``rec_ready_i`` through the collector's
                                     completion into the dropped record count
 start window    +1.528  +1.528      collector's next channel select into
                                     ``snap_rd_valid_o``
+TIC hold        +1.455  +1.455      ``rec_ready_i`` through the collector's
+                                    completion into the dropped record count
 ==============  ======  ==========  =============================================
 
 Register to register, the worst path of the second version was the slew
@@ -223,6 +225,11 @@ clocks ``X`` to ``X + 3`` failed with -0.837 ns, from the TIC start flop into
 ``snap_rd_valid_o``. The copy strobe of clock ``X`` was merged with the TIC
 start pulse, which then drove 320 loads. The copies moved to ``X + 1`` to
 ``X + 4``, off that flop.
+
+The TIC hold version holds starts and stops from ``X - 5`` and keeps loop
+slews out of the engine output while a host command is prepared. It has
+135,214 cells, and its worst register path is again the staging RAM output
+into the loaded start sample words, with 2.106 ns.
 
 Ports
 ~~~~~
@@ -310,9 +317,10 @@ It checks:
   before them and the handoff answer delayed by the hold;
 * a host start, a stop and a handoff start applied in each of clocks
   ``X - 8`` to ``X`` on a channel of each slot, with loop slews reaching
-  the queue as each is applied. The snapshot's generation and the record's
-  counts must show the command when it was applied before ``X - 5`` and not
-  show it otherwise, on every slot.
+  the queue as each is applied, the first for a channel whose slot comes
+  three clocks later. The snapshot's generation and the record's counts
+  must show the command when it was applied before ``X - 5`` and not show
+  it otherwise, on every slot.
 
 The target lints the unit (Verilator ``-Wall``, slang and Yosys) and runs
 eight seeds on 16, 1 and 2 engines with event latencies from 1 to 8 clocks.
@@ -361,6 +369,20 @@ seed 1, with the new cases then placed before the flag test:
   36 errors);
 * the reseed request cleared at the pick, as before (a second reseed for the
   stop applied in the clock of the commit's pick).
+
+For the hold of starts and stops before the TIC sample, the new case was
+run on 1 engine, seed 5, against two copies of the RTL:
+
+* the RTL before the change, with the case's boundary moved back to ``X``
+  and without its loop slews. A host start or stop applied in ``X - 4`` was
+  missing from the snapshot of the slot-0 channel, in ``X - 3`` from slots 0
+  and 1, and in ``X - 2`` and ``X - 1`` from every slot. A handoff start was
+  missing from slot 0 from ``X - 5`` on (30 snapshot errors). The count
+  errors of that run are not counted, because that version of the case did
+  not yet set the expected counts of the channels not under trial;
+* the RTL with loop slews allowed into the engine output while a host
+  command is prepared. The assertion on a start or stop waiting for an
+  engine in a TIC sample fired at the first trial in ``X - 6``.
 
 The testbench has no reference model: the expected values come from the
 stub's own reading of the specification. Its cases have not been checked

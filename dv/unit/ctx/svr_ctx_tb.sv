@@ -582,8 +582,8 @@ module svr_ctx_tb #(
     slew_valid = 1'b0;
   endtask
 
-  // Loop slews of two channels, the first handshake at the end of the given
-  // clock counted from reset
+  // Loop slews of the given channels, the first handshake at the end of the
+  // given clock counted from reset
   task automatic slews_at(longint clock, int first, int second);
     @(negedge clk);
     while (3 * longint'(now.sample) + longint'(now.slot) < clock) @(negedge clk);
@@ -593,9 +593,19 @@ module svr_ctx_tb #(
     end
   endtask
 
-  // Drops the loop slews from the engine command log
+  // Drops the loop slews from the engine command log, once a command other
+  // than a slew has been logged
   task automatic drop_logged_slews();
     svr_chcmd_t kept[$];
+    int waited = 0;
+    while (waited < 200) begin
+      foreach (corr_log[k]) begin
+        if (corr_log[k].op != CmdSlew) waited = 200;
+      end
+      @(posedge clk);
+      waited++;
+    end
+    #1;
     foreach (corr_log[k]) begin
       if (corr_log[k].op != CmdSlew) kept.push_back(corr_log[k]);
     end
@@ -1715,10 +1725,11 @@ module svr_ctx_tb #(
           tic_count_exp[c] = (seen && op == CmdStart) ? 0 : int'(counts[15:0]);
 
           // Loop slews reach the queue as the start or stop is applied and
-          // must not delay it
+          // must not delay it. The first is for the slot of the clock of the
+          // start, so it would hold the engine output for three clocks.
           fork
-            slews_at(at + delay - 2, chans[(slot+1)%SlotsPerSample],
-                     chans[(slot+2)%SlotsPerSample]);
+            slews_at(at + delay - 2, chans[((offset % 3) + 3) % 3],
+                     chans[(slot + 1) % SlotsPerSample]);
           join_none
 
           if (kind == 2) begin
@@ -1743,7 +1754,7 @@ module svr_ctx_tb #(
 
           while (!(tic_next > tic && tic_pending == '0)) @(posedge clk);
           wait_clocks(10);
-          drop_logged_slews();
+          corr_log.delete();
           tic_count_exp[c] = (op == CmdStart) ? 0 : int'(counts[15:0]);
           outcomes[kind][slot] = (u_stub.snapshot[c].gen == gen_exp[c]) ? 1 : 0;
           check(outcomes[kind][slot] == int'(seen), $sformatf(
