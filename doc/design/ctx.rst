@@ -328,9 +328,9 @@ eight seeds on 16, 1 and 2 engines with event latencies from 1 to 8 clocks.
 =====================  =======  ============  =============  ========  =========
 build                  seeds    checks/run    dump answers   overruns  result
 =====================  =======  ============  =============  ========  =========
-16 engines             1 to 4   about 10,710  29,307-33,477  264-433   pass
-1 engine               5, 6     about 1,600   about 2,550    153-157   pass
-2 engines              7, 8     about 2,645   about 5,530    130-174   pass
+16 engines             1 to 4   about 16,460  61,342-70,556  264-670   pass
+1 engine               5, 6     about 7,350   about 2,530    153-158   pass
+2 engines              7, 8     about 8,400   11,669-11,830  183-346   pass
 =====================  =======  ============  =============  ========  =========
 
 Across the runs, 1 to 83 dumps per run were made in the clocks between a
