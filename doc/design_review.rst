@@ -301,13 +301,19 @@ reset, which by specification drops unpublished records and clears
        start applied in those clocks, which leaves the counts at zero,
        splits the same way.
      - low
-     - A sync or a start application that falls in clocks ``X`` to
-       ``X + 3`` is held until ``X + 4``. The copies are taken in ``X + 1``
-       to ``X + 4``, so every copy is taken before it. The specification
-       states the rule.
-     - context unit case ``test_tic_window``, a sync and a handoff start in
-       each of clocks ``X`` to ``X + 3`` for a channel of each strobe
-       group
+     - A sync that falls in clocks ``X`` to ``X + 3`` is held until
+       ``X + 4``. The copies are taken in ``X + 1`` to ``X + 4``, so every
+       copy is taken before it. A start or stop is held from ``X - 5``,
+       because the engine takes it only in the channel's slot clock, two to
+       five clocks after it is applied, and its snapshot of the TIC sample
+       must agree with the copy of the counts. The specification states
+       both rules.
+     - context unit cases ``test_tic_window`` (a sync and a handoff start
+       in each of clocks ``X`` to ``X + 3`` for a channel of each strobe
+       group) and ``test_tic_start_split`` (host starts, stops and handoff
+       starts in each clock from ``X - 8`` to ``X`` on a channel of each
+       slot), and the top-level ``tic_start_split`` on the small and two
+       builds
 
 We did not get to these:
 
