@@ -102,6 +102,32 @@ $(BUILD)/svr_top/repaired.tsv: $(TOP_NETLISTS) sta_top.tcl svr.sdc svr_top.sdc
 	  || { echo "openroad svr_top: see $(@D)/repaired.log"; rm -f $@; exit 1; }
 	@test -s $@ || { echo "openroad svr_top: no summary"; exit 1; }
 
-pnr:
-	@echo "pnr: not implemented"
-	@exit 1
+# LAYOUT
+# Each unit goes through the stock flow on its own at the layout build, one
+# unit at a time because every run takes NUM_CORES cores.
+PNR := $(ROOT)/build/pnr
+PNR_CORES ?= 3
+PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(SYN)/pnr/config.mk \
+  WORK_HOME=$(PNR) NUM_CORES=$(PNR_CORES)
+
+pnr: check-env
+	@mkdir -p $(PNR)
+	@for unit in $(UNITS); do \
+	  echo "pnr $$unit: flow started, log in $(PNR)/svr_$$unit.log"; \
+	  UNIT=$$unit timeout 4h $(PNR_FLOW) finish > $(PNR)/svr_$$unit.log 2>&1 \
+	    || echo "pnr $$unit: flow failed, see $(PNR)/svr_$$unit.log"; \
+	done
+	@printf '%-6s %8s %6s %10s %10s %10s %10s\n' unit unrouted drc "setup slow" "hold slow" "setup fast" \
+	  "hold fast" | tee $(PNR)/summary.txt
+	@for unit in $(UNITS); do \
+	  summary=$(PNR)/reports/ihp-sg13g2/svr_$$unit/base/summary.tsv; \
+	  routed=$(PNR)/results/ihp-sg13g2/svr_$$unit/base/5_route.odb; \
+	  metrics=$(PNR)/logs/ihp-sg13g2/svr_$$unit/base/5_2_route.json; \
+	  drc=$$(sed -nE 's/.*"detailedroute__route__drc_errors": *([0-9]+).*/\1/p' $$metrics 2> /dev/null || true); \
+	  if [ ! $$summary -nt $$routed ] || [ -z "$$drc" ]; then printf '%-6s %8s\n' $$unit failed; continue; fi; \
+	  awk -F'\t' -v unit=$$unit -v drc=$$drc \
+	    '{printf "%-6s %8s %6s %10s %10s %10s %10s\n", unit, $$1, drc, $$2, $$3, $$4, $$5}' $$summary; \
+	done | tee -a $(PNR)/summary.txt
+	@awk 'NR == 1 {next} NF != 7 || $$2 != 0 || $$3 != 0 {bad = 1} \
+	  {for (i = 4; i <= 7; i++) if ($$i !~ /^-?[0-9.]+$$/ || $$i + 0 < 0) bad = 1} END {exit bad}' $(PNR)/summary.txt \
+	  || { echo "pnr: a unit failed, left nets unrouted, has router DRC violations or negative slack"; exit 1; }
