@@ -4,8 +4,7 @@ set_clock_uncertainty 0.25 [get_clocks clk]
 
 # UNIT BOUNDARY BUDGET
 # The ports face registers or short logic in the neighbouring unit, so each
-# side is given 3 ns of the cycle. The reset port is budgeted like the data
-# ports and is timed once placement has buffered its net.
+# side is given 3 ns of the cycle. The reset port has the same budget.
 set inputs [delete_from_list [all_inputs] [get_ports clk]]
 set_input_delay -max 3.0 -clock clk $inputs
 set_input_delay -min 0.5 -clock clk $inputs
@@ -15,7 +14,7 @@ set_driving_cell -lib_cell sg13g2_buf_2 $inputs
 set_load 0.01 [all_outputs]
 
 # RESET BEFORE PLACEMENT
-# The reset net has no buffer tree until placement repairs it, so the flow
-# times data pins only up to then. The layout run lifts this exception before
-# clock tree synthesis.
+# The reset net has no buffer tree until placement repairs it, so only data
+# pins are timed up to then. cts.tcl narrows this exception before clock tree
+# synthesis.
 set_false_path -from [get_ports rst_n]
