@@ -114,8 +114,9 @@ pnr: check-env
 	@mkdir -p $(PNR)
 	@for unit in $(UNITS); do \
 	  echo "pnr $$unit: flow started, log in $(PNR)/svr_$$unit.log"; \
+	  rm -f $(PNR)/svr_$$unit.failed; \
 	  UNIT=$$unit timeout 4h $(PNR_FLOW) finish > $(PNR)/svr_$$unit.log 2>&1 \
-	    || echo "pnr $$unit: flow failed, see $(PNR)/svr_$$unit.log"; \
+	    || { echo "pnr $$unit: flow failed, see $(PNR)/svr_$$unit.log"; touch $(PNR)/svr_$$unit.failed; }; \
 	done
 	@printf '%-6s %8s %6s %10s %10s %10s %10s\n' unit unrouted drc "setup slow" "hold slow" "setup fast" \
 	  "hold fast" | tee $(PNR)/summary.txt
@@ -124,7 +125,7 @@ pnr: check-env
 	  routed=$(PNR)/results/ihp-sg13g2/svr_$$unit/base/5_route.odb; \
 	  metrics=$(PNR)/logs/ihp-sg13g2/svr_$$unit/base/5_2_route.json; \
 	  drc=$$(sed -nE 's/.*"detailedroute__route__drc_errors": *([0-9]+).*/\1/p' $$metrics 2> /dev/null || true); \
-	  if [ ! $$summary -nt $$routed ] || [ -z "$$drc" ]; then printf '%-6s %8s\n' $$unit failed; continue; fi; \
+	  if [ -e $(PNR)/svr_$$unit.failed ] || [ ! $$summary -nt $$routed ] || [ -z "$$drc" ]; then printf '%-6s %8s\n' $$unit failed; continue; fi; \
 	  awk -F'\t' -v unit=$$unit -v drc=$$drc \
 	    '{printf "%-6s %8s %6s %10s %10s %10s %10s\n", unit, $$1, drc, $$2, $$3, $$4, $$5}' $$summary; \
 	done | tee -a $(PNR)/summary.txt
