@@ -41,9 +41,21 @@ Timing
    * - The whole default build misses 98.208 MHz.
      - ``svr_top``
      - -18.638 ns plain (75,097 failing endpoints, 2,613,384 cells, 104 SRAM macros) from ``make synth FULL=1`` on main at ``32ed358``, in the code unit's own worst path. The worst path between units is -6.956 ns plain, from the host's register request ``u_host/unit_req_o[38]`` (175 loads) through the loop's register decode into its view RAM enables. The run after ``repair_design`` had not finished after 80 minutes, so there is no repaired figure.
-   * - ``make pnr`` is not implemented, so no layout, hold or gate-level check has run.
-     - ``syn``
-     - The layout build has no flow configuration yet.
+   * - No unit of the layout build has been routed, so there is no routed net count, router DRC count or signoff slack at either corner.
+     - ``svr_rsmp``, ``svr_host``
+     - ``make pnr UNITS=rsmp`` and ``make pnr UNITS=host`` were stopped after 26 to 27 minutes of global routing, still in the router's pin access (11,522 pins and 1,000 of 1,822 unique instance patterns of host analysed), on a machine at a load of 17 to 34. The macro placer could not put the SRAM pins on the routing tracks (MPL-0002) and the router reports pins with no access on the grid (DRT-0418). After clock tree synthesis the flow gave +0.008 ns setup and +0.200 ns hold (rsmp, 28,866 cells) and +0.037 ns and +0.200 ns (host, 32,497 cells), worst of both corners on placement parasitics. The summary step of ``make pnr`` (``syn/pnr/report.tcl``) has therefore not run on a routed unit.
+   * - ``make pnr`` has not been run on eight of the ten units.
+     - ``svr_dfe``, ``svr_ctx``, ``svr_acq``, ``svr_corr``, ``svr_code``, ``svr_lock``, ``svr_fft``, ``svr_loop``
+     - Not run for time. corr, code, lock, fft and loop are past 40,000 cells each at the layout build (50,250 to 109,283 generic cells).
+   * - Reset removal is not checked at the unit boundary.
+     - ``syn/pnr``
+     - Paths from ``rst_n`` are false for hold in ``make pnr``. A unit run launches the reset from an ideal clock, and a first run of host with removal timed stayed at -0.846 ns on the reset pins after more than 3,000 hold repair iterations. Removal needs a run of the block, where the synchronizer and the units share one clock tree.
+   * - The gate-level checks of the layout build have not run.
+     - ``svr_top``
+     - No synthesized netlist has been run through a top-level test, and none has been simulated from X in Icarus to show that every control output is known after reset.
+   * - ``make pnr`` does not run KLayout's DRC or LVS of the kit.
+     - ``syn/pnr``
+     - The DRC figure is the detailed router's own count.
 
 Ordering
 --------

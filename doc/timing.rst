@@ -200,3 +200,125 @@ and crosses the host's record arbiter combinationally (``rec_valid`` in,
 ``rec_ready`` out) into the ctx's record drop count. Pairs
 missing from the table had no path among the 200 worst endpoints that
 each unit is entered at.
+
+Layout
+------
+
+``make pnr`` takes the layout build (``SvrCfgLayout``: 2 engines, 6
+channels, 1 band, 8,192 points) through the stock OpenROAD flow for IHP
+SG13G2, one unit at a time. ``make pnr UNITS="rsmp host"`` runs a subset,
+and all ten units are run by default. The units run one after the other
+with three cores each, and the target prints one line per unit (nets
+without wires, router DRC count, worst setup and hold slack at the slow and
+fast corners), also written to ``build/pnr/summary.txt``. It fails on a
+unit whose flow stops, whose summary is missing, that has a net without
+wires or a violation left by the detailed router, or that has negative
+setup or hold slack at either corner.
+
+We lay out unit by unit because the layout build is far past 40,000 cells,
+the size up to which a block is laid out whole. A Yosys ``synth`` and
+``stat`` of each unit with ``Cfg`` set to ``SvrCfgLayout`` (generic gates,
+before mapping, run by hand and not by a make target) counts:
+
+=========  ==========  ===========
+unit       cells       SRAM macros
+=========  ==========  ===========
+``rsmp``   15,021      2
+``dfe``    16,494      0
+``host``   18,080      4
+``ctx``    23,899      0
+``acq``    34,595      10
+``corr``   50,250      0
+``code``   54,239      6
+``lock``   65,025      0
+``fft``    96,758      6
+``loop``   109,283     4
+=========  ==========  ===========
+
+The ten units add up to 483,644 cells, and five of them are past 40,000
+cells on their own.
+
+All units share ``syn/pnr/config.mk`` and ``syn/pnr/svr.sdc``:
+
+* The RTL is read by slang with ``SVR_SRAM_MACROS`` defined and with the
+  top parameter ``Cfg`` set to ``svr_pkg::SvrCfgLayout``, so the unit sees
+  exactly the configuration that ``svr_top`` gives it in the layout build.
+  Synthesis uses ``-noabc`` in the generic step.
+* The SRAM macros of the kit come in as LEF, GDS and Liberty at the slow,
+  typical and fast corners. ``CORNERS = slow fast`` times the standard
+  cells at 1.08 V and 125 °C and at 1.32 V and -40 °C, and the macros at
+  their own slow and fast corners.
+* Hold is repaired with 0.2 ns of margin.
+* The core is sized for 40 % utilization with 20 um between core and die.
+  The macros are placed by the flow's macro placer with a 20 um halo.
+* ``syn/pnr/pdn.tcl`` adds to the platform's grid a grid for every macro.
+  Metal5 stripes at a 20 um pitch cross the macros' Metal4 supply columns
+  (``VDD!``, ``VDDARRAY!``, ``VSS!``) and meet the core's TopMetal1
+  stripes.
+* The SDC is that of ``make synth``: a 10.182 ns clock with 0.25 ns of
+  uncertainty, and input and output delays of 3.0 ns (maximum) and 0.5 ns
+  (minimum) on every port but the clock.
+* Paths from ``rst_n`` are false until placement has buffered the reset
+  net. Before clock tree synthesis ``syn/pnr/cts.tcl`` keeps the exception
+  for hold only, so recovery is repaired and reported from there on and
+  removal is not. In the block the reset is launched by the synchronizer
+  on the same clock tree as the unit's flops. A unit run launches it from
+  an ideal clock, which makes every removal check short by the unit's whole
+  clock insertion delay. In a first run of host with removal timed, hold
+  repair after clock tree synthesis stayed at -0.846 ns on the reset pins
+  for more than 3,000 iterations.
+* The polyphase tap table of ``svr_rsmp`` is a constant table that Yosys
+  infers as a 128 x 188 ROM. The flow refuses memories over 4,096 bits, so
+  that limit is raised to 24,064 bits for rsmp only.
+
+After the final report, ``syn/pnr/report.tcl`` counts the signal nets with
+two or more pins that have no wires, and takes the worst setup and hold
+slack of each corner on the parasitics that OpenRCX extracted from the
+routed layout. The DRC count is the detailed router's own
+(``detailedroute__route__drc_errors``). KLayout's DRC and LVS of the kit
+are not part of the target.
+
+Layout results
+--------------
+
+We ran ``make pnr UNITS=rsmp`` and ``make pnr UNITS=host`` side by side,
+three cores each, on a machine that other jobs kept at a load of 17 to 34.
+rsmp is the smallest unit that holds an SRAM macro, and host the next.
+Neither run reached the end of the flow before it had to be stopped, so
+there is no routed figure, no DRC count and no slack on extracted
+parasitics for any unit. ``make pnr`` fails on both, as it must.
+
+=====================================  ===============  ===============
+figure                                 rsmp             host
+=====================================  ===============  ===============
+cells after synthesis (with macros)    25,042           21,916
+SRAM macros                            2 (4096x16)      4 (2P 1024x32)
+die                                    1,507 um square  1,916 um square
+cells after clock tree synthesis       28,866           32,497
+hold buffers inserted                  4,012            191
+worst setup slack after CTS            +0.008 ns        +0.037 ns
+worst hold slack after CTS             +0.200 ns        +0.200 ns
+stage reached                          global route     global route
+routed nets, DRC, signoff slack        not reached      not reached
+=====================================  ===============  ===============
+
+The slack after clock tree synthesis is the flow's own figure
+(``cts__timing__setup__ws`` and ``cts__timing__hold__ws``), the worst of
+both corners on placement parasitics. It is not the signoff figure that
+``report.tcl`` takes after routing. When the setup repair after clock tree
+synthesis started, the worst paths of both units were recovery paths of the
+reset, which are timed from there on (-11.555 ns in rsmp and -9.422 ns in
+host, with 1,349 and 750 failing endpoints in all). Before clock tree
+synthesis, with the reset not timed, detailed placement had left +0.253 ns
+in rsmp and -0.149 ns in host.
+
+The time went to three steps. The macro placer took 6 minutes for rsmp
+and 14 for host, and global placement 9 minutes each. Global routing had
+run 27 minutes on host and 26 on rsmp when both were stopped, still in the
+router's pin access. It had analysed 11,522 pins of host and 9,981 of
+rsmp, and then 1,000 instance patterns of each (host has 1,822 unique
+instances).
+The macro placer could not put the macros' pins on the routing tracks
+(MPL-0002: 1 of 112 pins of each rsmp macro, 7 of 376 of each host
+macro), and the router warns that these pins have no access on the
+routing grid (DRT-0418).

@@ -81,7 +81,7 @@ make lint elab test mutants
 | `make formal` | SymbiYosys proofs |
 | `make mutants` | the mutant campaign of `dv/mutants/table.tsv` |
 | `make synth` | synthesis and static timing of every unit at the slow corner |
-| `make pnr` | layout of the layout build |
+| `make pnr` | layout of the layout build, unit by unit (`UNITS=<list>`, all by default), with the OpenROAD flow at the slow and fast corners |
 
 The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys,
 Verible, OpenROAD and the IHP SG13G2 kit with its SRAM macros. Python checks
@@ -148,8 +148,8 @@ The block does not yet close timing at 98.208 MHz. Four units (fft, loop,
 corr and code) miss after two restructures each. The whole block, timed from
 the unit netlists by `make synth FULL=1`, misses by 18.638 ns plain in the
 code unit, and its worst path between units is -6.956 ns plain. `make pnr`
-is not implemented. The details are in `doc/timing.rst` and
-`doc/known_issues.rst`.
+lays out the layout build unit by unit, and no unit has been routed yet. The
+details are in `doc/timing.rst` and `doc/known_issues.rst`.
 
 ## Known issues
 
