@@ -227,8 +227,8 @@ module svr_code
   logic           [     Channels-1:0] mem_grant;
   logic           [ CodeMemAddrW-1:0] mem_addr          [Channels];
   svr_code_dest_t                     mem_dest          [Channels];
-  svr_code_fill_t                     mem_fill;
-  logic           [     ChannelW-1:0] mem_fill_channel;
+  svr_code_fill_t                     mem_fill          [ Engines];
+  svr_code_sel_t                      mem_fill_sel      [Channels];
 
   logic           [     Channels-1:0] chan_running;
   logic           [     Channels-1:0] chan_pending;
@@ -245,34 +245,23 @@ module svr_code
   logic           [        Comps-1:0] chan_gen_req_fill [Channels];
   svr_code_dest_t                     chan_gen_dest     [Channels];
 
-  logic                               gen_grant_valid   [ Engines];
-  logic           [        SlotW-1:0] gen_grant_slot    [ Engines];
+  logic           [     Channels-1:0] gen_grant;
   logic                               gen_grant_pend    [ Engines];
   logic           [PrefetchWords-1:0] gen_grant_words   [ Engines];
   logic           [        Comps-1:0] chan_gen_req_first[Channels];
   svr_comp_e                          gen_grant_comp    [ Engines];
   svr_code_fill_t                     gen_fill          [ Engines];
-  logic           [        SlotW-1:0] gen_fill_slot     [ Engines];
+  svr_code_sel_t                      gen_fill_sel      [Channels];
 
   for (genvar channel = 0; channel < Channels; channel++) begin : g_channel
     localparam int unsigned Engine = channel / SlotsPerSample;
-    localparam logic [SlotW-1:0] Slot = SlotW'(channel % SlotsPerSample);
 
-    svr_code_fill_t mem_fill_here;
-    svr_code_fill_t gen_fill_here;
     /* verilator lint_off UNUSEDSIGNAL */  // the channel takes the chip
-    event_t         event_here;
+    event_t event_here;
     /* verilator lint_on UNUSEDSIGNAL */
 
     assign chan_load[channel] = chan_load_q[channel];
     assign event_here         = event_held_q[Engine];
-
-    always_comb begin
-      mem_fill_here       = mem_fill;
-      mem_fill_here.valid = mem_fill.valid && mem_fill_channel == ChannelW'(channel);
-      gen_fill_here       = gen_fill[Engine];
-      gen_fill_here.valid = gen_fill[Engine].valid && gen_fill_slot[Engine] == Slot;
-    end
 
     svr_code_chan u_chan (
         .clk              (clk),
@@ -288,16 +277,18 @@ module svr_code
         .mem_grant_i      (mem_grant[channel]),
         .mem_addr_o       (mem_addr[channel]),
         .mem_dest_o       (mem_dest[channel]),
-        .mem_fill_i       (mem_fill_here),
+        .mem_fill_i       (mem_fill[Engine]),
+        .mem_sel_i        (mem_fill_sel[channel]),
         .gen_req_pend_o   (chan_gen_req_pend[channel]),
         .gen_req_first_o  (chan_gen_req_first[channel]),
         .gen_req_fill_o   (chan_gen_req_fill[channel]),
-        .gen_grant_i      (gen_grant_valid[Engine] && gen_grant_slot[Engine] == Slot),
+        .gen_grant_i      (gen_grant[channel]),
         .gen_grant_pend_i (gen_grant_pend[Engine]),
         .gen_grant_words_i(gen_grant_words[Engine]),
         .gen_grant_comp_i (gen_grant_comp[Engine]),
         .gen_dest_o       (chan_gen_dest[channel]),
-        .gen_fill_i       (gen_fill_here),
+        .gen_fill_i       (gen_fill[Engine]),
+        .gen_sel_i        (gen_fill_sel[channel]),
         .running_o        (chan_running[channel]),
         .pending_o        (chan_pending[channel]),
         .fresh_o          (chan_fresh[channel]),
@@ -332,7 +323,8 @@ module svr_code
     logic           [SlotsPerSample-1:0] kill;
     svr_window_t                         cur_view   [SlotsPerSample];
     svr_window_t                         next_view  [SlotsPerSample];
-    svr_code_dest_t                      grant_dest;
+    svr_code_dest_t                      gen_dest   [SlotsPerSample];
+    svr_code_sel_t                       fill_sel   [SlotsPerSample];
 
     always_comb begin
       for (int slot = 0; slot < SlotsPerSample; slot++) begin
@@ -352,8 +344,9 @@ module svr_code
         cur_reset[slot]  = chan_committed[First+slot]
             || (chan_load[First+slot] && loader_op_q != LoadArm);
         pend_reset[slot] = chan_committed[First+slot] || chan_load[First+slot];
+        gen_dest[slot] = chan_gen_dest[First+slot];
+        gen_fill_sel[First+slot] = fill_sel[slot];
       end
-      grant_dest = chan_gen_dest[First+int'(gen_grant_slot[engine])];
     end
 
     svr_code_lfsr u_lfsr (
@@ -369,14 +362,13 @@ module svr_code
         .kill_i         (kill),
         .cur_reset_i    (cur_reset),
         .pend_reset_i   (pend_reset),
-        .grant_valid_o  (gen_grant_valid[engine]),
-        .grant_slot_o   (gen_grant_slot[engine]),
+        .grant_o        (gen_grant[First+:SlotsPerSample]),
         .grant_pend_o   (gen_grant_pend[engine]),
         .grant_words_o  (gen_grant_words[engine]),
         .grant_comp_o   (gen_grant_comp[engine]),
-        .grant_dest_i   (grant_dest),
+        .grant_dest_i   (gen_dest),
         .fill_o         (gen_fill[engine]),
-        .fill_slot_o    (gen_fill_slot[engine]),
+        .fill_sel_o     (fill_sel),
         .tbl_req_o      (tbl_req[UserGenerator+engine]),
         .tbl_urgent_o   (tbl_urgent[UserGenerator+engine]),
         .tbl_addr_o     (tbl_addr[UserGenerator+engine]),
@@ -430,7 +422,7 @@ module svr_code
       .addr_i         (mem_addr),
       .dest_i         (mem_dest),
       .fill_o         (mem_fill),
-      .fill_channel_o (mem_fill_channel),
+      .fill_sel_o     (mem_fill_sel),
       .rep_req_i      (rep_mem_req),
       .rep_addr_i     (rep_mem_addr),
       .rep_gnt_o      (rep_mem_gnt),

@@ -20,6 +20,7 @@ module svr_code_chan
     output logic           [CodeMemAddrW-1:0] mem_addr_o,
     output svr_code_dest_t                    mem_dest_o,
     input  svr_code_fill_t                    mem_fill_i,
+    input  svr_code_sel_t                     mem_sel_i,
 
     output logic           [        Comps-1:0] gen_req_pend_o,
     output logic           [        Comps-1:0] gen_req_first_o,
@@ -30,6 +31,7 @@ module svr_code_chan
     input  svr_comp_e                          gen_grant_comp_i,
     output svr_code_dest_t                     gen_dest_o,
     input  svr_code_fill_t                     gen_fill_i,
+    input  svr_code_sel_t                      gen_sel_i,
 
     output logic                       running_o,
     output logic                       pending_o,
@@ -239,15 +241,27 @@ module svr_code_chan
 
     for (int source = 0; source < 2; source++) begin
       svr_code_fill_t fill;
-      fill = (source == 0) ? mem_fill_i : gen_fill_i;
-      if (fill.valid && fill.dest.pend && pend_q && fill.dest.epoch == pend_epoch_q) begin
-        pend_write[fill.dest.comp][fill.dest.place[0]] = 1'b1;
-        pend_write_chips[fill.dest.comp][fill.dest.place[0]] = fill.chips;
-      end
-      if (fill.valid && !fill.dest.pend && run_q && fill.dest.epoch[0] == epoch_q) begin
-        ring_write[fill.dest.comp][fill.dest.place] = 1'b1;
-        ring_write_index[fill.dest.comp][fill.dest.place] = fill.dest.index;
-        ring_write_chips[fill.dest.comp][fill.dest.place] = fill.chips;
+      svr_code_sel_t  sel;
+      logic           pend_open;
+      logic           ring_open;
+      fill      = (source == 0) ? mem_fill_i : gen_fill_i;
+      sel       = (source == 0) ? mem_sel_i : gen_sel_i;
+      pend_open = pend_q && fill.epoch == pend_epoch_q;
+      ring_open = run_q && fill.epoch[0] == epoch_q;
+      for (int comp = 0; comp < Comps; comp++) begin
+        for (int word = 0; word < PrefetchWords; word++) begin
+          if (sel.pend[comp][word] && pend_open) begin
+            pend_write[comp][word]       = 1'b1;
+            pend_write_chips[comp][word] = fill.chips;
+          end
+        end
+        for (int place = 0; place < WinWords; place++) begin
+          if (sel.ring[comp][place] && ring_open) begin
+            ring_write[comp][place]       = 1'b1;
+            ring_write_index[comp][place] = fill.index;
+            ring_write_chips[comp][place] = fill.chips;
+          end
+        end
       end
     end
 
@@ -440,6 +454,9 @@ module svr_code_chan
 
   assert property (@(posedge clk) disable iff (!rst_n) mem_grant_i |-> mem_req_valid_q)
   else $error("code SRAM grant without a request");
+
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(mem_sel_i) && $onehot0(gen_sel_i))
+  else $error("one source writes two words in a clock");
 
   assert property (@(posedge clk) disable iff (!rst_n)
       load_valid_i && load_op_i != LoadStop |-> 32'(load_desc_i.length - 1'b1) >= 127)

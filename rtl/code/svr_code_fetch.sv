@@ -13,10 +13,10 @@ module svr_code_fetch
     input  logic           [    Channels-1:0] req_pend_i,
     input  logic           [    Channels-1:0] req_fill_i,
     output logic           [    Channels-1:0] grant_o,
-    input  logic           [CodeMemAddrW-1:0] addr_i        [Channels],
-    input  svr_code_dest_t                    dest_i        [Channels],
-    output svr_code_fill_t                    fill_o,
-    output logic           [    ChannelW-1:0] fill_channel_o,
+    input  logic           [CodeMemAddrW-1:0] addr_i    [Channels],
+    input  svr_code_dest_t                    dest_i    [Channels],
+    output svr_code_fill_t                    fill_o    [ Engines],
+    output svr_code_sel_t                     fill_sel_o[Channels],
 
     input  logic                    rep_req_i,
     input  logic [CodeMemAddrW-1:0] rep_addr_i,
@@ -52,10 +52,10 @@ module svr_code_fetch
   } host_state_e;
 
   typedef struct packed {
-    logic                    pend;
-    logic [CodeMemAddrW-1:0] addr;
-    svr_code_dest_t          dest;
-    logic [ChannelW-1:0]     channel;
+    logic                      pend;
+    logic [CodeMemAddrW-1:0]   addr;
+    svr_code_dest_t            dest;
+    logic [SlotsPerSample-1:0] slot;  // one-hot
   } engine_req_t;
 
   // HOST SEQUENCE
@@ -112,9 +112,9 @@ module svr_code_fetch
       picked.pend = |pend_req;
       for (int slot = 0; slot < SlotsPerSample; slot++) begin
         if (local_grant[slot]) begin
-          picked.addr    = addr_i[First+slot];
-          picked.dest    = dest_i[First+slot];
-          picked.channel = ChannelW'(First + slot);
+          picked.addr = addr_i[First+slot];
+          picked.dest = dest_i[First+slot];
+          picked.slot[slot] = 1'b1;
         end
       end
     end
@@ -205,24 +205,28 @@ module svr_code_fetch
   end
 
   // SRAM ACCESS
-  logic                              ram_req_q;
-  logic                              ram_write_q;
-  user_e                             ram_user_q;
-  logic           [CodeMemAddrW-1:0] ram_addr_q;
-  svr_code_dest_t                    ram_dest_q;
-  logic           [    ChannelW-1:0] ram_channel_q;
-  logic           [   CodeWordW-1:0] ram_rdata;
+  // The destination travels with the read as an engine and a slot, both
+  // one-hot, so the channel select at the output needs no decode.
+  logic                                ram_req_q;
+  logic                                ram_write_q;
+  user_e                               ram_user_q;
+  logic           [  CodeMemAddrW-1:0] ram_addr_q;
+  svr_code_dest_t                      ram_dest_q;
+  logic           [       Engines-1:0] ram_engine_q;
+  logic           [SlotsPerSample-1:0] ram_slot_q;
+  logic           [     CodeWordW-1:0] ram_rdata;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      host_wait_q   <= '0;
-      rep_wait_q    <= '0;
-      ram_req_q     <= 1'b0;
-      ram_write_q   <= 1'b0;
-      ram_user_q    <= UserNone;
-      ram_addr_q    <= '0;
-      ram_dest_q    <= '0;
-      ram_channel_q <= '0;
+      host_wait_q  <= '0;
+      rep_wait_q   <= '0;
+      ram_req_q    <= 1'b0;
+      ram_write_q  <= 1'b0;
+      ram_user_q   <= UserNone;
+      ram_addr_q   <= '0;
+      ram_dest_q   <= '0;
+      ram_engine_q <= '0;
+      ram_slot_q   <= '0;
     end else begin
       if (!host_want || pick == UserHost) begin
         host_wait_q <= '0;
@@ -235,11 +239,12 @@ module svr_code_fetch
         rep_wait_q <= rep_wait_q + 1'b1;
       end
 
-      ram_req_q     <= pick != UserNone;
-      ram_write_q   <= pick == UserHost && host_want_write;
-      ram_user_q    <= pick;
-      ram_dest_q    <= granted_req.dest;
-      ram_channel_q <= granted_req.channel;
+      ram_req_q    <= pick != UserNone;
+      ram_write_q  <= pick == UserHost && host_want_write;
+      ram_user_q   <= pick;
+      ram_dest_q   <= granted_req.dest;
+      ram_engine_q <= eng_taken;
+      ram_slot_q   <= (pick == UserChannel) ? granted_req.slot : '0;
       unique case (pick)
         UserHost:    ram_addr_q <= host_addr_i;
         UserReplica: ram_addr_q <= rep_addr_i;
@@ -264,42 +269,67 @@ module svr_code_fetch
   );
 
   // READ DATA AND OUTPUT
-  logic                          f3_valid_q;
-  user_e                         f3_user_q;
-  svr_code_dest_t                f3_dest_q;
-  logic           [ChannelW-1:0] f3_channel_q;
-  svr_code_fill_t                fill_q;
-  logic           [ChannelW-1:0] fill_channel_q;
-  logic                          rep_rsp_valid_q;
-  logic           [RegDataW-1:0] host_rdata_q;
+  // Every engine has its own copy of the fetched word, and every channel a
+  // registered one-hot select of the words it writes. The decode is done
+  // one clock ahead, because a shared fill register fanned out to the ring
+  // words of all channels.
+  logic                                f3_valid_q;
+  user_e                               f3_user_q;
+  logic           [  CodeWordIdxW-1:0] f3_index_q;
+  logic           [               1:0] f3_epoch_q;
+  svr_code_sel_t                       f3_sel_q;
+  logic           [       Engines-1:0] f3_engine_q;
+  logic           [SlotsPerSample-1:0] f3_slot_q;
+  svr_code_fill_t                      fill_q                      [ Engines];
+  svr_code_sel_t                       fill_sel_q                  [Channels];
+  logic           [     CodeWordW-1:0] read_q;  // replica and host
+  logic                                rep_rsp_valid_q;
+  logic           [      RegDataW-1:0] host_rdata_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       f3_valid_q      <= 1'b0;
       f3_user_q       <= UserNone;
-      f3_dest_q       <= '0;
-      f3_channel_q    <= '0;
-      fill_q          <= '0;
-      fill_channel_q  <= '0;
+      f3_index_q      <= '0;
+      f3_epoch_q      <= '0;
+      f3_sel_q        <= '0;
+      f3_engine_q     <= '0;
+      f3_slot_q       <= '0;
       rep_rsp_valid_q <= 1'b0;
+      for (int channel = 0; channel < Channels; channel++) begin
+        fill_sel_q[channel] <= '0;
+      end
     end else begin
       f3_valid_q      <= ram_req_q && !ram_write_q;
       f3_user_q       <= ram_user_q;
-      f3_dest_q       <= ram_dest_q;
-      f3_channel_q    <= ram_channel_q;
-
-      fill_q.valid    <= f3_valid_q && f3_user_q == UserChannel;
-      fill_q.dest     <= f3_dest_q;
-      fill_q.chips    <= ram_rdata;
-      fill_channel_q  <= f3_channel_q;
+      f3_index_q      <= ram_dest_q.index;
+      f3_epoch_q      <= ram_dest_q.epoch;
+      f3_sel_q        <= dest_sel(ram_dest_q);
+      f3_engine_q     <= ram_engine_q;
+      f3_slot_q       <= ram_slot_q;
       rep_rsp_valid_q <= f3_valid_q && f3_user_q == UserReplica;
+      for (int channel = 0; channel < Channels; channel++) begin
+        fill_sel_q[channel] <= (f3_engine_q[channel/SlotsPerSample]
+            && f3_slot_q[channel%SlotsPerSample]) ? f3_sel_q : '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int engine = 0; engine < Engines; engine++) begin
+      if (f3_engine_q[engine]) begin
+        fill_q[engine] <= '{index: f3_index_q, epoch: f3_epoch_q, chips: ram_rdata};
+      end
+    end
+    if (f3_valid_q && f3_user_q != UserChannel) begin
+      read_q <= ram_rdata;
     end
   end
 
   assign fill_o          = fill_q;
-  assign fill_channel_o  = fill_channel_q;
+  assign fill_sel_o      = fill_sel_q;
   assign rep_rsp_valid_o = rep_rsp_valid_q;
-  assign rep_rsp_data_o  = fill_q.chips;
+  assign rep_rsp_data_o  = read_q;
   assign host_done_o     = host_state_q == HostDone;
   assign host_rdata_o    = host_rdata_q;
 
@@ -333,15 +363,15 @@ module svr_code_fetch
           end
         end
         // The macro's read data arrive late in the clock, so the host takes
-        // them from the fill register one clock later.
+        // them from the read register one clock later.
         HostMerge: begin
           if (f3_valid_q && f3_user_q == UserHost) begin
             host_state_q <= HostMix;
           end
         end
         HostMix: begin
-          host_rdata_q  <= fill_q.chips;
-          host_merged_q <= (host_wdata_i & strobe_mask) | (fill_q.chips & ~strobe_mask);
+          host_rdata_q  <= read_q;
+          host_merged_q <= (host_wdata_i & strobe_mask) | (read_q & ~strobe_mask);
           host_state_q  <= host_write_i ? HostWrite : HostDone;
         end
         HostWrite: begin
@@ -373,6 +403,17 @@ module svr_code_fetch
 
   assert property (@(posedge clk) disable iff (!rst_n) host_done_o |-> host_req_i)
   else $error("host access completed with no request");
+
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      f3_engine_q
+  ) && $onehot0(
+      f3_slot_q
+  ) && (f3_engine_q != '0) == (f3_slot_q != '0))
+  else $error("fetched word sent to more than one channel");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      f3_engine_q != '0 |-> f3_valid_q && f3_user_q == UserChannel)
+  else $error("channel select on a read the channels did not ask for");
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -17,15 +17,14 @@ module svr_code_lfsr
     input logic [SlotsPerSample-1:0] cur_reset_i,  // commit, start or stop
     input logic [SlotsPerSample-1:0] pend_reset_i,  // commit or any command
 
-    output logic                               grant_valid_o,
-    output logic           [        SlotW-1:0] grant_slot_o,
-    output logic                               grant_pend_o,
-    output logic           [PrefetchWords-1:0] grant_words_o,  // pending words the job writes
-    output svr_comp_e                          grant_comp_o,
-    input  svr_code_dest_t                     grant_dest_i,
+    output logic [SlotsPerSample-1:0] grant_o,
+    output logic grant_pend_o,
+    output logic [PrefetchWords-1:0] grant_words_o,  // pending words the job writes
+    output svr_comp_e grant_comp_o,
+    input svr_code_dest_t grant_dest_i[SlotsPerSample],
 
-    output svr_code_fill_t             fill_o,
-    output logic           [SlotW-1:0] fill_slot_o,
+    output svr_code_fill_t fill_o,
+    output svr_code_sel_t  fill_sel_o[SlotsPerSample],
 
     output logic                  tbl_req_o,
     output logic                  tbl_urgent_o,
@@ -61,8 +60,8 @@ module svr_code_lfsr
   // JOB
   gen_state_e state_q;
   job_e job_q;
-  logic [SlotW-1:0] job_slot_q;
-  svr_comp_e job_comp_q;
+  logic [SlotsPerSample-1:0] job_slot_q;  // one-hot
+  logic [Streams-1:0] job_stream_q;  // one-hot
   svr_code_dest_t job_dest_q;
   logic abort_q;
   logic job_first_q;  // start prefetch that ends after word 0
@@ -75,7 +74,7 @@ module svr_code_lfsr
   logic [2:0] received_q;
   logic [RegDataW-1:0] taps_word_q;
   svr_code_fill_t fill_q;
-  logic [SlotW-1:0] fill_slot_q;
+  svr_code_sel_t fill_sel_q[SlotsPerSample];
 
   logic [Streams-1:0] first_wants;
   logic [Streams-1:0] next_wants;
@@ -86,20 +85,25 @@ module svr_code_lfsr
   logic [Streams-1:0] pick;
   logic pick_any;
   job_e pick_job;
-  int unsigned pick_stream;
-  logic [SlotW-1:0] pick_slot;
+  logic [SlotsPerSample-1:0] pick_slot;  // one-hot
   svr_comp_e pick_comp;
+  logic pick_pend;
+  logic [SlotsPerSample-1:0] pick_reset;
   logic job_abort;
   logic pick_first;
 
   // PICKED JOB
+  // Slot and stream are kept one-hot, because they select among the
+  // channels' descriptors and the stream contexts.
   job_e grant_job_q;
-  logic [SlotW-1:0] grant_slot_q;
+  logic [SlotsPerSample-1:0] grant_slot_q;
+  logic [Streams-1:0] grant_stream_q;
   svr_comp_e grant_comp_q;
-  logic [2:0] grant_stream_q;
   logic grant_first_q;
   logic grant_stale_q;  // reset of the channel in the pick clock
-  logic grant_go;
+  logic [SlotsPerSample-1:0] grant_q;
+  logic grant_pend_q;
+  logic [PrefetchWords-1:0] grant_words_q;
 
   function automatic logic [2:0] stream_of(logic [SlotW-1:0] slot, logic comp);
     return {slot, comp};
@@ -161,14 +165,15 @@ module svr_code_lfsr
   );
 
   always_comb begin
-    pick_stream = 0;
-    for (int stream = 0; stream < Streams; stream++) begin
-      if (pick[stream]) begin
-        pick_stream = stream;
+    pick_comp = CompPilot;
+    for (int slot = 0; slot < SlotsPerSample; slot++) begin
+      pick_slot[slot] = |pick[Comps*slot+:Comps];
+      if (pick[Comps*slot+1]) begin
+        pick_comp = CompData;
       end
     end
-    pick_slot = SlotW'(pick_stream >> 1);
-    pick_comp = svr_comp_e'(pick_stream[0]);
+    pick_pend  = pick_job == JobPend || pick_job == JobPendNext;
+    pick_reset = pick_pend ? pend_reset_i : cur_reset_i;
   end
 
   // GRANT
@@ -177,19 +182,40 @@ module svr_code_lfsr
   // channel in the pick clock makes the pick stale, and it is then dropped
   // without a grant. One in the grant clock overrides the count in the
   // channel and aborts the job.
-  assign grant_go      = state_q == GenGrant && !grant_stale_q;
-  assign grant_valid_o = grant_go && grant_job_q != JobLoad;
-  assign grant_slot_o  = grant_slot_q;
-  assign grant_pend_o  = grant_job_q == JobPend || grant_job_q == JobPendNext;
+  assign grant_o       = grant_q;
+  assign grant_pend_o  = grant_pend_q;
+  assign grant_words_o = grant_words_q;
   assign grant_comp_o  = grant_comp_q;
 
+  // Descriptors and contexts of the granted stream
+  svr_code_desc_t       grant_pend_desc;
+  svr_code_desc_t       grant_cur_desc;
+  svr_code_dest_t       grant_dest;
+  logic                 grant_reset;
+  svr_code_lfsr_desc_t  grant_ctx_desc;
+  svr_code_lfsr_state_t grant_ctx_state;
+
   always_comb begin
-    if (grant_job_q == JobPendNext) begin
-      grant_words_o = 2'b10;
-    end else if (grant_first_q) begin
-      grant_words_o = 2'b01;
-    end else begin
-      grant_words_o = 2'b11;
+    grant_pend_desc = '0;
+    grant_cur_desc  = '0;
+    grant_dest      = '0;
+    for (int slot = 0; slot < SlotsPerSample; slot++) begin
+      if (grant_slot_q[slot]) begin
+        grant_pend_desc = grant_pend_desc | pend_desc_i[slot];
+        grant_cur_desc  = grant_cur_desc | cur_desc_i[slot];
+        grant_dest      = grant_dest | grant_dest_i[slot];
+      end
+    end
+    grant_reset = |(grant_slot_q
+        & ((grant_job_q == JobPend || grant_job_q == JobPendNext) ? pend_reset_i : cur_reset_i));
+
+    grant_ctx_desc = '0;
+    grant_ctx_state = '0;
+    for (int stream = 0; stream < Streams; stream++) begin
+      if (grant_stream_q[stream]) begin
+        grant_ctx_desc  = grant_ctx_desc | ctx_desc_q[stream];
+        grant_ctx_state = grant_ctx_state | ctx_state_q[stream];
+      end
     end
   end
 
@@ -198,10 +224,10 @@ module svr_code_lfsr
   // table reads already issued are still collected.
   always_comb begin
     job_abort = abort_q;
-    if ((job_q == JobPend || job_q == JobPendNext) && pend_reset_i[job_slot_q]) begin
+    if ((job_q == JobPend || job_q == JobPendNext) && |(job_slot_q & pend_reset_i)) begin
       job_abort = 1'b1;
     end
-    if ((job_q == JobLoad || job_q == JobFill) && cur_reset_i[job_slot_q]) begin
+    if ((job_q == JobLoad || job_q == JobFill) && |(job_slot_q & cur_reset_i)) begin
       job_abort = 1'b1;
     end
   end
@@ -259,7 +285,7 @@ module svr_code_lfsr
       state_q        <= GenIdle;
       job_q          <= JobFill;
       job_slot_q     <= '0;
-      job_comp_q     <= CompPilot;
+      job_stream_q   <= '0;
       job_dest_q     <= '0;
       abort_q        <= 1'b0;
       desc_q         <= '0;
@@ -271,33 +297,49 @@ module svr_code_lfsr
       received_q     <= '0;
       taps_word_q    <= '0;
       fill_q         <= '0;
-      fill_slot_q    <= '0;
       ctx_loaded_q   <= '0;
       ctx_pend_q     <= '0;
       job_first_q    <= 1'b0;
       grant_job_q    <= JobFill;
       grant_slot_q   <= '0;
-      grant_comp_q   <= CompPilot;
       grant_stream_q <= '0;
+      grant_comp_q   <= CompPilot;
       grant_first_q  <= 1'b0;
       grant_stale_q  <= 1'b0;
+      grant_q        <= '0;
+      grant_pend_q   <= 1'b0;
+      grant_words_q  <= '0;
+      for (int slot = 0; slot < SlotsPerSample; slot++) begin
+        fill_sel_q[slot] <= '0;
+      end
       for (int stream = 0; stream < Streams; stream++) begin
         ctx_desc_q[stream]  <= '0;
         ctx_state_q[stream] <= '0;
       end
     end else begin
-      fill_q.valid <= 1'b0;
+      grant_q <= '0;
+      for (int slot = 0; slot < SlotsPerSample; slot++) begin
+        fill_sel_q[slot] <= '0;
+      end
 
       unique case (state_q)
         GenIdle: begin
           if (pick_any) begin
-            grant_job_q <= pick_job;
-            grant_slot_q <= pick_slot;
-            grant_comp_q <= pick_comp;
-            grant_stream_q <= 3'(pick_stream);
-            grant_first_q <= pick_first;
-            grant_stale_q  <= (pick_job == JobPend || pick_job == JobPendNext) ?
-                pend_reset_i[pick_slot] : cur_reset_i[pick_slot];
+            grant_job_q    <= pick_job;
+            grant_slot_q   <= pick_slot;
+            grant_stream_q <= pick;
+            grant_comp_q   <= pick_comp;
+            grant_first_q  <= pick_first;
+            grant_stale_q  <= |(pick_slot & pick_reset);
+            grant_q        <= (pick_job != JobLoad) ? pick_slot & ~pick_reset : '0;
+            grant_pend_q   <= pick_pend;
+            if (pick_job == JobPendNext) begin
+              grant_words_q <= 2'b10;
+            end else if (pick_first) begin
+              grant_words_q <= 2'b01;
+            end else begin
+              grant_words_q <= 2'b11;
+            end
             state_q <= GenGrant;
           end
         end
@@ -308,10 +350,9 @@ module svr_code_lfsr
           end else begin
             job_q <= grant_job_q;
             job_slot_q <= grant_slot_q;
-            job_comp_q <= grant_comp_q;
-            job_dest_q <= grant_dest_i;
-            abort_q    <= (grant_job_q == JobPend || grant_job_q == JobPendNext) ?
-                pend_reset_i[grant_slot_q] : cur_reset_i[grant_slot_q];
+            job_stream_q <= grant_stream_q;
+            job_dest_q <= grant_dest;
+            abort_q <= grant_reset;
             job_first_q <= grant_first_q;
             word_q <= '0;
             issued_q <= '0;
@@ -319,25 +360,25 @@ module svr_code_lfsr
             if (grant_job_q == JobPendNext) begin
               job_dest_q.index <= CodeWordIdxW'(1);
               job_dest_q.place <= RingW'(1);
-              last_chip_q      <= pend_desc_i[grant_slot_q].length - 1'b1;
-              desc_q           <= ctx_desc_q[grant_stream_q];
-              run_q            <= ctx_state_q[grant_stream_q];
+              last_chip_q      <= grant_pend_desc.length - 1'b1;
+              desc_q           <= grant_ctx_desc;
+              run_q            <= grant_ctx_state;
               state_q          <= GenRun;
             end else if (grant_job_q == JobPend) begin
               job_dest_q.index <= '0;
               job_dest_q.place <= '0;
-              last_chip_q <= pend_desc_i[grant_slot_q].length - 1'b1;
-              desc_addr_q <= {pend_desc_i[grant_slot_q].slot, WordPilotSource}
+              last_chip_q <= grant_pend_desc.length - 1'b1;
+              desc_addr_q <= {grant_pend_desc.slot, WordPilotSource}
                   + TableAddrW'(1 + CompWords * int'(grant_comp_q));
               state_q <= GenFetch;
             end else if (grant_job_q == JobLoad) begin
-              desc_addr_q <= {cur_desc_i[grant_slot_q].slot, WordPilotSource}
+              desc_addr_q <= {grant_cur_desc.slot, WordPilotSource}
                   + TableAddrW'(1 + CompWords * int'(grant_comp_q));
               state_q <= GenFetch;
             end else begin
-              last_chip_q <= cur_desc_i[grant_slot_q].length - 1'b1;
-              desc_q      <= ctx_desc_q[grant_stream_q];
-              run_q       <= ctx_state_q[grant_stream_q];
+              last_chip_q <= grant_cur_desc.length - 1'b1;
+              desc_q      <= grant_ctx_desc;
+              run_q       <= grant_ctx_state;
               state_q     <= GenRun;
             end
           end
@@ -360,9 +401,13 @@ module svr_code_lfsr
               if (job_abort) begin
                 state_q <= GenIdle;
               end else if (job_q == JobLoad) begin
-                ctx_desc_q[stream_of(job_slot_q, job_comp_q)] <= fetched_desc;
-                ctx_state_q[stream_of(job_slot_q, job_comp_q)] <= lfsr_start(fetched_desc);
-                ctx_loaded_q[stream_of(job_slot_q, job_comp_q)] <= 1'b1;
+                for (int stream = 0; stream < Streams; stream++) begin
+                  if (job_stream_q[stream]) begin
+                    ctx_desc_q[stream]   <= fetched_desc;
+                    ctx_state_q[stream]  <= lfsr_start(fetched_desc);
+                    ctx_loaded_q[stream] <= 1'b1;
+                  end
+                end
                 state_q <= GenIdle;
               end else begin
                 state_q <= GenRun;
@@ -378,21 +423,23 @@ module svr_code_lfsr
             run_q  <= end_one ? step_one : step_two;
             word_q <= word_next;
             if (word_done) begin
-              fill_q.valid <= 1'b1;
-              fill_q.dest  <= job_dest_q;
-              fill_q.chips <= word_next;
-              fill_slot_q  <= job_slot_q;
-              word_q       <= '0;
+              fill_q <= '{index: job_dest_q.index, epoch: job_dest_q.epoch, chips: word_next};
+              for (int slot = 0; slot < SlotsPerSample; slot++) begin
+                fill_sel_q[slot] <= job_slot_q[slot] ? dest_sel(job_dest_q) : '0;
+              end
+              word_q <= '0;
               if (job_q == JobPend && job_dest_q.index == '0 && !job_first_q) begin
                 job_dest_q.index <= CodeWordIdxW'(1);
                 job_dest_q.place <= RingW'(1);
               end else begin
-                if (job_q != JobPend || job_first_q) begin
-                  ctx_state_q[stream_of(job_slot_q, job_comp_q)] <= end_one ? step_one : step_two;
-                end
-                if (job_q == JobPend && job_first_q) begin
-                  ctx_desc_q[stream_of(job_slot_q, job_comp_q)] <= desc_q;
-                  ctx_pend_q[stream_of(job_slot_q, job_comp_q)] <= 1'b1;
+                for (int stream = 0; stream < Streams; stream++) begin
+                  if (job_stream_q[stream] && (job_q != JobPend || job_first_q)) begin
+                    ctx_state_q[stream] <= end_one ? step_one : step_two;
+                  end
+                  if (job_stream_q[stream] && job_q == JobPend && job_first_q) begin
+                    ctx_desc_q[stream] <= desc_q;
+                    ctx_pend_q[stream] <= 1'b1;
+                  end
                 end
                 state_q <= GenIdle;
               end
@@ -420,8 +467,8 @@ module svr_code_lfsr
     end
   end
 
-  assign fill_o      = fill_q;
-  assign fill_slot_o = fill_slot_q;
+  assign fill_o     = fill_q;
+  assign fill_sel_o = fill_sel_q;
 
   // ASSERTIONS
 `ifndef SYNTHESIS

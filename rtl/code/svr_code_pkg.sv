@@ -68,11 +68,31 @@ package svr_code_pkg;
     logic [1:0]              epoch;
   } svr_code_dest_t;
 
+  // Ring words and pending words of one channel, one-hot
   typedef struct packed {
-    logic                 valid;
-    svr_code_dest_t       dest;
-    logic [CodeWordW-1:0] chips;
+    logic [Comps-1:0][WinWords-1:0]      ring;
+    logic [Comps-1:0][PrefetchWords-1:0] pend;
+  } svr_code_sel_t;
+
+  // A fetched word as the channels of one engine see it, without its place
+  typedef struct packed {
+    logic [CodeWordIdxW-1:0] index;
+    logic [1:0]              epoch;
+    logic [CodeWordW-1:0]    chips;
   } svr_code_fill_t;
+
+  /* verilator lint_off UNUSEDSIGNAL */  // the place only
+  function automatic svr_code_sel_t dest_sel(svr_code_dest_t dest);
+    svr_code_sel_t sel;
+    sel = '0;
+    if (dest.pend) begin
+      sel.pend[dest.comp][dest.place[0]] = 1'b1;
+    end else begin
+      sel.ring[dest.comp][dest.place] = 1'b1;
+    end
+    return sel;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // GOLD GENERATOR
   typedef struct packed {
