@@ -61,12 +61,16 @@ unit       before       before       after        after        meets
 ``lock``   -10.311      -7.777       -6.394       +0.143       repaired
 ``loop``   -20.860      -9.086       -11.528      -6.177       no
 ``corr``   -859.656     -42.457      -6.423       -4.366       no
-``code``   -778.290     -29.949      -18.638      -7.973       no
+``code``   -778.290     -29.949      -6.689       -1.700       no
 =========  ===========  ===========  ===========  ===========  =========
 
 The ``before`` rows of host, rsmp, ctx, acq, dfe, fft, lock and loop come
 from one run of the unchanged tree. That run did not finish for corr and
 code, whose ``before`` rows are the earlier figures of the same scripts.
+
+The ``after`` row of code is from ``make -C syn synth UNITS=code`` on the
+RTL with a registered fill select per channel and a one-hot Gold grant.
+The unchanged RTL gave -18.518 ns plain in the same session.
 
 The ``after`` row of host is from the run of main at commit ``32ed358``
 that the whole block below is built from. The earlier run had given +1.350

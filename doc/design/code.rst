@@ -132,8 +132,13 @@ order of priority:
 5. host accesses.
 
 An engine sends at most one word every two clocks, which is far above the
-demand of its six streams. Read data reach a ring four clocks after the
-grant at the port and at least six clocks after the channel took the word.
+demand of its six streams. The read carries its channel as a one-hot engine
+and slot. In the clock before the word leaves the read pipeline, every
+channel registers a one-hot select of the ring or pending word it writes,
+and every engine registers its own copy of the word, its index and epoch.
+The channel then only checks the epoch before it writes. Read data reach a
+ring four clocks after the grant at the port and at least six clocks after
+the channel took the word.
 
 Gold generators
 ~~~~~~~~~~~~~~~
@@ -152,7 +157,11 @@ class:
 The job picked is registered and granted to its channel one clock later, so
 the channel counts the word from flops and every job takes one clock more
 than the figures above. A command or commit of the channel in the clock of
-the pick makes the pick stale, and it is dropped without a grant.
+the pick makes the pick stale, and it is dropped without a grant. The
+grant is a flop per slot, and the slot and stream of the picked and the
+running job are kept one-hot, because they select among three descriptors
+and six contexts. A finished word goes out with a registered one-hot
+select per slot, as a fill of the code SRAM does.
 
 After an arm's commit the generator reloads the stream's generator words
 from the slot table and runs from chip 0 through words 0 and 1, which are
@@ -381,15 +390,72 @@ failing endpoints, and -8.0 ns after repair, with 8,159, in 785,235 cells.
 Its worst plain path runs from the job slot of a generator into a
 channel's fetch word. Its worst repaired path runs from the destination of
 the code SRAM fill through the channel decode, a node of 738 loads, into
-the ring words of a channel. These two are the next to fix, by a copy of
-the fill per engine group and a registered write decode in the channel,
-and by copies of the generator's job slot. The paths beyond them were not
-read.
+the ring words of a channel.
 
-The counts of starts and commits in the runs below differ from the earlier
-RTL with the same seeds, because the testbench draws its stimulus in step
-with the unit's answers. ``e1_mixed`` made no commit in this run, where the
-earlier RTL made one.
+We then removed the two nets behind these paths:
+
+* The code SRAM read carries its channel as a one-hot engine and slot
+  instead of a channel number. In the clock before the word leaves the
+  read pipeline, each channel registers a one-hot select of the 12 words
+  it can write (four ring words and two pending words per component), and
+  each engine registers its own copy of the word with its index and epoch.
+  A select bit gates the 41 bits of one ring word, and a chip bit of an
+  engine copy reaches 3 channels instead of 48. The copies are loaded only
+  when a word for their engine arrives, so each has logic of its own and
+  synthesis cannot merge them. The replica stream and the host read a
+  register of their own.
+* The Gold generator registers its grant per slot in the clock of the
+  pick, so a channel counts a granted word from a flop of its own. The
+  slot and stream of the picked and of the running job are one-hot and
+  select the descriptors, the generator's destination and the six stream
+  contexts through AND-OR trees. A finished word is sent with a
+  registered one-hot select per slot.
+
+No latency changed, and ``e1_mixed`` gave the same counts of window
+checks, starts, commits, refused writes, replica streams and host reads
+before and after the change. ``make -C syn synth UNITS=code`` on this RTL
+gave:
+
+==========================  ============  ============
+figure                      unchanged     this change
+                            RTL
+==========================  ============  ============
+worst slack, plain          -18.518 ns    -6.689 ns
+register to register        -18.518 ns    -6.689 ns
+failing endpoints, plain    42,674        12,775
+worst slack, repaired       not finished  -1.700 ns
+failing endpoints,          not finished  632
+repaired
+cells                       772,816       793,399
+==========================  ============  ============
+
+The unchanged RTL was synthesized again for this comparison, and its
+repaired run was stopped before it ended to free the machine for the
+second run. Its worst plain path again ran from the slot of the
+generator's picked job (``grant_slot_q``), a flop of 316 loads, through a
+decode of 317 loads into the generator's ``last_chip_q``, and the
+generators and the channels' fetch state held all of its 200 worst
+endpoints.
+
+After the change no path of the code SRAM fill or the Gold grant is among
+the 200 worst plain endpoints. They are:
+
+* the secondary length of a read port (-6.7 ns), a 128-way mux selected by
+  the registered code of the request, whose bits drive 256 loads without
+  a buffer in the plain netlist;
+* ``ctx_pend_q`` of the generators (-4.7 ns), from ``loader_op_q`` (99
+  loads) through a node of 234 loads and one of 78 loads, all unbuffered;
+* the generator's finished word and its select per slot (-3.8 ns), whose
+  paths the report does not list in detail.
+
+After repair the worst paths (-1.7 ns) start at a channel's commit flag,
+whose AND with the event flag drives 339 loads of the channel's state, and
+run through the generator's abort of the job on that channel, a node of 83
+loads, into the finished word, its select and ``ctx_pend_q``. Repair left
+both nodes unbuffered. The next change is to feed the generator resets
+from flops of their own, decoded from the event port beside the channel's
+flags, and to register the abort ahead of the word's write enables. It was
+not made or timed.
 
 Verification
 ~~~~~~~~~~~~
@@ -445,18 +511,18 @@ that tracks with nothing pending.
 ==========  =======  =================================================  =======  ===========================
 run         engines  channels and codes                                 samples  result
 ==========  =======  =================================================  =======  ===========================
-e4_mixed    4        all slots, mixed rates and slews                   200,000  pass, 254 starts, 25 commits
-e1_mixed    1        all slots, mixed rates and slews                   100,000  pass, 65 starts, no commit
-e4_memory   4        memory codes, BPSK(10) and full slew               100,000  pass, 136 starts, 28 commits
-e4_lfsr     4        Gold codes, BPSK(10) and full slew                 100,000  pass, 139 starts, 20 commits
-e16_long    16       10,230-chip codes from memory and Gold pairs,      40,000   pass, 97 starts, 5 commits
+e4_mixed    4        all slots, mixed rates and slews                   200,000  pass, 249 starts, 33 commits
+e1_mixed    1        all slots, mixed rates and slews                   100,000  pass, 66 starts, 2 commits
+e4_memory   4        memory codes, BPSK(10) and full slew               100,000  pass, 144 starts, 30 commits
+e4_lfsr     4        Gold codes, BPSK(10) and full slew                 100,000  pass, 146 starts, 21 commits
+e16_long    16       10,230-chip codes from memory and Gold pairs,      40,000   pass, 86 starts, 8 commits
                      BPSK(10) and full slew on every channel
 ==========  =======  =================================================  =======  ===========================
 
-The runs refused between 55 and 223 writes to codes in use and checked
-between 49 and 264 replica streams and every clock of both secondary ports.
-The longest host access took 91 clocks, a code memory write scanned in
-``e16_long``. ``window_miss_o`` stayed at zero and no assertion fired. Only
+The runs refused between 64 and 240 writes to codes in use and checked
+between 49 and 241 replica streams and every clock of both secondary ports.
+The longest host access took 97 clocks, in ``e16_long``.
+``window_miss_o`` stayed at zero and no assertion fired. Only
 ``e16_long`` uses the 16-engine build, because the contention of all 48
 channels on the SRAM port and the slot-table port is what it adds, and the
 memory and Gold cases run on the 4-engine build. The testbench keeps its
