@@ -70,7 +70,7 @@ code, whose ``before`` rows are the earlier figures of the same scripts.
 
 The ``after`` row of code is from ``make -C syn synth UNITS=code`` on the
 RTL with a registered fill select per channel and a one-hot Gold grant.
-The unchanged RTL gave -18.518 ns plain in the same session.
+The unchanged RTL, synthesized again beside it, gave -18.518 ns plain.
 
 The ``after`` row of host is from the run of main at commit ``32ed358``
 that the whole block below is built from. The earlier run had given +1.350
