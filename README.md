@@ -136,20 +136,21 @@ Worst setup slack at the slow corner, per unit of the default build, from
 | unit | plain (ns) | repaired (ns) |
 |---|---|---|
 | svr_host | +0.906 | +0.890 |
-| svr_ctx | +1.528 | +1.528 |
+| svr_ctx | +1.455 | +1.455 |
 | svr_rsmp | +0.216 | +0.216 |
 | svr_acq | -5.569 | +0.222 |
-| svr_dfe | -0.928 | +0.200 |
-| svr_fft | -2.277 | -0.192 |
+| svr_dfe | -1.069 | +0.025 |
+| svr_fft | +0.044 | +0.117 |
 | svr_lock | -6.394 | +0.143 |
 | svr_loop | -11.528 | -6.177 |
 | svr_corr | -6.423 | -4.366 |
-| svr_code | -18.638 | -7.973 |
+| svr_code | -6.689 | -1.700 |
 
-The block does not yet close timing at 98.208 MHz. Four units (fft, loop,
-corr and code) miss after two restructures each. The whole block, timed from
-the unit netlists by `make synth FULL=1`, misses by 18.638 ns plain in the
-code unit, and its worst path between units is -6.956 ns plain. `make pnr`
+The block does not yet close timing at 98.208 MHz. Three units (loop, corr
+and code) miss after two or more restructures each. The whole block, timed
+from the unit netlists by `make synth FULL=1` before the last code unit
+change, missed by 18.638 ns plain in the code unit, and its worst path
+between units was -6.956 ns plain. `make pnr`
 lays out the layout build unit by unit, and no unit has been routed yet. The
 details are in `doc/timing.rst` and `doc/known_issues.rst`.
 
