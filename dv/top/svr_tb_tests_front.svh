@@ -303,6 +303,109 @@ task automatic test_blank_bands();
   for (int c = 0; c < (Channels > 1 ? 2 : 1); c++) check_prompt_power(c);
 endtask
 
+// Dumps whose epoch lies inside a blanked stretch, so the hold runs across the dump
+int blank_across[2] = '{0, 0};
+logic [31:0] blank_next_record;
+
+function automatic bit pulse_blanks(svr_rf_band rf_band, longint n, int hold);
+  return n >= rf_band.pulse_start && (n - rf_band.pulse_start) % rf_band.pulse_period < rf_band.pulse_width + hold;
+endfunction
+
+function automatic void blank_scan(int hold[2]);
+  for (logic [31:0] index = blank_next_record; index != ring_checked[0]; index++) begin
+    int words[32];
+    int c;
+    longint sample;
+    longint rf_index;
+    svr_rf_band rf_band;
+    read_record(0, index, words);
+    c = (words[0] >> 4) & 'hFF;
+    if ((words[0] & 'hF) != 1 || c >= Bands) continue;
+    sample = longint'(unsigned'(words[2])) | (longint'(words[3] & 'hFFFF) << 32);
+    rf_index = sample - DfeLatency + rf_offset[c];
+    rf_band = u_rf.band(c);
+    if (pulse_blanks(rf_band, rf_index - 2, hold[c]) && pulse_blanks(rf_band, rf_index + 2, hold[c])) blank_across[c]++;
+  end
+  blank_next_record = ring_checked[0];
+endfunction
+
+// Pulses blanked with threshold and hold on each band while channel b tracks a satellite on
+// band b with its FLL, PLL and DLL closed, as track_hw_bpsk1 does. The pulse periods put the
+// epoch of a 1 ms dump at 0.38 of a period further each dump, so epochs fall inside a pulse
+// or its hold throughout the run. About 14 % of band 0 and 8 % of band 1 is blanked, which
+// costs at most 0.7 dB of C/N0, so at 48 dB-Hz the limits of track_hw_bpsk1 (45 dB-Hz with a
+// Doppler ramp) hold. The channels start 0.05 chip and 25 Hz off the truth. Phase lock
+// needs the cos(2 phi) filter (shift 4, 16 dumps) to climb from its first dump past 0.5,
+// about 22 dumps once the PLL has pulled in, so lock is held from 40 ms on and the code
+// and carrier limits from 30 ms.
+task automatic test_blank_hw();
+  svr_rf_sat sat[2];
+  svr_rf_band rf_band;
+  int hold[2] = '{64, 150};
+  int threshold[2] = '{96, 100};
+  longint start;
+  clock_limit = 9_000_000;
+  bring_up();
+  for (int b = 0; b < Bands; b++) begin
+    rf_band = u_rf.band(b);
+    rf_band.pulse_on = 1'b1;
+    rf_band.pulse_start = 20000 + 700 * b;
+    rf_band.pulse_period = b == 0 ? 2644 : 3906;
+    rf_band.pulse_width = b == 0 ? 300 : 180;
+    rf_band.pulse_amplitude = b == 0 ? 30.0 : 25.0;
+    rf_band.pulse_hz = b == 0 ? 1.5e6 : -2.0e6;
+    wr(dfe_reg(b, 'h0C), threshold[b]);
+    wr(dfe_reg(b, 'h08), (32'(hold[b]) << 16) | 1);
+    manual_gain(b, 28);
+    sat[b] = add_satellite(b, SVR_RF_L1CA, 611 + b, b == 0 ? 1100.0 : -450.0, 48.0, b == 0 ? 300.0 : 812.75);
+    sat[b].doppler_rate = b == 0 ? 30.0 : -20.0;
+  end
+  ring_setup(0, 32'h1000_0000, 16);
+  blank_next_record = ring_checked[0];
+  for (int b = 0; b < Bands; b++) load_satellite_code(sat[b], b, 40 * b);
+  write_loop_set(1, 1.0e-3, 60.0, 40.0, 20.0);
+  release_input();
+  wait_clocks(600);
+  start = period_now() + 400 + 200 * Bands;
+  truth_limit = 0.3;
+  for (int b = 0; b < Bands; b++)
+    start_off_truth(b, sat[b], b, start, seed[b] ? -0.05 : 0.05, seed[b+1] ? -25.0 : 25.0, loop_word(1'b1, 1, 0), b);
+  track_settled = start + 30 * 32736;
+  track_locked = start + 40 * 32736;
+  track_code_limit = 0.08;
+  track_carrier_limit = 25.0;
+  for (int round = 0; round < 12; round++) begin
+    wait_clocks(5 * 98208 - 20000);
+    for (int b = 0; b < Bands; b++) check_blank_count(b, hold[b]);
+    check_ring(0);
+    blank_scan(hold);
+  end
+  final_ring(0);
+  blank_scan(hold);
+
+  // Blanking and tracking per band
+  for (int b = 0; b < Bands; b++) begin
+    logic [31:0] status;
+    real pulses;
+    rf_band = u_rf.band(b);
+    pulses = real'(period_now() + rf_offset[b] - rf_band.pulse_start) / rf_band.pulse_period;
+    $display("band %0d: %0d samples blanked in about %.1f pulses (%.1f %%), %0d dump epochs inside a blanked stretch",
+             b, svr_model_counter(b, 0), pulses, 100.0 * svr_model_counter(b, 0) / (pulses * rf_band.pulse_period),
+             blank_across[b]);
+    if (blank_across[b] < 3) fail($sformatf("band %0d: only %0d dump epochs inside a blanked stretch", b, blank_across[b]));
+    rd(chan_reg(b, 'h2C), status);
+    if (status[18:16] != 3'b111) fail($sformatf("channel %0d STATUS[18:16] %03b at the end", b, status[18:16]));
+    if (cn0_count[b] < 45) fail($sformatf("channel %0d wrote %0d live dumps", b, cn0_count[b]));
+    check_prompt_power(b);
+  end
+  $display("channels 0 to %0d after settling: %0d dumps, %0d updates, worst code %.4f chips, worst carrier %.2f Hz",
+           Bands - 1, track_settled_dumps, track_updates, track_code_worst, track_carrier_worst);
+  if (track_settled_dumps == 0 || track_locked_dumps == 0) fail("no dump after settling");
+  if (track_updates < track_settled_dumps) fail($sformatf("%0d updates for %0d dumps", track_updates, track_settled_dumps));
+  if (track_unlocked_dumps != 0)
+    fail($sformatf("%0d of %0d dumps without phase and code lock", track_unlocked_dumps, track_locked_dumps));
+endtask
+
 // GAIN CONTROL
 // The code on agc_gain_o is sampled once a window until it has stood for four windows.
 task automatic agc_settle(string what, longint since, output int code);
@@ -328,13 +431,19 @@ task automatic wait_mid_window();
   while (period_now() % AgcWindow < 1000 || period_now() % AgcWindow > 3000) @(posedge clk);
 endtask
 
-task automatic check_agc_status(int code, bit in_band);
+// Read in the middle of a window, so the count of the last window is the model's after the read
+task automatic check_agc_status(int code, bit in_band, int band = 0);
   logic [31:0] value;
-  rd(dfe_reg(0, 'h50), value);
-  if (int'(value[5:0]) != code) fail($sformatf("AGC_STATUS code %0d, agc_gain_o %0d", value[5:0], code));
+  wait_mid_window();
+  rd(dfe_reg(band, 'h50), value);
+  wait_model();
+  if (int'(value[5:0]) != code) fail($sformatf("band %0d AGC_STATUS code %0d, agc_gain_o %0d", band, value[5:0], code));
+  if (value[31:8] != 24'(svr_model_counter(band, 2)))
+    fail($sformatf("band %0d AGC_STATUS count %0d, model %0d", band, value[31:8], svr_model_counter(band, 2)));
   if (in_band && (value[31:8] < 512 || value[31:8] > 768))
-    fail($sformatf("AGC_STATUS count %0d outside the marks 512 and 768 with the code settled", value[31:8]));
-  $display("agc: AGC_STATUS code %0d, window count %0d", value[5:0], value[31:8]);
+    fail($sformatf("band %0d AGC_STATUS count %0d outside the marks 512 and 768 with the code settled", band,
+                   value[31:8]));
+  $display("agc: band %0d AGC_STATUS code %0d, window count %0d", band, value[5:0], value[31:8]);
 endtask
 
 // Closed gain loop through the RF model: a 6 dB step up in automatic mode, a step back down
@@ -391,9 +500,207 @@ task automatic test_agc_step();
   check_prompt_power(0);
 endtask
 
+// GAIN SETTLING AND LEVEL
+// Every change of agc_gain_o is traced with its period, and the RF model's port samples
+// are summed before the testbench forces odd levels.
+typedef struct {
+  longint period;
+  int     code;
+} gain_change_t;
+
+bit gain_trace_on = 1'b0;
+gain_change_t gain_trace[2][$];
+int gain_last[2] = '{-1, -1};
+bit port_sum_on = 1'b0;
+real port_square[2][2];  // band, rail
+longint port_count[2];
+
+always @(posedge clk) begin
+  if (gain_trace_on)
+    for (int b = 0; b < Bands; b++)
+      if (int'(agc_gain[b]) != gain_last[b]) begin
+        gain_last[b] = int'(agc_gain[b]);
+        gain_trace[b].push_back('{period_now(), gain_last[b]});
+      end
+  if (port_sum_on)
+    for (int b = 0; b < Bands; b++)
+      if (rf_valid[b]) begin
+        port_square[b][0] += real'(signed'(rf_i[b])) ** 2;
+        port_square[b][1] += real'(signed'(rf_q[b])) ** 2;
+        port_count[b]++;
+      end
+end
+
+function automatic int gain_at(int band, longint period);
+  int code = -1;
+  foreach (gain_trace[band][e]) if (gain_trace[band][e].period <= period) code = gain_trace[band][e].code;
+  return code;
+endfunction
+
+function automatic int distance(int a, int b);
+  return a > b ? a - b : b - a;
+endfunction
+
+// Every band's code has stood for four windows
+task automatic agc_settle_bands(string what, longint since, output int code[2]);
+  int steady[2] = '{0, 0};
+  bit settled = 1'b0;
+  for (int b = 0; b < Bands; b++) code[b] = int'(agc_gain[b]);
+  for (int window = 0; window < 40 && !settled; window++) begin
+    wait_clocks(3 * AgcWindow);
+    settled = 1'b1;
+    for (int b = 0; b < Bands; b++) begin
+      if (int'(agc_gain[b]) != code[b]) begin
+        code[b] = int'(agc_gain[b]);
+        steady[b] = 0;
+      end else steady[b]++;
+      if (steady[b] < 4) settled = 1'b0;
+    end
+    if (window % 8 == 7) check_ring(0);
+  end
+  if (!settled) fail($sformatf("gain code still moving 40 windows after %s", what));
+  for (int b = 0; b < Bands; b++)
+    $display("agc: band %0d code %0d after %s", b, code[b], what);
+endtask
+
+// A step that needs k code steps leaves the code within one step of its final value from
+// k + 1 windows after the step on. The decision of a window's last sample shows two periods
+// later, and one more period covers the sample the step lands in.
+function automatic void check_agc_steps(int band, string what, longint step_at, int final_code);
+  int first_code = gain_at(band, step_at);
+  int k = distance(first_code, final_code);
+  longint due = step_at + longint'(k + 1) * AgcWindow + 3;
+  int worst = distance(gain_at(band, due), final_code);
+  longint last = step_at;
+  foreach (gain_trace[band][e]) begin
+    if (gain_trace[band][e].period > due && distance(gain_trace[band][e].code, final_code) > worst)
+      worst = distance(gain_trace[band][e].code, final_code);
+    if (gain_trace[band][e].period > step_at) last = gain_trace[band][e].period;
+  end
+  $display("agc: band %0d, %s: code %0d to %0d, last change %.2f windows after it, %0d off the final code from %0d windows on",
+           band, what, first_code, final_code, real'(last - step_at) / AgcWindow, worst, k + 1);
+  if (worst > 1)
+    fail($sformatf("band %0d, %s: code %0d off its final %0d after %0d windows for %0d steps", band, what, worst,
+                   final_code, k + 1, k));
+endfunction
+
+// Port level over four windows, against 2.0 LSB rms per rail within 0.5 dB and one code step
+// of the RF model (1 dB)
+task automatic check_port_level(string what);
+  foreach (port_count[b]) begin
+    port_count[b] = 0;
+    port_square[b] = '{0.0, 0.0};
+  end
+  port_sum_on = 1'b1;
+  wait_clocks(4 * 3 * AgcWindow);
+  port_sum_on = 1'b0;
+  for (int b = 0; b < Bands; b++) begin
+    svr_rf_band rf_band = u_rf.band(b);
+    int code = int'(agc_gain[b]);
+    real analog = 2.0 * rf_band.noise_sigma * 10.0 ** ((code - 32) / 20.0);
+    for (int rail = 0; rail < 2; rail++) begin
+      real rms = $sqrt(port_square[b][rail] / port_count[b]);
+      real db = 20.0 * $log10(rms / 2.0);
+      $display("agc: band %0d %s, rail %0d at %.3f LSB rms (%.2f dB) over %0d samples, code %0d, noise %.3f LSB",
+               b, what, rail, rms, db, port_count[b], code, analog);
+      if (db > 1.5 || db < -1.5) fail($sformatf("band %0d rail %0d %s: port at %.3f LSB rms, %.2f dB off 2.0 LSB", b,
+                                                rail, what, rms, db));
+    end
+  end
+endtask
+
+// Moves the noise of a band, and its satellite with it so the C/N0 stays
+function automatic void set_band_noise(int band, svr_rf_sat sat, real sigma);
+  svr_rf_band rf_band = u_rf.band(band);
+  rf_band.noise_sigma = sigma;
+  sat.noise_sigma = sigma;
+  sat.commit();
+endfunction
+
+// Both bands at their own input level and gain code, with a port that rounds to the nearest
+// level as the settling rule assumes: the release from quiet input, steps of +6 dB on band 0
+// and -5 dB on band 1, manual codes 3 off the settled ones while the input moves back, and
+// the automatic steps resumed from the manual codes. Each settled state is held to the
+// window rule and to the port level, AGC_STATUS to the model, and the manual codes must hold.
+task automatic test_agc_settle_level();
+  svr_rf_sat sat[2];
+  real low_sigma[2] = '{1.0, 0.5};
+  real high_sigma[2] = '{2.0, 0.5 * 10.0 ** (-5.0 / 20.0)};
+  int code[2];
+  int manual[2];
+  longint step_at;
+  bring_up();
+  odd_input = 1'b0;
+  for (int b = 0; b < Bands; b++) begin
+    sat[b] = add_satellite(b, SVR_RF_L1CA, 721 + b, b == 0 ? -1500.0 : 900.0, 48.0, b == 0 ? 600.0 : 95.5);
+    set_band_noise(b, sat[b], low_sigma[b]);
+  end
+  ring_setup(0, 32'h1000_0000, 16);
+  for (int b = 0; b < Bands; b++) load_satellite_code(sat[b], b, 40 * b);
+  gain_trace_on = 1'b1;
+  release_input();
+  step_at = period_now();
+  wait_clocks(600);
+  for (int b = 0; b < Bands; b++) start_on_satellite(b, sat[b], b, period_now() + 400, 0.0, b);
+  agc_settle_bands("release", step_at, code);
+  for (int b = 0; b < Bands; b++) begin
+    check_agc_steps(b, "release", step_at, code[b]);
+    check_agc_status(code[b], 1'b1, b);
+  end
+  check_port_level("after the release");
+
+  // Power steps in both directions at once
+  wait_mid_window();
+  for (int b = 0; b < Bands; b++) set_band_noise(b, sat[b], high_sigma[b]);
+  step_at = period_now();
+  agc_settle_bands("a step of +6 dB on band 0 and -5 dB on band 1", step_at, code);
+  for (int b = 0; b < Bands; b++) begin
+    check_agc_steps(b, "power step", step_at, code[b]);
+    check_agc_status(code[b], 1'b1, b);
+  end
+  check_port_level("after the power step");
+
+  // Manual codes hold while the input moves back
+  for (int b = 0; b < Bands; b++) begin
+    manual[b] = b == 0 ? code[b] + 3 : code[b] - 3;
+    wait_mid_window();
+    manual_gain(b, manual[b]);
+    rd_expect(dfe_reg(b, 'h40), 32'h0003_0001 | (32'(manual[b]) << 8));
+  end
+  wait_mid_window();
+  for (int b = 0; b < Bands; b++) set_band_noise(b, sat[b], low_sigma[b]);
+  step_at = period_now();
+  for (int window = 0; window < 6; window++) begin
+    wait_clocks(3 * AgcWindow);
+    for (int b = 0; b < Bands; b++)
+      if (int'(agc_gain[b]) != manual[b]) fail($sformatf("band %0d code %0d in manual mode at %0d", b, agc_gain[b], manual[b]));
+  end
+  for (int b = 0; b < Bands; b++) begin
+    if (gain_at(b, period_now()) != manual[b] || gain_trace[b][$].period > step_at)
+      fail($sformatf("band %0d code moved in manual mode", b));
+    check_agc_status(manual[b], 1'b0, b);
+  end
+  check_ring(0);
+
+  // Automatic steps resume from the manual codes
+  wait_mid_window();
+  for (int b = 0; b < Bands; b++) wr(dfe_reg(b, 'h40), 32'h0003_2000);
+  step_at = period_now();
+  agc_settle_bands("automatic mode resumed", step_at, code);
+  for (int b = 0; b < Bands; b++) begin
+    check_agc_steps(b, "automatic mode resumed", step_at, code[b]);
+    check_agc_status(code[b], 1'b1, b);
+  end
+  check_port_level("after automatic mode resumed");
+  final_ring(0);
+  for (int b = 0; b < Bands; b++) check_prompt_power(b);
+endtask
+
 // DISPATCH
 `SVR_TEST(track_range)
 `SVR_TEST(notch_cw)
 `SVR_TEST(notch_off)
 `SVR_TEST(blank_bands)
+`SVR_TEST(blank_hw)
 `SVR_TEST(agc_step)
+`SVR_TEST(agc_settle_level)

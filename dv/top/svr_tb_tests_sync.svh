@@ -363,11 +363,10 @@ endtask
 // An E1 channel at 45 dB-Hz on CBOC(-) with hardware loops finds the rotation of the
 // 25-chip pilot secondary code. From the sync the loops run on 20 ms blocks in set 2 with
 // four-quadrant discriminators, and every pilot prompt is wiped by its secondary chip.
-task automatic test_sync_sec_e1();
-  longint start;
+// The primary codes sit in slot 4 and the pilot secondary code in sec_slot.
+task automatic sec_e1_scene(int sec_slot, output longint start);
   bit chips[];
   bit data_chips[];
-  clock_limit = 22_000_000;
   bring_up();
   ring_setup(0, 32'h1000_0000, 18);
   sync_next_record = ring_checked[0];
@@ -376,19 +375,37 @@ task automatic test_sync_sec_e1();
   data_chips = sync_sat.data_code;
   load_memory_code(4, 100, chips, 1'b0, data_chips);
   chips = sync_sat.pilot_secondary;
-  load_secondary(4, 0, chips);
+  load_secondary(sec_slot, 0, chips);
   write_loop_set(1, 4.0e-3, 15.0, 8.0, 4.0, BpskErrorLsb / 3.0, L1AidRatio, sync_set_word(2));
   write_loop_set(2, 20.0e-3, 8.0, 1.0, 1.0, BpskErrorLsb / 3.0, L1AidRatio, sync_set_word(2) | LoopFourQuadrant);
-  write_lock_set(1, 2, 5, 6139, 6, 3, 64, 4, 20);
+  write_lock_set(1, 2, 5, 6139, 6, 3, 64, sec_slot, 20);
   sync_modulus = 25;
   sync_block = 5;
   sync_secondary = 1'b1;
   sync_four = 1'b1;
   start = period_now() + 3000;
   place_secondary(sync_sat, 0, start, 25, 20);
+endtask
+
+task automatic sec_e1_start(longint start);
   release_input();
   truth_limit = 0.2;
   sync_start(0, sync_sat, 4, start, 3, 614, 2048, 'h0119, loop_word(1'b1, 1, 1));
+endtask
+
+function automatic void sec_e1_verdict(longint start, int blocks);
+  $display("secondary sync after %.1f ms, %0d dumps, %0d synced, %0d full blocks, %0d wiped prompts negative",
+           (sync_declared - start) / 32736.0, sync_dumps, sync_synced_dumps, sync_full_blocks, sync_wiped_negative);
+  if (sync_full_blocks < blocks) fail($sformatf("only %0d blocks of 5 epochs", sync_full_blocks));
+  if (sync_wiped_negative != 0) fail($sformatf("%0d wiped pilot prompts are negative", sync_wiped_negative));
+  if (sync_later_unsynced != 0) fail($sformatf("%0d dumps without sync after the sync", sync_later_unsynced));
+endfunction
+
+task automatic test_sync_sec_e1();
+  longint start;
+  clock_limit = 22_000_000;
+  sec_e1_scene(4, start);
+  sec_e1_start(start);
   sync_wait_declared(150 * 98208, 4 * 98208);
   if (sync_declared < 0) begin
     fail("no secondary sync within 150 ms");
@@ -399,14 +416,98 @@ task automatic test_sync_sec_e1();
   final_ring(0);
   sync_scan();
   check_prompt_power(0);
-  $display("secondary sync after %.1f ms, %0d dumps, %0d synced, %0d full blocks, %0d wiped prompts negative",
-           (sync_declared - start) / 32736.0, sync_dumps, sync_synced_dumps, sync_full_blocks, sync_wiped_negative);
-  if (sync_full_blocks < 2) fail($sformatf("only %0d blocks of 5 epochs", sync_full_blocks));
-  if (sync_wiped_negative != 0) fail($sformatf("%0d wiped pilot prompts are negative", sync_wiped_negative));
-  if (sync_later_unsynced != 0) fail($sformatf("%0d dumps without sync after the sync", sync_later_unsynced));
+  sec_e1_verdict(start, 2);
 endtask
 
 `SVR_TEST(sync_sec_e1)
+
+// HELD SECONDARY SLOT
+// The scene of sync_sec_e1 with the pilot secondary code in slot 5, which no channel runs,
+// so only the hold of svr_lock can refuse a write to it. Slot 6 is never held.
+localparam int HeldSlot = 5;
+localparam int FreeSlot = 6;
+
+function automatic logic [19:0] secondary_reg(int slot, int component, int word);
+  return 20'h0_6000 + 20'(slot * 'h20 + component * 'h10 + 4 * word);
+endfunction
+
+function automatic logic [19:0] slot_reg(int slot, int offset);
+  return SlotBase + 20'(slot * 'h40 + offset);
+endfunction
+
+// Every secondary word and length of the held slot is refused and reads back unchanged,
+// the other words of that slot and the secondary code of a free slot are written.
+task automatic held_slot_writes(logic [31:0] pilot[4], string when);
+  int refused = failures;
+  wr(secondary_reg(HeldSlot, 0, 0), ~pilot[0], SlvErr);
+  wr(secondary_reg(HeldSlot, 0, 3), 32'hFFFF_FFFF, SlvErr);
+  wr(secondary_reg(HeldSlot, 0, 0), 32'h0000_FF00, SlvErr, 4'b0010);
+  wr(secondary_reg(HeldSlot, 1, 0), 32'h1234_5678, SlvErr);
+  wr(secondary_reg(HeldSlot, 1, 2), 32'h0000_0001, SlvErr);
+  wr(slot_reg(HeldSlot, 'h04), 24, SlvErr);
+  wr(slot_reg(HeldSlot, 'h08), 25, SlvErr);
+  for (int w = 0; w < 4; w++) begin
+    rd_expect(secondary_reg(HeldSlot, 0, w), pilot[w]);
+    rd_expect(secondary_reg(HeldSlot, 1, w), 0);
+  end
+  rd_expect(slot_reg(HeldSlot, 'h04), 25, 'hFF);
+  rd_expect(slot_reg(HeldSlot, 'h08), 0, 'hFF);
+
+  // Words outside the secondary code
+  wr(slot_reg(HeldSlot, 'h10), 32'h0000_0300);
+  wr(slot_reg(HeldSlot, 'h24), 32'h0000_0340);
+  rd_expect(slot_reg(HeldSlot, 'h10), 32'h0000_0300, 32'h0001_3FFF);
+  rd_expect(slot_reg(HeldSlot, 'h24), 32'h0000_0340, 32'h0001_3FFF);
+
+  // Free slot
+  wr(secondary_reg(FreeSlot, 0, 0), ~pilot[0]);
+  wr(secondary_reg(FreeSlot, 1, 1), 32'hA5A5_A5A5);
+  wr(slot_reg(FreeSlot, 'h04), 25);
+  wr(slot_reg(FreeSlot, 'h08), 40);
+  rd_expect(secondary_reg(FreeSlot, 0, 0), ~pilot[0]);
+  rd_expect(secondary_reg(FreeSlot, 1, 1), 32'hA5A5_A5A5);
+  rd_expect(slot_reg(FreeSlot, 'h04), 25, 'hFF);
+  rd_expect(slot_reg(FreeSlot, 'h08), 40, 'hFF);
+  $display("held slot writes %s: %0d checks failed", when, failures - refused);
+endtask
+
+task automatic test_sec_held_write();
+  longint start;
+  bit none[];
+  bit chips[];
+  logic [31:0] pilot[4] = '{default: '0};
+  clock_limit = 22_000_000;
+  sec_e1_scene(HeldSlot, start);
+  chips = sync_sat.pilot_secondary;
+  foreach (chips[k]) pilot[k/32][k%32] = chips[k];
+  load_secondary(HeldSlot, 1, none);
+  sec_e1_start(start);
+
+  // Held from the reseed of the start, before any sync
+  sync_run_for(3 * 98208, 98208);
+  held_slot_writes(pilot, "before the sync");
+
+  sync_wait_declared(150 * 98208, 4 * 98208);
+  if (sync_declared < 0) begin
+    fail("no secondary sync within 150 ms");
+  end else begin
+    held_slot_writes(pilot, "after the sync");
+    sync_run_for(24 * 98208, 4 * 98208);
+    sync_status(1'b1, 1'b1);
+  end
+
+  // The stop reseeds the channel and releases the slot once its last dump has passed
+  wr(chan_reg(0, 'h28), 4);
+  sync_run_for(2 * 98208, 98208);
+  wr(secondary_reg(HeldSlot, 0, 0), pilot[0]);
+  wr(slot_reg(HeldSlot, 'h04), 25);
+  final_ring(0);
+  sync_scan();
+  check_prompt_power(0);
+  sec_e1_verdict(start, 1);
+endtask
+
+`SVR_TEST(sec_held_write)
 
 // L5 PILOT SECONDARY SYNC
 // The 20-chip pilot secondary code of L5 at 1 ms epochs, from code memory, syncs on the

@@ -170,6 +170,7 @@ BusSample Dfe::step(int strobes, int xi, int xq) {
   const uint32_t window = std::max<uint32_t>(regs.agc_window & 0xFFFFFF, 1);
   bool window_end = samples >= window;
   if (window_end) {
+    agc_last = count;
     agc_count = 0;
     agc_samples = 0;
   } else {
@@ -280,6 +281,7 @@ int64_t Model::sample_of(int64_t cycle) const {
 uint32_t Model::dfe_counter(int band, int which) const {
   const Dfe& dfe = dfe_[band];
   if (which == 0) return std::min<uint32_t>(dfe.blank_count, 0xFFFFFFFFu);
+  if (which == 2) return dfe.agc_last;
   return std::min<uint32_t>(dfe.missing, 0xFFFF) | (std::min<uint32_t>(dfe.dropped, 0xFFFF) << 16);
 }
 

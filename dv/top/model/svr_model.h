@@ -59,6 +59,7 @@ class Dfe {
   uint32_t agc_count = 0;
   int zero_code[2] = {0, 0};  // inner level of the next zero product, per rail
   uint32_t agc_samples = 0;
+  uint32_t agc_last = 0;  // count of the last window that ended
   int gain = 32;
   bool seen_strobe = false;
   uint32_t blank_count = 0;
@@ -280,7 +281,7 @@ class Model {
   int64_t next_epoch(int channel, int64_t after) const;
   int generation(int channel) const { return channels_[channel].gen; }
   int agc(int band) const { return dfe_[band].gain; }
-  uint32_t dfe_counter(int band, int which) const;
+  uint32_t dfe_counter(int band, int which) const;  // BLANK_COUNT, SLIP_COUNT, last AGC window count
   uint32_t notch_zero(int band, int notch, int64_t sample) const;
 
   // What the interconnect showed, by cycle: reseed handshakes and updates taken
