@@ -154,9 +154,6 @@ Verification
    * - The top-level model takes each reseed of ``svr_ctx`` at the handshake it sees, so the specified reseed clock is checked only in the context unit testbench.
      - ``svr_ctx``, ``dv``
      - The model does not predict the reseed schedule yet. ``commit_reseed`` checks that the commit's reseed comes in the same clock with the loop queue idle and busy, and the live verdict of the dump against the model, not the clock itself.
-   * - No top-level test writes the secondary code of a slot that ``svr_lock`` holds.
-     - ``dv/top``
-     - The reference model reports an accepted write to the secondary chips, ``PILOT_SEC`` or ``DATA_SEC`` of a held slot, but no test makes such a write, so the check has not fired in a top-level run. The modelled hold is exercised only by the model's self-test (``make -C dv/top/model selftest``).
    * - The loop unit does not read the secondary-code RAM.
      - ``svr_loop``
      - The reseed carries no code slot. The secondary chip comes from the lock result, and the lookup port is driven to zero.

@@ -24,6 +24,7 @@ TARGET_TIMEOUT ?= 5400
 RUNS := $(TARGET_RUNS) \
   small:track_hw_e1:50 small:track_hw_e1:53 small:bump_e1:51 small:lock_e1:52 \
   small:track_hw_bpsk1:40 small:track_hw_bpsk1:43 full:l5_full_windows:55 small:sync_sec_e1:53 \
+  two:sec_held_write:65 two:blank_hw:61 small:blank_hw:62 \
   small:sync_bit_l1:51 small:sync_bit_false:52 small:sync_sec_l5:54 \
   full:loop_burst_full_ring:42 full:search_handoff_live:56 small:loop_mode_mix:41 \
   full:engines_fast:31 full:start_live:32 full:bpsk10_slew:33 full:regs:34 \
@@ -37,7 +38,7 @@ RUNS := $(TARGET_RUNS) \
   small:search_handoff_live:47 two:dual_band:45 wide:search_time_e1:46 wide:search_periods:48 \
   mid:track_range:41 mid:regs:47 mid:engines_fast:48 full:track_range:42 mid:search_handoff_live:57 \
   two:notch_cw:43 two:notch_off:44 two:blank_bands:45 small:agc_step:46 \
-  two:blank_hw:61 small:blank_hw:62 two:agc_settle_level:63 small:agc_settle_level:64 small:sec_held_write:65 \
+  two:agc_settle_level:63 small:agc_settle_level:64 \
   small:ctx_registers:51 small:ctx_tic_enable:52 small:ctx_start_arm:53 small:start_waiting:54 \
   small:tic_start_split:55 small:commit_reseed:56 small:ctx_reset_tic:57 small:ctx_tic_traffic:58 \
   small:handoff_commit:59 two:tic_start_split:55

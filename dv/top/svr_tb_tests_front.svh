@@ -331,8 +331,9 @@ endfunction
 
 // Pulses blanked with threshold and hold on each band while channel b tracks a satellite on
 // band b with its FLL, PLL and DLL closed, as track_hw_bpsk1 does. The pulse periods put the
-// epoch of a 1 ms dump at 0.38 of a period further each dump, so epochs fall inside a pulse
-// or its hold throughout the run. About 14 % of band 0 and 8 % of band 1 is blanked, which
+// epoch of a 1 ms dump 252/661 and 1480/3907 of a period further each dump, so the epochs
+// spread over the whole period and at least four of any 50 dumps fall inside a pulse or its
+// hold. About 14 % of band 0 and 10 % of band 1 is blanked, which
 // costs at most 0.7 dB of C/N0, so at 48 dB-Hz the limits of track_hw_bpsk1 (45 dB-Hz with a
 // Doppler ramp) hold. The channels start 0.05 chip and 25 Hz off the truth. Phase lock
 // needs the cos(2 phi) filter (shift 4, 16 dumps) to climb from its first dump past 0.5,
@@ -350,8 +351,8 @@ task automatic test_blank_hw();
     rf_band = u_rf.band(b);
     rf_band.pulse_on = 1'b1;
     rf_band.pulse_start = 20000 + 700 * b;
-    rf_band.pulse_period = b == 0 ? 2644 : 3906;
-    rf_band.pulse_width = b == 0 ? 300 : 180;
+    rf_band.pulse_period = b == 0 ? 2644 : 3907;
+    rf_band.pulse_width = b == 0 ? 300 : 250;
     rf_band.pulse_amplitude = b == 0 ? 30.0 : 25.0;
     rf_band.pulse_hz = b == 0 ? 1.5e6 : -2.0e6;
     wr(dfe_reg(b, 'h0C), threshold[b]);

@@ -476,7 +476,7 @@ task automatic test_sec_held_write();
   bit none[];
   bit chips[];
   logic [31:0] pilot[4] = '{default: '0};
-  clock_limit = 22_000_000;
+  clock_limit = 24_000_000;
   sec_e1_scene(HeldSlot, start);
   chips = sync_sat.pilot_secondary;
   foreach (chips[k]) pilot[k/32][k%32] = chips[k];
@@ -492,7 +492,7 @@ task automatic test_sec_held_write();
     fail("no secondary sync within 150 ms");
   end else begin
     held_slot_writes(pilot, "after the sync");
-    sync_run_for(24 * 98208, 4 * 98208);
+    sync_run_for(44 * 98208, 4 * 98208);
     sync_status(1'b1, 1'b1);
   end
 
