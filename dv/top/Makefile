@@ -24,7 +24,7 @@ TARGET_TIMEOUT ?= 5400
 RUNS := $(TARGET_RUNS) \
   small:track_hw_e1:50 small:track_hw_e1:53 small:bump_e1:51 small:lock_e1:52 \
   small:track_hw_bpsk1:40 small:track_hw_bpsk1:43 full:l5_full_windows:55 small:sync_sec_e1:53 \
-  two:sec_held_write:65 two:blank_hw:61 small:blank_hw:62 \
+  small:sec_held_write:65 two:blank_hw:61 small:blank_hw:62 \
   small:sync_bit_l1:51 small:sync_bit_false:52 small:sync_sec_l5:54 \
   full:loop_burst_full_ring:42 full:search_handoff_live:56 small:loop_mode_mix:41 \
   full:engines_fast:31 full:start_live:32 full:bpsk10_slew:33 full:regs:34 \
