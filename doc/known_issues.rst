@@ -149,6 +149,12 @@ Verification
    * - Parts of the context unit testbench's cases have no top-level counterpart checked by the reference model.
      - ``svr_ctx``
      - The unit testbench takes its expected values from its stub. The top level does not reach: a TIC that finds the collector busy (``test_tic_busy``), overruns and saturation (``test_flags``), sync messages (``test_sync_and_lock``), a late handoff (``test_handoff``), an old epoch or a commit epoch inside a start's write window (``test_start_fence``), loop slews queued behind a stop or in flight at a reset, and the ``SAMPLE_HI`` latch. The test plan maps every case.
+   * - A loop slew waits while a host command is prepared, up to about 16 clocks plus the 9 clocks of the TIC hold, so a lone dump's update can pass 64 clocks when a host start or stop meets it.
+     - ``svr_ctx``
+     - Found by reasoning at the change that holds starts and stops from ``X - 5``, not by a run. The top-level latency check would fail such a run, and no test has been seen to make one. The specification allows the wait, but the requirement's 64 clocks do not.
+   * - The context unit testbench's engine stub refuses commands at random, which ``svr_corr`` never does, so the assertion that no start or stop waits for an engine in a TIC sample is exercised only in the ``prompt`` mode of ``test_tic_start_split``.
+     - ``dv/unit/ctx``
+     - By reading the stub.
    * - The top-level model takes each reseed of ``svr_ctx`` at the handshake it sees, so the specified reseed clock is checked only in the context unit testbench.
      - ``svr_ctx``, ``dv``
      - The model does not predict the reseed schedule yet. ``commit_reseed`` checks that the commit's reseed comes in the same clock with the loop queue idle and busy, and the live verdict of the dump against the model, not the clock itself.
