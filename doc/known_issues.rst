@@ -149,9 +149,9 @@ Verification
    * - Parts of the context unit testbench's cases have no top-level counterpart checked by the reference model.
      - ``svr_ctx``
      - The unit testbench takes its expected values from its stub. The top level does not reach: a TIC that finds the collector busy (``test_tic_busy``), overruns and saturation (``test_flags``), sync messages (``test_sync_and_lock``), a late handoff (``test_handoff``), an old epoch or a commit epoch inside a start's write window (``test_start_fence``), loop slews queued behind a stop or in flight at a reset, and the ``SAMPLE_HI`` latch. The test plan maps every case.
-   * - A loop slew waits while a host command is prepared, up to about 16 clocks plus the 9 clocks of the TIC hold, so a lone dump's update can pass 64 clocks when a host start or stop meets it.
+   * - A loop slew waits while ``svr_ctx`` prepares a host command, up to about 16 clocks plus the 9 clocks of the TIC hold, so a lone dump's update can pass 64 clocks when a host command meets it. Every other register access of the unit holds slews for its one decode clock.
      - ``svr_ctx``
-     - Found by reasoning at the change that holds starts and stops from ``X - 5``, not by a run. The top-level latency check would fail such a run, and no test has been seen to make one. The specification allows the wait, but the requirement's 64 clocks do not.
+     - Found by reading the change that holds starts and stops from ``X - 5``, not by a run. Only starts and stops need the engine output free, and only for the clocks before their issue, so the wait is longer and wider than the TIC hold needs. The top-level latency check would fail a run that makes it.
    * - The context unit testbench's engine stub refuses commands at random, which ``svr_corr`` never does, so the assertion that no start or stop waits for an engine in a TIC sample is exercised only in the ``prompt`` mode of ``test_tic_start_split``.
      - ``dv/unit/ctx``
      - By reading the stub.
