@@ -170,9 +170,6 @@ Verification
    * - The host record-path proof is not decided.
      - ``svr_host``
      - ``prove`` with ``abc pdr`` left 37 of 75 assertions open after 30 minutes. ``bmc`` passes to depth 17 only.
-   * - The coverage figures have not been measured after a whole ``make test``.
-     - ``dv``
-     - ``make coverage`` after part of the campaign (41 unit runs of seven units and 37 short top-level runs) gave 97.4 % of lines and 93.0 % of branches, above the 90 % target. The unit runs of ``ctx``, ``code``, ``corr`` and ``loop`` and the long top-level runs were not in it. The test plan lists what was held.
    * - The cover points of the test plan are not collected.
      - ``dv``
      - No bench has a cover property or covergroup, so the five corner cases of the requirements are aimed at by tests but not counted. ``make coverage`` reports no cover point.

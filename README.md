@@ -125,8 +125,8 @@ specification's (1 dB).
 | C/N0 from the noise arm at 35 dB-Hz | within 1 dB | 0.87 to 1.71 dB low, missed (known failure) | `make test` (`small:cn0_35`) |
 | C/N0 from the noise arm at 40 dB-Hz | within 1 dB | 0.39 to 0.91 dB low (6 channels) | `make test` (`small:noise_bpsk1_40`, `small:noise_boc11_40`) |
 | C/N0 from the noise arm at 45 dB-Hz | within 1 dB | BPSK(1) 0.77 to 1.70 dB low, missed (known failure), and SinBOC(1,1) 0.23 to 0.79 dB low | `make test` (`small:noise_bpsk1_45`, `small:noise_boc11_45`) |
-| top-level tests | | 74 passed, 0 failed, 8 known failures | `make test` (`dv/top`) |
-| coverage of `rtl/` | 90 % of lines and of branches | 97.4 % of lines, 93.0 % of branches, after part of `make test` (see `dv/top/test_plan.rst`); cover points not collected | `make coverage` |
+| top-level tests | | 82 passed, 0 failed, 6 known failures | `make test` (`dv/top`) |
+| coverage of `rtl/` | 90 % of lines and of branches | 98.5 % of lines, 95.6 % of branches (114 unit and top-level runs, see `dv/top/test_plan.rst`); cover points not collected | `make coverage` |
 | mutants | 30, at most 2 waived | 25 killed, 4 equivalent, 1 waived | `make mutants` |
 | formal | | not rerun on this tree, see `doc/formal.rst` | `make formal` |
 
