@@ -176,6 +176,9 @@ Verification
    * - The slowdown of the instrumented top-level build was not measured.
      - ``dv/top``
      - The plain ``small`` build for the comparison was stopped because the shared machine ran out of memory. The target runs stay on the plain build, so the slowdown touches only the short runs.
+   * - The equivalence argument of mutant 20 (the reset value of ``parity_q`` in ``svr_fft_stage``) was written on the stage before its first-sample gate was dropped, and has not been checked again.
+     - ``dv/mutants``
+     - The mutant survives in ``make mutants`` and counts as equivalent by its written argument. ``python3 scripts/mutants.py equiv --ids 20`` leaves 2 of 669 cells unproven, which the row itself says of the earlier stage, because the induction starts from matching registers.
    * - ``.ci/run`` takes longer than the ten minutes aimed at.
      - CI
      - The last ``.ci/run`` in a clean clone took 67 minutes on this 8-core machine while a whole-block timing run held one core: 3 minutes of lint and elaboration, 26 of unit tests beside the top-level builds (the builds alone took 13 to 16 minutes each, five at a time), 25 of top-level runs and 13 of mutants. The seven target runs take 12 to 16 minutes each and set the length of the top-level part. ``make test`` prints the time of every unit test, top-level build and top-level run.
