@@ -181,4 +181,4 @@ Verification
      - The mutant survives in ``make mutants`` and counts as equivalent by its written argument. ``python3 scripts/mutants.py equiv --ids 20`` leaves 2 of 669 cells unproven, which the row itself says of the earlier stage, because the induction starts from matching registers.
    * - ``.ci/run`` takes longer than the ten minutes aimed at.
      - CI
-     - The last ``.ci/run`` in a clean clone took about 97 minutes on this 8-core machine with nothing else running: about 3 minutes of lint and elaboration, 41 of unit tests beside the six top-level builds (the ``ctx`` unit test alone took 1,777 s instrumented), 32 of top-level runs (the instrumented long runs of the small build took 750 to 900 s each, beside the seven target runs of 680 to 910 s), under a minute of coverage and about 23 of mutants, whose unit benches are built instrumented too (the ``ctx`` baseline took 573 s). Building the mutant copies and the long small runs without coverage would take back most of the growth from the 67 minutes of the run before. ``make test`` prints the time of every unit test, top-level build and top-level run.
+     - The last ``.ci/run`` in a clean clone took 94 minutes (5,655 s) on this 8-core machine with nothing else running: about 3 minutes of lint and elaboration, 41 of unit tests beside the six top-level builds (the ``ctx`` unit test alone took 1,777 s instrumented), 32 of top-level runs (the instrumented long runs of the small build took 750 to 900 s each, beside the seven target runs of 680 to 910 s), under a minute of coverage and about 23 of mutants, whose unit benches are built instrumented too (the ``ctx`` baseline took 573 s). Building the mutant copies and the long small runs without coverage would take back most of the growth from the 67 minutes of the run before. ``make test`` prints the time of every unit test, top-level build and top-level run.
