@@ -1058,23 +1058,12 @@ module svr_ctx_tb #(
   task automatic test_tic_records(int tics);
     bit error;
     logic [31:0] data;
-    longint handshake;
     longint first_tic;
     longint period = 4096;
     $display("TIC and measurement records");
 
     // Enable the TIC first so that the TIC samples are known
-    reg_write(TimebaseBase + 20'h008, 32'(period));
-    reg_write(TimebaseBase + 20'h014, 32'hFFFF_FFFF);
-    reg_write(TimebaseBase + 20'h018, 32'h0000_FFFF);
-    reg_access(1'b1, TimebaseBase + 20'h00C, 32'h1, 4'hF, data, error, -1, handshake);
-    first_tic   = handshake + period;
-    tic_next    = first_tic;
-    tic_period  = period;
-    tic_seq_exp = 0;
-    meas_en_exp = '1;
-    tic_pending = '0;
-    tic_check   = 1'b1;
+    start_checked_tics(period, 64'h0000_FFFF_FFFF_FFFF, first_tic);
 
     // Channels 0 to 5 have a 64-sample code with their epochs at the TIC
     // sample or a sample or two from it. The rest run at random.
@@ -1575,6 +1564,32 @@ module svr_ctx_tb #(
     reg_rsp_ready = 1'b0;
   endtask
 
+  // Enables the TIC with MEAS_EN set to the given bits, with every record checked
+  task automatic start_checked_tics(longint period, logic [63:0] enable, output longint first_tic);
+    logic [31:0] data;
+    bit error;
+    longint handshake;
+    reg_write(TimebaseBase + 20'h008, 32'(period));
+    reg_write(TimebaseBase + 20'h014, enable[31:0]);
+    reg_write(TimebaseBase + 20'h018, enable[63:32]);
+    reg_access(1'b1, TimebaseBase + 20'h00C, 32'h1, 4'hF, data, error, -1, handshake);
+    first_tic   = handshake + period;
+    tic_next    = first_tic;
+    tic_period  = period;
+    tic_seq_exp = 0;
+    meas_en_exp = enable[Channels-1:0];
+    tic_pending = '0;
+    tic_check   = 1'b1;
+  endtask
+
+  task automatic stop_checked_tics();
+    reg_write(TimebaseBase + 20'h00C, 32'h0);
+    tic_check = 1'b0;
+    reg_write(TimebaseBase + 20'h014, 32'h0);
+    reg_write(TimebaseBase + 20'h018, 32'h0);
+    meas_en_exp = '0;
+  endtask
+
   // Syncs and starts that would be applied in clocks X to X + 3 of a TIC
   // sample, X its first clock, wait until X + 4, so every strobe group's
   // copy shows the count from before them
@@ -1582,8 +1597,6 @@ module svr_ctx_tb #(
     longint period = 1024;
     int groups = (Engines < 4) ? Engines : 4;
     int chans[4];
-    logic [31:0] data;
-    bit error;
     longint handshake;
     longint start_sample;
     logic [Channels-1:0] mask = '0;
@@ -1602,16 +1615,7 @@ module svr_ctx_tb #(
       expect_reseed(c, gen_exp[c], 1'b1, 1'b0, "stop before the TIC window test");
     end
 
-    reg_write(TimebaseBase + 20'h008, 32'(period));
-    reg_write(TimebaseBase + 20'h014, 32'(64'(mask)));
-    reg_write(TimebaseBase + 20'h018, 32'(64'(mask) >> 32));
-    reg_access(1'b1, TimebaseBase + 20'h00C, 32'h1, 4'hF, data, error, -1, handshake);
-    tic_next    = handshake + period;
-    tic_period  = period;
-    tic_seq_exp = 0;
-    meas_en_exp = mask;
-    tic_pending = '0;
-    tic_check   = 1'b1;
+    start_checked_tics(period, 64'(mask), tic_next);
 
     // A sync of another count in clock X + k
     for (int k = 0; k < 4; k++) begin
@@ -1650,11 +1654,7 @@ module svr_ctx_tb #(
       end
     end
 
-    reg_write(TimebaseBase + 20'h00C, 32'h0);
-    tic_check = 1'b0;
-    reg_write(TimebaseBase + 20'h014, 32'h0);
-    reg_write(TimebaseBase + 20'h018, 32'h0);
-    meas_en_exp = '0;
+    stop_checked_tics();
     for (int g = 0; g < groups; g++) begin
       reg_write(chan_addr(chans[g], 'h28), 32'h4);
       gen_exp[chans[g]]++;
@@ -1693,16 +1693,7 @@ module svr_ctx_tb #(
       tic_count_exp[c] = 0;
     end
 
-    reg_write(TimebaseBase + 20'h008, 32'(period));
-    reg_write(TimebaseBase + 20'h014, 32'(64'(mask)));
-    reg_write(TimebaseBase + 20'h018, 32'(64'(mask) >> 32));
-    reg_access(1'b1, TimebaseBase + 20'h00C, 32'h1, 4'hF, data, error, -1, handshake);
-    tic_next    = handshake + period;
-    tic_period  = period;
-    tic_seq_exp = 0;
-    meas_en_exp = mask;
-    tic_pending = '0;
-    tic_check   = 1'b1;
+    start_checked_tics(period, 64'(mask), tic_next);
 
     for (int offset = -8; offset <= 0; offset++) begin
       for (int kind = 0; kind < 3; kind++) begin
@@ -1768,11 +1759,7 @@ module svr_ctx_tb #(
                outcomes[1][1], outcomes[1][2], outcomes[2][0], outcomes[2][1], outcomes[2][2]);
     end
 
-    reg_write(TimebaseBase + 20'h00C, 32'h0);
-    tic_check = 1'b0;
-    reg_write(TimebaseBase + 20'h014, 32'h0);
-    reg_write(TimebaseBase + 20'h018, 32'h0);
-    meas_en_exp = '0;
+    stop_checked_tics();
     for (int slot = 0; slot < SlotsPerSample; slot++) begin
       reg_write(chan_addr(chans[slot], 'h28), 32'h4);
       gen_exp[chans[slot]]++;
