@@ -282,6 +282,41 @@ package svr_pkg;
     logic [ChipW-1:0]             length_next;  // pending commit or start
   } svr_window_t;
 
+  // CODE WORD SERVICE
+  // A stamp counts the starts and arms that svr_code has taken for a channel,
+  // modulo 2^StampW. The current and the pending code of a channel each carry
+  // the stamp of the start or arm that loaded them.
+  localparam int unsigned StampW = 8;
+  localparam int unsigned LandingWords = 2;  // landing entries per engine
+  localparam int unsigned WordQueueDepth = 18;  // word requests per engine
+
+  typedef enum logic [0:0] {
+    BankCurrent = 1'b0,
+    BankPending = 1'b1
+  } svr_bank_e;
+
+  typedef struct packed {
+    logic [SlotW-1:0]        slot;   // channel within its engine
+    svr_comp_e               comp;
+    logic [CodeWordIdxW-1:0] index;  // word of the code
+    svr_bank_e               bank;
+    logic [StampW-1:0]       stamp;  // stamp of that bank
+  } svr_word_tag_t;
+
+  typedef struct packed {
+    svr_word_tag_t        tag;
+    logic [CodeWordW-1:0] chips;  // bit k is chip 32*index+k, 1 means -1
+  } svr_word_t;
+
+  // What svr_code tells an engine once it holds a start's or arm's pending
+  // assignment, so the engine can request the pending code's first words.
+  typedef struct packed {
+    logic [SlotW-1:0]  slot;
+    logic [StampW-1:0] stamp;
+    logic [ChipW-1:0]  length;  // 0 means 16,384
+    logic              single;  // the data arm reads the pilot code
+  } svr_code_armed_t;
+
   typedef struct packed {
     logic [CodeSlotW-1:0] slot;
     svr_comp_e            comp;
