@@ -183,7 +183,8 @@ def copy_tree(work):
 
 
 def make(work, unit_dir, target, log, timeout, threads):
-    command = ["make", "--no-print-directory", "-C", unit_dir, target, f"THREADS={threads}"]
+    # Mutant copies are built without coverage, which only slows their builds and runs
+    command = ["make", "--no-print-directory", "-C", unit_dir, target, f"THREADS={threads}", "COVERAGE="]
     with log.open("a") as handle:
         handle.write(f"$ {' '.join(command)}\n")
         handle.flush()

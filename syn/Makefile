@@ -21,7 +21,7 @@ TOP_NETLISTS := $(BUILD)/svr_top/glue.v $(foreach unit,$(UNITS),$(BUILD)/svr_$(u
 RTL := $(shell find $(ROOT)/rtl -name '*.sv' -o -name '*.f')
 SCRIPTS := synth.tcl
 
-.PHONY: synth pnr check-env
+.PHONY: synth gate-netlist pnr check-env
 .DELETE_ON_ERROR:
 .SECONDARY:
 
@@ -29,21 +29,24 @@ synth: check-env
 	@rm -f $(BUILD)/slack.txt
 	@$(MAKE) --no-print-directory -k -j$(JOBS) \
 	  $(foreach top,$(TOPS),$(BUILD)/$(top)/summary.tsv $(BUILD)/$(top)/repaired.tsv) || true
-	@printf '%-10s %10s %10s %8s %10s %10s  %s\n' unit "wns" "reg2reg" failing "repaired" cells \
-	  "worst register path (plain)" | tee $(BUILD)/slack.txt
+	@printf '%-10s %10s %10s %8s %10s %9s %12s %8s %7s %12s  %s\n' unit wns reg2reg failing repaired \
+	  cells "area (um2)" flops macros "macro (um2)" "worst register path (plain)" | tee $(BUILD)/slack.txt
 	@for top in $(TOPS); do \
 	  if [ ! -s $(BUILD)/$$top/summary.tsv ]; then \
-	    printf '%-10s %12s\n' $${top#svr_} failed; continue; \
+	    printf '%-10s %10s\n' $${top#svr_} failed; continue; \
 	  fi; \
-	  cells=$$(awk '/cells$$/ && $$1 ~ /^[0-9]+$$/ {print $$1; exit} /Number of cells/ {print $$NF; exit}' \
-	    $(BUILD)/$$top/area.rpt); \
+	  folders=$(BUILD)/$$top; [ $$top != svr_top ] || folders="$(BUILD)/svr_top $(addprefix $(BUILD)/svr_,$(UNITS))"; \
+	  area=$$(python3 $(SYN)/area.py $$folders 2> /dev/null) || area="failed"; \
 	  repaired=$$(cut -f2 $(BUILD)/$$top/repaired.tsv 2> /dev/null || echo failed); \
-	  awk -F'\t' -v cells="$$cells" -v repaired="$$repaired" \
-	    '{printf "%-10s %10s %10s %8s %10s %10s  %s -> %s\n", $$1, $$2, $$3, $$4, repaired, cells, $$5, $$6}' \
-	    $(BUILD)/$$top/summary.tsv; \
+	  awk -F'\t' -v area="$$area" -v repaired="$$repaired" \
+	    'BEGIN {n = split(area, a, "\t"); if (n != 5) for (i = 1; i <= 5; i++) a[i] = "failed"} \
+	    {printf "%-10s %10s %10s %8s %10s %9s %12s %8s %7s %12s  %s -> %s\n", $$1, $$2, $$3, $$4, repaired, \
+	      a[1], a[2], a[3], a[4], a[5], $$5, $$6}' $(BUILD)/$$top/summary.tsv; \
 	done | tee -a $(BUILD)/slack.txt
 	@awk 'NR > 1 && ($$2 !~ /^-?[0-9.]+$$/ || $$2 + 0 < 0) {bad = 1} END {exit bad}' $(BUILD)/slack.txt \
 	  || { echo "synth: setup slack is negative at 98.208 MHz (slow corner)"; exit 1; }
+	@awk 'NR > 1 && $$6 !~ /^[0-9]+$$/ {bad = 1} END {exit bad}' $(BUILD)/slack.txt \
+	  || { echo "synth: a unit has no area figures"; exit 1; }
 
 check-env:
 	@test -n "$${PDK_ROOT:-}" -a -d "$${PDK_ROOT:-}/ihp-sg13g2" || { echo "synth: PDK_ROOT does not hold ihp-sg13g2"; exit 1; }
@@ -55,10 +58,21 @@ check-env:
 $(BUILD)/%/netlist.v: $(RTL) $(SCRIPTS)
 	@mkdir -p $(@D)
 	@cd $(ROOT) && SYNTH_TOP=$* SYNTH_OUT=$@ SYNTH_DIR=$(@D) SYNTH_PERIOD_PS=$(PERIOD_PS) \
-	  SYNTH_RTL_F=$(ROOT)/rtl/svr.f SYNTH_ABC_SCRIPT=$(ABC_SCRIPT) \
+	  SYNTH_RTL_F=$(ROOT)/rtl/svr.f SYNTH_ABC_SCRIPT=$(ABC_SCRIPT) $(SYNTH_ENV) \
 	  timeout 4h yosys -q -l $(@D)/yosys.log -c $(SYN)/synth.tcl > /dev/null \
 	  || { echo "synth $*: yosys failed, see $(@D)/yosys.log"; tail -20 $(@D)/yosys.log; exit 1; }
 	@echo "synth $*: netlist written"
+
+# GATE-LEVEL NETLIST
+# The small build flattened, with its bus ports kept for the testbench
+GATE := $(BUILD)/svr_top_build
+
+gate-netlist: check-env $(GATE)/netlist.v
+	@printf '%9s %12s %8s %7s %12s\n' cells "area (um2)" flops macros "macro (um2)"
+	@python3 $(SYN)/area.py $(GATE) | awk -F'\t' '{printf "%9s %12s %8s %7s %12s\n", $$1, $$2, $$3, $$4, $$5}'
+
+$(GATE)/netlist.v: SYNTH_ENV = SYNTH_EXTRA=$(SYN)/svr_top_build.sv SYNTH_BUS_PORTS=1
+$(GATE)/netlist.v: svr_top_build.sv
 
 # TIMING
 $(BUILD)/%/summary.tsv: $(BUILD)/%/netlist.v sta.tcl svr.sdc

@@ -16,7 +16,11 @@ foreach macro [glob $kit/sg13g2_sram/verilog/RM_IHPSG13_*.v] {
 read_liberty -lib $cells
 
 # ELABORATION
-read_slang -DSYNTHESIS -DSVR_SRAM_MACROS -F $::env(SYNTH_RTL_F) --top $top
+set extra {}
+if {[info exists ::env(SYNTH_EXTRA)]} {
+  set extra $::env(SYNTH_EXTRA)
+}
+read_slang -DSYNTHESIS -DSVR_SRAM_MACROS -F $::env(SYNTH_RTL_F) {*}$extra --top $top
 hierarchy -check -top $top
 
 # GENERIC SYNTHESIS
@@ -45,10 +49,24 @@ puts $handle "set_load 6.0"
 close $handle
 abc -script $::env(SYNTH_ABC_SCRIPT) -liberty $cells {*}$dont_use_args -constr $constraints -D $period_ps
 
-splitnets -ports
+# The unit netlists get single-bit ports to match the black boxes of synth_top.tcl.
+# The gate-level netlist keeps its buses, so that the testbench connects by name.
+if {![info exists ::env(SYNTH_BUS_PORTS)]} {
+  splitnets -ports
+}
 opt_clean -purge
 hilomap -singleton -hicell sg13g2_tiehi L_HI -locell sg13g2_tielo L_LO
 opt_clean -purge
 check -assert
 tee -o $::env(SYNTH_DIR)/area.rpt stat -liberty $cells
+
+# AREA FIGURES
+# The macros have no area in the cell library, so a second count with their own
+# libraries gives the macro area as the difference.
+set macro_args {}
+foreach lib [glob $kit/sg13g2_sram/lib/RM_IHPSG13_*_slow_1p08V_125C.lib] {
+  lappend macro_args -liberty $lib
+}
+tee -q -o $::env(SYNTH_DIR)/stat_cells.json stat -json -liberty $cells
+tee -q -o $::env(SYNTH_DIR)/stat_all.json stat -json -liberty $cells {*}$macro_args
 write_verilog -noattr -noexpr -nohex $out

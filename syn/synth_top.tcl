@@ -56,4 +56,10 @@ foreach unit $units {
   select -assert-count 1 $top/u_$unit
 }
 tee -o $::env(SYNTH_DIR)/glue_area.rpt stat -liberty $cells
+set macro_args {}
+foreach lib [glob $kit/sg13g2_sram/lib/RM_IHPSG13_*_slow_1p08V_125C.lib] {
+  lappend macro_args -liberty $lib
+}
+tee -q -o $::env(SYNTH_DIR)/stat_cells.json stat -json -liberty $cells
+tee -q -o $::env(SYNTH_DIR)/stat_all.json stat -json -liberty $cells {*}$macro_args
 write_verilog -noattr -noexpr -nohex $out

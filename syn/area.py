@@ -1,0 +1,43 @@
+#!/usr/bin/env python3
+import json
+import re
+import sys
+from pathlib import Path
+
+FLOP = re.compile(r"^sg13g2_s?df")
+MACRO = re.compile(r"^RM_IHPSG13_")
+UNIT = re.compile(r"^svr_")  # a unit left as a black box in the glue of svr_top
+
+
+def design(path):
+    with open(path) as handle:
+        return json.load(handle)["design"]
+
+
+# Each folder holds the two counts that synth.tcl or synth_top.tcl wrote, and the
+# figures of several folders are summed.
+def main():
+    cells = flops = macros = 0
+    cell_area = macro_area = 0.0
+    for folder in map(Path, sys.argv[1:]):
+        plain = design(folder / "stat_cells.json")
+        full = design(folder / "stat_all.json")
+        types = plain["num_cells_by_type"]
+        unknown = [name for name in types if not name.startswith("sg13g2_") and not MACRO.match(name)
+                   and not UNIT.match(name)]
+        if unknown:
+            raise SystemExit(f"{folder}: cells outside the kit: {', '.join(sorted(unknown))}")
+        units = sum(count for name, count in types.items() if UNIT.match(name))
+        folder_macros = sum(count for name, count in types.items() if MACRO.match(name))
+        if folder_macros and full["area"] <= plain["area"]:
+            raise SystemExit(f"{folder}: macros without area in their libraries")
+        cells += plain["num_cells"] - folder_macros - units
+        flops += sum(count for name, count in types.items() if FLOP.match(name))
+        macros += folder_macros
+        cell_area += plain["area"]
+        macro_area += full["area"] - plain["area"]
+    print(f"{cells}\t{cell_area:.0f}\t{flops}\t{macros}\t{macro_area:.0f}")
+
+
+if __name__ == "__main__":
+    main()
