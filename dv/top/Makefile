@@ -3,11 +3,13 @@ SHELL := bash
 ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))../..)
 BUILD := $(ROOT)/build/top
 JOBS ?= 8
+RUN_JOBS ?= $(JOBS)
 export TMPDIR := /tmp
 
 # BUILDS
-# name, engines, bands, log2 of the largest FFT
-BUILDS := small two mid full wide small_cov
+# name, engines, bands, log2 of the largest FFT. The largest builds come first,
+# because make starts them in this order when it has slots for several.
+BUILDS := full small_cov small two mid wide
 small_PARAMS := -GEngines=1 -GBands=1 -GFftLog2Max=13
 two_PARAMS := -GEngines=2 -GBands=2 -GFftLog2Max=13
 mid_PARAMS := -GEngines=4 -GBands=1 -GFftLog2Max=14
@@ -15,8 +17,8 @@ full_PARAMS := -GEngines=16 -GBands=2 -GFftLog2Max=15
 wide_PARAMS := -GEngines=1 -GBands=1 -GFftLog2Max=15
 
 # COVERAGE
-# The short small runs use an instrumented copy of the small build, so that the long
-# target runs, which set the length of CI, keep the plain build and its speed.
+# The short runs of the small build use an instrumented copy of it. The target runs and
+# the long runs of PLAIN_RUNS use the plain build, because they set the length of CI.
 small_cov_PARAMS := $(small_PARAMS)
 small_cov_COVERAGE := --coverage-line --coverage-user
 
@@ -49,6 +51,20 @@ RUNS := $(TARGET_RUNS) \
   small:tic_start_split:55 small:commit_reseed:56 small:ctx_reset_tic:57 small:ctx_tic_traffic:58 \
   small:handoff_commit:59 two:tic_start_split:55
 
+# Long runs of the small build, run on the plain build and so not counted in coverage
+PLAIN_RUNS := small:track_hw_e1:50 small:track_hw_e1:53 small:bump_e1:51 small:lock_e1:52 \
+  small:track_hw_bpsk1:40 small:track_hw_bpsk1:43 small:sync_sec_e1:53 small:sec_held_write:65 \
+  small:sync_bit_l1:51 small:sync_bit_false:52 small:sync_sec_l5:54
+
+# FULL-LENGTH TARGET RUNS
+# build:test:seed:plusargs (comma separated), run by make targets and not by make test.
+# The code-noise runs give 2 s of signal after the 50 ms of settling, side_peaks runs its
+# 20 trials per side and main_peak 20 trials of 200 ms on three channels.
+TARGET_FULL := small:noise_bpsk1_40:51:+target_run_ms=2100 small:noise_bpsk1_45:52:+target_run_ms=2100 \
+  small:noise_boc11_40:53:+target_run_ms=2100 small:noise_boc11_45:54:+target_run_ms=2100 \
+  small:side_peaks:55: small:main_peak:56:+target_trials=20
+TARGET_FULL_TIMEOUT ?= 43200
+
 # Known failures, each with its reason. They are run and reported but do not fail the target.
 #   small:search_l1          the five-row Doppler of a 50 dB-Hz search is 508 Hz off, more than half a row
 #   small:search_bin_offsets the five-row Doppler of a 45 dB-Hz search is 518 Hz off, outside 1/(4T)
@@ -75,22 +91,26 @@ VFLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style 
   --output-split 4000 --output-split-cfuncs 4000 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
   -Idv/top --top-module svr_tb_top
 
-.PHONY: test build clean
+.PHONY: test targets build clean
 
-test: build
-	@mkdir -p $(BUILD)/logs
-	@printf '%s\n' $(RUNS) | xargs -P $(JOBS) -I{} bash -c 'r={}; IFS=: read b t s <<< "$$r"; \
-	  log=$(BUILD)/logs/$$b-$$t-$$s.log; start=$$(date +%s); \
-	  limit=1800; bin=$$b; [ $$b != small ] || bin=small_cov; \
-	  case " $(TARGET_RUNS) " in *" $$r "*) limit=$(TARGET_TIMEOUT); bin=$$b;; esac; \
+# RUN LIST
+# $(1) list, $(2) log folder, $(3) and $(4) time-outs of other and target runs, $(5) the
+# small build of the short runs. A fourth field of an entry holds extra plusargs.
+define run_list
+	@mkdir -p $(2)
+	@printf '%s\n' $(1) | xargs -P $(RUN_JOBS) -I{} bash -c 'r={}; IFS=: read b t s extra <<< "$$r"; r=$$b:$$t:$$s; \
+	  log=$(2)/$$b-$$t-$$s.log; start=$$(date +%s); \
+	  limit=$(3); bin=$$b; [ $$b != small ] || bin=$(5); \
+	  case " $(PLAIN_RUNS) " in *" $$r "*) bin=$$b;; esac; \
+	  case " $(TARGET_RUNS) " in *" $$r "*) limit=$(4); bin=$$b;; esac; \
 	  timeout $$limit $(BUILD)/$$bin/svr_tb_top +test=$$t +seed=$$s +verilator+seed+$$s +verilator+error+limit+100000 \
-	    +verilator+coverage+file+$(BUILD)/logs/$$b-$$t-$$s.dat \
-	    +search_dump=$(BUILD)/logs/$$b-$$t-$$s.search +search_check=$(ROOT)/dv/top/search_check.py \
-	    +target_dump=$(BUILD)/logs/$$b-$$t-$$s.target +target_check=$(ROOT)/dv/top/target_check.py \
+	    +verilator+coverage+file+$(2)/$$b-$$t-$$s.dat \
+	    +search_dump=$(2)/$$b-$$t-$$s.search +search_check=$(ROOT)/dv/top/search_check.py \
+	    +target_dump=$(2)/$$b-$$t-$$s.target +target_check=$(ROOT)/dv/top/target_check.py $${extra//,/ } \
 	    > $$log 2>&1; echo $$? > $$log.rc; echo $$(( $$(date +%s) - start )) > $$log.seconds' || true
 	@pass=0; fail=0; known=0; known_names=""; \
-	for r in $(RUNS); do \
-	  IFS=: read b t s <<< "$$r"; log=$(BUILD)/logs/$$b-$$t-$$s.log; \
+	for r in $(1); do \
+	  IFS=: read b t s extra <<< "$$r"; log=$(2)/$$b-$$t-$$s.log; \
 	  ok=1; reason=""; \
 	  grep -q "^TEST $$t PASS" $$log || { ok=0; reason=$$(grep -m1 "^TEST $$t FAIL" $$log || true); }; \
 	  [ "$$(cat $$log.rc 2>/dev/null)" = 0 ] || { ok=0; reason="$$reason exit $$(cat $$log.rc 2>/dev/null)"; }; \
@@ -101,10 +121,21 @@ test: build
 	  else fail=$$((fail+1)); echo "FAIL $$b $$t seed $$s: $$reason (see $$log)"; fi; \
 	done; \
 	[ $$known = 0 ] || echo "known failures ($$known):$$known_names"; \
-	echo "longest runs (seconds):"; for r in $(RUNS); do IFS=: read b t s <<< "$$r"; \
-	  echo "$$(cat $(BUILD)/logs/$$b-$$t-$$s.log.seconds 2>/dev/null || echo 0) $$b:$$t"; done | sort -rn | head -8; \
+	echo "longest runs (seconds):"; for r in $(1); do IFS=: read b t s extra <<< "$$r"; \
+	  echo "$$(cat $(2)/$$b-$$t-$$s.log.seconds 2>/dev/null || echo 0) $$b:$$t"; done | sort -rn | head -8; \
 	echo "$$pass passed, $$fail failed"; \
 	[ $$fail = 0 ]
+endef
+
+test: build
+	$(call run_list,$(RUNS),$(BUILD)/logs,1800,$(TARGET_TIMEOUT),small_cov)
+
+# The target runs print each figure with its 95 % interval and the decision of
+# target_check.py in their logs.
+targets: $(BUILD)/small/svr_tb_top
+	$(call run_list,$(TARGET_FULL),$(BUILD)/targets,$(TARGET_FULL_TIMEOUT),$(TARGET_FULL_TIMEOUT),small)
+	@for log in $(BUILD)/targets/*.log; do echo "$$(basename $$log .log):"; \
+	  grep -E '^(BPSK|BOC)|^side|main-peak trials|^target ' $$log | sed 's/^/  /'; done
 
 build: $(addprefix $(BUILD)/,$(addsuffix /svr_tb_top,$(BUILDS)))
 
