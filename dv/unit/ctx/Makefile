@@ -22,10 +22,16 @@ e2_s8_ARGS := 2 8 4
 
 all: test
 
+# The checks run in parallel when make has job slots to give, because the
+# instrumented runs of 16 engines are the longest unit runs of CI.
+CHECKS := lint $(RUNS)
+
 test:
-	@passed=0; failed=0; for check in lint $(RUNS); do \
-	  if $(MAKE) --no-print-directory $$check; then passed=$$((passed + 1)); else failed=$$((failed + 1)); fi; \
-	done; echo "$$passed passed, $$failed failed"; [ $$failed -eq 0 ]
+	@mkdir -p $(BUILD)
+	@rm -f $(CHECKS:%=$(BUILD)/%.pass)
+	@$(MAKE) --no-print-directory -k $(CHECKS) || true
+	@passed=$$(ls $(CHECKS:%=$(BUILD)/%.pass) 2> /dev/null | wc -l); \
+	echo "$$passed passed, $$(( $(words $(CHECKS)) - passed )) failed"; [ $$passed -eq $(words $(CHECKS)) ]
 
 # Only the package's constants that this unit does not use are waived
 lint:
@@ -38,6 +44,7 @@ lint:
 	  -p "read_slang -D SYNTHESIS $(RTL) --top svr_ctx; hierarchy -check -top svr_ctx; proc; flatten; check -assert; select -assert-none t:\$$dlatch t:\$$adlatch" \
 	  > /dev/null || { tail -20 $(BUILD)/lint_yosys.log; exit 1; }
 	@echo "lint passed: verilator, slang, yosys"
+	@touch $(BUILD)/lint.pass
 
 $(BUILD)/obj_%/svr_ctx_tb: $(addprefix $(ROOT)/,$(RTL) $(TB))
 	@mkdir -p $(dir $@)
@@ -51,6 +58,7 @@ $(1): $(BUILD)/obj_$(word 1,$($(1)_ARGS))/svr_ctx_tb
 	  +verilator+coverage+file+$(BUILD)/$(1).dat \
 	  > $(BUILD)/$(1).log 2>&1 || { tail -20 $(BUILD)/$(1).log; exit 1; }
 	@grep "svr_ctx_tb:" $(BUILD)/$(1).log | head -1; grep -q "^PASS" $(BUILD)/$(1).log
+	@touch $(BUILD)/$(1).pass
 endef
 
 $(foreach run,$(RUNS),$(eval $(call run_rule,$(run))))
