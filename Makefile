@@ -13,7 +13,7 @@ BUILDS := default:svr_top: small:svr_top_build:1 layout:svr_top_build:2
 UNITS := ctx code corr loop lock host acq dfe rsmp rf common fft bus
 JOBS ?= $(shell nproc)
 
-.PHONY: all lint elab test test-units top-build test-top coverage formal mutants synth pnr model clean $(addprefix unit-,$(UNITS))
+.PHONY: all lint elab test test-units top-build test-top targets gate coverage formal mutants synth pnr model clean $(addprefix unit-,$(UNITS))
 
 all: lint elab test
 
@@ -60,6 +60,16 @@ top-build:
 
 test-top:
 	$(MAKE) --no-print-directory -C dv/top test
+
+# TARGET RUNS
+# The requirements' lengths of the target runs, on the plain small build. They take
+# hours and are not part of CI, which runs the short forms in make test.
+targets:
+	$(MAKE) --no-print-directory -C dv/top targets RUN_JOBS=6
+
+# GATE LEVEL
+gate:
+	$(MAKE) --no-print-directory -C dv/gate all
 
 # COVERAGE
 # Merges the data files that the unit and top-level runs of the last make test left
