@@ -47,7 +47,7 @@ lint:
 	@touch $(BUILD)/lint.pass
 
 # The generated code is split into small files, because as one file the 16-engine
-# build compiled for most of the test's time on one core.
+# build compiles on a single core.
 $(BUILD)/obj_%/svr_ctx_tb: $(addprefix $(ROOT)/,$(RTL) $(TB))
 	@mkdir -p $(dir $@)
 	cd $(ROOT) && verilator --binary -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" --timing --assert $(COVERAGE) -O2 -j $(THREADS) -Wno-fatal -Wno-lint -Wno-style \
