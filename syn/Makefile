@@ -36,7 +36,7 @@ synth: check-env
 	    printf '%-10s %10s\n' $${top#svr_} failed; continue; \
 	  fi; \
 	  folders=$(BUILD)/$$top; [ $$top != svr_top ] || folders="$(BUILD)/svr_top $(addprefix $(BUILD)/svr_,$(UNITS))"; \
-	  area=$$(python3 $(SYN)/area.py $$folders 2> /dev/null) || area="failed"; \
+	  area=$$(python3 $(SYN)/area.py $$folders) || area="failed"; \
 	  repaired=$$(cut -f2 $(BUILD)/$$top/repaired.tsv 2> /dev/null || echo failed); \
 	  awk -F'\t' -v area="$$area" -v repaired="$$repaired" \
 	    'BEGIN {n = split(area, a, "\t"); if (n != 5) for (i = 1; i <= 5; i++) a[i] = "failed"} \
