@@ -50,9 +50,9 @@ Timing
    * - Reset removal is not checked at the unit boundary.
      - ``syn/pnr``
      - Paths from ``rst_n`` are false for hold in ``make pnr``. A unit run launches the reset from an ideal clock, and a first run of host with removal timed stayed at -0.846 ns on the reset pins after more than 3,000 hold repair iterations. Removal needs a run of the block, where the synchronizer and the units share one clock tree.
-   * - The gate-level checks of the layout build have not run.
-     - ``svr_top``
-     - No synthesized netlist has been run through a top-level test, and none has been simulated from X in Icarus to show that every control output is known after reset.
+   * - No synthesized netlist has run a top-level test, and the reset check from unknown state has run on the ``svr_rsmp`` netlist only.
+     - ``svr_top``, ``dv/gate``
+     - ``make gate`` synthesizes the small build as one netlist and checks it from unknown state in Icarus. Its synthesis had not finished when this was written (over an hour at a load of 40 to 65), so the check ran on the ``svr_rsmp`` netlist of ``make synth`` (``make -C dv/gate reset TOP=svr_rsmp``). A top-level test cannot run on the flattened netlist, because the testbench feeds the reference model from the reseed, update, immediate-write and engine-event handshakes inside ``svr_top``. The netlist runs use the kit's cell models without their specify blocks, so no timing is simulated. The SRAM macros are the testbench models of ``dv/macros``, and the inputs are held at zero, so no traffic or unknown input is applied. The default and layout builds are not run.
    * - ``make pnr`` does not run KLayout's DRC or LVS of the kit.
      - ``syn/pnr``
      - The DRC figure is the detailed router's own count.
@@ -131,12 +131,12 @@ Verification
    * - The C/N0 estimate misses its 1 dB bound at 35 and 45 dB-Hz on BPSK(1).
      - ``svr_lock``
      - ``make test`` (``dv/top``), known failures ``small:cn0_35`` (0.87, 1.71 and 1.68 dB low at 35 dB-Hz) and ``small:noise_bpsk1_45`` (1.63, 0.77 and 1.70 dB low at 45 dB-Hz), means from 0.1 s after the start. At 40 dB-Hz six channels read 0.39 to 0.91 dB low, and SinBOC(1,1) at 45 dB-Hz 0.23 to 0.79 dB low, all within the bound. Every record agrees with the reference model, so the block follows the specified estimator. In 15 ms means the estimates of one channel wander by up to 1.9 dB over a run (45.1 to 43.2 dB-Hz on channel 0 at 45 dB-Hz), so the 150 ms of a run are short beside the 64-dump power filters. The cause of the loss beyond the expected few tenths of a dB is not known.
-   * - The code-noise target is measured over 150 ms after settling with a DLL of B_L = 20 Hz, not over the requirement's 2 s of signal, and not at the design review's B_L = 2 Hz over 5 s.
+   * - The code-noise figures are measured over 150 ms after settling with a DLL of B_L = 20 Hz. The requirement's 2 s of signal has not been run to the end on this tree, and the design review's B_L = 2 Hz over 5 s is not run at all.
      - targets
-     - ``make test`` (``dv/top``), ``noise_*`` runs of 200 ms with three satellites each (0.45 channel-seconds per figure). One second of signal costs about 50 minutes of one core on the ``small`` build, which the CI budget does not allow. The figures pass with their 95 % intervals in the logs, and the requirement's length was not run.
-   * - The main-peak half of the side-peak target is run 3 times, not 20.
+     - ``make test`` (``dv/top``), ``noise_*`` runs of 200 ms with three satellites each (0.45 channel-seconds per figure). The figures pass with their 95 % intervals in the logs. ``make targets`` runs 2 s after settling on the plain ``small`` build, about 50 minutes of one core per second of signal, outside CI.
+   * - The main-peak half of the side-peak target is run 3 times in CI, not 20, and the 20 runs of ``make targets`` have not been run to the end on this tree.
      - targets
-     - ``make test`` (``dv/top``), ``small:main_peak``: 3 runs of 200 ms without a false jump. The 20 runs of the requirement were not run, for the same cost.
+     - ``make test`` (``dv/top``), ``small:main_peak``: 3 runs of 200 ms without a false jump. ``make targets`` runs ``main_peak`` with ``+target_trials=20`` outside CI.
    * - No top-level test makes a stale dump in a state that would jump, or a loop slew that ``svr_ctx`` drops as stale.
      - top-level tests
      - ``bump_e1`` and the other E1 tests compare ``SLEW_DROPS`` with the model, which is 0 in those runs. We did not try to make one. On the small build a dump is issued about three clocks after its event, before the reseed of a start or stop can reach the loop queue, and a start timed into the 22 clocks between a dump and its slew would fall inside the register write's own window, which the model reports as ambiguous.
@@ -179,6 +179,6 @@ Verification
    * - The equivalence argument of mutant 20 (the reset value of ``parity_q`` in ``svr_fft_stage``) was written on the stage before its first-sample gate was dropped, and has not been checked again.
      - ``dv/mutants``
      - The mutant survives in ``make mutants`` and counts as equivalent by its written argument. ``python3 scripts/mutants.py equiv --ids 20`` leaves 2 of 669 cells unproven, which the row itself says of the earlier stage, because the induction starts from matching registers.
-   * - ``.ci/run`` takes longer than the ten minutes aimed at.
+   * - ``.ci/run`` takes longer than the ten minutes aimed at, and its length after the changes listed here has not been measured as a whole.
      - CI
-     - The last ``.ci/run`` in a clean clone took 94 minutes (5,655 s) on this 8-core machine with nothing else running: about 3 minutes of lint and elaboration, 41 of unit tests beside the six top-level builds (the ``ctx`` unit test alone took 1,777 s instrumented), 32 of top-level runs (the instrumented long runs of the small build took 750 to 900 s each, beside the seven target runs of 680 to 910 s), under a minute of coverage and about 23 of mutants, whose unit benches are built instrumented too (the ``ctx`` baseline took 573 s). Building the mutant copies and the long small runs without coverage would take back most of the growth from the 67 minutes of the run before. ``make test`` prints the time of every unit test, top-level build and top-level run.
+     - The last ``.ci/run`` in a clean clone took 94 minutes (5,655 s) on this 8-core machine with nothing else running: about 3 minutes of lint and elaboration, 41 of unit tests beside the six top-level builds (the ``ctx`` unit test alone took 1,777 s instrumented), 32 of top-level runs (the instrumented long runs of the small build took 750 to 900 s each, beside the seven target runs of 680 to 910 s), under a minute of coverage and about 23 of mutants (the ``ctx`` baseline took 573 s instrumented). Since then the eleven long runs of ``PLAIN_RUNS`` use the plain ``small`` build, the mutant copies are built without coverage, the ``ctx`` unit checks run side by side when make has free job slots and its generated code is split for the compile, and the ``full`` and ``small_cov`` builds start first. The whole ``.ci/run`` was not run again, because the shared machine stayed at a load of 18 to 65. At that load ``make mutants JOBS=4`` took 3,319 s (``ctx`` baseline 543 s, ``ctx`` mutants 855 to 1,628 s) and the plain ``small`` build 2,575 s. The top-level long runs on the plain build and the ``ctx`` unit test after its change were not timed to the end.

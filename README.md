@@ -71,22 +71,51 @@ The test command is:
 make lint elab test coverage mutants
 ```
 
-`.ci/run` installs the Python packages it uses and runs exactly that.
+`.ci/run` installs the system and Python packages it uses, checks that the
+tools are on the path, runs exactly that and prints the time of each
+target.
 
 | target | what it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the three builds |
 | `make elab` | Yosys reads the default build and finds no latch, loop, undriven or multiply driven net |
-| `make test` | unit tests and top-level tests |
+| `make test` | unit tests and top-level tests, with the target runs in their short form |
 | `make coverage` | line and branch coverage of `rtl/` from the runs of the last `make test` |
 | `make formal` | SymbiYosys proofs |
 | `make mutants` | the mutant campaign of `dv/mutants/table.tsv` |
-| `make synth` | synthesis and static timing of every unit at the slow corner |
+| `make targets` | the target runs at the requirements' lengths, outside CI (hours) |
+| `make synth` | synthesis and static timing of every unit at the slow corner, with cells, standard-cell area, flops and SRAM macros per unit |
+| `make gate` | synthesis of the small build as one netlist and its reset check from unknown state in Icarus, outside CI |
 | `make pnr` | layout of the layout build, unit by unit (`UNITS=<list>`, all by default), with the OpenROAD flow at the slow and fast corners |
 
 The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys,
-Verible, OpenROAD and the IHP SG13G2 kit with its SRAM macros. Python checks
-use NumPy and SciPy.
+Verible, Icarus Verilog 13, OpenROAD and the IHP SG13G2 kit with its SRAM
+macros. Python checks use NumPy and SciPy.
+
+We keep CI short by choosing, run by run, what is instrumented:
+
+- The unit benches are built with coverage, except `bus` and `rf` (they
+  check testbench models only) and `corr` (a known issue).
+- The short top-level runs of the small build use `small_cov`, an
+  instrumented copy of `small`.
+- The long runs of the small build (`PLAIN_RUNS` in `dv/top/Makefile`) use
+  the plain `small` build, as do the target runs and every run of the
+  other builds. None of them is counted in coverage.
+- The target runs keep their short form in `make test` (200 ms code-noise
+  runs, 40 side-peak trials and 3 main-peak trials). `make targets` runs
+  the long forms (`TARGET_FULL` in `dv/top/Makefile`).
+- The mutant copies are built without coverage.
+
+`make gate` checks that every control output of the small build is known
+after a reset from unknown state (`TOP=svr_<unit>` checks a unit netlist of
+`make synth` instead). Payloads whose valid is low may stay unknown. It
+does not run a top-level test on the netlist,
+because the testbench feeds the reference model from handshakes inside
+`svr_top` that the flattened netlist no longer has. It does not check
+timing, because the kit's cell models are run without their specify
+blocks, and it runs neither the default nor the layout build. The SRAM
+macros are the testbench models of `dv/macros`. `doc/known_issues.rst`
+lists these gaps.
 
 ## Layout of the repository
 
@@ -107,8 +136,9 @@ requirements' figures. The code-noise runs use a DLL of B_L = 20 Hz and
 150 ms of signal after settling on three satellites, with the dot-product
 formulas of "Galileo BOC(1,1) Prototype Receiver Development" (Expected
 Results, equations 10 and 11) at E-L spacings of 1 chip (BPSK(1)) and 1/4
-chip (BOC(1,1)). The requirement's 2 s of signal was not run, because one
-second costs about 50 minutes of one core. The C/N0 bound is the
+chip (BOC(1,1)). The requirement's 2 s of signal and 20 main-peak runs are
+run by `make targets`, about 50 minutes of one core per second of signal,
+and have not been run to the end on this tree. The C/N0 bound is the
 specification's (1 dB).
 
 | what | target | measured | by |
@@ -117,7 +147,7 @@ specification's (1 dB).
 | last update of 48 dumps in one sample | 512 clocks | 429 clocks, 489 clocks with 8 reseeds waiting (unit), 427 clocks (block) | `make -C dv/unit/loop test`, `make test` (`full:loop_burst_full_ring`) |
 | E1 search, 4 ms, 81 rows, 32,768 points | 33 ms from the last captured sample | 30.70 ms to the record's write response (38.70 ms from the first captured sample) | `make test` (`wide:search_time_e1`) |
 | side peaks, SinBOC(1,1) at 40 dB-Hz | 19 of 20 per side reach the main peak in 100 ms | 20 of 20 per side, 10.0 to 14.0 ms (3 satellites, 40 restarts) | `make test` (`small:side_peaks`) |
-| no false jump from the main peak, 40 dB-Hz | 20 runs of 200 ms | 3 runs of 200 ms, no jump (20 not run) | `make test` (`small:main_peak`) |
+| no false jump from the main peak, 40 dB-Hz | 20 runs of 200 ms | 3 runs of 200 ms, no jump (20 not run to the end) | `make test` (`small:main_peak`), `make targets` |
 | code noise, BPSK(1) at 40 dB-Hz | within 30 % of 0.0332 chip | 0.0392 chip (+18 %) | `make test` (`small:noise_bpsk1_40`) |
 | code noise, BPSK(1) at 45 dB-Hz | within 30 % of 0.0181 chip | 0.0154 chip (-15 %) | `make test` (`small:noise_bpsk1_45`) |
 | code noise, BOC(1,1) at 40 dB-Hz | within 30 % of 0.00957 chip | 0.0103 chip (+8 %) | `make test` (`small:noise_boc11_40`) |
@@ -126,9 +156,10 @@ specification's (1 dB).
 | C/N0 from the noise arm at 40 dB-Hz | within 1 dB | 0.39 to 0.91 dB low (6 channels) | `make test` (`small:noise_bpsk1_40`, `small:noise_boc11_40`) |
 | C/N0 from the noise arm at 45 dB-Hz | within 1 dB | BPSK(1) 0.77 to 1.70 dB low, missed (known failure), and SinBOC(1,1) 0.23 to 0.79 dB low | `make test` (`small:noise_bpsk1_45`, `small:noise_boc11_45`) |
 | top-level tests | | 82 passed, 0 failed, 6 known failures | `make test` (`dv/top`) |
-| coverage of `rtl/` | 90 % of lines and of branches | 98.5 % of lines, 95.6 % of branches (114 unit and top-level runs, see `dv/top/test_plan.rst`); cover points not collected | `make coverage` |
+| coverage of `rtl/` | 90 % of lines and of branches | 98.5 % of lines, 95.6 % of branches (114 unit and top-level runs, see `dv/top/test_plan.rst`), measured before the long small runs moved to the plain build; cover points not collected | `make coverage` |
 | mutants | 30, at most 2 waived | 25 killed, 4 equivalent, 1 waived | `make mutants` |
 | formal | | not rerun on this tree, see `doc/formal.rst` | `make formal` |
+| control outputs known after a reset from unknown state | every control output | `svr_rsmp`: all 4 from the second clock of reset to 256 clocks after it (`beat_o`, a payload, stays unknown). The small build was not run. | `make -C dv/gate reset TOP=svr_rsmp`, `make gate` |
 
 Worst setup slack at the slow corner, per unit of the default build, from
 `make synth` (plain netlist, and after fanout repair without placement):
