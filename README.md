@@ -108,14 +108,13 @@ We keep CI short by choosing, run by run, what is instrumented:
 
 `make gate` checks that every control output of the small build is known
 after a reset from unknown state (`TOP=svr_<unit>` checks a unit netlist of
-`make synth` instead). Payloads whose valid is low may stay unknown. It
-does not run a top-level test on the netlist,
-because the testbench feeds the reference model from handshakes inside
-`svr_top` that the flattened netlist no longer has. It does not check
-timing, because the kit's cell models are run without their specify
-blocks, and it runs neither the default nor the layout build. The SRAM
-macros are the testbench models of `dv/macros`. `doc/known_issues.rst`
-lists these gaps.
+`make synth` instead). Payloads whose valid is low may stay unknown. It does
+not run a top-level test on the netlist, because the testbench feeds the
+reference model from handshakes inside `svr_top` that the flattened netlist
+no longer has. It does not check timing, because the kit's cell models are
+run without their specify blocks, and it runs neither the default nor the
+layout build. The SRAM macros are the testbench models of `dv/macros`.
+`doc/known_issues.rst` lists these gaps.
 
 ## Layout of the repository
 
