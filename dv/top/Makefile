@@ -119,6 +119,7 @@ define run_list
 	  elif echo " $(KNOWN_FAIL) " | grep -q " $$b:$$t "; then known=$$((known+1)); known_names="$$known_names $$b:$$t"; \
 	    echo "KNOWN FAIL $$b $$t seed $$s: $$reason"; \
 	  else fail=$$((fail+1)); echo "FAIL $$b $$t seed $$s: $$reason (see $$log)"; fi; \
+	  grep -E '^(BPSK|BOC)\(|^side [-+]|main-peak trials' $$log | sed 's/^/    /' || true; \
 	done; \
 	[ $$known = 0 ] || echo "known failures ($$known):$$known_names"; \
 	echo "longest runs (seconds):"; for r in $(1); do IFS=: read b t s extra <<< "$$r"; \
@@ -130,12 +131,8 @@ endef
 test: build
 	$(call run_list,$(RUNS),$(BUILD)/logs,1800,$(TARGET_TIMEOUT),small_cov)
 
-# The target runs print each figure with its 95 % interval and the decision of
-# target_check.py in their logs.
 targets: $(BUILD)/small/svr_tb_top
 	$(call run_list,$(TARGET_FULL),$(BUILD)/targets,$(TARGET_FULL_TIMEOUT),$(TARGET_FULL_TIMEOUT),small)
-	@for log in $(BUILD)/targets/*.log; do echo "$$(basename $$log .log):"; \
-	  grep -E '^(BPSK|BOC)|^side|main-peak trials|^target ' $$log | sed 's/^/  /'; done
 
 build: $(addprefix $(BUILD)/,$(addsuffix /svr_tb_top,$(BUILDS)))
 
