@@ -181,4 +181,4 @@ Verification
      - The mutant survives in ``make mutants`` and counts as equivalent by its written argument. ``python3 scripts/mutants.py equiv --ids 20`` leaves 2 of 669 cells unproven, which the row itself says of the earlier stage, because the induction starts from matching registers.
    * - ``.ci/run`` takes longer than the ten minutes aimed at, and its length after the changes listed here has not been measured as a whole.
      - CI
-     - The last ``.ci/run`` in a clean clone took 94 minutes (5,655 s) on this 8-core machine with nothing else running: about 3 minutes of lint and elaboration, 41 of unit tests beside the six top-level builds (the ``ctx`` unit test alone took 1,777 s instrumented), 32 of top-level runs (the instrumented long runs of the small build took 750 to 900 s each, beside the seven target runs of 680 to 910 s), under a minute of coverage and about 23 of mutants (the ``ctx`` baseline took 573 s instrumented). Since then the eleven long runs of ``PLAIN_RUNS`` use the plain ``small`` build, the mutant copies are built without coverage, the ``ctx`` unit checks run side by side when make has free job slots and its generated code is split for the compile, and the ``full`` and ``small_cov`` builds start first. The whole ``.ci/run`` was not run again, because the shared machine stayed at a load of 18 to 65. At that load ``make mutants JOBS=4`` took 3,319 s (``ctx`` baseline 543 s, ``ctx`` mutants 855 to 1,628 s) and the plain ``small`` build 2,575 s. With the split code and one compile job, the ``ctx`` baseline took 675 s at a load of about 40. The top-level long runs on the plain build and the whole ``ctx`` unit test after its change were not timed, because at that load their builds had not finished after 30 to 50 minutes.
+     - The last ``.ci/run`` in a clean clone took 94 minutes (5,655 s) on this 8-core machine with nothing else running: about 3 minutes of lint and elaboration, 41 of unit tests beside the six top-level builds (the ``ctx`` unit test alone took 1,777 s instrumented), 32 of top-level runs (the instrumented long runs of the small build took 750 to 900 s each, beside the seven target runs of 680 to 910 s), under a minute of coverage and about 23 of mutants (the ``ctx`` baseline took 573 s instrumented). Since then the eleven long runs of ``PLAIN_RUNS`` use the plain ``small`` build, the mutant copies are built without coverage, the ``ctx`` unit checks run side by side when make has free job slots and its generated code is split for the compile, and the ``full`` and ``small_cov`` builds start first. The whole ``.ci/run`` was not run again, because the shared machine stayed at a load of 18 to 65. At that load ``make mutants JOBS=4`` took 3,319 s (``ctx`` baseline 543 s, ``ctx`` mutants 855 to 1,628 s) and the plain ``small`` build 2,575 s. With the split code and one compile job, the ``ctx`` baseline took 675 s at a load of about 40. The top-level long runs on the plain build were not timed. The whole ``ctx`` unit test was stopped twice at that load with its first build unfinished, after 49 minutes as one generated file and after 30 minutes split.
