@@ -1,33 +1,32 @@
 [tasks]
-bmc
 prove
 cover
 
 [options]
-bmc: mode bmc
-bmc: depth 17
 prove: mode prove
-prove: timeout 1800
+prove: depth 2
 cover: mode cover
 cover: depth 24
 
 [engines]
-bmc: abc bmc3
-prove: abc pdr
+prove: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
 read_slang --no-synthesis-define --top svr_rec_formal svr_pkg.sv svr_ram_2p.sv svr_rec_ring.sv svr_rec_axi.sv svr_rec_writer.sv svr_rec_formal.sv
 prep -top svr_rec_formal
+memory_map
+opt -fast
 
 [files]
 ../../rtl/svr_pkg.sv
 ../../rtl/host/svr_rec_ring.sv
 ../../rtl/host/svr_rec_axi.sv
 ../../rtl/host/svr_rec_writer.sv
+svr_rec_formal.sv
 
 [file svr_ram_2p.sv]
-// Record data plays no part in the properties, so the buffer reads as free data.
+// Record data plays no part in the properties, so the buffer reads as zero.
 module svr_ram_2p #(
     parameter int unsigned Depth = 1024,
     parameter int unsigned Width = 32,
@@ -44,216 +43,4 @@ module svr_ram_2p #(
     output logic [   Width-1:0] rdata_o
 );
   assign rdata_o = '0;
-endmodule
-
-[file svr_rec_formal.sv]
-// Record path at four slots, two bursts, three rings, against a free AXI slave.
-module svr_rec_formal (
-    input logic clk,
-
-    input logic       rec_valid_0,
-    input logic       rec_valid_1,
-    input logic       rec_valid_2,
-    input logic [2:0] ctrl_write,
-    input logic [2:0] ctrl_enable,
-    input logic [1:0] lag_0,
-    input logic [1:0] lag_1,
-    input logic [1:0] lag_2,
-    input logic [2:0] upstream_drop,  // one record dropped before the writer, per ring
-
-    input logic       awready,
-    input logic       wready,
-    input logic       bvalid,
-    input logic [1:0] bresp
-);
-
-  localparam svr_pkg::svr_cfg_t Cfg = svr_pkg::SvrCfgSmall;
-  localparam int unsigned NumRings = 3;
-  localparam int unsigned Beats[NumRings] = '{2, 1, 1};
-  localparam int unsigned CountW = 4;
-  localparam int unsigned IndexW = 10;
-  localparam int unsigned SizeLog2 = 12;
-
-  // One reset at the start. The ports open right after it, which saves the
-  // two closed clocks of the block for proof depth.
-  logic init_q = 1'b1;
-  logic rst_n;
-  logic active;
-
-  always_ff @(posedge clk) init_q <= 1'b0;
-  assign rst_n  = !init_q;
-  assign active = rst_n;
-
-  logic                      rec_valid [NumRings];
-  logic                      rec_ready [NumRings];
-  svr_pkg::svr_rec_beat_t    rec_beat  [NumRings];
-  logic [svr_pkg::RecDropW-1:0] rec_drop [NumRings];
-  logic                      ring_ctrl_write [NumRings];
-  logic                      ring_ctrl_enable[NumRings];
-  logic [31:0]               ring_base [NumRings];
-  logic [ 4:0]               ring_size [NumRings];
-  logic [IndexW-1:0]         ring_rd_index [NumRings];
-  logic                      ring_enable [NumRings];
-  logic                      ring_error [NumRings];
-  logic                      ring_idle [NumRings];
-  logic [IndexW-1:0]         ring_wr_index [NumRings];
-  logic [IndexW-1:0]         ring_lost [NumRings];
-  logic                      ring_publish [NumRings];
-  logic                      ring_lost_event [NumRings];
-  logic                      ring_error_event [NumRings];
-  logic [CountW-1:0]         beat_count [NumRings];
-  logic [1:0]                lag [NumRings];
-
-  logic        awvalid;
-  logic [ 3:0] awid;
-  logic [31:0] awaddr;
-  logic [ 7:0] awlen;
-  logic [ 2:0] awsize;
-  logic [ 1:0] awburst;
-  logic [ 3:0] awcache;
-  logic [ 2:0] awprot;
-  logic        wvalid;
-  logic [63:0] wdata;
-  logic [ 7:0] wstrb;
-  logic        wlast;
-  logic        bready;
-
-  assign rec_valid[0] = rec_valid_0;
-  assign rec_valid[1] = rec_valid_1;
-  assign rec_valid[2] = rec_valid_2;
-  assign lag[0] = lag_0;
-  assign lag[1] = lag_1;
-  assign lag[2] = lag_2;
-
-  for (genvar ring = 0; ring < NumRings; ring++) begin : g_ring
-    assign ring_ctrl_write[ring]  = ctrl_write[ring];
-    assign ring_ctrl_enable[ring] = ctrl_enable[ring];
-    assign ring_base[ring]        = 32'h1000_0000 * (ring + 1);
-    assign ring_size[ring]        = 5'(SizeLog2);
-
-    // Software lags the write index by nothing, or by two, one or no
-    // entries short of the ring, so the room check meets every boundary.
-    localparam int unsigned Entries = 1 << (SizeLog2 - $clog2(Beats[ring]) - 4);
-    assign ring_rd_index[ring] = ring_wr_index[ring] -
-        ((lag[ring] == 2'd0) ? '0 : IndexW'(Entries - 3 + lag[ring]));
-    assign rec_drop[ring]         = svr_pkg::RecDropW'(upstream_drop[ring]);
-    assign rec_beat[ring].data    = '0;
-    assign rec_beat[ring].last    = 32'(beat_count[ring]) == Beats[ring] - 1;
-
-    // producer: a valid beat stays until taken
-    logic waiting_q;
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        waiting_q <= 1'b0;
-        beat_count[ring] <= '0;
-      end else begin
-        waiting_q <= rec_valid[ring] && !rec_ready[ring];
-        if (rec_valid[ring] && rec_ready[ring]) begin
-          beat_count[ring] <= rec_beat[ring].last ? '0 : beat_count[ring] + 1'b1;
-        end
-      end
-    end
-
-    always_comb begin
-      if (rst_n && waiting_q) assume (rec_valid[ring]);
-    end
-  end
-
-  // AXI SLAVE
-  // Free apart from the protocol: a response only after the address and the
-  // last data beat of its burst, held until taken, with ID 0.
-  logic [CountW-1:0] aw_count_q;
-  logic [CountW-1:0] wlast_count_q;
-  logic [CountW-1:0] b_count_q;
-  logic              b_waiting_q;
-  logic [1:0]        bresp_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      aw_count_q    <= '0;
-      wlast_count_q <= '0;
-      b_count_q     <= '0;
-      b_waiting_q   <= 1'b0;
-      bresp_q       <= '0;
-    end else begin
-      aw_count_q    <= aw_count_q + CountW'(awvalid && awready);
-      wlast_count_q <= wlast_count_q + CountW'(wvalid && wready && wlast);
-      b_count_q     <= b_count_q + CountW'(bvalid && bready);
-      b_waiting_q   <= bvalid && !bready;
-      bresp_q       <= bresp;
-    end
-  end
-
-  always_comb begin
-    if (!rst_n) assume (!bvalid);
-    if (bvalid) begin
-      assume (aw_count_q != b_count_q);
-      assume (wlast_count_q != b_count_q);
-    end
-    if (rst_n && b_waiting_q) assume (bvalid && bresp == bresp_q);
-  end
-
-  svr_rec_writer #(
-      .Cfg        (Cfg),
-      .Slots      (4),
-      .Outstanding(2),
-      .DumpBeats  (Beats[0]),
-      .MeasBeats  (Beats[1]),
-      .AcqBeats   (Beats[2]),
-      .IndexW     (IndexW)
-  ) u_writer (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .active_i          (active),
-      .rec_valid_i       (rec_valid),
-      .rec_ready_o       (rec_ready),
-      .rec_beat_i        (rec_beat),
-      .rec_drop_i        (rec_drop),
-      .ring_ctrl_write_i (ring_ctrl_write),
-      .ring_ctrl_enable_i(ring_ctrl_enable),
-      .ring_base_i       (ring_base),
-      .ring_size_i       (ring_size),
-      .ring_rd_index_i   (ring_rd_index),
-      .ring_enable_o     (ring_enable),
-      .ring_error_o      (ring_error),
-      .ring_idle_o       (ring_idle),
-      .ring_wr_index_o   (ring_wr_index),
-      .ring_lost_o       (ring_lost),
-      .ring_publish_o    (ring_publish),
-      .ring_lost_event_o (ring_lost_event),
-      .ring_error_event_o(ring_error_event),
-      .m_axi_awvalid     (awvalid),
-      .m_axi_awready     (awready),
-      .m_axi_awid        (awid),
-      .m_axi_awaddr      (awaddr),
-      .m_axi_awlen       (awlen),
-      .m_axi_awsize      (awsize),
-      .m_axi_awburst     (awburst),
-      .m_axi_awcache     (awcache),
-      .m_axi_awprot      (awprot),
-      .m_axi_wvalid      (wvalid),
-      .m_axi_wready      (wready),
-      .m_axi_wdata       (wdata),
-      .m_axi_wstrb       (wstrb),
-      .m_axi_wlast       (wlast),
-      .m_axi_bvalid      (bvalid),
-      .m_axi_bready      (bready),
-      .m_axi_bid         (4'h0),
-      .m_axi_bresp       (bresp)
-  );
-
-  // REACHABILITY
-  // Each of these must be reachable within the depth, or the proof says nothing.
-  always_comb begin
-    if (rst_n) begin
-      cover (ring_error_event[0]);
-      cover (u_writer.g_ring[0].u_ring.doomed_issued_q != '0);
-      cover (u_writer.g_ring[1].u_ring.flush_o);
-      cover (ring_publish[0] && ring_wr_index[0] != 0);
-      cover (!u_writer.any_free_q);
-      cover (u_writer.g_ring[0].u_ring.drop_i && u_writer.g_ring[0].u_ring.enable_q &&
-             u_writer.any_free_q);
-    end
-  end
-
 endmodule

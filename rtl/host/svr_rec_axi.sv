@@ -447,6 +447,73 @@ module svr_rec_axi #(
   // A W burst that has started never drops wvalid before its last beat.
   assert property (@(posedge clk) disable iff (!rst_n) !w_inside_q || m_axi_wvalid)
   else $error("bubble inside a W burst");
+
+  // INVARIANTS
+  // The burst table pointers, the issue credit and the word pipeline agree
+  // with the counts, so that an induction proof closes. Each is formed in
+  // logic first, because the proof front end cannot read an array at a
+  // variable index inside an assertion.
+  logic  [TableCountW-1:0] lasts_in_pipe;  // bursts whose last word is read but not sent
+  logic  [   WordIdxW-1:0] newest_word;
+  logic                    newest_last;
+  logic                    head_last;
+  ring_t                   newest_ring;
+  ring_t                   read_ring;
+  logic                    aw_ok;
+  logic                    read_ok;
+
+  always_comb begin
+    lasts_in_pipe = TableCountW'(fetch_valid_q && fetch_last_q);
+    for (int unsigned position = 0; position < WordDepth; position++) begin
+      logic [WordIdxW-1:0] index;
+      index = WordIdxW'((32'(word_head_q) + position) % WordDepth);
+      if (position < 32'(word_count_q) && word_last_q[index]) begin
+        lasts_in_pipe = lasts_in_pipe + TableCountW'(1);
+      end
+    end
+    newest_word = (word_tail_q == '0) ? WordIdxW'(WordDepth - 1) : word_tail_q - WordIdxW'(1);
+    newest_last = fetch_valid_q ? fetch_last_q : (word_count_q == '0 || word_last_q[newest_word]);
+    head_last = word_last_q[word_head_q];
+    newest_ring = entry_ring_q[alloc_ptr_q-EntryIdxW'(1)];
+    read_ring = entry_ring_q[read_ptr_q];
+    aw_ok = !aw_valid_q || (aw_len_q == RingLen[newest_ring] &&
+        (aw_addr_q & AddrW'(32'(aw_len_q) * DataW / 8 + DataW / 8 - 1)) == '0);
+    read_ok = (newest_last == (read_word_q == '0)) &&
+        (read_word_q == '0 || (unread_count_q != '0 && read_word_q <= RingLastWord[read_ring]));
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alloc_ptr_q == resp_ptr_q + EntryIdxW'(table_count_q) &&
+      read_ptr_q == alloc_ptr_q - EntryIdxW'(unread_count_q))
+  else $error("burst table pointers disagree with the counts");
+
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(last_ring_q) < NumRings)
+  else $error("last ring served out of range");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      can_issue_q == (!aw_valid_q && table_count_q < TableCountW'(Outstanding)))
+  else $error("issue credit disagrees with the table");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(aw_done_q) + 32'(aw_valid_q) == 32'(table_count_q) &&
+      32'(written_q) + 32'(unread_count_q) + 32'(lasts_in_pipe) == 32'(table_count_q))
+  else $error("bursts sent disagree with the table");
+
+  assert property (@(posedge clk) disable iff (!rst_n) aw_ok)
+  else $error("burst address or length disagrees with its ring");
+
+  assert property (@(posedge clk) disable iff (!rst_n) read_ok)
+  else $error("buffer read position disagrees with the words in flight");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (word_count_q != '0 || !upper_half_q) &&
+      !(upper_half_q && word_count_q == WordCountW'(1) && !fetch_valid_q && !head_last))
+  else $error("next word of a burst not on its way");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(word_count_q) + 32'(fetch_valid_q) <= WordDepth && 32'(word_head_q) < WordDepth &&
+      word_tail_q == WordIdxW'((32'(word_head_q) + 32'(word_count_q)) % WordDepth))
+  else $error("word queue pointers disagree with its count");
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -224,6 +224,11 @@ module svr_rec_ring #(
   assert property (@(posedge clk) disable iff (!rst_n) CountW'(held_o) <= CountW'(Slots))
   else $error("ring holds more records than the buffer has slots");
 
+  // The three counts together never wrap
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(live_q) + 32'(doomed_issued_q) + 32'(doomed_queued_q) <= Slots)
+  else $error("ring counts exceed the buffer");
+
   logic [IndexW-1:0] wr_index_seen_q;
   logic              published_q;
   logic              okay_seen_q;

@@ -21,10 +21,10 @@ module svr_rec_writer #(
     input logic active_i,
 
     // RECORD STREAMS
-    input  logic      rec_valid_i[NumRings],
-    output logic      rec_ready_o[NumRings],
-    input  rec_beat_t rec_beat_i [NumRings],
-    input  logic [DropW-1:0] rec_drop_i [NumRings],  // records dropped upstream
+    input  logic                  rec_valid_i[NumRings],
+    output logic                  rec_ready_o[NumRings],
+    input  rec_beat_t             rec_beat_i [NumRings],
+    input  logic      [DropW-1:0] rec_drop_i [NumRings],  // records dropped upstream
 
     // RING CONTROL
     input logic              ring_ctrl_write_i [NumRings],
@@ -135,7 +135,7 @@ module svr_rec_writer #(
   logic                    last_now;
 
   // upstream drops, registered on entry
-  logic   [     DropW-1:0] upstream_drop_q[NumRings];
+  logic   [     DropW-1:0] upstream_drop_q                                    [NumRings];
 
   // free slots
   logic   [     Slots-1:0] free_q;
@@ -609,6 +609,184 @@ module svr_rec_writer #(
     assert property (@(posedge clk) disable iff (!rst_n) ring_held[ring] >= queued_q[ring])
     else $error("ring %0d queue longer than its held records", ring);
   end
+
+  // INVARIANTS
+  // These restate where every held slot sits and which number it carries,
+  // so that an induction proof closes. Simulation checks them as well. Each
+  // is formed in logic first, because the proof front end cannot read an
+  // array at a variable index inside an assertion.
+  localparam int unsigned EntryIdxW = (Outstanding > 1) ? $clog2(Outstanding) : 1;
+
+  logic [Slots-1:0] slot_queued_q;  // in a ring queue
+  logic [Slots-1:0] slot_held;
+  logic intake_held;
+  logic table_valid[Outstanding];  // burst table, oldest first
+  ring_t table_ring[Outstanding];
+  slot_t table_slot[Outstanding];
+  logic [SeqW-1:0] table_rank[Outstanding];  // older entries of the same ring
+  logic [CountW-1:0] table_of_ring[NumRings];
+  logic [SeqW-1:0] head_seq[NumRings];  // number of the queue head
+  logic [CountW-1:0] doomed_issued[NumRings];
+  logic [CountW-1:0] intake_count[NumRings];
+  logic [CountW-1:0] queued_slots[NumRings];
+  logic ends_ok[NumRings];
+
+  logic [Outstanding-1:0] entry_ok;
+  logic [Slots-1:0] place_ok;
+  logic [Slots-1:0] window_ok;
+  logic [Slots-1:0] link_ok;
+  logic intake_ok;
+
+  assign intake_held = busy_q && keep_q;
+  assign slot_held   = ~free_q & ~release_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_queued_q <= '0;
+    end else begin
+      if (pop_valid) begin
+        slot_queued_q[head_q[pop_ring]] <= 1'b0;
+      end
+      if (push) begin
+        slot_queued_q[slot_now] <= 1'b1;
+      end
+    end
+  end
+
+  // Burst table in age order
+  always_comb begin
+    for (int unsigned ring = 0; ring < NumRings; ring++) begin
+      table_of_ring[ring] = '0;
+    end
+    for (int unsigned offset = 0; offset < Outstanding; offset++) begin
+      logic [EntryIdxW-1:0] entry;
+      entry               = u_axi.resp_ptr_q + EntryIdxW'(offset);
+      table_valid[offset] = 32'(u_axi.table_count_q) > offset;
+      table_ring[offset]  = u_axi.entry_ring_q[entry];
+      table_slot[offset]  = u_axi.entry_slot_q[entry];
+      table_rank[offset]  = SeqW'(table_of_ring[table_ring[offset]]);
+      if (table_valid[offset]) begin
+        table_of_ring[table_ring[offset]] = table_of_ring[table_ring[offset]] + CountW'(1);
+      end
+    end
+  end
+
+  // Ring queues
+  always_comb begin
+    for (int unsigned ring = 0; ring < NumRings; ring++) begin
+      slot_t head;
+      slot_t tail;
+      head               = head_q[ring];
+      tail               = tail_q[ring];
+      intake_count[ring] = CountW'(intake_held && stream_q == ring_t'(ring));
+      head_seq[ring]     = accepted_q[ring] - SeqW'(queued_q[ring]) - SeqW'(intake_count[ring]);
+      queued_slots[ring] = '0;
+      for (int unsigned slot = 0; slot < Slots; slot++) begin
+        queued_slots[ring] = queued_slots[ring] +
+            CountW'(slot_queued_q[slot] && slot_ring_q[slot] == ring_t'(ring));
+      end
+      ends_ok[ring] = queued_q[ring] == '0 ||
+          (slot_queued_q[head] && slot_ring_q[head] == ring_t'(ring) &&
+           slot_seq_q[head] == head_seq[ring] &&
+           slot_queued_q[tail] && slot_ring_q[tail] == ring_t'(ring) &&
+           slot_seq_q[tail] == head_seq[ring] + SeqW'(queued_q[ring]) - SeqW'(1));
+    end
+  end
+
+  // Slots and table entries. The doomed bursts of a ring are its oldest, and
+  // a flush can leave a gap in the numbers behind them, so only live bursts
+  // are numbered from the queue head.
+  always_comb begin
+    for (int unsigned offset = 0; offset < Outstanding; offset++) begin
+      ring_t ring;
+      ring = table_ring[offset];
+      entry_ok[offset] = !table_valid[offset] ||
+          (32'(ring) < NumRings && slot_ring_q[table_slot[offset]] == ring &&
+           (32'(table_rank[offset]) < 32'(doomed_issued[ring]) ||
+            slot_seq_q[table_slot[offset]] ==
+            head_seq[ring] - SeqW'(table_of_ring[ring]) + table_rank[offset]));
+    end
+    for (int unsigned slot = 0; slot < Slots; slot++) begin
+      logic  [CountW-1:0] places;
+      ring_t              ring;
+      slot_t              next;
+      ring = slot_ring_q[slot];
+      next = link_q[slot];
+      places = CountW'(free_q[slot]) + CountW'(release_q[slot]) + CountW'(slot_queued_q[slot]) +
+               CountW'(intake_held && slot_q == slot_t'(slot));
+      for (int unsigned offset = 0; offset < Outstanding; offset++) begin
+        places = places + CountW'(table_valid[offset] && table_slot[offset] == slot_t'(slot));
+      end
+      place_ok[slot] = places == CountW'(1) && (!slot_held[slot] || 32'(ring) < NumRings);
+      window_ok[slot] = !slot_queued_q[slot] ||
+          SeqW'(slot_seq_q[slot] - head_seq[ring]) < SeqW'(queued_q[ring]);
+      link_ok[slot] = !slot_queued_q[slot] || tail_q[ring] == slot_t'(slot) ||
+          (slot_queued_q[next] && slot_ring_q[next] == ring &&
+           slot_seq_q[next] == slot_seq_q[slot] + SeqW'(1));
+    end
+    intake_ok = !intake_held ||
+        (slot_ring_q[slot_q] == stream_q && slot_seq_q[slot_q] == accepted_q[stream_q] - SeqW'(1));
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) {any_free_q, next_free_q} == find_first(
+      free_q
+  ))
+  else $error("next free slot disagrees with the free bitmap");
+
+  assert property (@(posedge clk) disable iff (!rst_n) &entry_ok)
+  else $error("burst table entry of another ring or out of record order");
+
+  assert property (@(posedge clk) disable iff (!rst_n) &place_ok)
+  else $error("slot free, queued, in intake or in flight more than once or not at all");
+
+  assert property (@(posedge clk) disable iff (!rst_n) &window_ok)
+  else $error("queued slot outside its ring queue");
+
+  assert property (@(posedge clk) disable iff (!rst_n) &link_ok)
+  else $error("queued slot links to a record other than the next of its ring");
+
+  assert property (@(posedge clk) disable iff (!rst_n) intake_ok)
+  else $error("record in intake is not the newest of its ring");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(stream_q) < NumRings && (!busy_q || (beat_q != '0 && beat_q <= RingLastBeat[stream_q])))
+  else $error("intake beat count out of range");
+
+  for (genvar ring = 0; ring < NumRings; ring++) begin : g_ring_invariants
+    logic [CountW-1:0] live;
+    logic [CountW-1:0] issued;
+    logic [CountW-1:0] doomed_queued;
+
+    assign live                = g_ring[ring].u_ring.live_q;
+    assign issued              = g_ring[ring].u_ring.issued_q;
+    assign doomed_issued[ring] = g_ring[ring].u_ring.doomed_issued_q;
+    assign doomed_queued       = g_ring[ring].u_ring.doomed_queued_q;
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        queued_slots[ring] == queued_q[ring] && ends_ok[ring])
+    else $error("ring %0d queue count, head or tail disagrees with its slots", ring);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        32'(ring_held[ring]) ==
+        32'(table_of_ring[ring]) + 32'(queued_q[ring]) + 32'(intake_count[ring]))
+    else $error("ring %0d held records are not in the table, the queue or the intake", ring);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        32'(issued) + 32'(doomed_issued[ring]) == 32'(table_of_ring[ring]))
+    else $error("ring %0d bursts in flight disagree with the burst table", ring);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        32'(doomed_queued) + 32'(live) == 32'(issued) + 32'(queued_q[ring]) + 32'(intake_count[ring]))
+    else $error("ring %0d records waiting disagree with its queue", ring);
+
+    assert property (@(posedge clk) disable iff (!rst_n) doomed_queued == '0 || issued == '0)
+    else $error("ring %0d has a live burst in flight beside doomed records", ring);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        next_pub_seq_q[ring] == accepted_q[ring] - SeqW'(live))
+    else $error("ring %0d next record to publish is not its oldest live one", ring);
+  end
+
   /* verilator lint_on SYNCASYNCNET */
 `endif
 
