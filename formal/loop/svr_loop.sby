@@ -3,14 +3,26 @@ pipe
 
 [options]
 mode bmc
-depth 67
+# Deep enough for a dump issued right after reset to close its update window
+# and form its record, read from the stage numbers of the loop package.
+--pycode-begin--
+import re
+known = {}
+for path in ["../../rtl/svr_pkg.sv", "../../rtl/loop/svr_loop_pkg.sv"]:
+    for name, value in re.findall(r"localparam int unsigned (\w+) = ([\w\s+*-]+);", open(path).read()):
+        try:
+            known[name] = eval(value, {}, known)
+        except NameError:
+            pass
+output("depth %d" % (known["StLast"] + 2))
+--pycode-end--
 
 [engines]
 abc bmc3
 
 [script]
 read_slang -DFORMAL --top svr_loop_formal rtl/svr_pkg.sv rtl/common/svr_fifo.sv rtl/common/svr_ram_2p.sv rtl/common/svr_mul.sv -F rtl/loop/svr_loop.f svr_loop_formal.sv
-cutpoint w:u_loop.issue w:u_loop.issue_reseed w:u_loop.issue_channel w:u_loop.issue_select w:u_loop.issue_data w:u_loop.queue_empty w:reseed_ready
+cutpoint w:u_loop.issue w:u_loop.issue_reseed w:u_loop.issue_channel w:u_loop.issue_select w:u_loop.issue_data w:u_loop.queue_empty w:u_loop.reseed_ready_o
 cutpoint w:u_loop.u_filter.*_o w:u_loop.u_disc.*_o
 prep -top svr_loop_formal
 

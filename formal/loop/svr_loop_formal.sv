@@ -5,7 +5,9 @@ module svr_loop_formal
     parameter int unsigned DumpSpacing = 256,  // clocks between two dumps of one channel, 0 for none
     parameter int unsigned AnyBound = 146,  // event to update taken, any dump
     parameter int unsigned RecordBound = 209,  // event to last record beat taken
-    parameter int unsigned RecordIssueBound = 119  // lock port entry to last record beat taken
+    // lock port entry to last record beat taken, the pipeline plus 57 clocks
+    // behind older records
+    parameter int unsigned RecordIssueBound = svr_loop_pkg::StLast - svr_loop_pkg::StLockOut + 57
 ) (
     input logic clk,
 
@@ -39,9 +41,11 @@ module svr_loop_formal
   localparam int unsigned LoneBound = 64;
 
   // Service schedule of the loop interface, in clocks after a dump is seen
-  // on the lock port, which is three clocks after its issue
-  localparam int unsigned LastAccept = 49;
-  localparam int unsigned InFlight = 50;  // clocks a channel stays busy after the issue of its dump
+  // on the lock port. The update is offered at write-back and taken within
+  // one sample period.
+  localparam int unsigned LastAccept =
+      svr_loop_pkg::StWrite + SlotsPerSample - 1 - svr_loop_pkg::StLockOut;
+  localparam int unsigned InFlight = svr_loop_pkg::StWrite;  // clocks a channel stays busy after the issue of its dump
 
   // RESET
   logic init_q = 1'b1;
@@ -407,7 +411,7 @@ module svr_loop_formal
 
   // REFERENCE STATE FROM THE PORTS
   // Entries that have arrived and have not yet been seen leaving the queue.
-  // A reseed is seen on the lock port three clocks after its issue.
+  // A reseed is seen on the lock port StLockOut clocks after its issue.
   logic              seed_report;
   logic              dump_report;
   logic [1:0]        report_channel;
@@ -419,12 +423,13 @@ module svr_loop_formal
 
   // The lock port carries no hardware flag, so it is taken from the reseed
   // at its issue and delayed to its lock port entry.
-  logic seed_hw_q[3];
+  logic seed_hw_q[svr_loop_pkg::StLockOut];
 
   always_ff @(posedge clk) begin
     seed_hw_q[0] <= issue_data.hardware;
-    seed_hw_q[1] <= seed_hw_q[0];
-    seed_hw_q[2] <= seed_hw_q[1];
+    for (int unsigned stage = 1; stage < svr_loop_pkg::StLockOut; stage++) begin
+      seed_hw_q[stage] <= seed_hw_q[stage-1];
+    end
   end
   assign dump_report    = lock_out_valid && !lock_out.reseed;
   assign report_channel = lock_out.channel[1:0];
@@ -469,7 +474,7 @@ module svr_loop_formal
       hw_issued_q   <= '0;
       stop_issued_q <= '1;
     end else if (seed_report && report_channel < 2'(Channels)) begin
-      hw_issued_q[report_channel]   <= seed_hw_q[2];
+      hw_issued_q[report_channel]   <= seed_hw_q[svr_loop_pkg::StLockOut-1];
       stop_issued_q[report_channel] <= lock_out.stop;
     end
   end
@@ -507,6 +512,7 @@ module svr_loop_formal
   logic [AgeW-1:0]     update_age_q [Channels];
   logic                upd_take;
   logic [1:0]          upd_channel;
+  logic                live_expected;
 
   assign upd_take    = upd_valid && upd_ready;
   assign upd_channel = upd.channel[1:0];
@@ -553,8 +559,6 @@ module svr_loop_formal
   // The verdict is taken against the state at the dump's issue: its
   // generation is that of the newest reseed issued, and no reseed of the
   // channel waits in the queue.
-  logic live_expected;
-
   assign live_expected = report_channel < 2'(Channels) &&
                          note_gen_q[report_channel][report_seq] == issue_gen_q[report_channel] &&
                          issue_clear_q[report_channel];

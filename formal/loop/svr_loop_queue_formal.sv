@@ -15,7 +15,7 @@ module svr_loop_queue_formal
   localparam svr_cfg_t Cfg = SvrCfgSmall;
   localparam int unsigned Channels = SlotsPerSample * Cfg.Engines;
   localparam int unsigned Interval = 8;
-  localparam int unsigned InFlight = 50;  // clocks a channel stays busy after the issue of its dump
+  localparam int unsigned InFlight = svr_loop_pkg::StWrite;  // clocks a channel stays busy after the issue of its dump
   localparam int unsigned Seeds = 8;  // reseeds that can wait
   localparam int unsigned MaxAhead = Channels - 1 + Seeds;  // other dumps and waiting reseeds
   localparam int unsigned Depth = 8;  // ring entries, enough for one dump of each channel
