@@ -2,13 +2,13 @@ Formal proofs
 =============
 
 We prove with SymbiYosys the properties that simulation misses most easily:
+that the record path of the host neither loses nor duplicates a record,
 that the tracking loop serves every dump within its bound and in arrival
 order with exactly one update and one record, that no update is written for
 a stale generation, and that the correlator's code phase, slew, commit and
-generation rules hold. The record path of the host has its own proof in
-``formal/host``. Every proof runs at the smallest build (one engine, so
-three channels), against an environment that is free except for the
-interface rules listed below.
+generation rules hold. Every proof runs on the RTL of the product at a
+reduced size, set by parameters, against an environment that is free except
+for the interface rules listed below.
 
 ``make formal`` runs every ``.sby`` file under ``formal/``, one proof per
 task, in parallel, each in ``build/formal/<file>/<task>``. It prints one line
@@ -23,6 +23,9 @@ Harnesses
 ========================================  ============================================
 file                                      contents
 ========================================  ============================================
+``formal/host/svr_rec_formal.sv``         ``svr_rec_writer`` with its rings and AXI
+                                          master, free record streams, ring control
+                                          and AXI slave
 ``formal/corr/svr_corr_formal.sv``        ``svr_corr`` at one engine, free commands,
                                           updates, samples and code windows
 ``formal/loop/svr_loop_queue_formal.sv``  the loop's dump and reseed queue alone
@@ -34,25 +37,127 @@ file                                      contents
 Each property is an immediate assertion for the proof and a concurrent
 assertion of the same expression for simulation. Properties that span
 clocks use auxiliary registers in the harness (ages, counts, the numbers of
-dumps per channel).
+dumps per channel). The record path is the exception: its properties are the
+concurrent assertions at the end of ``svr_rec_writer``, ``svr_rec_ring`` and
+``svr_rec_axi``, each a clocked ``assert property`` of one expression, so the
+proof and every simulation of the host run the same text.
+
+Record path
+-----------
+
+The harness drives three record streams that hold a beat until it is
+taken, free ``CTRL`` writes, a free upstream drop of zero or one record per
+ring and clock, and a software read index that lags the write index by no
+entries or by two, one or no entries short of the ring. The AXI slave is
+free apart from the protocol: a response comes only after the address and
+the last data beat of its burst, is held until taken, carries ID 0 and is
+OKAY or an error. The record buffer reads as zero, because no property
+depends on record data.
+
+The properties that carry the requirement are:
+
+* every record a ring accepts is held, published or counted lost
+  (accepted = published + lost + held),
+* ``LOST`` equals the records dropped in the writer and upstream plus the
+  accepted records counted lost, until it saturates,
+* a ring publishes its records in production order, none twice and none
+  skipped unless an error doomed it,
+* ``WR_INDEX`` moves only on an OKAY response, by one,
+* a slot is never taken twice or released when not held, and the AXI and
+  stream handshake and burst rules hold.
+
+Induction needs the state restated as invariants. They are asserted in the
+same RTL files under ``INVARIANTS`` and run in every simulation as well:
+
+* the next free slot is the lowest set bit of the free bitmap,
+* every slot is in exactly one place: free, released in the last clock, in
+  the intake, in a ring queue or in the burst table,
+* a ring queue holds exactly the slots marked queued for it, its records are
+  numbered consecutively from the head to the intake, and every link points
+  to the next number,
+* the live bursts of a ring in the table are numbered just ahead of its
+  queue head, and its doomed bursts are the oldest,
+* per ring, held = in the table + queued + in the intake, bursts in flight
+  (live and doomed) = table entries, doomed queued + live = issued + queued
+  + intake, no live burst is in flight beside doomed queued records, and the
+  next number to publish is accepted less live,
+* the ring counts together never exceed the buffer,
+* the table pointers, the issue credit, the bursts whose address or last
+  data beat has gone out, the buffer read position and the word queue agree
+  with the counts.
+
+The harness adds two of its own, which only the proof checks: the slave's
+outstanding counts equal the master's, and each stream's beat count equals
+the intake's.
+
+The proof runs at the size below. At this size ``svr_rec.cover`` reaches an
+error stop with a doomed burst behind it, a flush, a second publish, a full
+buffer and a record dropped by a full ring within 15 clocks.
+
+==============================  =========================  ======================
+parameter                       proof                      default build
+==============================  =========================  ======================
+record buffer slots             4                          128
+bursts in flight                2                          8
+record beats (dump, meas, acq)  2, 1, 1                    8, 4, 4
+ring indices and counters       4 bits                     32 bits
+ring size                       128 bytes (4, 8 and 8      4 KB to 16 MB
+                                records)
+==============================  =========================  ======================
+
+The ring size is below the 4 KB minimum of ``SIZE``. The writer takes the
+size as a port, so this only shortens the ring.
+
+We take the result to cover the default build for these reasons:
+
+* The logic is the same RTL. Every slot, ring and table entry has the same
+  logic, the free-slot search is a tree over the bitmap, and indices and
+  counters are compared modulo their width, so no rule depends on the size.
+* The induction covers every state that meets the invariants, not only the
+  states reached from reset, and the boundaries that the properties depend
+  on (full buffer, full table, full ring, index wrap) exist at this size.
+* The invariants are written for any parameters and run in every
+  simulation of the host, at 128 slots and 8 bursts, so a state that breaks
+  them only at the default size fails there.
+
+This is an argument, not a proof of the default build. A fault that needs
+more than 4 held records, 2 bursts or a counter wider than 4 bits to show is
+outside the proof and is left to simulation. The same proof at 8 slots, 4
+bursts and 5-bit indices was not decided in 10 minutes (``smtbmc
+bitwuzla``, k = 2) and is not part of ``make formal``.
+
+A copy of ``svr_rec_ring`` that leaves flushed records out of ``LOST`` fails
+the proof in its induction step, on the writer's lost-count assertion.
+
+Tracking loop
+-------------
 
 The loop is split in two proofs, because neither PDR nor bounded model
-checking got far on the whole unit (see the results). The queue proof states the
-issue stream. A dump leaves as the oldest dump, once the reseeds of its own
+checking got far on the whole unit. The queue proof states the issue
+stream. A dump leaves as the oldest dump, once the reseeds of its own
 channel that arrived before it have left. A reseed leaves as the oldest
 reseed and never ahead of a dump of its channel that arrived before it.
 Issues are at least 8 clocks apart, a dump never issues while its channel is
 busy, and a dump that finds ``n`` entries waiting is issued within
 ``8 + 8n`` clocks. The harness gives the queue a ring of 8 entries, because
-3 channels never have more than 3 dumps waiting. The pipeline proof cuts the
-queue's outputs and assumes a looser stream (spacing, a waiting dump of an
-idle channel, a waiting reseed). It states what follows the issue: the lock
-port entry, one update by ``i + 52`` when the dump is live, hardware, running
-and closes a block, none otherwise, and one record in issue order. The
-bounds from the dump event are the sums. With 3 channels a dump has at most
-2 other dumps and 8 reseeds ahead of it, so it is issued by ``t + 88`` and
-its update is taken by ``t + 140``. A dump into an empty queue is issued by
-``t + 8`` and updated by ``t + 60``, against the requirement of 64.
+3 channels never have more than 3 dumps waiting.
+
+The pipeline proof cuts the queue's outputs and the unit's ``reseed_ready_o``
+and assumes a looser stream (spacing, a waiting dump of an idle channel, a
+waiting reseed). It states what follows the issue in clock ``i``: the lock
+port entry, one update by ``i + StWrite + 2`` when the dump is live,
+hardware, running and closes a block, none otherwise, and one record in
+issue order. The bounds from the dump event are the sums. With 3 channels a
+dump has at most 2 other dumps and 8 reseeds ahead of it, so it is issued by
+``t + 88``, and a dump into an empty queue is issued by ``t + 8``. At the
+50-clock write-back its update is then taken by ``t + 140`` and ``t + 60``,
+against the requirements of 512 and 64.
+
+Both harnesses take ``StLockOut``, ``StWrite`` and ``StLast`` from
+``svr_loop_pkg``, and ``svr_loop.sby`` reads the same package to set the
+depth of the bounded run to ``StLast + 2``, the clocks a dump issued right
+after reset needs to close its update window and form its record. A longer
+pipeline therefore needs no edit to the proofs, only a longer run.
 
 Properties
 ----------
@@ -79,20 +184,27 @@ property                   meaning
                            waiting at its arrival
 ``a_room``                 at most 10 entries wait ahead of a dump
 ``a_service_order``        the dumps of a channel reach the lock port in arrival order
+``a_live_verdict``         the verdict on the lock port is live exactly when the dump's
+                           generation is that of the newest reseed issued and no reseed of
+                           its channel waited at the issue
 ``a_update_owner``         an update belongs to the channel's latest dump, carries its
                            generation and comes at most once
-``a_update_time``          by ``i + 51`` the dump has had exactly one update if it is live,
+``a_update_time``          by ``i + StWrite + 2`` the dump has had exactly one update if it is live,
                            in hardware mode, not stopped and runs the filters, else none
 ``a_no_stale``             no update for a dump whose generation was stale at write-back
 ``a_record_order``         records of a channel come in arrival order with the dump's
                            channel, generation and number (simulation only)
-``a_record_issue``         a record is complete within 112 clocks of its lock port entry
+``a_record_issue``         a record is complete within ``StLast - StLockOut + 57`` clocks
+                           (119) of its lock port entry
 =========================  ================================================================
 
 The loop harness also carries the bounds from the event as twins for
-simulation: ``a_lone_bound`` (64 clocks), ``a_any_bound`` (139 clocks with
-spacing, 512 without), ``a_service_time`` and ``a_record_time`` (200 and 640
-clocks).
+simulation: ``a_lone_bound`` (64 clocks), ``a_any_bound`` (146 clocks with
+spacing, 512 without), ``a_service_time`` (the same bound less the update
+window) and ``a_record_time`` (209 clocks with spacing, 640 without).
+
+The record path has no table here, because its properties and invariants
+are the RTL's own assertions, listed above.
 
 The helpers ``a_chip_in_code``, ``a_guard_count`` and ``a_start_state`` of the
 correlator harness and the ``h_*`` assertions of the queue harness restate
@@ -101,40 +213,58 @@ queue contents entry by entry, the reseeds that each dump waits for and the
 readiness of the two head stages), so that induction closes. They are proved
 like the others.
 
+
 Results
 -------
 
-All runs were measured by ``make formal`` on the build machine, 8 cores,
-while other jobs shared it.
+All runs were measured by ``make formal JOBS=2`` on the build machine (8
+cores), so at most two proofs ran at once, while other jobs kept the load
+average near 45.
 
-=====================  ============================  ================  ====================  =========================  ========  ======
-proof                  properties                    unit and size     engine                reach                      result    time
-=====================  ============================  ================  ====================  =========================  ========  ======
-``svr_corr.prove``     phase, slew step, commit      ``svr_corr``,     smtbmc bitwuzla,      unbounded                  PASS      268 s
-                       guard and arm, generation     1 engine          k-induction, k = 12
-``svr_loop_queue``     order, spacing, busy, issue   queue, 3          smtbmc yices,         unbounded                  PASS      648 s
-``.prove``             bound, room                   channels, ring    k-induction, k = 4
-                                                     of 8
-``svr_loop.pipe``      lock port order, update       ``svr_loop``,     abc bmc3              depth 56 (no violation     FAIL      900 s
-                       owner and time, stale,        3 channels,                             up to depth 48)            time-out
-                       record time                   queue cut
-``svr_rec.bmc``        record path (host proof)      record writer     abc bmc3              depth 17                   FAIL      900 s
-                                                                                                                        time-out
-``svr_rec.prove``      record path (host proof)      record writer     abc pdr               unbounded                  FAIL      901 s
-                                                                                                                        time-out
-``svr_rec.cover``      record path reachability      record writer     smtbmc yices          cover depth 24             PASS      25 s
-=====================  ============================  ================  ====================  =========================  ========  ======
+==========================  ==========================  =================  =====================  ===============  ========  ======
+proof                       properties                  unit and size      engine                 reach            result    time
+==========================  ==========================  =================  =====================  ===============  ========  ======
+``svr_rec.prove``           record path, 116            record writer,     smtbmc bitwuzla,       unbounded        PASS      146 s
+                            assertions with the         4 slots, 2 bursts  k-induction, k = 2
+                            invariants
+``svr_rec.cover``           record path reachability    as above           smtbmc yices           cover depth 24   PASS      12 s
+``svr_corr.prove``          phase, slew step, commit    ``svr_corr``,      smtbmc bitwuzla,       unbounded        PASS      133 s
+                            guard and arm, generation   1 engine           k-induction, k = 12
+``svr_loop_queue.prove``    order, spacing, busy,       queue, 3           smtbmc yices,          unbounded        FAIL      900 s
+                            issue bound, room           channels, ring     k-induction, k = 4                      time-out
+                                                        of 8
+``svr_loop.pipe``           lock port order and         ``svr_loop``,      abc bmc3               depth 67         FAIL      901 s
+                            verdict, update owner and   3 channels,                               (no violation    time-out
+                            time, stale, record time    queue cut                                 up to depth 30)
+==========================  ==========================  =================  =====================  ===============  ========  ======
 
-The whole run took 15 min 6 s of wall time and only 7 min 38 s of processor
-time, because the machine was shared. The failures are time-outs at 900 s,
-none is a counterexample. They stay failures until a run decides them.
+The whole run took 17 min 40 s of wall time. The failures are time-outs,
+none is a counterexample, and they stay failures until a run decides them.
+The queue proof passed alone in 648 s on a less loaded machine in an earlier
+run, and it was stuck in its induction step here.
 
-The queue proof was rerun alone after the queue began to serve dumps ahead
-of reseeds, with its result file as the target of ``make -C formal``
-(``build/formal/results/svr_loop_queue.prove.result``), on the same shared
-machine. Its row above is that run. The other rows are from the whole run
-before the change, and the pipeline proof was not rerun after the loop unit
-changed.
+The pipeline proof was rerun on the loop with the 50-clock write-back. Its
+harness first failed to elaborate (the live verdict was read before its
+declaration), and then gave a counterexample at step 6 on
+``a_live_verdict``. That trace was not reachable: the cut was placed on the
+harness's copy of ``reseed_ready``, so the unit counted a waiting reseed
+that the harness never saw. The cut is now on ``u_loop.reseed_ready_o``, and
+a run of ``smtbmc yices`` to depth 10 passed before the full run above.
+Other engines were tried on the same harness outside ``make formal``, and
+none decided it:
+
+* ``abc pdr`` ran 28 minutes in seven passes and proved none of the six
+  properties,
+* ``abc bmc3`` with only the five update and order properties reached depth
+  25 in 235 s,
+* ``smtbmc bitwuzla`` reached depth 16 in 156 s.
+
+The record-path proof was checked against a planted fault on a copy of the
+RTL, as stated above. Before the invariants were complete, its induction
+step failed on five unreachable states in turn (a ring number of 3, a word
+queue pointer of 3, ring counts past the buffer, an address register valid
+with an empty table, and a gap in the record numbers left by a flush), and
+each gave the invariant that excludes it.
 
 Earlier runs of the loop, outside ``make formal``, gave the following. PDR
 on the whole unit, one property at a time, did not converge in 10 minutes
@@ -143,7 +273,7 @@ minutes per clock near depth 25, and the queue alone near depth 20. With
 the queue cut, the record check through the buffer RAM slowed the pipeline
 to the same degree, so ``a_record_order`` was taken out of the proof.
 The queue proof's induction step failed on missing helpers three times
-before this run. Each counterexample was unreachable, and the helpers were
+before it passed. Each counterexample was unreachable, and the helpers were
 added.
 
 The correlator proof was checked against a planted fault on a copy of the
@@ -151,17 +281,22 @@ RTL (the upper slew clamp raised by one): its induction step fails on
 ``a_slew_step``.
 
 ``make -C formal sva`` ran 100,000 clocks of random stimulus per harness
-with every twin, the queue contract and the unit's own assertions active.
-All passed:
+with every twin, the queue contract and the unit's own assertions active,
+on this tree. All passed:
 
 ====================================  =========================================
 run                                   traffic
 ====================================  =========================================
-loop, 256-clock spacing               1,124 dumps, 514 updates, 1,124 records
-loop, no spacing                      5,661 dumps, 2,164 updates, 5,656 records
-queue                                 11,962 issues
-correlator                            643 epochs, 33 commits
+loop, 256-clock spacing               1,124 dumps, 737 updates, 1,124 records
+loop, no spacing                      5,418 dumps, 2,856 updates, 5,412 records
+queue                                 11,946 issues
+correlator                            550 epochs, 28 commits
 ====================================  =========================================
+
+The record path's assertions and invariants ran in ``make -C dv/unit/host
+test`` (all tests, seeds 1 to 5, on the small and the default build), where
+the default build has 128 slots and 8 bursts. All 10 runs and the unit lint
+passed. The top-level tests were not run with the invariants.
 
 Assumptions
 -----------
@@ -202,20 +337,23 @@ Loop:
 
 Abstractions. The outputs of the discriminators and of the loop filters are
 cut to free values, since no property reads the data they compute. In the
-pipeline proof the queue's outputs and ``reseed_ready_o`` are cut and
-constrained by the queue contract above.
+pipeline proof the queue's outputs and the unit's ``reseed_ready_o`` are cut
+and constrained by the queue contract above.
 
 Not covered
 -----------
 
-* The loop's bounds from the dump event (64 clocks alone, 139 clocks with 3
-  channels, 512 required) rest on the queue and pipeline proofs, and both
-  timed out. They are so far checked only by the Verilator twins
-  (``a_lone_bound``, ``a_any_bound``, ``a_service_time``).
-* The record contents through the record buffer RAM are checked only in
-  simulation (``a_record_order``).
+* The loop's bounds from the dump event (64 clocks alone, 140 clocks with 3
+  channels, 512 required) rest on the queue and pipeline proofs, and the
+  pipeline proof is not decided. They are so far checked only by the
+  Verilator twins (``a_lone_bound``, ``a_any_bound``, ``a_service_time``).
+* The loop's record contents through the record buffer RAM are checked only
+  in simulation (``a_record_order``).
 * The dump spacing of the specification keeps a busy channel from blocking
   the queue, so the wait for a busy channel is proved only not to happen.
   The loop run without spacing in simulation covers it.
+* The record path is proved at 4 slots, 2 bursts and 4-bit indices only.
+  Record data, the ``LOST`` field inside a record and the register port are
+  outside the proof.
 * The engine's accumulators, the window lookup and the arms are outside
   every property.

@@ -164,12 +164,15 @@ Verification
    * - The loop unit does not read the secondary-code RAM.
      - ``svr_loop``
      - The reseed carries no code slot. The secondary chip comes from the lock result, and the lookup port is driven to zero.
-   * - The loop pipeline proof was not rerun after the loop unit changed.
+   * - The loop pipeline proof is not decided, so ``make formal`` fails.
      - formal
-     - Its last run stopped at the 900 s time-out at depth 56 on the earlier pipeline.
-   * - The host record-path proof is not decided.
-     - ``svr_host``
-     - ``prove`` with ``abc pdr`` left 37 of 75 assertions open after 30 minutes. ``bmc`` passes to depth 17 only.
+     - On the loop with the 50-clock write-back, ``abc bmc3`` reached depth 30 of 67 in the 900 s of ``PROOF_TIMEOUT`` with no violation. ``abc pdr`` and ``smtbmc bitwuzla`` did not decide it either. The loop's bounds from the dump event are checked only by the Verilator twins.
+   * - The loop queue proof ran past the 900 s time-out in ``make formal``.
+     - formal
+     - It was stuck in its induction step when two proofs ran at once on a machine with a load average near 45. It passed alone in 648 s before.
+   * - The record-path proof runs at 4 slots and 2 bursts in flight.
+     - formal
+     - The default build's 128 slots and 8 bursts rest on the argument in the formal proofs note and on the invariants, which every host simulation checks. The same proof at 8 slots and 4 bursts was not decided in 10 minutes.
    * - The cover points of the test plan are not collected.
      - ``dv``
      - No bench has a cover property or covergroup, so the five corner cases of the requirements are aimed at by tests but not counted. ``make coverage`` reports no cover point.
