@@ -240,8 +240,8 @@ proof                       properties                  unit and size      engin
 
 The whole run took 17 min 40 s of wall time. The failures are time-outs,
 none is a counterexample, and they stay failures until a run decides them.
-The queue proof passed alone in 648 s on a less loaded machine in an earlier
-run, and it was stuck in its induction step here.
+The queue proof was stuck in its induction step here. Run again with
+``PROOF_TIMEOUT=2700`` and one other proof beside it, it passed in 791 s.
 
 The pipeline proof was rerun on the loop with the 50-clock write-back. Its
 harness first failed to elaborate (the live verdict was read before its

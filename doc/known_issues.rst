@@ -169,7 +169,7 @@ Verification
      - On the loop with the 50-clock write-back, ``abc bmc3`` reached depth 30 of 67 in the 900 s of ``PROOF_TIMEOUT`` with no violation. ``abc pdr`` and ``smtbmc bitwuzla`` did not decide it either. The loop's bounds from the dump event are checked only by the Verilator twins.
    * - The loop queue proof ran past the 900 s time-out in ``make formal``.
      - formal
-     - It was stuck in its induction step when two proofs ran at once on a machine with a load average near 45. It passed alone in 648 s before.
+     - It was stuck in its induction step when two proofs ran at once on a machine with a load average near 45. Run again with ``PROOF_TIMEOUT=2700`` beside one other proof, it passed in 791 s.
    * - The record-path proof runs at 4 slots and 2 bursts in flight.
      - formal
      - The default build's 128 slots and 8 bursts rest on the argument in the formal proofs note and on the invariants, which every host simulation checks. The same proof at 8 slots and 4 bursts was not decided in 10 minutes.

@@ -128,7 +128,7 @@ specification's (1 dB).
 | top-level tests | | 82 passed, 0 failed, 6 known failures | `make test` (`dv/top`) |
 | coverage of `rtl/` | 90 % of lines and of branches | 98.5 % of lines, 95.6 % of branches (114 unit and top-level runs, see `dv/top/test_plan.rst`); cover points not collected | `make coverage` |
 | mutants | 30, at most 2 waived | 25 killed, 4 equivalent, 1 waived | `make mutants` |
-| formal | | 3 passed, 2 failed: the loop queue and pipeline proofs ran past the 900 s time-out, see `doc/formal.rst` | `make formal` |
+| formal | | 3 passed, 2 failed: the loop queue and pipeline proofs ran past the 900 s time-out (the queue proof passes in 791 s with a longer time-out), see `doc/formal.rst` | `make formal` |
 
 Worst setup slack at the slow corner, per unit of the default build, from
 `make synth` (plain netlist, and after fanout repair without placement):
