@@ -254,7 +254,8 @@ Other engines were tried on the same harness outside ``make formal``, and
 none decided it:
 
 * ``abc pdr`` ran 28 minutes in seven passes and proved none of the six
-  properties,
+  properties, and on ``a_update_time`` alone it stalled at frame 51 after
+  18 minutes,
 * ``abc bmc3`` with only the five update and order properties reached depth
   25 in 235 s,
 * ``smtbmc bitwuzla`` reached depth 16 in 156 s.
