@@ -43,6 +43,11 @@ notch recurrence is the tightest loop: the multiplier's two stages and the
 output stage, which adds three words and saturates, fill the three clocks of
 the period.
 
+The requantizer's error is the low 13 bits of its sum with the top one
+inverted, so it needs no subtraction. It is registered with the code in
+slot 1 and enters the next sample's product as the multiplier's bias in
+slot 2, one clock later, which closes its recurrence within the period.
+
 The data operands are registered in the clock before the multiplier takes
 them. The operand register of a notch is loaded in the notch's output clock
 with the pole state that is being loaded, so the recurrence keeps its three
@@ -53,7 +58,7 @@ in slot 2 must apply to the sample that the first notch takes next.
 The multiplier stays a unit of its own (``svr_dfe_mul``) and is not built
 from the shared ``svr_mul``. Its second stage does more than a plain product:
 it forms the complex sum of four products, adds the bias of the notch
-rounding or of the requantizer's boundary rule, and forms the pole term
+rounding or the requantizer's carried error, and forms the pole term
 ``(P + 2^(13+K)) >> K`` with the pole shift of the notch. ``svr_mul`` returns
 a bare product two clocks after its operands, so the complex sum and the
 rounding would need a third clock, which the three-clock recurrence does not
@@ -180,6 +185,8 @@ test           contents
 ``blank``      random pulses from the testbench and from the RF model, hold
                across pulses, notches running, counts
 ``quant``      random scale changes including 0, 1 and 1023, every code reached
+``quant_mean`` odd port codes at 2.0 and 1.5 LSB rms, output mean within
+               0.05 levels over 65,536 samples
 ``agc``        closed loop with the RF model, stepping up and down, power
                steps of +10 dB and back, manual override and release
 ``notch``      CW tone at +3 dB J/N, convergence, suppression and frequency

@@ -161,21 +161,26 @@ of sample ``n`` for ``g[n]``. The update is exact for every ``m`` from 0 to
 Requantization
 ^^^^^^^^^^^^^^
 
-The output of the second notch, ``w``, is multiplied by the scale, ``p = w
-S``, and each rail gets a code ``c``:
+The output of the second notch, ``w``, is multiplied by the scale, and the
+error ``r`` left by the last unblanked sample of the rail is added, ``v = w S
++ r``. Each rail gets the code
 
-* ``c = min(3, floor((p - 1) / 2^13))`` for ``p > 0``;
-* ``c = max(-4, floor(p / 2^13))`` for ``p < 0``;
-* for ``p = 0``, ``c`` alternates between 0 and -1 on each rail, starting
-  with 0 after reset. Blanked samples do not advance it.
+* ``c = floor(v / 2^13)`` when that lies in ``[-4, 3]``, and the new error
+  is ``r = v - (2c + 1) 2^12``, which lies in ``[-2^12, 2^12)``;
+* otherwise ``c`` is clipped to -4 or 3 and the new error is 0.
 
-The level is ``2c + 1``, so the step is ``2^13 / S`` in 1/16 LSB, and a
-product on a decision boundary goes to the level nearer zero. A plain floor
-is not used because the 4-bit port is mid-tread: with the DC estimate on a
-whole LSB, every port sample equal to it would leave as level +1 (in a test
-with an offset of -2 LSB, one LSB of noise and ``S = 384`` a plain floor gave
-an output mean of +0.37 levels). A blanked sample leaves with both codes 0
-and ``blank`` set.
+``r`` is 0 after reset, and a blanked sample leaves with both codes 0 and
+``blank`` set and does not change it. The level is ``2c + 1``, so the step
+is ``2^13 / S`` in 1/16 LSB.
+
+Carrying the error makes the sum of the levels track the sum of ``w S /
+2^12`` to within one step over any stretch without clipping, whatever
+values the port delivers, and moves the requantization noise away from zero
+frequency. A requantizer without it leaves a DC when the port holds few
+levels. With every port code odd (a 3-bit converter on the 4-bit port),
+Gaussian noise of 2 LSB rms and ``S = 384``, rounding each sample alone gave
+a mean of -0.23 levels after DC removal, which the search capture showed as
+a line on every whole row.
 
 Gain control
 ^^^^^^^^^^^^

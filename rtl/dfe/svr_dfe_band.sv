@@ -29,6 +29,7 @@ module svr_dfe_band
   localparam logic signed [QuantSumW-1:0] CodeHigh = QuantSumW'(3);
   localparam logic signed [QuantSumW-1:0] CodeLow = -QuantSumW'(4);
   localparam logic signed [BiasW-1:0] NotchBias = BiasW'(1) <<< (ZeroFracW - 1);
+  localparam int unsigned ResidueW = ScaleShift;  // requantization error, one step wide
 
   // SLOTS
   // Each stage owns one clock of the period. The shared multiplier takes the
@@ -214,6 +215,7 @@ module svr_dfe_band
   logic signed [    BiasW-1:0] mul_bias_re;
   logic signed [    BiasW-1:0] mul_bias_im;
   logic        [    PoleW-1:0] mul_pole;
+  logic signed [ ResidueW-1:0] residue_q  [Rails];  // error of the last unblanked sample
 
   assign quant_re = chain_re[NumNotches];
   assign quant_im = chain_im[NumNotches];
@@ -252,8 +254,8 @@ module svr_dfe_band
       mul_bias_im = NotchBias;
       mul_pole    = cfg.notch[1].pole;
     end else begin
-      mul_bias_re = (quant_re > 0 && scale_q != '0) ? -BiasW'(1) : '0;
-      mul_bias_im = (quant_im > 0 && scale_q != '0) ? -BiasW'(1) : '0;
+      mul_bias_re = BiasW'(residue_q[0]);
+      mul_bias_im = BiasW'(residue_q[1]);
       mul_pole    = '0;
     end
   end
@@ -277,49 +279,62 @@ module svr_dfe_band
   // REQUANTIZATION
   // The scale is delayed by one period, so a sample meets the scale that was
   // in force when it entered the notches, as every other setting does.
-  // A product on a decision boundary goes to the cell nearer zero, and a zero
-  // product alternates between the two inner levels. Floor alone would send
-  // every zero sample of a mid-tread port to level +1 and leave a DC bias.
-  function automatic logic [QuantW-1:0] quant_code(logic blank, logic zero, logic toggle,
-                                                   logic signed [ProdW-1:0] product);
+  // The error of each sample is added to the next product through the
+  // multiplier's bias. A port that delivers only a few levels otherwise
+  // leaves a DC on the bus that the DC removal in front cannot see.
+  typedef struct packed {
+    logic [QuantW-1:0]   code;
+    logic                clipped;
+    logic [ResidueW-1:0] residue;
+  } quant_t;
+
+  function automatic quant_t requantize(logic signed [ProdW-1:0] product);
     logic signed [QuantSumW-1:0] level;
-    level = QuantSumW'(product >>> ScaleShift);
-    if (blank) return '0;
-    if (zero) return {QuantW{toggle}};
-    if (level > CodeHigh) return QuantW'(CodeHigh);
-    if (level < CodeLow) return QuantW'(CodeLow);
-    return QuantW'(level);
+    quant_t result;
+    level          = QuantSumW'(product >>> ScaleShift);
+    result.code    = QuantW'(level);
+    result.clipped = 1'b0;
+    result.residue = {~product[ScaleShift-1], product[ScaleShift-2:0]};
+    if (level > CodeHigh) begin
+      result.code    = QuantW'(CodeHigh);
+      result.clipped = 1'b1;
+    end else if (level < CodeLow) begin
+      result.code    = QuantW'(CodeLow);
+      result.clipped = 1'b1;
+    end
+    return result;
   endfunction
 
-  logic             quant_blank_q;
-  logic [Rails-1:0] quant_zero_q;
-  logic [Rails-1:0] toggle_q;  // the inner level for the next zero product
-  smp_t             quant_q;
+  quant_t quant_re_d;
+  quant_t quant_im_d;
+  logic   quant_blank_q;
+  smp_t   quant_q;
+
+  assign quant_re_d = requantize(prod_re);
+  assign quant_im_d = requantize(prod_im);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       scale_q       <= ScaleReset;
       quant_blank_q <= 1'b1;
-      quant_zero_q  <= '0;
-      toggle_q      <= '0;
+      residue_q     <= '{default: '0};
       quant_q       <= '0;
       quant_q.blank <= 1'b1;
       smp_o         <= '0;
       smp_o.blank   <= 1'b1;
     end else begin
       if (slot_last) begin
-        scale_q         <= cfg.scale;
-        quant_blank_q   <= chain_blank[NumNotches];
-        quant_zero_q[0] <= quant_re == '0 || scale_q == '0;
-        quant_zero_q[1] <= quant_im == '0 || scale_q == '0;
-        smp_o           <= quant_q;
+        scale_q       <= cfg.scale;
+        quant_blank_q <= chain_blank[NumNotches];
+        smp_o         <= quant_q;
       end
       if (slot_mid) begin
         quant_q.blank <= quant_blank_q;
-        quant_q.i     <= quant_code(quant_blank_q, quant_zero_q[0], toggle_q[0], prod_re);
-        quant_q.q     <= quant_code(quant_blank_q, quant_zero_q[1], toggle_q[1], prod_im);
+        quant_q.i     <= quant_blank_q ? '0 : quant_re_d.code;
+        quant_q.q     <= quant_blank_q ? '0 : quant_im_d.code;
         if (!quant_blank_q) begin
-          toggle_q <= toggle_q ^ quant_zero_q;
+          residue_q[0] <= quant_re_d.clipped ? '0 : quant_re_d.residue;
+          residue_q[1] <= quant_im_d.clipped ? '0 : quant_im_d.residue;
         end
       end
     end

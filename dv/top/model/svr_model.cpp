@@ -101,14 +101,16 @@ static void adapt_notch(Notch& notch, bool enable, int step, bool blanked, int d
   notch.fi = fi;
 }
 
-// A product on a decision boundary goes to the level nearer zero, and a zero
-// product takes the two inner levels in turn
-int Dfe::requantize(int64_t product, int& zero_code) {
-  if (product > 0) return int(std::min<int64_t>(3, (product - 1) >> 13));
-  if (product < 0) return int(std::max<int64_t>(-4, product >> 13));
-  const int code = zero_code;
-  zero_code = zero_code == 0 ? -1 : 0;
-  return code;
+// The error of each unblanked sample is added to the next product of its rail
+int Dfe::requantize(int64_t product, int64_t& residue) {
+  const int64_t value = product + residue;
+  const int64_t code = value >> 13;
+  if (code > 3 || code < -4) {
+    residue = 0;
+    return int(std::clamp<int64_t>(code, -4, 3));
+  }
+  residue = value - (2 * code + 1) * 4096;
+  return int(code);
 }
 
 BusSample Dfe::step(int strobes, int xi, int xq) {
@@ -170,8 +172,8 @@ BusSample Dfe::step(int strobes, int xi, int xq) {
   BusSample out;
   out.blank = blanked;
   if (!blanked) {
-    out.i = requantize(ur * scale, zero_code[0]);
-    out.q = requantize(ui * scale, zero_code[1]);
+    out.i = requantize(ur * scale, residue[0]);
+    out.q = requantize(ui * scale, residue[1]);
   }
 
   // Gain control

@@ -63,7 +63,7 @@ class Dfe {
   int64_t notch_in[2] = {0, 0};   // v and w of the last sample
   int64_t notch_out[2] = {0, 0};
   uint32_t agc_count = 0;
-  int zero_code[2] = {0, 0};  // inner level of the next zero product, per rail
+  int64_t residue[2] = {0, 0};  // requantization error of the last unblanked sample, per rail
   uint32_t agc_samples = 0;
   uint32_t agc_last = 0;  // count of the last window that ended
   int gain = 32;
@@ -76,7 +76,7 @@ class Dfe {
   BusSample step(int strobes, int xi, int xq);
 
  private:
-  static int requantize(int64_t product, int& zero_code);
+  static int requantize(int64_t product, int64_t& residue);
 };
 
 // CODES

@@ -1,7 +1,7 @@
 ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))../../..)
 BUILD := $(ROOT)/build/dfe
 SEED ?= 1
-TESTS ?= regs retime slips dc blank quant agc notch notch_two
+TESTS ?= regs retime slips dc blank quant quant_mean agc notch notch_two
 SMALL_TESTS ?= $(TESTS)
 THREADS ?= 4
 COVERAGE := --coverage-line --coverage-user

@@ -59,7 +59,7 @@ package svr_dfe_ref_pkg;
     bit adapt[Notches];
     int step_used[Notches];
     bit enable_used[Notches][2];  // enables of the last two samples, newest first
-    bit toggle[2];
+    longint residue[2];  // requantization error carried to the next product
     int agc_count;
     int agc_samples;
     int last_count;
@@ -105,7 +105,7 @@ package svr_dfe_ref_pkg;
         grad_im[k]      = '{0, 0};
         enable_used[k]  = '{0, 0};
       end
-      toggle      = '{0, 0};
+      residue     = '{0, 0};
       agc_count   = 0;
       agc_samples = 0;
       last_count  = 0;
@@ -249,18 +249,15 @@ package svr_dfe_ref_pkg;
       return index == 0 ? 32'h20 : 32'h28;
     endfunction
 
-    // Boundaries go toward zero and zero products alternate, starting at +1
+    // The error of the sample feeds the next product, and a clipped sample clears it
     function int code_of(int rail, longint value, int scale);
-      longint product = value * scale;
-      longint level;
-      if (product == 0) begin
-        level = toggle[rail] ? -1 : 0;
-        toggle[rail] = !toggle[rail];
-        return int'(level);
+      longint sum = value * scale + residue[rail];
+      longint level = sum >>> 13;
+      if (level > 3 || level < -4) begin
+        residue[rail] = 0;
+        return level > 3 ? 3 : -4;
       end
-      level = (product - (product > 0 ? 1 : 0)) >>> 13;
-      if (level > 3) return 3;
-      if (level < -4) return -4;
+      residue[rail] = sum - (2 * level + 1) * 4096;
       return int'(level);
     endfunction
 

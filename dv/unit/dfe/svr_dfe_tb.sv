@@ -159,6 +159,7 @@ module svr_dfe_tb;
     real missing_rate;
     real extra_rate;
     bit uniform_codes;  // codes -4 to 4 instead of a Gaussian
+    bit odd_codes;  // LSB of every port code set, as a 3-bit converter delivers
     real sigma;
     real dc_i;
     real dc_q;
@@ -190,6 +191,7 @@ module svr_dfe_tb;
         missing_rate: 0.0,
         extra_rate: 0.0,
         uniform_codes: 1'b0,
+        odd_codes: 1'b0,
         sigma: 2.0,
         dc_i: 0.0,
         dc_q: 0.0,
@@ -228,8 +230,8 @@ module svr_dfe_tb;
       noise_q += stimulus[band].pulse_amplitude * $sin(pulse_angle[band]);
       pulse_left[band] -= 1;
     end
-    value_i = quantize(noise_i);
-    value_q = quantize(noise_q);
+    value_i = quantize(noise_i) | RawW'(stimulus[band].odd_codes);
+    value_q = quantize(noise_q) | RawW'(stimulus[band].odd_codes);
     drawn[band] += 1;
   endfunction
 
@@ -316,13 +318,13 @@ module svr_dfe_tb;
     for (int band = 0; band < Bands; band++) model[band] = new();
   end
 
-  // With the scale at 512 a port value k leaves as the level nearest 2k
-  // toward zero, and 0 as either inner level.
+  // With the scale at 512 a port value k leaves as one of the two levels
+  // next to 2k, whichever the carried error picks.
   function automatic bit passed(logic [RawW-1:0] port, logic [QuantW-1:0] code);
     int value = int'($signed(port));
     int level = 2 * int'($signed(code)) + 1;
-    if (value == 0) return level == 1 || level == -1;
-    return level == (value > 0 ? 2 * value - 1 : 2 * value + 1);
+    return level == 2 * value - 1 || level == 2 * value + 1 || (value > 3 && level == 7)
+        || (value < -3 && level == -7);
   endfunction
 
   function automatic void measure_clear();
@@ -888,6 +890,37 @@ module svr_dfe_tb;
     end
   endtask
 
+  // OUTPUT MEAN
+  // Odd port codes sit on a grid of two LSB. Without the carried error the
+  // reset scale gave a mean of -0.23 levels here, which a search capture
+  // shows as a line on every whole row.
+  task automatic test_quant_mean();
+    real sigma[2] = '{2.0, 1.5};
+    reset_dut();
+    for (int band = 0; band < Bands; band++) begin
+      stimulus[band].sigma     = sigma[band];
+      stimulus[band].odd_codes = 1'b1;
+    end
+    run_periods(30000);
+
+    measure_clear();
+    measure_from = longint'(time_q.sample) + 8;
+    measure_to   = measure_from + 65536;
+    measure_on   = 1'b1;
+    for (int band = 0; band < Bands; band++) tone_hz[band] = 0.0;
+    run_periods(65536 + 16);
+    measure_on = 1'b0;
+
+    for (int band = 0; band < Bands; band++) begin
+      real mean_i = level_sum[band][0] / real'(out_count[band]);
+      real mean_q = level_sum[band][1] / real'(out_count[band]);
+      $display("band %0d: odd codes at %.1f LSB rms, output mean %.4f %.4f levels over %0d samples", band,
+               sigma[band], mean_i, mean_q, out_count[band]);
+      if (out_count[band] < 65536) fail($sformatf("band %0d: %0d samples measured", band, out_count[band]));
+      if (absolute(mean_i) > 0.05 || absolute(mean_q) > 0.05) fail($sformatf("band %0d: output mean", band));
+    end
+  endtask
+
   // REQUANTIZATION
   task automatic test_quant();
     int scales[4] = '{0, 1, 1023, 0};
@@ -1223,6 +1256,7 @@ module svr_dfe_tb;
       "dc":        test_dc();
       "blank":     test_blank();
       "quant":     test_quant();
+      "quant_mean": test_quant_mean();
       "agc":       test_agc();
       "notch":     test_notch();
       "notch_two": test_notch_two();
