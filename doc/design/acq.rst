@@ -20,9 +20,10 @@ A search runs through these phases:
    Powers go through a read-modify-write of the noncoherent buffer, and the
    last block of each row updates the running peak.
 #. Revisit. With ``ncoh`` of 2 or more, the peak row is recomputed into the
-   buffer for its statistics. The aligned block is then played from the
-   peak's code phase and transformed, and five single-block rows around the
-   peak row are correlated from it.
+   buffer for its statistics. Two aligned blocks are then played from the
+   peak's code phase, the second with the other pass's offset, and
+   transformed back to back. Five single-block rows half a bin apart are
+   correlated from them, alternating between the two spectra.
 #. Doppler, verdict, handoff and record. Sequential square roots, a
    restoring divider and one shared two-stage multiplier form the estimate
    and the start words, and four record beats leave on the record port.

@@ -7,8 +7,9 @@ period of replica chips into a conjugate spectrum, transforms each coherent
 block of the capture, and correlates by multiplying the rotated block
 spectrum with the replica spectrum and running the inverse transform. Powers
 of the blocks add up over the noncoherent blocks, and the largest value of
-the sweep is the peak. A revisit then transforms one block that starts on
-the peak's code boundary and correlates it on five rows around the peak row.
+the sweep is the peak. A revisit then transforms two blocks that start on
+the peak's code boundary, played half a bin apart, and correlates them on
+five rows half a bin apart around the peak row.
 Those rows give the Doppler estimate and the statistics of the side-peak
 verdict. The search ends with a record on the search ring and, when the
 verdict allows it, a start of a tracking channel.
@@ -211,16 +212,19 @@ With ``ncoh`` of 2 or more, row ``(dp, pp)`` is computed again, which gives
 the same values as in the sweep, and its statistics are taken around
 ``tau``.
 
-The aligned block is then played from sample ``tau``, ``N`` samples, with the
-offset of pass ``pp``, transformed and stored like a signal block at word
-``(P ncoh N) mod 2^(FftLog2Max+1)`` of the signal RAM. A block that starts on
-a code boundary holds no secondary-code or E1 symbol edge, which a block of
-the sweep may hold anywhere. Such an edge can cancel the true row and lift
-its neighbours by ``(2/pi)^2``, and the aligned block undoes that.
+Two aligned blocks are then played from sample ``tau``, ``N`` samples each,
+transformed and stored like signal blocks. Block A has the offset of pass
+``pp`` and is stored at word ``(P ncoh N) mod 2^(FftLog2Max+1)`` of the
+signal RAM. Block B follows it with the offset of pass ``1 - pp`` and is
+stored at word ``(P ncoh N + N) mod 2^(FftLog2Max+1)``. A block that starts
+on a code boundary holds no secondary-code or E1 symbol edge, which a block
+of the sweep may hold anywhere. Such an edge can cancel the true row and
+lift its neighbours by ``(2/pi)^2``, and the aligned blocks undo that.
 
-The five rows ``r = 0 .. 4`` use the aligned spectrum with ``d = dp + r - 2``,
-one block and the power ``(re^2 + im^2) >> 7``. ``a_r`` is the value at
-lag 0.
+The five rows ``r = 0 .. 4`` sit at ``dp + pp/2 + (r - 2)/2`` bins. Even
+rows use block A with ``d = dp + r/2 - 1``, and odd rows use block B with
+``d = dp + pp + (r - 3)/2``. Each row has one block and the power
+``(re^2 + im^2) >> 7``, and ``a_r`` is its value at lag 0.
 
 The statistics of a row around its centre ``C`` use the offset
 ``o = (lag - C) mod Nc`` and the mirror ``(Nc - o) mod Nc``:
@@ -236,19 +240,22 @@ with ``C = 0``. Otherwise they come from the recomputed row with ``C = tau``.
 Doppler
 ^^^^^^^
 
-``r*`` is the first ``r`` with the largest ``a_r``. The neighbour is
-``r* + 1`` when ``r* = 0``, ``r* - 1`` when ``r* = 4``, and otherwise
-``r* + 1`` if ``a(r*+1) >= a(r*-1)``, else ``r* - 1``. With
-``A0 = isqrt(a(r*))`` and ``A1`` the same of the neighbour, both floors of the
+``r*`` is the first of rows 1 to 3 with the largest ``a_r``. Rows ``r* - 1``
+and ``r* + 1`` are one bin apart and hold the tone between them. With
+``A0 = isqrt(a(r*-1))`` and ``A1 = isqrt(a(r*+1))``, both floors of the
 square root,
 
-* ``delta = floor(A1 2^12 / (A0 + A1))``, or 0 when both are zero,
-* ``f = 2^12 dp + 2^11 pp + 2^12 (r* - 2) + delta`` for the upper neighbour,
-  and ``- delta`` in place of ``+ delta`` for the lower one.
+* ``delta = floor(A1 2^12 / (A0 + A1))``, or ``2^11`` when both are zero,
+* ``f = 2^12 dp + 2^11 pp + 2^11 (r* - 3) + delta``.
 
 ``f`` is the Doppler in units of 2^-12 bin. For a tone in an unwindowed block
-the amplitude ratio of two adjacent bins is exactly ``delta / (1 - delta)``,
-so the estimate has no bias beyond the 8-bit spectra.
+the amplitude ratio of two bins one bin apart is exactly ``delta / (1 -
+delta)``, so the estimate has no bias beyond the 8-bit spectra. The rows
+are taken half a bin apart because the tone then lies within a quarter of a
+bin of the middle of the chosen pair, where both amplitudes are at least
+0.3 of the peak. Rows a whole bin apart leave one of the pair near a zero
+of the sinc when the tone is near a row, and noise then picks the wrong side
+(an error of up to half a bin at 50 dB-Hz with 1 ms blocks).
 
 Verdict
 ^^^^^^^
@@ -275,16 +282,18 @@ unsigned operand and kept to the widths shown:
   increment with code Doppler, chips per input sample in 2^-32.
 * ``Ts = now + SUB_MARGIN``, with ``now`` the sample counter when the
   handoff begins.
-* ``E = ((Ts - T_cap) mod 2^32) 2^16 - t_cap_frac``, 48 bits, the elapsed
-  input samples at 2^-16.
+* ``E = ((Ts + 1 - T_cap) mod 2^32) 2^16 - t_cap_frac``, 48 bits, the
+  elapsed input samples at 2^-16.
 * ``x = floor(E x rate / 2^16) + (Nc - tau) L 2^(32-n)``, 65 bits, the code
-  phase at ``Ts`` in 2^-32 chip before the modulo.
+  phase at ``Ts + 1`` in 2^-32 chip before the modulo.
 * ``start_chip = floor(x / 2^32) mod L``, ``start_frac = x mod 2^32``.
 * ``carr_inc = (SUB_CARR + carr) mod 2^32``, ``code_inc = rate``.
 
 The second term of ``x`` is ``-tau L / Nc`` modulo ``L``, because stored
 sample 0 shows the code ``tau`` samples before its boundary, and stored
-sample 0 shows input time ``T_cap + t_cap_frac / 2^16``.
+sample 0 shows input time ``T_cap + t_cap_frac / 2^16``. The phase is taken
+at ``Ts + 1`` because a start loaded in sample ``Ts`` acts from sample
+``Ts + 1``, which meets the phase ``START_CHIP.START_FRAC``.
 
 The start carries the channel, the code slot, modulation, band and SinBOC bit
 of the search, ``carr_inc``, ``code_inc``, the arm offsets, ``Ts``,

@@ -97,6 +97,7 @@ module svr_acq_ctrl
   logic                     cap_seen_q;
   logic       [  NcohW-1:0] block_q;
   logic                     pass_q;
+  logic                     other_q;  // the aligned block of the other pass is playing
   logic                     job_q;  // a feed job or a verdict was started in this state
   logic                     too_long_q;
 
@@ -128,6 +129,7 @@ module svr_acq_ctrl
     geom.cap_count    = CapIndexW'((blocks_words > period_words) ? blocks_words : period_words);
     geom.half_inc     = 32'(1) << (5'd31 - 5'(block_log2));
     geom.aligned_base = SpecAddrW'((32'(spectra) << block_log2) & ((1 << (Log2Max + 1)) - 1));
+    geom.other_base   = SpecAddrW'(((32'(spectra) + 32'd1) << block_log2) & ((1 << (Log2Max + 1)) - 1));
   end
 
   // SEQUENCE
@@ -168,7 +170,7 @@ module svr_acq_ctrl
       end
       CtlRecompute:   if (job_q && !feed_busy_i) state_d = CtlAlign;
       CtlAlign:       if (play_ready_i) state_d = CtlAlignWait;
-      CtlAlignWait:   if (play_done_i) state_d = CtlAlignStore;
+      CtlAlignWait:   if (play_done_i) state_d = other_q ? CtlAlignStore : CtlAlign;
       CtlAlignStore:  if (results_idle_i) state_d = CtlFive;
       CtlFive:        if (job_q && !feed_busy_i && results_idle_i) state_d = CtlInterp;
       CtlInterp:      if (interp_done_i) state_d = CtlVerdict;
@@ -193,6 +195,7 @@ module svr_acq_ctrl
       t_cap_frac_o  <= '0;
       block_q       <= '0;
       pass_q        <= 1'b0;
+      other_q       <= 1'b0;
       job_q         <= 1'b0;
       too_long_q    <= 1'b0;
     end else begin
@@ -217,9 +220,13 @@ module svr_acq_ctrl
         too_long_q    <= 1'b0;
         block_q       <= '0;
         pass_q        <= 1'b0;
+        other_q       <= 1'b0;
       end
       if (state_q == CtlReplica && replica_done_i) begin
         too_long_q <= replica_too_long_i;
+      end
+      if (state_q == CtlAlignWait && play_done_i) begin
+        other_q <= 1'b1;
       end
       if (state_q == CtlPlayWait && play_done_i) begin
         block_q <= last_block ? '0 : block_q + 1'b1;
@@ -280,15 +287,19 @@ module svr_acq_ctrl
     play_o.offset_inc = pass_q ? geom_q.half_inc : '0;
     if (aligned) begin
       play_o.start      = CapIndexW'(best_lag_i);
-      play_o.offset_inc = best_pass_i ? geom_q.half_inc : '0;
+      play_o.offset_inc = (best_pass_i ^ other_q) ? geom_q.half_inc : '0;
     end
   end
 
   always_comb begin
     play_tag_o = '0;
     play_tag_o.kind = aligned_play ? FrameAligned : FrameSignal;
-    play_tag_o.base        = aligned_play ? geom_q.aligned_base
-        : SpecAddrW'(((pass_q ? 32'(search_q.ncoh) : 32'd0) + 32'(block_q)) << geom_q.block_log2);
+    if (aligned_play) begin
+      play_tag_o.base = other_q ? geom_q.other_base : geom_q.aligned_base;
+    end else begin
+      play_tag_o.base = SpecAddrW'(((pass_q ? 32'(search_q.ncoh) : 32'd0) + 32'(block_q))
+          << geom_q.block_log2);
+    end
     play_tag_o.first_block = 1'b1;
     play_tag_o.last_block = 1'b1;
   end

@@ -89,7 +89,7 @@ module svr_acq_feed
 
   always_comb begin
     if (kind_q == FeedFive) begin
-      base = geom_i.aligned_base;
+      base = five_q[0] ? geom_i.other_base : geom_i.aligned_base;
     end else begin
       base = SpecAddrW'(slot_q) << geom_i.block_log2;
     end
@@ -126,7 +126,7 @@ module svr_acq_feed
             slot_q <= peak_pass_i ? 4'(search_i.ncoh) : '0;
           end
           FeedFive: begin
-            dopp_q <= (DoppW + 1)'(peak_dopp_i) - (DoppW + 1)'(2);
+            dopp_q <= (DoppW + 1)'(peak_dopp_i) - (DoppW + 1)'(1);
             pass_q <= peak_pass_i;
             slot_q <= '0;
           end
@@ -162,9 +162,10 @@ module svr_acq_feed
               block_q <= block_q + 1'b1;
               slot_q  <= slot_q + 1'b1;
             end
+            // Rows alternate between the two aligned blocks, half a bin apart.
             FeedFive: begin
               five_q <= five_q + 1'b1;
-              dopp_q <= dopp_q + (DoppW + 1)'(1);
+              dopp_q <= dopp_q + (DoppW + 1)'(five_q[0] ^ pass_q);
             end
             default: ;
           endcase

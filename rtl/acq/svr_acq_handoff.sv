@@ -78,7 +78,7 @@ module svr_acq_handoff
   logic        [    PhaseW-1:0] phase_q;
   logic        [   SampleW-1:0] now_q;
   logic        [   SampleW-1:0] start_sample_q;
-  logic        [          31:0] since_q;  // samples from T_cap to the start, minus one
+  logic        [          31:0] since_q;  // samples from T_cap to the start
   logic        [  ElapsedW-1:0] elapsed_q;
 
   // MULTIPLY-ADD
@@ -89,8 +89,10 @@ module svr_acq_handoff
   //   rate     (carr x aid + base x 2^32) >> 32
   //   offset   (2^n - tau) x L << (32 - n)
   //   start    now + margin
-  //   since    start - T_cap - 1
+  //   since    start - T_cap
   //   elapsed  since x 2^16 + 2^16 - T_cap fraction
+  // The elapsed time runs to Ts + 1, because a start loads its phase in Ts
+  // and the channel correlates with it from the next sample.
   //   phase    (elapsed x rate + offset x 2^16) >> 16
   logic signed [     MacAW-1:0] mac_a;
   logic        [     MacBW-1:0] mac_b;
@@ -136,7 +138,7 @@ module svr_acq_handoff
       end
       HandSince: begin
         mac_a = $signed({1'b0, start_sample_q});
-        mac_c = ~MacRW'(t_cap_i);
+        mac_c = -MacRW'(t_cap_i);
       end
       HandElapsed: begin
         mac_a = MacAW'(since_q);

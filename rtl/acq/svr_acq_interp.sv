@@ -12,18 +12,18 @@ module svr_acq_interp
     input logic                     peak_pass_i,
 
     output logic                    done_o,
-    output logic        [      2:0] row_o,   // best of the five, 0 is two bins below
+    output logic        [      2:0] row_o,   // best of rows 1 to 3, 0 is one bin below
     output logic signed [FreqW-1:0] freq_o   // 2^-12 bin
 );
 
   localparam int unsigned RootW = ValueW / 2;
   localparam int unsigned RestW = RootW + 4;
   localparam int unsigned DivW = RootW + FreqFracW + 1;
+  localparam logic signed [FreqW-1:0] HalfBin = FreqW'(1) <<< (FreqFracW - 1);
 
   typedef enum logic [2:0] {
     InterpIdle,
     InterpSearch,
-    InterpNeighbour,
     InterpRoot,
     InterpDivide,
     InterpWait,
@@ -35,23 +35,14 @@ module svr_acq_interp
   logic          [       2:0] index_q;
   logic          [       2:0] best_q;
   logic          [ValueW-1:0] best_value_q;
-  logic          [ValueW-1:0] upper_q;  // row above the best, zero above the top
-  logic          [ValueW-1:0] lower_q;  // row below the best, zero below the bottom
-  logic                       up_q;  // the larger neighbour is the next row up
   logic          [ValueW-1:0] radicand_q                                            [2];
   logic          [ RootW-1:0] root_q                                                [2];
   logic          [ RestW-1:0] rest_q                                                [2];
   logic          [       3:0] step_q;
 
-  // NEIGHBOUR
-  // The five values are copied at the start, so the search and the neighbour
-  // selects run on local registers, one compare or one select per clock.
-  logic                       up;
-
-  assign up = best_q == 3'd0 || (best_q != 3'd4 && upper_q >= lower_q);
-
   // SQUARE ROOTS
   // Restoring square root, two radicand bits per clock, floor of the root.
+  // Lane 0 takes the row below the best, lane 1 the row above.
   logic [RestW-1:0] rest_next[2];
   logic [RootW-1:0] root_next[2];
 
@@ -100,13 +91,14 @@ module svr_acq_interp
   assign divide_start = state_q == InterpDivide && denominator != '0;
 
   // ESTIMATE
-  // f = d + pass / 2 + (row - 2) +- fraction, in units of 2^-12 bin.
+  // f = d + pass / 2 + (row - 3) / 2 + fraction, in units of 2^-12 bin. The
+  // fraction is measured from the row below the best, one bin under the row above.
   logic signed [FreqW-1:0] centre;
   logic signed [FreqW-1:0] centre_q;
   logic signed [FreqW-1:0] fraction;
 
   assign centre = (FreqW'(peak_dopp_i) <<< FreqFracW) + (FreqW'(peak_pass_i) <<< (FreqFracW - 1))
-      + ((FreqW'(best_q) - FreqW'(2)) <<< FreqFracW);
+      + ((FreqW'(best_q) - FreqW'(3)) <<< (FreqFracW - 1));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -114,9 +106,6 @@ module svr_acq_interp
       index_q      <= '0;
       best_q       <= '0;
       best_value_q <= '0;
-      upper_q      <= '0;
-      lower_q      <= '0;
-      up_q         <= 1'b0;
       step_q       <= '0;
       centre_q     <= '0;
       fraction     <= '0;
@@ -138,9 +127,10 @@ module svr_acq_interp
             for (int row = 0; row < 5; row++) begin
               five_q[row] <= five_i[row];
             end
-            best_value_q <= five_i[0];
-            index_q      <= 3'd1;
-            best_q       <= '0;
+            best_value_q <= five_i[1];
+            index_q      <= 3'd2;
+            best_q       <= 3'd1;
+            step_q       <= '0;
             state_q      <= InterpSearch;
           end
         end
@@ -150,22 +140,15 @@ module svr_acq_interp
             best_value_q <= five_q[index_q];
           end
           index_q <= index_q + 1'b1;
-          if (index_q == 3'd4) begin
-            state_q <= InterpNeighbour;
+          if (index_q == 3'd3) begin
+            state_q <= InterpRoot;
           end
-        end
-        InterpNeighbour: begin
-          upper_q <= (best_q == 3'd4) ? '0 : five_q[best_q+1];
-          lower_q <= (best_q == 3'd0) ? '0 : five_q[best_q-1];
-          state_q <= InterpRoot;
-          step_q  <= '0;
         end
         InterpRoot: begin
           if (step_q == '0) begin
-            up_q          <= up;
             centre_q      <= centre;
-            radicand_q[0] <= best_value_q;
-            radicand_q[1] <= up ? upper_q : lower_q;
+            radicand_q[0] <= five_q[best_q-1'b1];
+            radicand_q[1] <= five_q[best_q+1'b1];
             root_q[0]     <= '0;
             root_q[1]     <= '0;
             rest_q[0]     <= '0;
@@ -184,12 +167,12 @@ module svr_acq_interp
           end
         end
         InterpDivide: begin
-          fraction <= '0;
+          fraction <= HalfBin;
           state_q  <= (denominator == '0) ? InterpDone : InterpWait;
         end
         InterpWait: begin
           if (divide_done) begin
-            fraction <= up_q ? FreqW'(quotient) : -FreqW'(quotient);
+            fraction <= FreqW'(quotient);
             state_q  <= InterpDone;
           end
         end
@@ -208,8 +191,10 @@ module svr_acq_interp
   // ASSERTIONS
 `ifndef SYNTHESIS
   /* verilator lint_off SYNCASYNCNET */  // checks sample rst_n only to disable themselves
-  assert property (@(posedge clk) disable iff (!rst_n) divide_done |-> quotient <= DivW'(1 << (FreqFracW - 1)))
-  else $error("interpolated fraction beyond half a bin");
+  assert property (@(posedge clk) disable iff (!rst_n) divide_done |-> quotient <= DivW'(1 << FreqFracW))
+  else $error("interpolated fraction beyond one bin");
+  assert property (@(posedge clk) disable iff (!rst_n) done_o |-> row_o inside {3'd1, 3'd2, 3'd3})
+  else $error("best row outside the middle three");
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -76,7 +76,8 @@ package svr_acq_pkg;
     logic [1:0]           power_shift;   // extra power shift for ncoh
     logic [CapIndexW-1:0] cap_count;
     logic [31:0]          half_inc;      // offset NCO word of a half bin
-    logic [SpecAddrW-1:0] aligned_base;
+    logic [SpecAddrW-1:0] aligned_base;  // block played with the peak's pass
+    logic [SpecAddrW-1:0] other_base;    // block played with the other pass
   } acq_geom_t;
 
   // FRAMES
@@ -96,7 +97,7 @@ package svr_acq_pkg;
     logic                    last_block;
     logic signed [DoppW-1:0] dopp;
     logic                    pass;
-    logic [2:0]              five;         // row of the five, 0 is two bins below
+    logic [2:0]              five;         // row of the five, 0 is one bin below
   } acq_tag_t;
 
   typedef enum logic [1:0] {

@@ -576,15 +576,20 @@ void SearchModel::run(const SearchJob& job, int64_t t_cap, int64_t ts, SearchRes
   // Revisit
   r.side = int((row + length) / (2 * int64_t(length)));
   r.zone = 3 * r.side;
-  std::vector<int> aligned_r, aligned_i;
-  play(r.tau, r.pp, aligned_r, aligned_i);
+  // Rows r = 0 .. 4 sit at dp + pp / 2 + (r - 2) / 2 bins. Even rows rotate the block
+  // played with the peak's pass, odd rows the block played with the other pass.
+  std::vector<int> aligned_r[2], aligned_i[2];
+  play(r.tau, r.pp, aligned_r[0], aligned_i[0]);
+  play(r.tau, 1 - r.pp, aligned_r[1], aligned_i[1]);
   std::vector<std::vector<uint32_t>> five(5, std::vector<uint32_t>(size_t(row), 0));
   for (int i = 0; i < 5; i++) {
-    correlate(r.dp + i - 2, aligned_r, aligned_i, 7, five[size_t(i)], nullptr);
+    const int odd = i & 1;
+    const int d = odd ? r.dp + r.pp + (i - 3) / 2 : r.dp + i / 2 - 1;
+    correlate(d, aligned_r[odd], aligned_i[odd], 7, five[size_t(i)], nullptr);
     r.a[i] = five[size_t(i)][0];
   }
-  r.r_star = 0;
-  for (int i = 1; i < 5; i++)
+  r.r_star = 1;
+  for (int i = 2; i < 4; i++)
     if (r.a[i] > r.a[r.r_star]) r.r_star = i;
   int centre = 0;
   if (ncoh == 1) {
@@ -608,15 +613,10 @@ void SearchModel::run(const SearchJob& job, int64_t t_cap, int64_t ts, SearchRes
   r.left = r.row[size_t(positive_mod(centre - r.side, row))];
   r.right = r.row[size_t(positive_mod(centre + r.side, row))];
 
-  // Doppler
-  int neighbour;
-  if (r.r_star == 0) neighbour = 1;
-  else if (r.r_star == 4) neighbour = 3;
-  else neighbour = r.a[r.r_star + 1] >= r.a[r.r_star - 1] ? r.r_star + 1 : r.r_star - 1;
-  const int64_t a0 = isqrt(r.a[r.r_star]), a1 = isqrt(r.a[neighbour]);
-  const int64_t delta = a0 + a1 == 0 ? 0 : (a1 * 4096) / (a0 + a1);
-  const int64_t f = 4096 * int64_t(r.dp) + 2048 * r.pp + 4096 * int64_t(r.r_star - 2) +
-                    (neighbour > r.r_star ? delta : -delta);
+  // Doppler from the two rows one bin apart that bracket the best row
+  const int64_t lower = isqrt(r.a[r.r_star - 1]), upper = isqrt(r.a[r.r_star + 1]);
+  const int64_t delta = lower + upper == 0 ? 2048 : (upper * 4096) / (lower + upper);
+  const int64_t f = 4096 * int64_t(r.dp) + 2048 * r.pp + 2048 * int64_t(r.r_star - 3) + delta;
   r.f = int32_t(f);
 
   // Verdict
@@ -630,7 +630,7 @@ void SearchModel::run(const SearchJob& job, int64_t t_cap, int64_t ts, SearchRes
   const int64_t carr_wide = (f * 33587232 + (int64_t(1) << (19 + c_log))) >> (20 + c_log);
   r.carr = int32_t(uint32_t(carr_wide));
   r.rate = uint32_t(regs.rate + uint32_t((int64_t(r.carr) * int64_t(regs.aid)) >> 32));
-  const int64_t elapsed = int64_t(uint32_t(ts - t_cap)) << 16;
+  const int64_t elapsed = int64_t(uint32_t(ts + 1 - t_cap)) << 16;
   const __int128 x = (((__int128)elapsed * r.rate) >> 16) +
                      (__int128)(row - r.tau) * length * (int64_t(1) << (32 - n));
   r.start_chip = int(int64_t(x >> 32) % length);

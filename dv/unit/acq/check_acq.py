@@ -205,11 +205,17 @@ class Search:
             row = [values for dopp, pass_index, values in self.surface
                    if dopp == self.best_dopp and pass_index == self.best_pass][0]
             self.recomputed = row
-        inc = self.half_inc if self.best_pass else 0
-        self.aligned = self.signal_spectrum(self.best_lag, inc)
+        # Rows r sit at best + (r - 2) / 2 bins: even rows from the block played with the
+        # peak's pass, odd rows from the block played with the other pass
+        aligned = [self.signal_spectrum(self.best_lag, self.half_inc if self.best_pass else 0),
+                   self.signal_spectrum(self.best_lag, 0 if self.best_pass else self.half_inc)]
         self.five = []
         for offset in range(5):
-            power = self.row(self.aligned, self.best_dopp + offset - 2, POWER_BASE_SHIFT)[0]
+            if offset % 2:
+                dopp = self.best_dopp + self.best_pass + (offset - 3) // 2
+            else:
+                dopp = self.best_dopp + offset // 2 - 1
+            power = self.row(aligned[offset % 2], dopp, POWER_BASE_SHIFT)[0]
             self.five.append(power)
         self.five_peaks = [int(power[np.where(self.lags == 0)[0][0]]) for power in self.five]
         self.interpolate()
@@ -233,21 +239,13 @@ class Search:
 
     def interpolate(self):
         values = self.five_peaks
-        best = int(np.argmax(values))
-        if best == 0:
-            up = True
-        elif best == 4:
-            up = False
-        else:
-            up = values[best + 1] >= values[best - 1]
-        neighbour = values[best + 1] if up else values[best - 1]
-        root_best = math.isqrt(values[best])
-        root_next = math.isqrt(neighbour)
-        denominator = root_best + root_next
-        fraction = 0 if denominator == 0 else (root_next << 12) // denominator
+        best = 1 + int(np.argmax(values[1:4]))
+        root_lower = math.isqrt(values[best - 1])
+        root_upper = math.isqrt(values[best + 1])
+        denominator = root_lower + root_upper
+        fraction = 1 << 11 if denominator == 0 else (root_upper << 12) // denominator
         self.row_best = best
-        self.freq = (self.best_dopp << 12) + (self.best_pass << 11) + ((best - 2) << 12) \
-            + (fraction if up else -fraction)
+        self.freq = (self.best_dopp << 12) + (self.best_pass << 11) + ((best - 3) << 11) + fraction
 
     def verdict(self):
         case = self.case
@@ -269,7 +267,7 @@ class Search:
         carr_dopp = ((carr_dopp + (1 << 31)) % (1 << 32)) - (1 << 31)
         code_dopp = (carr_dopp * case["aid"]) >> 32
         rate = (case["rate_base"] + code_dopp) % (1 << 32)
-        elapsed = (((start_sample - t_cap) % (1 << 32)) << 16) - t_cap_frac
+        elapsed = (((start_sample + 1 - t_cap) % (1 << 32)) << 16) - t_cap_frac
         term2 = (elapsed * rate) >> 16
         offset = ((1 << self.n) - self.best_lag) * self.length << (32 - self.n)
         phase = term2 + offset
@@ -814,7 +812,7 @@ def check_search(entry, record, record_cycle, run, log, rows, fails, run_dir):
     chips_per_sample = length / (entry["code_ms"] * 1e-3) / FS_IN * (1 + entry["doppler_hz"] / L1_HZ)
     true_lag = ((-entry["phase0"]) % length) * n / length
     lag_error = (model.best_lag - true_lag + n / 2) % n - n / 2
-    true_phase = (entry["phase0"] + (start_sample - t_cap - t_cap_frac / 65536.0) * chips_per_sample) % length
+    true_phase = (entry["phase0"] + (start_sample + 1 - t_cap - t_cap_frac / 65536.0) * chips_per_sample) % length
     phase_error = (chip + frac / 2.0 ** 32 - true_phase + length / 2) % length - length / 2
     carr_hz = (((carr - entry["carr_base"] + (1 << 31)) % (1 << 32)) - (1 << 31)) * FS_IN / 2.0 ** 32
     freq_error = freq_bins - true_bin
@@ -850,7 +848,7 @@ def check_search(entry, record, record_cycle, run, log, rows, fails, run_dir):
 
     row_text = f"{model.best_dopp}{' +1/2' if model.best_pass else ''}"
     rows.append((name,
-                 f"lag {model.best_lag} ({lag_error:+.1f}), row {row_text}, aligned row {model.row_best - 2:+d}, "
+                 f"lag {model.best_lag} ({lag_error:+.1f}), row {row_text}, aligned row {(model.row_best - 2) / 2:+.1f}, "
                  f"f {freq_bins:+.3f} bin ({freq_error:+.3f}), phase {phase_error:+.3f} chip, "
                  f"carrier {carr_hz - entry['doppler_hz']:+.1f} Hz",
                  f"ratio {chosen['peak'] / max(chosen['runner'], 1):.1f}, clean {int(model.clean)}, "
