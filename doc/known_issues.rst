@@ -34,10 +34,10 @@ Timing
      - -6.394 ns plain (1,036 endpoints), +0.143 ns after repair, in the first stage of the threshold and square multipliers, whose registered ratio drives 111 loads.
    * - The plain netlist misses 98.208 MHz. The repaired one meets it.
      - ``svr_acq``
-     - -5.569 ns plain (the read pointer of the input FIFO, 210 loads), +0.222 ns after repair.
+     - -5.544 ns plain (the read pointer of the input FIFO), +0.208 ns after repair (87,664 cells).
    * - The plain netlist misses 98.208 MHz. The repaired one meets it.
      - ``svr_dfe``
-     - -1.069 ns plain (a multiplier operand register with 109 loads into the partial products), +0.025 ns after repair.
+     - -1.475 ns plain (a multiplier operand register into the partial products), +0.322 ns after repair (77,726 cells).
    * - The whole default build misses 98.208 MHz.
      - ``svr_top``
      - -18.638 ns plain (75,097 failing endpoints, 2,613,384 cells, 104 SRAM macros) from ``make synth FULL=1`` on main at ``32ed358``, in the code unit's own worst path. The worst path between units is -6.956 ns plain, from the host's register request ``u_host/unit_req_o[38]`` (175 loads) through the loop's register decode into its view RAM enables. The run after ``repair_design`` had not finished after 80 minutes, so there is no repaired figure.
@@ -70,12 +70,9 @@ Search
    * - The five-row Doppler estimate can land outside the first loop's pull-in range.
      - ``svr_acq``
      - ``make -C dv/top test``: 508 Hz off at 50 dB-Hz (``small:search_l1``) and 518 Hz off at 45 dB-Hz (``small:search_bin_offsets``), both known failures. Near the middle of a row both neighbours are weak.
-   * - The capture carries a DC of about -0.45 LSB per rail, which puts a line at every whole row.
-     - ``svr_dfe``, ``svr_rsmp``
-     - The front end's bus samples average -0.15 to -0.2 of a level.
-   * - The handoff gives the code phase at ``Ts``, while a start uses its phase from sample ``Ts + 1``.
-     - ``svr_acq``, ``svr_ctx``
-     - 1/32 chip at BPSK(1) and 0.31 chip at BPSK(10).
+   * - At 40 dB-Hz the Doppler of one aligned 1 ms block can still land outside the first loop's pull-in range of 1/(4T).
+     - ``svr_acq``
+     - Found with the search model on synthesized L1 C/A signals, not by a make target. Of 36 searches at 40 dB-Hz with ``ncoh`` = 2 over offsets across a row, 26 found the peak, their Doppler errors were 129 Hz rms, and one was 260 Hz off. One 1 ms block at 40 dB-Hz allows no better than about 0.12 bin rms, so more aligned blocks would be needed.
    * - After a handoff from a search that spanned several code periods, prompt power over three dumps at 45 dB-Hz is 1.4 times the early power, not twice.
      - ``svr_acq``
      - ``make -C dv/top test``: ``wide:search_periods``, a known failure.

@@ -100,6 +100,8 @@ first change                -6.977    -3.192     repaired: the 49 x 33 handoff p
 second change               -5.569    +0.222     plain and repaired: the input FIFO's read slot
                                                  (210 loads) into the frame guard's ``fed_q``, then
                                                  each noncoherent macro into its bank register (+0.358)
+half-bin five rows          -5.544    +0.208     plain and repaired: the input FIFO's read slot into
+                                                 its storage (87,664 cells)
 ==========================  ========  =========  ====================================================
 
 The changes that closed the unit:
@@ -109,8 +111,8 @@ The changes that closed the unit:
   the noncoherent read.
 - The handoff's products and its 48-bit and 65-bit sums run in
   ``svr_acq_mac`` on 17 x 17 digits with a 37-bit accumulator.
-- The interpolator copies the five rows and takes the best row, its
-  neighbours and the root operands in separate clocks. The verdict selects
+- The interpolator copies the five rows and takes the best row and the
+  root operands in separate clocks. The verdict selects
   its set through a one-hot register.
 - The row statistics register the position flags a clock ahead of the sums,
   load the first value of a row instead of clearing in front of the adder,
@@ -127,15 +129,16 @@ Search time
 
 From the end of the capture the sweep waits for one signal frame and its
 drain, runs ``R x ncoh`` frames back to back and drains, then the revisit
-plays and transforms the aligned block and runs 5 rows and a drain. With
-``ncoh`` of 2 or more the ``ncoh`` recomputed frames and one more drain come
-before the aligned block. For the E1 case (``N = Nc = 32,768``, latency
-32,821 clocks, 81 rows, ncoh 1) that is
+plays and transforms the two aligned blocks and runs 5 rows and a drain.
+With ``ncoh`` of 2 or more the ``ncoh`` recomputed frames and one more drain
+come before the aligned blocks. For the E1 case (``N = Nc = 32,768``,
+latency 32,821 clocks, 81 rows, ncoh 1) that is
 
-``2 x (32,768 + 32,821) + (81 + 5) x 32,768 + 2 x 32,821 = 3,014,868``
+``2 x (32,768 + 32,821) + (81 + 5 + 1) x 32,768 + 2 x 32,821 = 3,047,636``
 
-clocks or 30.70 ms, plus a few hundred clocks for the playback requests, the
+clocks or 31.03 ms, plus a few hundred clocks for the playback requests, the
 handoff arithmetic and the record. The replica frame runs during the capture.
+The second aligned block costs one frame, 0.33 ms of the 33 ms target.
 
 Ports
 ~~~~~
@@ -218,10 +221,11 @@ last record beat taken by the record port.
 ====================  ==========  ==================================================
 build and set         clocks      result
 ====================  ==========  ==================================================
-13, unit, seed 1      3,391,713   all checks pass, Doppler errors below 0.1 bin,
+13, unit, seed 1      3,547,310   all checks pass, Doppler errors below 0.1 bin,
                                   handoff phases within 0.07 chip
 15, default, seed 1   3,801,671   all checks pass, search time 3,015,172 clocks
-                                  (30.70 ms), Doppler error 0.02 bin
+                                  (30.70 ms), Doppler error 0.02 bin, run before
+                                  the second aligned block and not repeated
 ====================  ==========  ==================================================
 
 In the flip cases the sweep peak sat one row off the true Doppler, and the

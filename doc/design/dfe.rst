@@ -121,6 +121,7 @@ netlist                             plain      failing   repaired
 operands selected in front          -17.297    1,033     +0.472
 operands registered                 -0.928     57        +0.200
 sign-regressor notches              -1.069     32        +0.025
+carried requantization error        -1.475     25        +0.322
 ==================================  =========  ========  =========
 
 With the operand select in front of the multiplier, the one-hot slot flop of
@@ -139,6 +140,11 @@ gradient shift are not among the 200 worst endpoints of either netlist,
 which all have at least 1.1 ns of slack past the multiplier. The figures of
 this row and of the row before come from separate synthesis runs of
 different RTL, and the multiplier itself did not change between them.
+
+With the carried requantization error the plain worst path is still an
+operand register into the partial products (25 endpoints), and the unit has
+77,726 cells. The requantizer's bias now comes from a register instead of a
+compare of the notch output, which shortens the bias path.
 
 Ports
 ~~~~~

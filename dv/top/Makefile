@@ -41,7 +41,7 @@ RUNS := $(TARGET_RUNS) \
   small:regs:1 small:regs_timebase_gap:1 small:ro_writes:28 small:code_refusals:29 small:second_start:27 small:long_code:30 \
   two:track_bpsk1:22 two:track_all:23 two:slip:25 two:start_live:24 two:engines_fast:26 two:regs:21 \
   small:search_l1:41 small:search_bin_offsets:44 small:search_refusals:42 small:search_ncoh2:43 \
-  small:search_handoff_live:47 two:dual_band:45 wide:search_time_e1:46 wide:search_periods:48 \
+  small:search_handoff_live:47 two:dual_band:45 wide:search_time_e1:46 wide:search_periods:48 wide:search_bpsk10:49 \
   mid:track_range:41 mid:regs:47 mid:engines_fast:48 full:track_range:42 mid:search_handoff_live:57 \
   two:notch_cw:43 two:notch_off:44 two:notch_weak:47 two:blank_bands:45 small:agc_step:46 \
   two:agc_settle_level:63 small:agc_settle_level:64 \

@@ -145,20 +145,35 @@ task automatic next_search_record(output int words[16], output bit started, inpu
   end
 endtask
 
-// The handoff against the RF truth: the start phase at Ts and the Doppler estimate
-// The code limit is one and a half resampled samples, the half sample of the peak's grid and one
-// sample that noise may move it by. The Doppler limit is half a row unless a tighter one is given.
+// The handoff against the RF truth: the start phase, which the channel uses from Ts + 1, and
+// the Doppler estimate. The code limit is one and a half resampled samples, the half sample of
+// the peak's grid and one sample that noise may move it by. The Doppler limit is half a row
+// unless a tighter one is given.
+// The error of the peak's lag on the grid is also taken out of the start phase error. What is
+// left comes from the elapsed time and the code rate, and must stay within a quarter of an input
+// sample, so a start phase taken one sample off shows.
 task automatic check_handoff_truth(int words[16], svr_rf_sat sat, int band, int coh_ms, real doppler_limit = 0.0,
-                                   int rate = 0);
+                                   int rate = 0, int period_ms = 1);
   longint ts = {16'h0, words[11][15:0], words[10]};
+  longint t_cap = ts - longint'(unsigned'(words[10] - words[15]));
   real phase = real'(words[11][29:16]) + real'(unsigned'(words[12])) / 4294967296.0;
-  longint rf_index = ts - longint'(DfeLatency) + rf_offset[band];
+  longint rf_index = ts + 1 - longint'(DfeLatency) + rf_offset[band];
   real code_error = wrap_chips(phase - sat.code_phase(rf_index), sat.code_length);
+  real row = real'(1 << (13 + $clog2(period_ms) + rate));
+  real lag_phase = -real'(words[3][15:0]) * sat.code_length / row;
+  real lag_error = wrap_chips(lag_phase - sat.code_phase(t_cap - longint'(DfeLatency) + rf_offset[band]),
+                              sat.code_length);
+  real elapsed_error = wrap_chips(code_error - lag_error, sat.code_length);
   real doppler = real'(signed'(words[9])) / 4096.0 * 1000.0 / coh_ms;
   real doppler_error = doppler - sat.doppler(rf_index);
   real code_limit = 1.5 * sat.chip_ticks * ChipRate / (8.192e6 * (1 << rate));
-  $display("handoff: Ts %0d start %.4f chips, true %.4f, error %.4f chips; Doppler %.1f Hz, true %.1f, error %.1f Hz",
-           ts, phase, sat.code_phase(rf_index), code_error, doppler, sat.doppler(rf_index), doppler_error);
+  real elapsed_limit = 0.25 * sat.chip_ticks / 32.0;
+  $display("handoff: Ts %0d start %.4f chips, true %.4f, error %.4f chips (lag %.4f, elapsed %.4f); Doppler %.1f Hz, true %.1f, error %.1f Hz",
+           ts, phase, sat.code_phase(rf_index), code_error, lag_error, elapsed_error, doppler, sat.doppler(rf_index),
+           doppler_error);
+  if (elapsed_error > elapsed_limit || elapsed_error < -elapsed_limit)
+    fail($sformatf("handoff start phase %.4f chips off beyond the peak's own lag error, limit %.4f", elapsed_error,
+                   elapsed_limit));
   if (code_error < 0) code_error = -code_error;
   if (doppler_error < 0) doppler_error = -doppler_error;
   if (code_error > search_worst_code) search_worst_code = code_error;
@@ -215,7 +230,7 @@ task automatic search_satellite(search_cfg_t cfg, svr_rf_sat sat, output int wor
   search_times(cfg, words);
   if (cfg.handoff && words[0][22] && !started)
     fail($sformatf("search of slot %0d: handoff attempted but not accepted", cfg.slot));
-  if (words[0][22]) check_handoff_truth(words, sat, cfg.band, cfg.coh_ms, 0.0, cfg.rate);
+  if (words[0][22]) check_handoff_truth(words, sat, cfg.band, cfg.coh_ms, 0.0, cfg.rate, cfg.period_ms);
   // Dumps of the channel's previous use leave the model before the truth changes hands.
   if (started) begin
     check_ring(0);
@@ -423,9 +438,9 @@ task automatic test_search_ncoh2();
   cfg.first = -8;
   cfg.last = 8;
   search_satellite(cfg, sat, words, started);
-  // Signal frames, rows of ncoh frames, the aligned frame, five rows and the recomputed row,
-  // with one pipeline latency at each of the four points where a stage waits for the last.
-  frames = 2 * 8192 + 17 * 2 * 8192 + 8192 + 5 * 8192 + 2 * 8192 + 4 * 8238;
+  // Signal frames, rows of ncoh frames, the two aligned frames, five rows and the recomputed
+  // row, with one pipeline latency at each of the four points where a stage waits for the last.
+  frames = 2 * 8192 + 17 * 2 * 8192 + 2 * 8192 + 5 * 8192 + 2 * 8192 + 4 * 8238;
   if (search_from_last > frames + frames / 10 + 2000)
     fail($sformatf("ncoh 2 search took %0d clocks after the capture, bound %0d", search_from_last,
                    frames + frames / 10 + 2000));
@@ -482,6 +497,30 @@ task automatic test_search_periods();
   check_prompt_power(2);
 endtask
 
+// BPSK(10) at 32.768 Msps, where one input sample is 0.31 chip
+task automatic test_search_bpsk10();
+  svr_rf_sat sat;
+  search_cfg_t cfg;
+  int words[16];
+  bit started;
+  bring_up();
+  search_setup();
+  sat = add_satellite(0, SVR_RF_L5, 910, -2345.0, 48.0, 3077.6);
+  load_satellite_code(sat, 4, 0);
+  release_input();
+  wait_clocks(600);
+  cfg = l1_search(4, 0);
+  cfg.modulation = 1;
+  cfg.rate = 2;
+  cfg.code_rate = 32'h5000_0000;
+  cfg.aid = 32'(longint'(4294967296.0 / sat.carrier_ratio + 0.5));
+  search_satellite(cfg, sat, words, started);
+  if (!started) fail("the BPSK(10) search made no handoff");
+  run_and_check(4 * 98208, 98208);
+  final_ring(0);
+  check_prompt_power(0);
+endtask
+
 // SEARCH TIME
 // The E1 pilot over +-10 kHz in 250 Hz rows with a SinBOC replica, 4 ms coherent
 task automatic test_search_time_e1();
@@ -517,6 +556,7 @@ endtask
 `SVR_TEST(search_time_e1)
 `SVR_TEST(search_handoff_live)
 `SVR_TEST(search_periods)
+`SVR_TEST(search_bpsk10)
 
 // SECOND BAND
 // Chips of a Gold pair by the rules of the code section, 1 meaning -1

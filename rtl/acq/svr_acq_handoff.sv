@@ -91,9 +91,9 @@ module svr_acq_handoff
   //   start    now + margin
   //   since    start - T_cap
   //   elapsed  since x 2^16 + 2^16 - T_cap fraction
+  //   phase    (elapsed x rate + offset x 2^16) >> 16
   // The elapsed time runs to Ts + 1, because a start loads its phase in Ts
   // and the channel correlates with it from the next sample.
-  //   phase    (elapsed x rate + offset x 2^16) >> 16
   logic signed [     MacAW-1:0] mac_a;
   logic        [     MacBW-1:0] mac_b;
   logic signed [     MacRW-1:0] mac_c;

@@ -31,20 +31,20 @@ module svr_acq_interp
   } interp_state_e;
 
   interp_state_e              state_q;
-  logic          [ValueW-1:0] five_q                                                [5];
+  logic          [ValueW-1:0] five_q       [5];
   logic          [       2:0] index_q;
   logic          [       2:0] best_q;
   logic          [ValueW-1:0] best_value_q;
-  logic          [ValueW-1:0] radicand_q                                            [2];
-  logic          [ RootW-1:0] root_q                                                [2];
-  logic          [ RestW-1:0] rest_q                                                [2];
+  logic          [ValueW-1:0] radicand_q   [2];
+  logic          [ RootW-1:0] root_q       [2];
+  logic          [ RestW-1:0] rest_q       [2];
   logic          [       3:0] step_q;
 
   // SQUARE ROOTS
   // Restoring square root, two radicand bits per clock, floor of the root.
   // Lane 0 takes the row below the best, lane 1 the row above.
-  logic [RestW-1:0] rest_next[2];
-  logic [RootW-1:0] root_next[2];
+  logic          [ RestW-1:0] rest_next    [2];
+  logic          [ RootW-1:0] root_next    [2];
 
   for (genvar lane = 0; lane < 2; lane++) begin : g_root
     logic [RestW-1:0] shifted;

@@ -215,7 +215,9 @@ module svr_dfe_band
   logic signed [    BiasW-1:0] mul_bias_re;
   logic signed [    BiasW-1:0] mul_bias_im;
   logic        [    PoleW-1:0] mul_pole;
-  logic signed [ ResidueW-1:0] residue_q  [Rails];  // error of the last unblanked sample
+
+  // Requantization error of the last unblanked sample, per rail
+  logic signed [ ResidueW-1:0] residue_q                                         [Rails];
 
   assign quant_re = chain_re[NumNotches];
   assign quant_im = chain_im[NumNotches];

@@ -138,8 +138,8 @@ Worst setup slack at the slow corner, per unit of the default build, from
 | svr_host | +0.906 | +0.890 |
 | svr_ctx | +1.455 | +1.455 |
 | svr_rsmp | +0.216 | +0.216 |
-| svr_acq | -5.569 | +0.222 |
-| svr_dfe | -1.069 | +0.025 |
+| svr_acq | -5.544 | +0.208 |
+| svr_dfe | -1.475 | +0.322 |
 | svr_fft | +0.044 | +0.117 |
 | svr_lock | -6.394 | +0.143 |
 | svr_loop | -11.528 | -6.177 |
