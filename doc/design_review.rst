@@ -58,10 +58,13 @@ test it needs and says so.
        loop's pull-in range.
      - high
      - The revisit recomputes the peak row and its neighbours and
-       interpolates the Doppler.
+       interpolates the Doppler. Whole-bin neighbours missed by half a row
+       at 50 dB-Hz near a row's middle, so the five rows now sit half a bin
+       apart on two aligned blocks.
      - search unit test, interpolated Doppler of off-bin signals against its
-       model. Not yet written: handoffs across a bin with pull-in and
-       secondary sync
+       model, and ``search_bin_offsets`` (handoff Doppler within 1/(4T) at
+       four offsets across a row). Not yet written: pull-in and secondary
+       sync after those handoffs
    * - Secondary-code reads behind window refills on one SRAM port break the
        loop bound, and straddled words double the refill demand.
      - high
@@ -171,7 +174,9 @@ We recomputed the budgets from the stated schedule as follows.
 * Search: ``2 x (32,768 + 32,821) + 86 x 32,768 + 2 x 32,821 = 3,014,868``
   clocks (30.70 ms) from the end of the capture, with every held mode change
   of ``svr_fft`` counted as one drain. That leaves 2.3 ms of the 33 ms for
-  the record's AXI write, which no run measures yet.
+  the record's AXI write. The second aligned block of the half-bin rows adds
+  one frame (31.03 ms), and ``wide:search_time_e1`` measures 31.03 ms to the
+  record's write response.
 * Loop record buffer: the dump stream waits at most one four-beat record per
   dump record, so a 48-dump burst holds at most about 23 of the 32 slots and
   no record is dropped.

@@ -67,9 +67,6 @@ Search
    * - Issue
      - Where
      - Reason or figure
-   * - The five-row Doppler estimate can land outside the first loop's pull-in range.
-     - ``svr_acq``
-     - ``make -C dv/top test``: 508 Hz off at 50 dB-Hz (``small:search_l1``) and 518 Hz off at 45 dB-Hz (``small:search_bin_offsets``), both known failures. Near the middle of a row both neighbours are weak.
    * - At 40 dB-Hz the Doppler of one aligned 1 ms block can still land outside the first loop's pull-in range of 1/(4T).
      - ``svr_acq``
      - Found with the search model on synthesized L1 C/A signals, not by a make target. Of 36 searches at 40 dB-Hz with ``ncoh`` = 2 over offsets across a row, 26 found the peak, their Doppler errors were 129 Hz rms, and one was 260 Hz off. One 1 ms block at 40 dB-Hz allows no better than about 0.12 bin rms, so more aligned blocks would be needed.

@@ -50,15 +50,13 @@ RUNS := $(TARGET_RUNS) \
   small:handoff_commit:59 two:tic_start_split:55
 
 # Known failures, each with its reason. They are run and reported but do not fail the target.
-#   small:search_l1          the five-row Doppler of a 50 dB-Hz search is 508 Hz off, more than half a row
-#   small:search_bin_offsets the five-row Doppler of a 45 dB-Hz search is 518 Hz off, outside 1/(4T)
 #   wide:search_periods      after the handoff, prompt power over three dumps at 45 dB-Hz is not twice the early power
 #   two:notch_cw             the channel on band 1 loses code lock under the two notched tones
 #   small:tic_start_split    a start written at one offset before a TIC sample reaches the TIC copy of some
 #   two:tic_start_split      channels and not of others, by the channel's slot
 #   small:noise_bpsk1_45     the C/N0 estimate at 45 dB-Hz reads up to 1.7 dB low, outside its 1 dB bound
 #   small:cn0_35             the C/N0 estimate at 35 dB-Hz reads up to 1.7 dB low, outside its 1 dB bound
-KNOWN_FAIL := small:search_l1 small:search_bin_offsets wide:search_periods two:notch_cw \
+KNOWN_FAIL := wide:search_periods two:notch_cw \
   small:noise_bpsk1_45 small:cn0_35
 
 RTL_LIST ?= -F rtl/svr.f
