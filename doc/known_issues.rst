@@ -70,9 +70,12 @@ Search
    * - At 40 dB-Hz the Doppler of one aligned 1 ms block can still land outside the first loop's pull-in range of 1/(4T).
      - ``svr_acq``
      - Found with the search model on synthesized L1 C/A signals, not by a make target. Of 36 searches at 40 dB-Hz with ``ncoh`` = 2 over offsets across a row, 26 found the peak, their Doppler errors were 129 Hz rms, and one was 260 Hz off. One 1 ms block at 40 dB-Hz allows no better than about 0.12 bin rms, so more aligned blocks would be needed.
-   * - After a handoff from a search that spanned several code periods, prompt power over three dumps at 45 dB-Hz is 1.4 times the early power, not twice.
+   * - After a handoff from a search that spanned several code periods, prompt power over three dumps at 45 dB-Hz is 1.84 times the early power, not twice, and the early power is three to four times the late power.
      - ``svr_acq``
-     - ``make -C dv/top test``: ``wide:search_periods``, a known failure.
+     - ``make -C dv/top test``: ``wide:search_periods``, a known failure (seed 48, and seeds 1 to 3 run by hand). The prompt stays within 0.08 chip of the true code phase, so the imbalance of early and late is not explained by the handoff phase. It was 1.4 before the handoff phase moved to ``Ts + 1``. The dumps of seed 48 (run with ``+show_truth``) put the early, prompt and late amplitudes at about 0.72, 1 and 0.41, which a correlation peak 0.14 chip ahead of the prompt gives, while the prompt is 0.018 chip ahead of the truth.
+   * - After a BPSK(10) handoff at 32.768 Msps the prompt power over three dumps is 1.29 times the early power, not twice.
+     - ``svr_acq``
+     - ``make -C dv/top test``: ``wide:search_bpsk10``, a known failure. The start phase was 0.196 chip behind the truth, 0.179 chip of it from the whole-sample lag of the peak (one sample is 0.31 chip) and 0.016 chip from the elapsed time, which passes its own check. The next row holds the cause.
    * - The peak's code phase is a whole sample.
      - ``svr_acq``
      - Up to 1/16 chip off at 8.192 Msps on 1.023 Mchip/s codes.

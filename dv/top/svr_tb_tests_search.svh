@@ -497,7 +497,9 @@ task automatic test_search_periods();
   check_prompt_power(2);
 endtask
 
-// BPSK(10) at 32.768 Msps, where one input sample is 0.31 chip
+// BPSK(10) at 32.768 Msps, where one input sample is 0.31 chip. The data component carries a
+// secondary chip every code period, which can cancel a block of the sweep, so the search
+// takes two blocks.
 task automatic test_search_bpsk10();
   svr_rf_sat sat;
   search_cfg_t cfg;
@@ -505,13 +507,14 @@ task automatic test_search_bpsk10();
   bit started;
   bring_up();
   search_setup();
-  sat = add_satellite(0, SVR_RF_L5, 910, -2345.0, 48.0, 3077.6);
+  sat = add_satellite(0, SVR_RF_L5, 910, -2345.0, 50.0, 3077.6);
   load_satellite_code(sat, 4, 0);
   release_input();
   wait_clocks(600);
   cfg = l1_search(4, 0);
   cfg.modulation = 1;
   cfg.rate = 2;
+  cfg.ncoh = 2;
   cfg.code_rate = 32'h5000_0000;
   cfg.aid = 32'(longint'(4294967296.0 / sat.carrier_ratio + 0.5));
   search_satellite(cfg, sat, words, started);

@@ -711,6 +711,9 @@ module svr_tb_top #(
           real i = real'(words[7+2*arm]);
           real q = real'(words[8+2*arm]);
           power_sum[channel][arm] += i * i + q * q;
+          if ($test$plusargs("show_truth"))
+            $display("truth: channel %0d sample %0d arm %0d I %0d Q %0d", channel, sample, arm, words[7+2*arm],
+                     words[8+2*arm]);
         end
       end
     end
