@@ -43,7 +43,7 @@ RUNS := $(TARGET_RUNS) \
   small:regs:1 small:regs_timebase_gap:1 small:ro_writes:28 small:code_refusals:29 small:second_start:27 small:long_code:30 \
   two:track_bpsk1:22 two:track_all:23 two:slip:25 two:start_live:24 two:engines_fast:26 two:regs:21 \
   small:search_l1:41 small:search_bin_offsets:44 small:search_refusals:42 small:search_ncoh2:43 \
-  small:search_handoff_live:47 two:dual_band:45 wide:search_time_e1:46 wide:search_periods:48 \
+  small:search_handoff_live:47 two:dual_band:45 wide:search_time_e1:46 wide:search_periods:48 wide:search_bpsk10:49 \
   mid:track_range:41 mid:regs:47 mid:engines_fast:48 full:track_range:42 mid:search_handoff_live:57 \
   two:notch_cw:43 two:notch_off:44 two:notch_weak:47 two:blank_bands:45 small:agc_step:46 \
   two:agc_settle_level:63 small:agc_settle_level:64 \
@@ -66,15 +66,14 @@ TARGET_FULL := small:noise_bpsk1_40:51:+target_run_ms=2100 small:noise_bpsk1_45:
 TARGET_FULL_TIMEOUT ?= 43200
 
 # Known failures, each with its reason. They are run and reported but do not fail the target.
-#   small:search_l1          the five-row Doppler of a 50 dB-Hz search is 508 Hz off, more than half a row
-#   small:search_bin_offsets the five-row Doppler of a 45 dB-Hz search is 518 Hz off, outside 1/(4T)
 #   wide:search_periods      after the handoff, prompt power over three dumps at 45 dB-Hz is not twice the early power
+#   wide:search_bpsk10       the whole-sample lag leaves the BPSK(10) prompt 0.2 chip off, so early power nears prompt
 #   two:notch_cw             the channel on band 1 loses code lock under the two notched tones
 #   small:tic_start_split    a start written at one offset before a TIC sample reaches the TIC copy of some
 #   two:tic_start_split      channels and not of others, by the channel's slot
 #   small:noise_bpsk1_45     the C/N0 estimate at 45 dB-Hz reads up to 1.7 dB low, outside its 1 dB bound
 #   small:cn0_35             the C/N0 estimate at 35 dB-Hz reads up to 1.7 dB low, outside its 1 dB bound
-KNOWN_FAIL := small:search_l1 small:search_bin_offsets wide:search_periods two:notch_cw \
+KNOWN_FAIL := wide:search_periods wide:search_bpsk10 two:notch_cw \
   small:noise_bpsk1_45 small:cn0_35
 
 RTL_LIST ?= -F rtl/svr.f
