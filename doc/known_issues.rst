@@ -149,9 +149,6 @@ Verification
    * - Parts of the context unit testbench's cases have no top-level counterpart checked by the reference model.
      - ``svr_ctx``
      - The unit testbench takes its expected values from its stub. The top level does not reach: a TIC that finds the collector busy (``test_tic_busy``), overruns and saturation (``test_flags``), sync messages (``test_sync_and_lock``), a late handoff (``test_handoff``), an old epoch or a commit epoch inside a start's write window (``test_start_fence``), loop slews queued behind a stop or in flight at a reset, and the ``SAMPLE_HI`` latch. The test plan maps every case.
-   * - A loop slew waits while ``svr_ctx`` prepares a host command, up to about 16 clocks plus the 9 clocks of the TIC hold, so a lone dump's update can pass 64 clocks when a host command meets it. Every other register access of the unit holds slews for its one decode clock.
-     - ``svr_ctx``
-     - Found by reading the change that holds starts and stops from ``X - 5``, not by a run. Only starts and stops need the engine output free, and only for the clocks before their issue, so the wait is longer and wider than the TIC hold needs. The top-level latency check would fail a run that makes it.
    * - Built with coverage, the correlator unit test ``mixed`` fails on seed 1 with one and two engines. The assertion that no commit is armed while a start waits fires, then the start chip and prompt chip checks, and two dumps mismatch.
      - ``dv/unit/corr``
      - ``make -C dv/unit/corr test`` with ``--coverage-line --coverage-user`` added to the build. The plain build passes the same run. Verilator draws ``$urandom`` from one generator for all processes, so the instrumented build likely takes another order of draws and another stimulus, which may send an arm that ``svr_ctx`` never sends. The plain build passes seeds 1 to 60 of ``mixed`` and the instrumented build seeds 2 to 30. Holding back an arm while the channel has a command queued did not change the failing run, so the arm does not come from the queue, and a fault in the engine is not ruled out. The correlator unit bench is left out of coverage until this is found.

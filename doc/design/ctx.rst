@@ -113,11 +113,19 @@ Commands from the register block go ahead of queued loop slews. Loop slews
 enter the queue unchecked and are checked against the generation at its
 head, which keeps the generation select out of the path from the slew port
 to the queue. The engine output holds one command until the engine takes it
-in the channel's slot. No loop slew is loaded into it from the decode of a
-host request to its issue, so a start or stop always finds the output free.
-The output then takes a start or stop exactly two clocks after it is
-applied to the channel (three for a handoff start), and the engine takes it
-in the next clock of the channel's slot.
+in the channel's slot. The register block raises ``cmd_coming_o`` only in
+the two clocks before a start or stop issues and while the TIC holds one, and
+no loop slew is loaded then. A slew loaded earlier has left the output by
+the issue clock, because the engine takes it within three clocks, so a start
+or stop always finds the output free. The output then takes a start or stop
+exactly two clocks after it is applied to the channel (three for a handoff
+start), and the engine takes it in the next clock of the channel's slot.
+
+Holding slews from the decode of every request to its issue, as an earlier
+version did, kept a slew waiting for up to 25 clocks behind any host
+access, and a lone dump's bump-jump slew could then miss the 64-clock loop
+bound. Reads, stage writes, arms, host slews and immediate writes now leave
+the slews alone.
 
 Measurement collector
 ~~~~~~~~~~~~~~~~~~~~~
@@ -315,6 +323,15 @@ It checks:
 * a sync and a handoff start in each of clocks ``X`` to ``X + 3`` of a TIC
   sample for a channel of each strobe group, with the records' counts from
   before them and the handoff answer delayed by the hold;
+* a loop slew pushed in each clock from four before to 22 after the
+  handshake of each of 15 kinds of request (timebase read and write, stage
+  read and write, ``STATUS`` read, ``FLAGS`` write, an unmapped address, host
+  start, stop, arm, host slew, stale host slew, both immediate writes and a
+  handoff start), with the engines taking commands in their slot clock.
+  The slew must enter the engine output in the clock after it reaches the
+  queue head, except in a clock in which the output is full, a host command
+  enters it, or a start or stop is in its two held clocks, and starts and
+  stops must issue 15, 3 and 6 clocks after their handshake;
 * a host start, a stop and a handoff start applied in each of clocks
   ``X - 8`` to ``X`` on a channel of each slot, with loop slews reaching
   the queue as each is applied, the first for a channel whose slot comes

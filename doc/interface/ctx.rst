@@ -235,14 +235,39 @@ Loop slews
 
 Slews from the lock unit wait in a four-entry queue. At its head each is
 checked against the channel's generation, and a stale one is dropped and
-counted in ``SLEW_DROPS``. Commands from the register port go ahead of
-queued loop slews.
+counted in ``SLEW_DROPS``. A current slew at the head enters the engine
+output in the first clock in which the output is free (empty, or taken by
+the engine in that clock), no host command enters it and no start or stop is
+about to issue. A host command that is ready to enter the engine output goes
+ahead of the slew.
+
+Only starts and stops hold a loop slew for their own sake. With ``h`` the
+clock in which ``svr_ctx`` takes the request, no loop slew enters the engine
+output in these clocks:
+
+=================  ======================  ==================================
+request            held clocks             command enters the engine output
+=================  ======================  ==================================
+host start         ``h + 13``, ``h + 14``  ``h + 15``
+stop               ``h + 1``, ``h + 2``    ``h + 3``
+handoff start      ``h + 4``, ``h + 5``    ``h + 6``
+=================  ======================  ==================================
+
+A start refused for its lead or for a waiting start holds the same clocks. A
+start or stop that waits for a TIC (see the epoch counters) also holds loop
+slews in every clock of that wait, at most nine, so its command enters the
+engine output correspondingly later. Every other access holds no loop slew.
+Reads, stage and timebase writes, ``FLAGS`` writes, arms, host slews,
+immediate writes and refused requests only take the engine output ahead of
+a waiting slew, in the clock they enter it and until the engine takes them
+in the channel's slot clock, three clocks at most.
 
 A loop slew or sync message that leaves the lock unit in clock ``t`` is
 taken by the channel by clock ``t + 72`` (24 samples) while no host command
-waits. Only the bound is specified, so where an epoch or a generation change
-of the channel falls between ``t`` and the bound, the result may be either
-of the two.
+waits. Each host command that meets it adds at most three clocks, and each
+start or stop at most five, or fourteen when it waits for a TIC. Only the
+bound is specified, so where an epoch or a generation change of the channel
+falls between ``t`` and the bound, the result may be either of the two.
 
 Dump information
 ~~~~~~~~~~~~~~~~

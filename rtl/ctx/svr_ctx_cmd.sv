@@ -13,7 +13,7 @@ module svr_ctx_cmd #(
     input  logic                               ctl_valid_i,
     output logic                               ctl_ready_o,
     input  chcmd_t                             ctl_cmd_i,
-    input  logic                               ctl_coming_i,  // a host command is on its way
+    input  logic                               ctl_coming_i,  // a start or stop is near
     input  logic                               slew_valid_i,
     output logic                               slew_ready_o,
     input  slew_req_t                          slew_i,
@@ -49,6 +49,7 @@ module svr_ctx_cmd #(
   logic                   engine_taken_q;  // and the engine has taken it
   logic                   code_take;
   logic                   corr_free;
+  logic                   ctl_loadable;
   logic                   load_ctl;
   logic                   load_slew;
   logic                   corr_valid_q;
@@ -99,12 +100,13 @@ module svr_ctx_cmd #(
   assign code_clear = ctl_code_first ? code_done_q : !(ctl_engine_first && engine_sent_q);
 
   // ENGINE OUTPUT
-  // Host commands go ahead of loop slews, and no slew is loaded while one is
-  // on its way. The output holds one command until the engine takes it in
-  // the channel's slot.
+  // A host command ready to load goes ahead of loop slews, and no slew is
+  // loaded while a start or stop is near. The output holds one command until
+  // the engine takes it in the channel's slot.
   assign corr_free = !corr_valid_q || corr_cmd_ready_i;
-  assign load_ctl = corr_free && ctl_valid_i && code_clear;
-  assign load_slew = corr_free && !ctl_coming_i && fifo_valid && !head_stale;
+  assign ctl_loadable = ctl_valid_i && code_clear;
+  assign load_ctl = corr_free && ctl_loadable;
+  assign load_slew = corr_free && !ctl_loadable && !ctl_coming_i && fifo_valid && !head_stale;
   assign drop_head = !load_ctl && fifo_valid && head_stale;
   assign fifo_pop = load_slew || drop_head;
   assign ctl_ready_o = ctl_engine_first ? code_take : load_ctl;

@@ -48,7 +48,7 @@ module svr_ctx_regs #(
     output logic                                        cmd_valid_o,
     input  logic                                        cmd_ready_i,
     output chcmd_t                                      cmd_o,
-    output logic                                        cmd_coming_o,  // loop slews must wait
+    output logic                                        cmd_coming_o,  // a start or stop is near
     output logic                                        stale_write_o
 );
 
@@ -124,6 +124,7 @@ module svr_ctx_regs #(
   logic [DataW-1:0] byte_mask;
   logic [2:0] control_bits;
   logic control_single;  // exactly one CONTROL bit
+  logic stop_decoded;
 
   // Each view reads only some fields of a channel's state
   /* verilator lint_off UNUSEDSIGNAL */
@@ -620,10 +621,16 @@ module svr_ctx_regs #(
   end
   assign cmd_valid_o = state_q == StIssue;
 
-  // From the decode to the issue no loop slew enters the engine output, so a
-  // start or stop finds it free and reaches the engine a fixed number of
-  // clocks after it is applied. The TIC hold relies on that.
-  assign cmd_coming_o = state_q inside {StDecode, StLoad, StCheck, StAnswer, StIssue};
+  // No loop slew enters the engine output in the two clocks before a start or
+  // stop issues, nor while the TIC holds one, so it finds the output free and
+  // reaches the engine a fixed number of clocks after it is applied. The TIC
+  // hold relies on that. Every other request leaves the slews alone.
+  assign stop_decoded = in_channel && req_q.write && decoded_reg == RegControl &&
+      control_bits == 3'b100;
+  assign cmd_coming_o = (state_q == StDecode && stop_decoded) ||
+      (state_q == StLoad && kind_q == KindStart && load_done) ||
+      (state_q == StCheck && kind_q inside {KindStart, KindHandoff, KindStop}) ||
+      state_q == StAnswer;
 
   // Fields the handoff request carries that svr_ctx fills or ignores
   /* verilator lint_off UNUSEDSIGNAL */

@@ -1768,6 +1768,284 @@ module svr_ctx_tb #(
     u_stub.prompt = 1'b0;
   endtask
 
+  // SLEWS BESIDE HOST COMMANDS
+  typedef enum int {
+    HostTimebaseRead,
+    HostTimebaseWrite,
+    HostStageRead,
+    HostStageWrite,
+    HostStatusRead,
+    HostFlagsWrite,
+    HostUnmapped,
+    HostStart,
+    HostStop,
+    HostArm,
+    HostSlew,
+    HostStaleSlew,
+    HostImmCarr,
+    HostImmRate,
+    HostHandoff
+  } host_kind_e;
+
+  localparam int TrialWindow = 72;
+  localparam int TrialLead = 8;  // clocks watched before the handshake
+  localparam logic [SlewW-1:0] LoopMarker = 44'h0_0000_05A5;
+  localparam logic [SlewW-1:0] HostMarker = {32'h0000_0300, 12'd0};
+
+  function automatic bit held(int hold[$], int clock);
+    foreach (hold[k]) begin
+      if (hold[k] == clock) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Clock counted from the end of reset, read at a negative edge
+  function automatic longint clock_now();
+    return 3 * longint'(now.sample) + longint'(now.slot);
+  endfunction
+
+  // Pushes one loop slew in the clock given
+  task automatic loop_slew_at(longint clock, int c);
+    @(negedge clk);
+    while (clock_now() < clock) @(negedge clk);
+    check(clock_now() == clock && slew_ready, $sformatf(
+          "loop slew planned for clock %0d pushed in %0d", clock, clock_now()));
+    slew_valid   = 1'b1;
+    slew.channel = ChannelW'(c);
+    slew.gen     = gen_exp[c];
+    slew.slew    = LoopMarker;
+    @(posedge clk);
+    #1;
+    slew_valid = 1'b0;
+  endtask
+
+  // Sends one host request of the given kind with its handshake in the clock given
+  task automatic host_request_at(host_kind_e kind, longint clock, int restart_channel,
+                                 int loop_channel, int arm_channel);
+    logic [19:0] addr;
+    logic [31:0] wdata = '0;
+    logic [31:0] rdata;
+    bit write = 1'b1;
+    bit error;
+    bit error_expected = 1'b0;
+    longint handshake;
+    svr_start_rsp_t answer;
+    unique case (kind)
+      HostTimebaseRead: begin
+        write = 1'b0;
+        addr  = TimebaseBase + 20'h000;
+      end
+      HostTimebaseWrite: begin
+        addr  = TimebaseBase + 20'h008;
+        wdata = 32'd32736;
+      end
+      HostStageRead: begin
+        write = 1'b0;
+        addr  = chan_addr(loop_channel, 'h0C);
+      end
+      HostStageWrite: begin
+        addr  = chan_addr(restart_channel, 'h0C);
+        wdata = 32'h0800_0155;
+      end
+      HostStatusRead: begin
+        write = 1'b0;
+        addr  = chan_addr(loop_channel, 'h2C);
+      end
+      HostFlagsWrite: begin
+        addr  = chan_addr(loop_channel, 'h44);
+        wdata = 32'h7;
+      end
+      HostUnmapped: begin
+        addr = chan_addr(loop_channel, 'h48);
+        error_expected = 1'b1;
+      end
+      HostStart: begin
+        addr  = chan_addr(restart_channel, 'h28);
+        wdata = 32'h1;
+      end
+      HostStop: begin
+        addr  = chan_addr(restart_channel, 'h28);
+        wdata = 32'h4;
+      end
+      HostArm: begin
+        addr  = chan_addr(arm_channel, 'h28);
+        wdata = 32'h2;
+      end
+      HostSlew: begin
+        addr  = chan_addr(loop_channel, 'h30);
+        wdata = HostMarker[SlewW-1:12];
+      end
+      HostStaleSlew: begin
+        addr = chan_addr(restart_channel, 'h30);
+        wdata = 32'h0000_0100;
+        error_expected = 1'b1;
+      end
+      HostImmCarr: begin
+        addr  = chan_addr(loop_channel, 'h38);
+        wdata = 32'h0123_4567;
+      end
+      HostImmRate: begin
+        addr  = chan_addr(loop_channel, 'h3C);
+        wdata = 32'd41;
+      end
+      default: addr = '0;
+    endcase
+
+    if (kind == HostHandoff) begin
+      handoff(restart_channel, 64'd1 << 30, 1'b0, answer, handshake, clock / 3, int'(clock % 3));
+      check(answer.accepted, "handoff beside a loop slew refused");
+    end else begin
+      reg_access(write, addr, wdata, 4'hF, rdata, error, clock / 3, handshake, int'(clock % 3));
+      check(error == error_expected, $sformatf(
+            "%s beside a loop slew: error %0d, expected %0d", kind.name(), error,
+            error_expected));
+    end
+  endtask
+
+  // A loop slew pushed in each clock from four before to 22 after the
+  // handshake of every kind of host request. The slew may enter the engine
+  // output late only in the two clocks before a start or stop issues, in a
+  // clock in which the output is full, and in the clock a host command enters
+  // it. Starts and stops must issue a fixed number of clocks after their
+  // handshake.
+  task automatic test_slew_beside_commands();
+    int restart_channel = 0;
+    int loop_channel = (Channels > 1) ? 1 : 0;
+    int arm_channel = (Channels > 2) ? 2 : 0;
+    longint handshake;
+    int trials = 0;
+    int late = 0;
+    $display("loop slews beside host requests");
+    u_stub.prompt = 1'b1;
+
+    start_channel(loop_channel, 120, 1'b0, 16'h0A14, 3, 64, handshake);
+    if (arm_channel != loop_channel) start_channel(arm_channel, 40, 1'b0, 16'h0A14, 3, 64, handshake);
+    fork
+      wait_first_epoch(loop_channel);
+      wait_first_epoch(arm_channel);
+    join
+    stage_channel(restart_channel, 40, 1'b0, 16'h0000, 64'd1 << 40, 3);
+    reg_write(chan_addr(loop_channel, 'h34), 32'(gen_exp[loop_channel]));
+    flush_logs();
+
+    for (int k = 0; k <= HostHandoff; k++) begin
+      host_kind_e kind = host_kind_e'(k);
+      for (int offset = -4; offset <= 22; offset++) begin
+        longint base;
+        longint planned;
+        longint push;
+        bit valid_seen[TrialWindow];
+        bit ready_seen[TrialWindow];
+        svr_cmd_op_e op_seen[TrialWindow];
+        logic [SlewW-1:0] slew_seen[TrialWindow];
+        int hold[$];
+        int host_load = -1;
+        int slew_load = -1;
+        int issue = -1;
+        int commits = 0;
+        svr_cmd_op_e host_op;
+        bit commanded;
+
+        if (kind == HostStaleSlew) begin
+          reg_write(chan_addr(restart_channel, 'h34), 32'(gen_exp[restart_channel] + 1));
+        end
+        if (kind == HostArm) commits = u_stub.chan[arm_channel].commits;
+
+        // Handshake in a slot that varies with the offset
+        @(negedge clk);
+        planned = clock_now() + 24;
+        planned = planned - (planned % 3) + (k + offset + 30) % 3;
+        base = planned - TrialLead;
+        push = planned + offset;
+
+        unique case (kind)
+          HostStart: begin
+            hold = '{13, 14};
+            issue = 15;
+          end
+          HostStop: begin
+            hold = '{1, 2};
+            issue = 3;
+          end
+          HostHandoff: begin
+            hold = '{4, 5};
+            issue = 6;
+          end
+          default: ;
+        endcase
+        commanded = kind inside {HostStart, HostHandoff, HostStop, HostArm, HostSlew, HostImmCarr,
+                                 HostImmRate};
+        host_op = (kind inside {HostStart, HostHandoff}) ? CmdStart : (kind == HostStop) ? CmdStop :
+            (kind == HostArm) ? CmdArm : (kind == HostSlew) ? CmdSlew :
+            (kind == HostImmCarr) ? CmdImmCarr : CmdImmCode;
+
+        fork
+          host_request_at(kind, planned, restart_channel, loop_channel, arm_channel);
+          loop_slew_at(push, loop_channel);
+          begin
+            @(negedge clk);
+            while (clock_now() < base) @(negedge clk);
+            for (int t = 0; t < TrialWindow; t++) begin
+              valid_seen[t] = corr_cmd_valid;
+              ready_seen[t] = corr_cmd_ready;
+              op_seen[t]    = corr_cmd.op;
+              slew_seen[t]  = corr_cmd.slew;
+              @(negedge clk);
+            end
+          end
+        join
+
+        // Load clocks, relative to the handshake
+        for (int t = TrialWindow - 1; t > 0; t--) begin
+          if (valid_seen[t] && !(valid_seen[t-1] && !ready_seen[t-1])) begin
+            if (op_seen[t] == CmdSlew && slew_seen[t] == LoopMarker) slew_load = t - 1 - TrialLead;
+            else if (commanded && op_seen[t] == host_op) host_load = t - 1 - TrialLead;
+          end
+        end
+
+        trials++;
+        check(slew_load >= offset + 1, $sformatf(
+              "%s, slew pushed at %0d: loaded at %0d", kind.name(), offset, slew_load));
+        check(!held(hold, slew_load), $sformatf(
+              "%s, slew pushed at %0d: loaded at %0d, just before the issue", kind.name(), offset,
+              slew_load));
+        if (commanded) begin
+          check(host_load >= 0, $sformatf("%s, slew pushed at %0d: no host command seen",
+                                          kind.name(), offset));
+        end
+        if (issue >= 0) begin
+          check(host_load == issue, $sformatf(
+                "%s, slew pushed at %0d: issued at %0d, expected %0d", kind.name(), offset,
+                host_load, issue));
+        end
+        for (int t = offset + 1; t < slew_load; t++) begin
+          int index = t + TrialLead;
+          bit full = index >= 0 && index < TrialWindow && valid_seen[index] && !ready_seen[index];
+          check(full || t == host_load || held(hold, t), $sformatf(
+                "%s, slew pushed at %0d: held in clock %0d", kind.name(), offset, t));
+        end
+        if (slew_load > offset + 1) late++;
+
+        // Return the channels to their state for the next trial
+        wait_clocks(40);
+        if (kind == HostArm) begin
+          wait_commit(arm_channel, commits);
+          gen_exp[arm_channel]++;
+          while (u_stub.chan[arm_channel].commits == commits) @(posedge clk);
+          wait_clocks(60);
+        end
+        if (kind inside {HostStart, HostStop, HostHandoff}) gen_exp[restart_channel]++;
+        if (kind == HostStaleSlew) reg_write(chan_addr(restart_channel, 'h44), 32'h4);
+        flush_logs();
+      end
+    end
+    $display("svr_ctx_tb: %0d slew trials beside host requests, %0d slews held", trials, late);
+
+    reg_write(chan_addr(restart_channel, 'h28), 32'h4);
+    gen_exp[restart_channel]++;
+    u_stub.prompt = 1'b0;
+  endtask
+
   // Drain the expected commands so later checks start clean
   task automatic flush_logs();
     wait_clocks(200);
@@ -1819,6 +2097,8 @@ module svr_ctx_tb #(
     test_tic_window();
     flush_logs();
     test_tic_start_split();
+    flush_logs();
+    test_slew_beside_commands();
     flush_logs();
     test_reset_in_traffic();
 
