@@ -140,9 +140,6 @@ Verification
    * - No top-level test makes a stale dump in a state that would jump, or a loop slew that ``svr_ctx`` drops as stale.
      - top-level tests
      - ``bump_e1`` and the other E1 tests compare ``SLEW_DROPS`` with the model, which is 0 in those runs. We did not try to make one. On the small build a dump is issued about three clocks after its event, before the reseed of a start or stop can reach the loop queue, and a start timed into the 22 clocks between a dump and its slew would fall inside the register write's own window, which the model reports as ambiguous.
-   * - With the reset lock settings, a channel on noise can declare code lock at its eighth live dump about one time in four, and phase lock less often.
-     - ``svr_lock``
-     - Found by reasoning, not by a run. The first live dump seeds the filters, and with the power shift of 6 it still carries about 90 % of ``fp`` and ``fn`` at ``LOCK_MIN`` = 8, so the code detector compares two single noise powers against 2.5 (probability 1/3.5). With the phase shift of 4 the first dump keeps 64 % of ``fd`` and ``fw``. The E1 tests use shift 3 and ``LOCK_MIN`` 16.
    * - The code unit is not run on the macro models beyond ``e1_mixed``, or under a formal proof.
      - ``svr_code``
      - Not yet run.

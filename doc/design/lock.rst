@@ -49,6 +49,17 @@ stage    step
 15       result, status, channel report, slew and sync pushed
 =======  ==================================================================
 
+The lock filters start from zero after a reseed and take the same step on
+every live dump. An earlier version loaded each filter with the first live
+dump, and with the power shift of 6 that dump still made up about 90 % of
+``fp`` and ``fn`` at the old ``LOCK_MIN`` of 8, so a channel on noise compared
+two single noise powers and declared code lock about one time in four. A zero
+start scales both filters of a comparison alike, and the first dumps enter
+with nearly equal weights. The reset settings were raised at the same time
+(``LOCK_MIN`` 32, ``CL_ON`` 3.0, ``PL_ON`` 0.625, phase shift 5), which the
+specification gives with the false-lock probabilities. Dropping the seed
+also removed a select from the filter step.
+
 The detector word carries the filters, the live-dump count and the bump
 counters (244 bits), and the sync word 300 bits. Both RAMs, and the channel
 report (128 bits), exceed 4,096 bits and map to the 64 x 32 two-port macros
@@ -168,7 +179,9 @@ mid-stream, followed by a stale dump or by a live dump at the minimum entry
 spacing. A reference model of the unit (``svr_lock_ref_pkg``), written from
 the specification, predicts every result, slew and sync, which are compared
 as they leave, with random backpressure on the slew and sync ports. Directed
-cases cover the detector thresholds, a dump that ``svr_loop`` marks stale in
+cases cover the detector thresholds, 600 or more starts of 100 live dumps on
+pure noise at the reset settings with no code or phase lock allowed, a dump
+that ``svr_loop`` marks stale in
 the channel's own generation (no jump may leave), and a change of the sync
 mode and secondary slot of a set in use. Register checks cover the reset
 values, written settings, refused accesses and ignored writes to read-only

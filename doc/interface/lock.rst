@@ -98,11 +98,14 @@ Phase and code lock
 Each channel has four filters of 52 bits, ``fd`` on ``nbd`` (signed), ``fw``
 on ``pow_P``, ``fp`` on ``pow_P`` and ``fn`` on ``pow_N`` (unsigned), a
 live-dump count ``count`` (8 bits, saturating at 255) and the two lock flags
-``pl`` and ``cl``. All are zero after a reseed. For a filter ``y`` with input
-``x`` and shift ``k``:
+``pl`` and ``cl``. All are zero after a reseed. A filter ``y`` with input
+``x`` and shift ``k`` becomes ``y' = y + ((x - y) >> k)`` on every live dump,
+the first one included.
 
-* ``y' = x`` when ``count`` is 0 (the first live dump seeds the filter);
-* ``y' = y + ((x - y) >> k)`` otherwise.
+Both filters of a comparison start from zero with the same shift, so their
+ratio is not biased by the start. For the first dumps after a reseed each
+filter holds close to the plain mean of the dumps so far, which keeps a
+single noise power from deciding a lock.
 
 ``fd`` and ``fw`` use the phase-lock shift, ``fp`` and ``fn`` the power shift.
 ``count' = min(count + 1, 255)``. With the set's thresholds the flags become:
@@ -114,6 +117,15 @@ live-dump count ``count`` (8 bits, saturating at 255) and the two lock flags
 
 ``PL_ON / 256`` is the smoothed ``cos(2 phi)`` needed for phase lock and
 ``CL_ON / 16`` the ratio of prompt to noise-arm power needed for code lock.
+
+With the reset settings (``LOCK_MIN`` 32, ``CL_ON`` 3.0, ``PL_ON`` 0.625,
+power shift 6 and phase shift 5), a channel on noise alone declares code lock
+within its first 100 live dumps with a probability of about 2 x 10^-5 and
+phase lock with about 1.4 x 10^-4. These are Monte Carlo figures of the
+rules above over 10^6 channels, with complex Gaussian prompt and noise-arm
+sums (19 and 142 channels declared). A signal at 35 dB-Hz with 1 ms dumps
+gives a mean power ratio near 4.2 and a smoothed ``cos(2 phi)`` near 0.74,
+above both thresholds.
 
 C/N0
 ~~~~
@@ -321,11 +333,11 @@ offset      name            fields                                           res
 ``0x00``    ``CTRL``        [0] bump-jump enable, [5:4] sync mode            ``0x0000_0000``
 ``0x04``    ``BUMP``        [7:0] ``R``, [15:8] ``J``, [19:16] ``D``,        ``0x0201_0810``
                             [27:24] ``H``
-``0x08``    ``PHASE``       [7:0] ``PL_ON``, [15:8] ``PL_OFF``,              ``0x0004_4D80``
+``0x08``    ``PHASE``       [7:0] ``PL_ON``, [15:8] ``PL_OFF``,              ``0x0005_4DA0``
                             [19:16] phase-lock shift
-``0x0C``    ``CODE``        [7:0] ``CL_ON``, [15:8] ``CL_OFF``,              ``0x0006_2028``
+``0x0C``    ``CODE``        [7:0] ``CL_ON``, [15:8] ``CL_OFF``,              ``0x0006_2030``
                             [19:16] power shift
-``0x10``    ``MISC``        [7:0] ``LOCK_MIN``, [15:8] ``BLOCK_LEN``         ``0x0000_0108``
+``0x10``    ``MISC``        [7:0] ``LOCK_MIN``, [15:8] ``BLOCK_LEN``         ``0x0000_0120``
 ``0x14``    ``CN0``         [15:0] ``CN0_OFFSET``                            ``0x0000_1E00``
 ``0x18``    ``BIT``         [5:0] ``BIT_COUNT``, [13:8] ``BIT_OTHER``,       ``0x0040_0306``
                             [23:16] ``BIT_LIMIT``

@@ -137,7 +137,10 @@ module svr_lock_detect
   assign bump_o = bump_q[9];
 
   // FILTER STEP
-  // The first live dump after a reseed loads every filter with its input.
+  // The filters start from zero after a reseed. Seeding them with the first
+  // dump would leave a single noise power in fp and fn for dozens of dumps,
+  // which declares code lock on noise. A zero start scales both sides of
+  // every ratio alike.
   /* verilator lint_off UNUSEDSIGNAL */  // each stage reads only its own fields of the set
   svr_lock_set_t              set5;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -146,7 +149,6 @@ module svr_lock_detect
   logic          [ DiffW-1:0] diff_q     [Filters];
   logic          [ DiffW-1:0] held_q6    [Filters];
   logic          [ShiftW-1:0] shift_q    [Filters];
-  logic                       seed_q;
   logic          [CountW-1:0] count_q6;
 
   assign set5 = settings_i[stage_i[5].set];
@@ -168,7 +170,6 @@ module svr_lock_detect
       held_q6[f] <= held_value[f];
       shift_q[f] <= (f == FiltNbd || f == FiltWide) ? set5.phase_shift : set5.power_shift;
     end
-    seed_q   <= read_q.count == '0;
     count_q6 <= (read_q.count == '1) ? read_q.count : read_q.count + 1'b1;
   end
 
@@ -184,7 +185,7 @@ module svr_lock_detect
 
   always_ff @(posedge clk) begin
     for (int unsigned f = 0; f < Filters; f++) begin
-      step_q[f]  <= seed_q ? diff_q[f] : DiffW'($signed(diff_q[f]) >>> shift_q[f]);
+      step_q[f]  <= DiffW'($signed(diff_q[f]) >>> shift_q[f]);
       held_q7[f] <= held_q6[f];
     end
     count_q7 <= count_q6;

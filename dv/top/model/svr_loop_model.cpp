@@ -36,8 +36,8 @@ const uint32_t SetStride = 0x40;
 const uint32_t LoopMask[9] = {0x33, ~0u, ~0u, ~0u, ~0u, ~0u, ~0u, ~0u, ~0u};
 const uint32_t LockMask[8] = {0x00000031, 0x0F0FFFFF, 0x000FFFFF, 0x000FFFFF,
                               0x0000FFFF, 0x0000FFFF, 0x00FF3F3F, 0x00FF013F};
-const uint32_t LockReset[8] = {0x00000000, 0x02010810, 0x00044D80, 0x00062028,
-                               0x00000108, 0x00001E00, 0x00400306, 0x00140000};
+const uint32_t LockReset[8] = {0x00000000, 0x02010810, 0x00054DA0, 0x00062030,
+                               0x00000120, 0x00001E00, 0x00400306, 0x00140000};
 
 enum { LockCtrl = 0, LockBump, LockPhase, LockCode, LockMisc, LockCn0, LockBit, LockSec };
 enum { LoopCtrl = 0, PllK1, PllK2, PllK3, FllK1, FllK2, DllK1, DllK2, AidK };
@@ -576,7 +576,7 @@ svr_lock_result svr_loop_model::run_lock(const svr_lock_entry& in, uint64_t acce
   uint32_t misc = settings.reg[LockMisc];
   int phase_shift = (phase >> 16) & 0xF;
   int power_shift = (code >> 16) & 0xF;
-  auto smooth = [&](int64_t y, int64_t x, int shift) { return ch.count == 0 ? x : y + floor_shift(x - y, shift); };
+  auto smooth = [&](int64_t y, int64_t x, int shift) { return y + floor_shift(x - y, shift); };
   ch.fd = smooth(ch.fd, nbd, phase_shift);
   ch.fw = smooth(ch.fw, pow_p, phase_shift);
   ch.fp = smooth(ch.fp, pow_p, power_shift);

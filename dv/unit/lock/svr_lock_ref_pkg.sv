@@ -202,8 +202,7 @@ package svr_lock_ref_pkg;
       return 0;
     endfunction
 
-    function longint filter(longint y, longint x, int shift, bit seed);
-      if (seed) return x;
+    function longint filter(longint y, longint x, int shift);
       return y + ((x - y) >>> shift);
     endfunction
 
@@ -281,7 +280,6 @@ package svr_lock_ref_pkg;
         longint pow_n = in_ * in_ + qn * qn;
         longint nbd = ip * ip - qp * qp;
         bit     sign = ip < 0;
-        bit     seed = ch.count == 0;
         bit     enough;
         bit     jumped = 0;
         bit     early = 0;
@@ -292,10 +290,10 @@ package svr_lock_ref_pkg;
         int     limit;
 
         // Filters and locks
-        ch.fd = filter(ch.fd, nbd, s.phase_shift, seed);
-        ch.fw = filter(ch.fw, pow_p, s.phase_shift, seed);
-        ch.fp = filter(ch.fp, pow_p, s.power_shift, seed);
-        ch.fn = filter(ch.fn, pow_n, s.power_shift, seed);
+        ch.fd = filter(ch.fd, nbd, s.phase_shift);
+        ch.fw = filter(ch.fw, pow_p, s.phase_shift);
+        ch.fp = filter(ch.fp, pow_p, s.power_shift);
+        ch.fn = filter(ch.fn, pow_n, s.power_shift);
         ch.count = ch.count < 255 ? ch.count + 1 : 255;
         enough = ch.count >= s.lock_min;
         if (!enough) ch.pl = 0;

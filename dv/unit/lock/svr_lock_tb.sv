@@ -179,6 +179,9 @@ module svr_lock_tb #(
     int     cn0_count;
     real    cn0_worst;
     bit     lock_pass                                            [3];
+    bit     noise_only;  // no signal on any arm
+    bit     noise_code_lock;
+    bit     noise_phase_lock;
   endclass
 
   tb_chan        chans        [Channels];
@@ -211,6 +214,8 @@ module svr_lock_tb #(
     ch.cn0_count = 0;
     ch.cn0_worst = 0.0;
     ch.lock_pass = '{default: 1'b1};
+    ch.noise_code_lock = 0;
+    ch.noise_phase_lock = 0;
     unique case (ch.kind)
       KindEarlySide: ch.err = -0.5;
       KindLateSide:  ch.err = 0.5;
@@ -279,7 +284,7 @@ module svr_lock_tb #(
       ch.on = ch.dumps < 400;
     end
 
-    amplitude = ch.on ? $sqrt(2.0 * (10.0 ** (ch.cn0 / 10.0)) * ch.period) * Sigma : 0.0;
+    amplitude = ch.on && !ch.noise_only ? $sqrt(2.0 * (10.0 ** (ch.cn0 / 10.0)) * ch.period) * Sigma : 0.0;
     theta = ch.random_phase ? TwoPi * uniform() : ch.theta;
     sign = 1.0;
     ch.truth_bit_pos = ch.bit_pos;
@@ -374,9 +379,9 @@ module svr_lock_tb #(
   localparam logic [31:0] SetReset[8] = '{
       32'h0000_0000,
       32'h0201_0810,
-      32'h0004_4D80,
-      32'h0006_2028,
-      32'h0000_0108,
+      32'h0005_4DA0,
+      32'h0006_2030,
+      32'h0000_0120,
       32'h0000_1E00,
       32'h0040_0306,
       32'h0014_0000
@@ -615,6 +620,11 @@ module svr_lock_tb #(
   function automatic void observe(tb_chan ch, svr_lock_out_t out);
     int n = ch.seen;
     ch.seen++;
+    if (ch.noise_only) begin
+      if (out.code_lock) ch.noise_code_lock = 1;
+      if (out.phase_lock) ch.noise_phase_lock = 1;
+      return;
+    end
     if (out.jumped) begin
       if (debug)
         $display("cycle %0d channel %0d jump at dump %0d, err %f", cycle, ch.index, n, ch.err);
@@ -942,6 +952,50 @@ module svr_lock_tb #(
             ));
   endtask
 
+  // NOISE AT THE RESET SETTINGS
+  // Every channel is started again and again on pure noise in a set at its
+  // reset values, and each start runs 100 live dumps. No start may declare
+  // code or phase lock.
+  localparam int NoiseStarts = 600;
+  localparam int NoiseDumps = 100;
+
+  task automatic noise_test();
+    int runs = (NoiseStarts + Channels - 1) / Channels;
+    int code_locks = 0;
+    int phase_locks = 0;
+    int saved_set[Channels];
+    logic [31:0] words[8];
+    for (int w = 0; w < 8; w++) words[w] = SetReset[w];
+    program_set(3, words);
+    for (int c = 0; c < Channels; c++) begin
+      saved_set[c] = chans[c].set;
+      chans[c].set = 3;
+      chans[c].noise_only = 1;
+    end
+
+    for (int run = 0; run < runs; run++) begin
+      for (int c = 0; c < Channels; c++) reseed(chans[c], 1'b0);
+      for (int n = 0; n < NoiseDumps; n++) begin
+        for (int c = 0; c < Channels; c++) send(make_dump(chans[c]));
+      end
+      repeat (int'(LockLatency) + 4) @(posedge clk);
+      for (int c = 0; c < Channels; c++) begin
+        code_locks += chans[c].noise_code_lock;
+        phase_locks += chans[c].noise_phase_lock;
+      end
+    end
+    verdict(code_locks == 0 && phase_locks == 0, $sformatf(
+            "noise at the reset settings: %0d code and %0d phase lock declarations in %0d starts of %0d dumps",
+            code_locks, phase_locks, runs * Channels, NoiseDumps));
+
+    for (int c = 0; c < Channels; c++) begin
+      chans[c].set = saved_set[c];
+      chans[c].noise_only = 0;
+    end
+    program_test_sets();
+    start_all();
+  endtask
+
   // VERDICTS
   int behaviour_failures = 0;
 
@@ -1081,6 +1135,8 @@ module svr_lock_tb #(
     edge_test();
     rule_test();
     compare_registers();
+    noise_test();
+    drain();
 
     // reset in mid-traffic, then a second run from scratch
     $display("reset in mid-traffic");
