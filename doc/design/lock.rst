@@ -180,7 +180,7 @@ spacing. A reference model of the unit (``svr_lock_ref_pkg``), written from
 the specification, predicts every result, slew and sync, which are compared
 as they leave, with random backpressure on the slew and sync ports. Directed
 cases cover the detector thresholds, 600 or more starts of 100 live dumps on
-pure noise at the reset settings with no code or phase lock allowed, a dump
+pure noise at the reset settings with at most two lock declarations allowed, a dump
 that ``svr_loop`` marks stale in
 the channel's own generation (no jump may leave), and a change of the sync
 mode and secondary slot of a set in use. Register checks cover the reset

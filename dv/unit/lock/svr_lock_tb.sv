@@ -954,10 +954,14 @@ module svr_lock_tb #(
 
   // NOISE AT THE RESET SETTINGS
   // Every channel is started again and again on pure noise in a set at its
-  // reset values, and each start runs 100 live dumps. No start may declare
-  // code or phase lock.
+  // reset values, and each start runs 100 live dumps. The specified rules
+  // declare a lock in about one start in 6,000, so 600 starts should see none.
+  // Up to two are allowed, which a correct unit exceeds about once in 7,000
+  // runs, against about 150 starts with code lock for filters seeded by their
+  // first dump.
   localparam int NoiseStarts = 600;
   localparam int NoiseDumps = 100;
+  localparam int NoiseLocksAllowed = 2;
 
   task automatic noise_test();
     int runs = (NoiseStarts + Channels - 1) / Channels;
@@ -984,7 +988,7 @@ module svr_lock_tb #(
         phase_locks += chans[c].noise_phase_lock;
       end
     end
-    verdict(code_locks == 0 && phase_locks == 0, $sformatf(
+    verdict(code_locks + phase_locks <= NoiseLocksAllowed, $sformatf(
             "noise at the reset settings: %0d code and %0d phase lock declarations in %0d starts of %0d dumps",
             code_locks, phase_locks, runs * Channels, NoiseDumps));
 
