@@ -219,6 +219,8 @@ start window    +1.528  +1.528      collector's next channel select into
                                     ``snap_rd_valid_o``
 TIC hold        +1.455  +1.455      ``rec_ready_i`` through the collector's
                                     completion into the dropped record count
+slew hold       +1.044  +1.134      ``rec_ready_i`` through the collector's
+                                    completion into the dropped record count
 ==============  ======  ==========  =============================================
 
 Register to register, the worst path of the second version was the slew
@@ -238,6 +240,16 @@ The TIC hold version holds starts and stops from ``X - 5`` and keeps loop
 slews out of the engine output while a host command is prepared. It has
 135,214 cells, and its worst register path is again the staging RAM output
 into the loaded start sample words, with 2.106 ns.
+
+The slew hold version keeps loop slews out only in the clocks before a start
+or stop issues. It has 134,638 cells, and its worst register path is the
+staging RAM output into the loaded words, with 2.130 ns after repair. The
+worst path and the cell count are those of the version before within the
+run-to-run spread of the tools, because the change adds a few gates to the
+slew load enable. The unit is still about twice the 70,000 cells planned for
+it. Of its cells, 73,587 are buffers and 10,628 are flops. We have not traced
+which nets the buffers drive, so the share of the per-channel state and its
+one-hot selects is not known.
 
 Ports
 ~~~~~
