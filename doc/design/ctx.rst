@@ -413,6 +413,11 @@ run on 1 engine, seed 5, against two copies of the RTL:
   command is prepared. The assertion on a start or stop waiting for an
   engine in a TIC sample fired at the first trial in ``X - 6``.
 
+The case of loop slews beside host requests was run alone after reset on 1
+engine, seed 5, where its 405 trials pass (20 slews wait, each for a start or
+stop or a full output). Against the RTL before the narrower hold it fails
+with 295 errors, in every kind of request.
+
 The testbench has no reference model: the expected values come from the
 stub's own reading of the specification. Its cases have not been checked
 against the top-level reference model.
