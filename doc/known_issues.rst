@@ -131,6 +131,9 @@ Verification
    * - The C/N0 estimate misses its 1 dB bound at 35 and 45 dB-Hz on BPSK(1).
      - ``svr_lock``
      - ``make test`` (``dv/top``), known failures ``small:cn0_35`` (0.87, 1.71 and 1.68 dB low at 35 dB-Hz) and ``small:noise_bpsk1_45`` (1.63, 0.77 and 1.70 dB low at 45 dB-Hz), means from 0.1 s after the start. At 40 dB-Hz six channels read 0.39 to 0.91 dB low, and SinBOC(1,1) at 45 dB-Hz 0.23 to 0.79 dB low, all within the bound. Every record agrees with the reference model, so the block follows the specified estimator. In 15 ms means the estimates of one channel wander by up to 1.9 dB over a run (45.1 to 43.2 dB-Hz on channel 0 at 45 dB-Hz), so the 150 ms of a run are short beside the 64-dump power filters. The cause of the loss beyond the expected few tenths of a dB is not known. These figures were taken with the filters seeded by the first live dump, before they started from zero, and the runs have not been repeated since. A bit-exact numeric study of the specified chain (not kept as a check: 4-bit port at 2 LSB rms, DC-free, requantization at the reset scale, 16-phase wipe-off, the noise arm with its PN, exact code and carrier, the filters and the table logarithm, 8 noise seeds of 250 dumps) puts the mean estimate from dump 100 at 0.14, 0.20 and 0.29 dB low at 35, 40 and 45 dB-Hz with a spread of 0.31 to 0.35 dB between seeds, and the seeded filters at 0.23, 0.15 and 0.19 dB low with 0.37 to 0.50 dB. The ratio of the mean powers is 0.12, 0.19 and 0.29 dB low, from the requantization and the signal that leaks into the noise arm (about 1/1023 of its power, 0.13 dB at 45 dB-Hz). The ratio of filtered powers, the table and the integer steps add less than 0.1 dB, and the spread comes from the noise arm's own power over 150 dumps. The remaining loss of the top-level runs therefore lies outside the estimator, in the tracking or in a front-end condition that the study leaves out (the port DC, the gain code in use). A prompt held 0.13 chip off the peak would cost 1.2 dB, and the code error means that ``target_check.py`` prints for each channel were not collected.
+   * - On pure noise at the reset lock settings, the lock testbench sees more code lock declarations than the specification's Monte Carlo figure.
+     - ``svr_lock``, ``dv/unit/lock``
+     - Runs of the noise case outside ``make``, without coverage: 0, 1 and 1 code lock declarations in 603 starts of 100 dumps on 3 engines (seeds 1 to 3), 0 in 624 on 16 engines (seed 2), and no phase lock. At the specified 2 x 10^-5 per start, two declarations in 2,433 starts has a probability below 10^-3. The one on seed 2 is channel 1 at its 37th dump with ``fp`` 23,246,612 and ``fn`` 7,698,468 (ratio 3.02), and the unit matches the reference model there. The testbench's Gaussian noise has not been compared with the Monte Carlo's, so we do not know which of the two is off. The case allows two declarations and passes.
    * - The code-noise target is measured over 150 ms after settling with a DLL of B_L = 20 Hz, not over the requirement's 2 s of signal, and not at the design review's B_L = 2 Hz over 5 s.
      - targets
      - ``make test`` (``dv/top``), ``noise_*`` runs of 200 ms with three satellites each (0.45 channel-seconds per figure). One second of signal costs about 50 minutes of one core on the ``small`` build, which the CI budget does not allow. The figures pass with their 95 % intervals in the logs, and the requirement's length was not run.

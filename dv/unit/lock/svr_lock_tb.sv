@@ -954,11 +954,10 @@ module svr_lock_tb #(
 
   // NOISE AT THE RESET SETTINGS
   // Every channel is started again and again on pure noise in a set at its
-  // reset values, and each start runs 100 live dumps. The specified rules
-  // declare a lock in about one start in 6,000, so 600 starts should see none.
-  // Up to two are allowed, which a correct unit exceeds about once in 7,000
-  // runs, against about 150 starts with code lock for filters seeded by their
-  // first dump.
+  // reset values, and each start runs 100 live dumps. A Monte Carlo of the
+  // specified rules declares a lock in about one start in 6,000. Up to two
+  // declarations are allowed, against about 150 starts with code lock for
+  // filters seeded by their first dump.
   localparam int NoiseStarts = 600;
   localparam int NoiseDumps = 100;
   localparam int NoiseLocksAllowed = 2;
