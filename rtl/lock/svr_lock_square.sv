@@ -14,11 +14,13 @@ module svr_lock_square
   logic [2*HalfW-1:0] low;  // l l
 
   // PRODUCTS OF THE HALVES
+  // Three slices keep each first-stage product at 13 x 5 bits, because the
+  // 13 x 7 products of two slices missed the clock after repair.
   svr_mul #(
       .AW    (HalfW),
       .BW    (HalfW),
       .Signed(1'b0),
-      .Slices(2)
+      .Slices(3)
   ) u_high (
       .clk(clk),
       .a_i(mag_i[MagW-1:HalfW]),
@@ -30,7 +32,7 @@ module svr_lock_square
       .AW    (HalfW),
       .BW    (HalfW),
       .Signed(1'b0),
-      .Slices(2)
+      .Slices(3)
   ) u_middle (
       .clk(clk),
       .a_i(mag_i[MagW-1:HalfW]),
@@ -42,7 +44,7 @@ module svr_lock_square
       .AW    (HalfW),
       .BW    (HalfW),
       .Signed(1'b0),
-      .Slices(2)
+      .Slices(3)
   ) u_low (
       .clk(clk),
       .a_i(mag_i[HalfW-1:0]),
