@@ -416,7 +416,11 @@ run on 1 engine, seed 5, against two copies of the RTL:
 The case of loop slews beside host requests was run alone after reset on 1
 engine, seed 5, where its 405 trials pass (20 slews wait, each for a start or
 stop or a full output). Against the RTL before the narrower hold it fails
-with 295 errors, in every kind of request.
+with 295 errors, in every kind of request. With the change, the whole
+testbench was run without coverage outside ``make`` on 1 engine (seeds 5 and
+6, event latencies 5 and 2) and on 2 engines (seed 7, latency 7), with no
+error. The 16-engine runs and the instrumented runs of ``make -C dv/unit/ctx
+test`` were not completed on this revision.
 
 The testbench has no reference model: the expected values come from the
 stub's own reading of the specification. Its cases have not been checked
