@@ -189,3 +189,14 @@ registers. After every reseed the testbench compares ``sec_held_o`` with the
 slots that its own record of reseeds and sets implies, and after a reset
 with zero. With the lint step and the six runs, the target reports 7 passed
 and 0 failed.
+
+For the filters that start from zero, ``make -C dv/unit/lock lint`` passed,
+and the testbench was run without coverage outside ``make``: on 3 engines
+with seed 1 (also with the three-slice squares), seeds 2 and 3, and on 16
+engines with seed 2. Every result matched the reference model. The noise
+case saw 0, 1, 1 and 0 code lock declarations and no phase lock, and seeds 2
+and 3 ran with a first version of the case that allowed none. The
+instrumented runs of ``make -C dv/unit/lock test`` were not made on this
+revision. Against the RTL and model with seeded filters and the old reset
+settings, the case sees 150 code and 135 phase lock declarations in 603
+starts (3 engines, seed 1).
