@@ -31,7 +31,7 @@ Timing
      - +0.044 ns plain, +0.117 ns after repair (250,925 cells), in the sum stage of a rotator product behind span 2^12. The registered -j flag of span 2^6 still drives 91 loads (+0.184 ns plain).
    * - The plain netlist misses 98.208 MHz. The repaired one meets it.
      - ``svr_lock``
-     - -6.394 ns plain (1,036 endpoints), +0.143 ns after repair, in the first stage of the threshold and square multipliers, whose registered ratio drives 111 loads.
+     - -6.244 ns plain (1,035 endpoints), +0.032 ns after repair (165,824 cells, against 100,000 planned), from the registered channel offset of the register block into the settings words (plain) and into the channel report RAM's write buffer (repaired).
    * - The plain netlist misses 98.208 MHz. The repaired one meets it.
      - ``svr_acq``
      - -5.569 ns plain (the read pointer of the input FIFO, 210 loads), +0.222 ns after repair.

@@ -125,9 +125,23 @@ netlist                 plain      failing     repaired   failing
 before                  -10.311    2,754       -7.777     1,970
 after                   -6.433     1,078       -1.891     25
 held slot mask          -6.394     1,036       0.143      0
+zero-start filters      -6.386     1,040       -0.580     2
+three-slice squares     -6.244     1,035       0.032      0
 ======================  =========  ==========  =========  ==========
 
-The last row is the unit with the mask of held secondary slots added. Its
+The zero-start filters drop a select from the filter step and touch nothing
+else on the worst paths, yet after repair two first-stage partial products
+of a square (13 x 7 bits, from the magnitude register) failed by 0.580 ns,
+which we take for the run-to-run spread of the tools around paths that had
+little margin. Splitting each square product into three slices of 5 bits
+gives +0.032 ns after repair, with the worst path from the registered
+channel offset of the register block into the channel report RAM's write
+buffer. That netlist has 165,824 cells, of which 88,012 are buffers and
+12,671 flops, against the 100,000 planned for the unit and 154,543 in the
+held slot mask run. We have not traced which nets the buffers drive or
+looked further for per-channel flops behind wide selects.
+
+The held slot mask row is the unit with the mask of held secondary slots added. Its
 worst plain path is the same register address into the settings words, and
 after repair no endpoint fails. The mask's flops and OR tree lie on none of
 the paths listed below, and we did not trace where the gain over the row
