@@ -129,8 +129,8 @@ zero-start filters      -6.386     1,040       -0.580     2
 three-slice squares     -6.244     1,035       0.032      0
 ======================  =========  ==========  =========  ==========
 
-The zero-start filters drop a select from the filter step and touch nothing
-else on the worst paths, yet after repair two first-stage partial products
+The zero-start version changes only the filter step and the reset values of
+three settings words, yet after repair two first-stage partial products
 of a square (13 x 7 bits, from the magnitude register) failed by 0.580 ns,
 which we take for the run-to-run spread of the tools around paths that had
 little margin. Splitting each square product into three slices of 5 bits
