@@ -31,7 +31,7 @@ Timing
      - +0.044 ns plain, +0.117 ns after repair (250,925 cells), in the sum stage of a rotator product behind span 2^12. The registered -j flag of span 2^6 still drives 91 loads (+0.184 ns plain).
    * - The plain netlist misses 98.208 MHz. The repaired one meets it.
      - ``svr_lock``
-     - -6.394 ns plain (1,036 endpoints), +0.143 ns after repair, in the first stage of the threshold and square multipliers, whose registered ratio drives 111 loads.
+     - -6.244 ns plain (1,035 endpoints), +0.032 ns after repair (165,824 cells, against 100,000 planned), from the registered channel offset of the register block into the settings words (plain) and into the channel report RAM's write buffer (repaired).
    * - The plain netlist misses 98.208 MHz. The repaired one meets it.
      - ``svr_acq``
      - -5.544 ns plain (the read pointer of the input FIFO), +0.208 ns after repair (87,664 cells).
@@ -127,7 +127,10 @@ Verification
      - Reason or figure
    * - The C/N0 estimate misses its 1 dB bound at 35 and 45 dB-Hz on BPSK(1).
      - ``svr_lock``
-     - ``make test`` (``dv/top``), known failures ``small:cn0_35`` (0.87, 1.71 and 1.68 dB low at 35 dB-Hz) and ``small:noise_bpsk1_45`` (1.63, 0.77 and 1.70 dB low at 45 dB-Hz), means from 0.1 s after the start. At 40 dB-Hz six channels read 0.39 to 0.91 dB low, and SinBOC(1,1) at 45 dB-Hz 0.23 to 0.79 dB low, all within the bound. Every record agrees with the reference model, so the block follows the specified estimator. In 15 ms means the estimates of one channel wander by up to 1.9 dB over a run (45.1 to 43.2 dB-Hz on channel 0 at 45 dB-Hz), so the 150 ms of a run are short beside the 64-dump power filters. The cause of the loss beyond the expected few tenths of a dB is not known.
+     - ``make test`` (``dv/top``), known failures ``small:cn0_35`` (0.87, 1.71 and 1.68 dB low at 35 dB-Hz) and ``small:noise_bpsk1_45`` (1.63, 0.77 and 1.70 dB low at 45 dB-Hz), means from 0.1 s after the start. At 40 dB-Hz six channels read 0.39 to 0.91 dB low, and SinBOC(1,1) at 45 dB-Hz 0.23 to 0.79 dB low, all within the bound. Every record agrees with the reference model, so the block follows the specified estimator. In 15 ms means the estimates of one channel wander by up to 1.9 dB over a run (45.1 to 43.2 dB-Hz on channel 0 at 45 dB-Hz), so the 150 ms of a run are short beside the 64-dump power filters. The cause of the loss beyond the expected few tenths of a dB is not known. These figures were taken with the filters seeded by the first live dump, before they started from zero, and the runs have not been repeated since. A bit-exact numeric study of the specified chain (not kept as a check: 4-bit port at 2 LSB rms, DC-free, requantization at the reset scale, 16-phase wipe-off, the noise arm with its PN, exact code and carrier, the filters and the table logarithm, 8 noise seeds of 250 dumps) puts the mean estimate from dump 100 at 0.14, 0.20 and 0.29 dB low at 35, 40 and 45 dB-Hz with a spread of 0.31 to 0.35 dB between seeds, and the seeded filters at 0.23, 0.15 and 0.19 dB low with 0.37 to 0.50 dB. The ratio of the mean powers is 0.12, 0.19 and 0.29 dB low, from the requantization and the signal that leaks into the noise arm (about 1/1023 of its power, 0.13 dB at 45 dB-Hz). The ratio of filtered powers, the table and the integer steps add less than 0.1 dB, and the spread comes from the noise arm's own power over 150 dumps. The remaining loss of the top-level runs therefore lies outside the estimator, in the tracking or in a front-end condition that the study leaves out (the port DC, the gain code in use). A prompt held 0.13 chip off the peak would cost 1.2 dB, and the code error means that ``target_check.py`` prints for each channel were not collected.
+   * - On pure noise at the reset lock settings, the lock testbench sees more code lock declarations than the specification's Monte Carlo figure.
+     - ``svr_lock``, ``dv/unit/lock``
+     - Runs of the noise case outside ``make``, without coverage: 0, 1 and 1 code lock declarations in 603 starts of 100 dumps on 3 engines (seeds 1 to 3), 0 in 624 on 16 engines (seed 2), and no phase lock. At the specified 2 x 10^-5 per start, two declarations in 2,433 starts has a probability below 10^-3. The one on seed 2 is channel 1 at its 37th dump with ``fp`` 23,246,612 and ``fn`` 7,698,468 (ratio 3.02), and the unit matches the reference model there. The testbench's Gaussian noise has not been compared with the Monte Carlo's, so we do not know which of the two is off. The case allows two declarations and passes.
    * - The code-noise figures are measured over 150 ms after settling with a DLL of B_L = 20 Hz. The requirement's 2 s of signal has not been run to the end on this tree, and the design review's B_L = 2 Hz over 5 s is not run at all.
      - targets
      - ``make test`` (``dv/top``), ``noise_*`` runs of 200 ms with three satellites each (0.45 channel-seconds per figure). The figures pass with their 95 % intervals in the logs. ``make targets`` runs 2 s after settling on the plain ``small`` build, about 50 minutes of one core per second of signal, outside CI.
@@ -137,18 +140,12 @@ Verification
    * - No top-level test makes a stale dump in a state that would jump, or a loop slew that ``svr_ctx`` drops as stale.
      - top-level tests
      - ``bump_e1`` and the other E1 tests compare ``SLEW_DROPS`` with the model, which is 0 in those runs. We did not try to make one. On the small build a dump is issued about three clocks after its event, before the reseed of a start or stop can reach the loop queue, and a start timed into the 22 clocks between a dump and its slew would fall inside the register write's own window, which the model reports as ambiguous.
-   * - With the reset lock settings, a channel on noise can declare code lock at its eighth live dump about one time in four, and phase lock less often.
-     - ``svr_lock``
-     - Found by reasoning, not by a run. The first live dump seeds the filters, and with the power shift of 6 it still carries about 90 % of ``fp`` and ``fn`` at ``LOCK_MIN`` = 8, so the code detector compares two single noise powers against 2.5 (probability 1/3.5). With the phase shift of 4 the first dump keeps 64 % of ``fd`` and ``fw``. The E1 tests use shift 3 and ``LOCK_MIN`` 16.
    * - The code unit is not run on the macro models beyond ``e1_mixed``, or under a formal proof.
      - ``svr_code``
      - Not yet run.
    * - Parts of the context unit testbench's cases have no top-level counterpart checked by the reference model.
      - ``svr_ctx``
      - The unit testbench takes its expected values from its stub. The top level does not reach: a TIC that finds the collector busy (``test_tic_busy``), overruns and saturation (``test_flags``), sync messages (``test_sync_and_lock``), a late handoff (``test_handoff``), an old epoch or a commit epoch inside a start's write window (``test_start_fence``), loop slews queued behind a stop or in flight at a reset, and the ``SAMPLE_HI`` latch. The test plan maps every case.
-   * - A loop slew waits while ``svr_ctx`` prepares a host command, up to about 16 clocks plus the 9 clocks of the TIC hold, so a lone dump's update can pass 64 clocks when a host command meets it. Every other register access of the unit holds slews for its one decode clock.
-     - ``svr_ctx``
-     - Found by reading the change that holds starts and stops from ``X - 5``, not by a run. Only starts and stops need the engine output free, and only for the clocks before their issue, so the wait is longer and wider than the TIC hold needs. The top-level latency check would fail a run that makes it.
    * - Built with coverage, the correlator unit test ``mixed`` fails on seed 1 with one and two engines. The assertion that no commit is armed while a start waits fires, then the start chip and prompt chip checks, and two dumps mismatch.
      - ``dv/unit/corr``
      - ``make -C dv/unit/corr test`` with ``--coverage-line --coverage-user`` added to the build. The plain build passes the same run. Verilator draws ``$urandom`` from one generator for all processes, so the instrumented build likely takes another order of draws and another stimulus, which may send an arm that ``svr_ctx`` never sends. The plain build passes seeds 1 to 60 of ``mixed`` and the instrumented build seeds 2 to 30. Holding back an arm while the channel has a command queued did not change the failing run, so the arm does not come from the queue, and a fault in the engine is not ruled out. The correlator unit bench is left out of coverage until this is found.

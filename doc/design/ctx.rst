@@ -113,11 +113,19 @@ Commands from the register block go ahead of queued loop slews. Loop slews
 enter the queue unchecked and are checked against the generation at its
 head, which keeps the generation select out of the path from the slew port
 to the queue. The engine output holds one command until the engine takes it
-in the channel's slot. No loop slew is loaded into it from the decode of a
-host request to its issue, so a start or stop always finds the output free.
-The output then takes a start or stop exactly two clocks after it is
-applied to the channel (three for a handoff start), and the engine takes it
-in the next clock of the channel's slot.
+in the channel's slot. The register block raises ``cmd_coming_o`` only in
+the two clocks before a start or stop issues and while the TIC holds one, and
+no loop slew is loaded then. A slew loaded earlier has left the output by
+the issue clock, because the engine takes it within three clocks, so a start
+or stop always finds the output free. The output then takes a start or stop
+exactly two clocks after it is applied to the channel (three for a handoff
+start), and the engine takes it in the next clock of the channel's slot.
+
+Holding slews from the decode of every request to its issue, as an earlier
+version did, kept a slew waiting for up to 25 clocks behind any host
+access, and a lone dump's bump-jump slew could then miss the 64-clock loop
+bound. Reads, stage writes, arms, host slews and immediate writes now leave
+the slews alone.
 
 Measurement collector
 ~~~~~~~~~~~~~~~~~~~~~
@@ -211,6 +219,8 @@ start window    +1.528  +1.528      collector's next channel select into
                                     ``snap_rd_valid_o``
 TIC hold        +1.455  +1.455      ``rec_ready_i`` through the collector's
                                     completion into the dropped record count
+slew hold       +1.044  +1.134      ``rec_ready_i`` through the collector's
+                                    completion into the dropped record count
 ==============  ======  ==========  =============================================
 
 Register to register, the worst path of the second version was the slew
@@ -230,6 +240,16 @@ The TIC hold version holds starts and stops from ``X - 5`` and keeps loop
 slews out of the engine output while a host command is prepared. It has
 135,214 cells, and its worst register path is again the staging RAM output
 into the loaded start sample words, with 2.106 ns.
+
+The slew hold version keeps loop slews out only in the clocks before a start
+or stop issues. It has 134,638 cells, and its worst register path is the
+staging RAM output into the loaded words, with 2.130 ns after repair. The
+worst path and the cell count are those of the version before within the
+run-to-run spread of the tools, because the change adds a few gates to the
+slew load enable. The unit is still about twice the 70,000 cells planned for
+it. Of its cells, 73,587 are buffers and 10,628 are flops. We have not traced
+which nets the buffers drive, so the share of the per-channel state and its
+one-hot selects is not known.
 
 Ports
 ~~~~~
@@ -315,6 +335,15 @@ It checks:
 * a sync and a handoff start in each of clocks ``X`` to ``X + 3`` of a TIC
   sample for a channel of each strobe group, with the records' counts from
   before them and the handoff answer delayed by the hold;
+* a loop slew pushed in each clock from four before to 22 after the
+  handshake of each of 15 kinds of request (timebase read and write, stage
+  read and write, ``STATUS`` read, ``FLAGS`` write, an unmapped address, host
+  start, stop, arm, host slew, stale host slew, both immediate writes and a
+  handoff start), with the engines taking commands in their slot clock.
+  The slew must enter the engine output in the clock after it reaches the
+  queue head, except in a clock in which the output is full, a host command
+  enters it, or a start or stop is in its two held clocks, and starts and
+  stops must issue 15, 3 and 6 clocks after their handshake;
 * a host start, a stop and a handoff start applied in each of clocks
   ``X - 8`` to ``X`` on a channel of each slot, with loop slews reaching
   the queue as each is applied, the first for a channel whose slot comes
@@ -383,6 +412,15 @@ run on 1 engine, seed 5, against two copies of the RTL:
 * the RTL with loop slews allowed into the engine output while a host
   command is prepared. The assertion on a start or stop waiting for an
   engine in a TIC sample fired at the first trial in ``X - 6``.
+
+The case of loop slews beside host requests was run alone after reset on 1
+engine, seed 5, where its 405 trials pass (20 slews wait, each for a start or
+stop or a full output). Against the RTL before the narrower hold it fails
+with 295 errors, in every kind of request. With the change, the whole
+testbench was run without coverage outside ``make`` on 1 engine (seeds 5 and
+6, event latencies 5 and 2) and on 2 engines (seed 7, latency 7), with no
+error. The 16-engine runs and the instrumented runs of ``make -C dv/unit/ctx
+test`` were not completed on this revision.
 
 The testbench has no reference model: the expected values come from the
 stub's own reading of the specification. Its cases have not been checked

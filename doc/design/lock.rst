@@ -49,6 +49,17 @@ stage    step
 15       result, status, channel report, slew and sync pushed
 =======  ==================================================================
 
+The lock filters start from zero after a reseed and take the same step on
+every live dump. An earlier version loaded each filter with the first live
+dump, and with the power shift of 6 that dump still made up about 90 % of
+``fp`` and ``fn`` at the old ``LOCK_MIN`` of 8, so a channel on noise compared
+two single noise powers and declared code lock about one time in four. A zero
+start scales both filters of a comparison alike, and the first dumps enter
+with nearly equal weights. The reset settings were raised at the same time
+(``LOCK_MIN`` 32, ``CL_ON`` 3.0, ``PL_ON`` 0.625, phase shift 5), which the
+specification gives with the false-lock probabilities. Dropping the seed
+also removed a select from the filter step.
+
 The detector word carries the filters, the live-dump count and the bump
 counters (244 bits), and the sync word 300 bits. Both RAMs, and the channel
 report (128 bits), exceed 4,096 bits and map to the 64 x 32 two-port macros
@@ -114,9 +125,23 @@ netlist                 plain      failing     repaired   failing
 before                  -10.311    2,754       -7.777     1,970
 after                   -6.433     1,078       -1.891     25
 held slot mask          -6.394     1,036       0.143      0
+zero-start filters      -6.386     1,040       -0.580     2
+three-slice squares     -6.244     1,035       0.032      0
 ======================  =========  ==========  =========  ==========
 
-The last row is the unit with the mask of held secondary slots added. Its
+The zero-start version changes only the filter step and the reset values of
+three settings words, yet after repair two first-stage partial products
+of a square (13 x 7 bits, from the magnitude register) failed by 0.580 ns,
+which we take for the run-to-run spread of the tools around paths that had
+little margin. Splitting each square product into three slices of 5 bits
+gives +0.032 ns after repair, with the worst path from the registered
+channel offset of the register block into the channel report RAM's write
+buffer. That netlist has 165,824 cells, of which 88,012 are buffers and
+12,671 flops, against the 100,000 planned for the unit and 154,543 in the
+held slot mask run. We have not traced which nets the buffers drive or
+looked further for per-channel flops behind wide selects.
+
+The held slot mask row is the unit with the mask of held secondary slots added. Its
 worst plain path is the same register address into the settings words, and
 after repair no endpoint fails. The mask's flops and OR tree lie on none of
 the paths listed below, and we did not trace where the gain over the row
@@ -168,7 +193,9 @@ mid-stream, followed by a stale dump or by a live dump at the minimum entry
 spacing. A reference model of the unit (``svr_lock_ref_pkg``), written from
 the specification, predicts every result, slew and sync, which are compared
 as they leave, with random backpressure on the slew and sync ports. Directed
-cases cover the detector thresholds, a dump that ``svr_loop`` marks stale in
+cases cover the detector thresholds, 600 or more starts of 100 live dumps on
+pure noise at the reset settings with at most two lock declarations allowed, a dump
+that ``svr_loop`` marks stale in
 the channel's own generation (no jump may leave), and a change of the sync
 mode and secondary slot of a set in use. Register checks cover the reset
 values, written settings, refused accesses and ignored writes to read-only
@@ -176,3 +203,14 @@ registers. After every reseed the testbench compares ``sec_held_o`` with the
 slots that its own record of reseeds and sets implies, and after a reset
 with zero. With the lint step and the six runs, the target reports 7 passed
 and 0 failed.
+
+For the filters that start from zero, ``make -C dv/unit/lock lint`` passed,
+and the testbench was run without coverage outside ``make``: on 3 engines
+with seed 1 (also with the three-slice squares), seeds 2 and 3, and on 16
+engines with seed 2. Every result matched the reference model. The noise
+case saw 0, 1, 1 and 0 code lock declarations and no phase lock, and seeds 2
+and 3 ran with a first version of the case that allowed none. The
+instrumented runs of ``make -C dv/unit/lock test`` were not made on this
+revision. Against the RTL and model with seeded filters and the old reset
+settings, the case sees 150 code and 135 phase lock declarations in 603
+starts (3 engines, seed 1).
