@@ -89,6 +89,9 @@ module svr_top
   svr_smp_t                              samples          [Bands];
   logic         [Bands-1:0]              slips;
 
+  logic                                  host_req_valid   [NumUnits];
+  logic                                  host_req_ready   [NumUnits];
+  svr_reg_req_t                          host_req         [NumUnits];
   logic                                  unit_req_valid   [NumUnits];
   logic                                  unit_req_ready   [NumUnits];
   svr_reg_req_t                          unit_req         [NumUnits];
@@ -182,6 +185,24 @@ module svr_top
   logic                                  tic;
   logic                                  search_done;
   logic                                  search_refused;
+
+  // REGISTER REQUEST SLICES
+  // Every unit takes its register request from a slice, so the host's
+  // request register drives six slices and not the decode of each unit.
+  for (genvar unit = 0; unit < NumUnits; unit++) begin : g_req_slice
+    svr_reg_slice #(
+        .data_t(svr_reg_req_t)
+    ) u_req_slice (
+        .clk        (clk),
+        .rst_n      (rst_sync_n),
+        .in_valid_i (host_req_valid[unit]),
+        .in_ready_o (host_req_ready[unit]),
+        .in_data_i  (host_req[unit]),
+        .out_valid_o(unit_req_valid[unit]),
+        .out_ready_i(unit_req_ready[unit]),
+        .out_data_o (unit_req[unit])
+    );
+  end
 
   // TIMEBASE, STAGING AND SNAPSHOTS
   svr_ctx #(
@@ -317,6 +338,10 @@ module svr_top
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
+  // The loop makes no secondary lookup. Its port on the code unit is held
+  // idle until the code unit drops it.
+  assign sec_req[SecLoop] = '0;
+
   // TRACKING LOOPS
   svr_loop #(
       .Cfg(Cfg)
@@ -341,8 +366,6 @@ module svr_top
       .lock_o           (lock_in),
       .lock_valid_i     (lock_out_valid),
       .lock_i           (lock_out),
-      .sec_req_o        (sec_req[SecLoop]),
-      .sec_rsp_i        (sec_rsp[SecLoop]),
       .rec_valid_o      (rec_valid[RingDump]),
       .rec_ready_i      (rec_ready[RingDump]),
       .rec_beat_o       (rec_beat[RingDump]),
@@ -520,9 +543,9 @@ module svr_top
       .m_axi_bid       (m_axi_bid),
       .m_axi_bresp     (m_axi_bresp),
       .irq_o           (irq_o),
-      .unit_req_valid_o(unit_req_valid),
-      .unit_req_ready_i(unit_req_ready),
-      .unit_req_o      (unit_req),
+      .unit_req_valid_o(host_req_valid),
+      .unit_req_ready_i(host_req_ready),
+      .unit_req_o      (host_req),
       .unit_rsp_valid_i(unit_rsp_valid),
       .unit_rsp_ready_o(unit_rsp_ready),
       .unit_rsp_i      (unit_rsp),

@@ -23,8 +23,7 @@ module svr_loop_formal
     input logic                     reg_req_valid_in,
     input svr_reg_req_t             reg_req_in,
     input logic                     reg_rsp_ready_in,
-    input svr_time_t                time_in,
-    input svr_sec_rsp_t             sec_rsp_in
+    input svr_time_t                time_in
 );
 
   localparam svr_cfg_t Cfg = SvrCfgSmall;
@@ -84,7 +83,6 @@ module svr_loop_formal
   svr_lock_in_t                  lock_out;
   logic                          lock_in_valid;
   svr_lock_out_t                 lock_in;
-  svr_sec_req_t                  sec_req;
   logic                          rec_valid;
   logic                          rec_ready;
   svr_rec_beat_t                 rec_beat;
@@ -116,8 +114,6 @@ module svr_loop_formal
       .lock_o           (lock_out),
       .lock_valid_i     (lock_in_valid),
       .lock_i           (lock_in),
-      .sec_req_o        (sec_req),
-      .sec_rsp_i        (sec_rsp_in),
       .rec_valid_o      (rec_valid),
       .rec_ready_i      (rec_ready),
       .rec_beat_o       (rec_beat),
@@ -375,6 +371,7 @@ module svr_loop_formal
   logic q_dump;
   logic q_reseed;
   logic q_select;
+  logic q_clear;
 
   always_comb begin
     q_spacing = !issue || !issued_once_q || since_issue_q == 3'd7;
@@ -382,6 +379,7 @@ module svr_loop_formal
              (u_loop.issue_channel < ChannelW'(Channels) && held_q[issue_channel] &&
               busy_count_q[issue_channel] == '0);
     q_select = u_loop.issue_select == Channels'(1) << issue_channel;
+    q_clear = !(issue && !issue_reseed) || u_loop.issue_clear == (pend_q[issue_channel] == '0);
     q_reseed = !(issue && issue_reseed) ||
                (seeds_taken_q != seeds_issued_q && u_loop.issue_channel == issue_data.channel &&
                 issue_data.channel < ChannelW'(Channels));
@@ -394,6 +392,7 @@ module svr_loop_formal
       q_issue_dump : assume (q_dump);
       q_issue_reseed : assume (q_reseed);
       q_issue_select : assume (q_select);
+      q_issue_clear : assume (q_clear);
     end else begin
       q_issue_reset : assume (!issue);
     end
@@ -403,6 +402,7 @@ module svr_loop_formal
   q_issue_dump : assert property (@(posedge clk) disable iff (!rst_n) q_dump);
   q_issue_reseed : assert property (@(posedge clk) disable iff (!rst_n) q_reseed);
   q_issue_select : assert property (@(posedge clk) disable iff (!rst_n) q_select);
+  q_issue_clear : assert property (@(posedge clk) disable iff (!rst_n) q_clear);
 `endif
 
   // REFERENCE STATE FROM THE PORTS

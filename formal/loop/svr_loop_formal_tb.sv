@@ -23,7 +23,6 @@ module svr_loop_formal_tb;
   svr_reg_req_t  reg_req_in;
   logic          reg_rsp_ready_in;
   svr_time_t     time_in;
-  svr_sec_rsp_t  sec_rsp_in;
 
   function automatic logic [1023:0] noise();
     for (int unsigned word = 0; word < 32; word++) noise[32*word+:32] = $urandom;
@@ -49,7 +48,6 @@ module svr_loop_formal_tb;
     reg_req_in       <= '0;
     reg_rsp_ready_in <= 1'b1;
     time_in          <= '0;
-    sec_rsp_in       <= '0;
   end
 
   svr_loop_formal #(
@@ -71,8 +69,7 @@ module svr_loop_formal_tb;
       .reg_req_valid_in(reg_req_valid_in),
       .reg_req_in      (reg_req_in),
       .reg_rsp_ready_in(reg_rsp_ready_in),
-      .time_in         (time_in),
-      .sec_rsp_in      (sec_rsp_in)
+      .time_in         (time_in)
   );
 
   int unsigned dumps = 0;

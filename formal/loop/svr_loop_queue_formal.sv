@@ -51,6 +51,7 @@ module svr_loop_queue_formal
   logic          [ChannelW-1:0]  issue_channel;
   logic          [Channels-1:0]  issue_select;
   svr_reseed_t                   issue_data;
+  logic                          issue_clear;  // checked in the pipeline harness
   logic                          empty;
 
   svr_loop_queue #(
@@ -69,6 +70,7 @@ module svr_loop_queue_formal
       .issue_channel_o(issue_channel),
       .issue_select_o (issue_select),
       .issue_data_o   (issue_data),
+      .issue_clear_o  (issue_clear),
       .empty_o        (empty)
   );
 

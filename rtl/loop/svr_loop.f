@@ -5,5 +5,6 @@ svr_loop_div.sv
 svr_loop_disc.sv
 svr_loop_filter.sv
 svr_loop_record.sv
+svr_loop_ctl.sv
 svr_loop_regs.sv
 svr_loop.sv

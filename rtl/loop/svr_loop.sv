@@ -12,8 +12,6 @@ module svr_loop
     parameter type      upd_rsp_t   = svr_upd_rsp_t,
     parameter type      lock_in_t   = svr_lock_in_t,
     parameter type      lock_out_t  = svr_lock_out_t,
-    parameter type      sec_req_t   = svr_sec_req_t,
-    parameter type      sec_rsp_t   = svr_sec_rsp_t,
     parameter type      rec_beat_t  = svr_rec_beat_t,
     parameter type      dump_info_t = svr_dump_info_t,
     parameter type      reg_req_t   = svr_reg_req_t,
@@ -51,14 +49,6 @@ module svr_loop
     output lock_in_t  lock_o,
     input  logic      lock_valid_i,
     input  lock_out_t lock_i,
-
-    // SECONDARY CODES
-    // The secondary chip of each epoch comes with the lock result, so this
-    // port is driven idle and its answer is not used.
-    output sec_req_t sec_req_o,
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  sec_rsp_t sec_rsp_i,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     // RECORDS
     output logic      rec_valid_o,
@@ -102,6 +92,7 @@ module svr_loop
   logic    [ChannelW-1:0] issue_channel;
   logic    [Channels-1:0] issue_select;
   reseed_t                issue_data;
+  logic                   issue_clear;  // no reseed of the dump's channel waits
   logic                   queue_empty;  // no dump waits
   logic    [Channels-1:0] busy_q;
 
@@ -122,6 +113,7 @@ module svr_loop
       .issue_channel_o(issue_channel),
       .issue_select_o (issue_select),
       .issue_data_o   (issue_data),
+      .issue_clear_o  (issue_clear),
       .empty_o        (queue_empty)
   );
 
@@ -170,22 +162,34 @@ module svr_loop
   end
 
   // PER-CHANNEL CONTROL
-  // A reseed replaces the control state when it is issued. A dump is judged
-  // live once, against the control state it is issued with, and svr_lock
-  // gets the same verdict.
-  localparam int unsigned PendW = $clog2(ReseedSlots + 1);
+  // A reseed replaces the control word when it is issued. A dump reads the
+  // word in the clock after its issue and is judged live once, against that
+  // word, and svr_lock gets the same verdict. The register port reads the
+  // same RAM in the clocks the pipeline leaves free.
+  logic            state_read;
+  chan_t           state_channel;
+  svr_loop_state_t state_now;
+  logic [GenW-1:0] gen_now;
+  logic            reg_state_read;
+  chan_t           reg_state_channel;
+  chan_t           issue_chan_q;
+  logic            state_write;
+  svr_loop_state_t w_state;
 
-  svr_loop_ctl_t              ctl_q      [Channels];
-  logic          [  GenW-1:0] gen_now_q  [Channels];
-  logic          [ PendW-1:0] pending_q  [Channels];  // reseeds waiting in the queue
-  logic          [Channels-1:0] sum_bank_q;
-  logic          [Channels-1:0] prev_bank_q;
-  logic          [Channels-1:0] seeded_q;  // a reseed was issued after the dump in flight
+  always_ff @(posedge clk) begin
+    if (issue) begin
+      issue_chan_q <= issue_chan;
+    end
+  end
+
+  assign state_read    = dump_at_q[1] || reg_state_read;
+  assign state_channel = dump_at_q[1] ? issue_chan_q : reg_state_channel;
 
   // ENTRY RECORDS, INDEXED BY TAG
   chan_t e_channel[Tags];
   svr_loop_ctl_t e_ctl[Tags];
   logic e_clear[Tags];  // no reseed of the channel waited at the issue
+  logic e_seeded[Tags];  // a reseed of the channel was issued after the dump
   logic e_sum_bank[Tags];
   logic e_prev_bank[Tags];
   logic e_has_slot[Tags];
@@ -230,7 +234,7 @@ module svr_loop
   logic data_live;
 
   assign t_data = tag_at_q[StData];
-  assign data_live = dump_rd_data_i.gen == e_ctl[t_data].gen && e_clear[t_data];
+  assign data_live = dump_rd_data_i.gen == state_now.ctl.gen && e_clear[t_data];
 
   // LOCK RESULT AND COEFFICIENT SET
   // The set in use is chosen with the lock result and copied whole in the
@@ -375,7 +379,6 @@ module svr_loop
   logic        [          31:0] filter_code_int;
   logic                         filter_run;
   logic                         send;
-  logic                         state_write;
 
   assign t_filter_read = tag_at_q[StFilterRead];
   assign t_fresh       = tag_at_q[StFilterRead+1];
@@ -398,12 +401,14 @@ module svr_loop
   // write-back, from the code word as it leaves its adder, and offered in the
   // write-back clock.
   chan_t                        w_chan_q;
-  logic        [  Channels-1:0] w_select_q;  // the same channel, one-hot
+  logic        [  Channels-1:0] w_select_q;  // the same channel, one-hot, for the busy mask
   logic                         w_keep_q;    // no reseed of the channel since the issue
   logic                         w_live_q;
   logic                         w_run_q;
   logic                         w_active_q;  // hardware mode and not stopped
   svr_loop_ctl_t                w_ctl_q;     // control state after this dump
+  logic                         w_sum_bank_q;
+  logic                         w_prev_bank_q;
   logic        [      GenW-1:0] w_gen_q;
   logic        [CarrPhaseW-1:0] w_carr_in_q;
   logic        [ CodeFracW-1:0] w_code_in_q;
@@ -434,25 +439,54 @@ module svr_loop
       if (e_run[tag] && e_ctl[tag].hardware && !e_ctl[tag].stopped) begin
         w_ctl_q.fresh <= 1'b0;
       end
+      w_sum_bank_q  <= !e_sum_bank[tag];
+      w_prev_bank_q <= e_run[tag] ? !e_prev_bank[tag] : e_prev_bank[tag];
     end
+  end
+
+  always_comb begin
+    w_state.ctl       = w_ctl_q;
+    w_state.sum_bank  = w_sum_bank_q;
+    w_state.prev_bank = w_prev_bank_q;
   end
 
   // One verdict per dump, taken when its data arrive. A live dump writes its
   // state unless a reseed of the channel was issued after it, because that
   // reseed comes later in service order. The check is registered a clock
-  // ahead, so a reseed issued in that clock is counted as well, and a reseed
-  // issued in the write-back clock itself wins through the order of the
-  // assignments below. The write enable then fans out to every channel's
-  // control state from registers only.
+  // ahead, so a reseed issued in that clock is counted as well. A reseed
+  // issued in the write-back clock itself reaches the control RAM a clock
+  // after the write-back and replaces it.
   always_ff @(posedge clk) begin
     if (dump_at_q[StWrite-1]) begin
-      w_keep_q <= !(|(seeded_q & w_select_q)) && !(issue_seed && |(issue_select & w_select_q));
+      w_keep_q <= !e_seeded[tag_at_q[StWrite-1]] && !(issue_seed && issue_chan == w_chan_q);
     end
   end
 
   assign filter_run = w_run_q && w_active_q;
   assign send = dump_at_q[StWrite-1] && w_live_q && w_active_q;
   assign state_write = dump_at_q[StWrite] && w_live_q && w_keep_q;
+
+  // CONTROL RAM
+  svr_loop_ctl #(
+      .Cfg     (Cfg),
+      .reseed_t(reseed_t)
+  ) u_ctl (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .read_i          (state_read),
+      .read_channel_i  (state_channel),
+      .state_o         (state_now),
+      .gen_o           (gen_now),
+      .write_i         (state_write),
+      .write_channel_i (w_chan_q),
+      .write_state_i   (w_state),
+      .seed_i          (issue_seed),
+      .seed_channel_i  (issue_chan),
+      .seed_data_i     (issue_data),
+      .arrive_i        (reseed_valid_i && reseed_ready_o),
+      .arrive_channel_i(seed_arrival),
+      .arrive_gen_i    (reseed_i.gen)
+  );
 
   svr_loop_filter #(
       .Cfg(Cfg)
@@ -521,107 +555,47 @@ module svr_loop
   assign upd_valid_o = upd_valid_q;
   assign upd_o       = upd_q;
 
-  // CONTROL STATE AND ENTRY RECORDS
-
+  // BUSY MASK AND ENTRY RECORDS
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int unsigned channel = 0; channel < Channels; channel++) begin
-        ctl_q[channel]       <= '0;
-        ctl_q[channel].fresh <= 1'b1;
-        gen_now_q[channel]   <= '0;
-        pending_q[channel]   <= '0;
+      busy_q <= '0;
+      for (int unsigned tag = 0; tag < Tags; tag++) begin
+        e_seeded[tag] <= 1'b0;
       end
-      busy_q      <= '0;
-      sum_bank_q  <= '0;
-      prev_bank_q <= '0;
-      seeded_q    <= '0;
     end else begin
-      // Write-back
       for (int unsigned channel = 0; channel < Channels; channel++) begin
         if (dump_at_q[StWrite] && w_select_q[channel]) begin
           busy_q[channel] <= 1'b0;
         end
-        if (state_write && w_select_q[channel]) begin
-          ctl_q[channel]      <= w_ctl_q;
-          sum_bank_q[channel] <= !sum_bank_q[channel];
-          if (w_run_q) begin
-            prev_bank_q[channel] <= !prev_bank_q[channel];
-          end
-        end
-      end
-
-      // Issue
-      for (int unsigned channel = 0; channel < Channels; channel++) begin
         if (issue_dump && issue_select[channel]) begin
-          busy_q[channel]   <= 1'b1;
-          seeded_q[channel] <= 1'b0;
-        end
-        if (issue_seed && issue_select[channel]) begin
-          seeded_q[channel]         <= 1'b1;
-          ctl_q[channel].gen        <= issue_data.gen;
-          ctl_q[channel].hardware   <= issue_data.hardware;
-          ctl_q[channel].stopped    <= issue_data.stop;
-          ctl_q[channel].coef_set   <= issue_data.coef_set;
-          ctl_q[channel].lock_set   <= issue_data.lock_set;
-          ctl_q[channel].fresh      <= 1'b1;
-          ctl_q[channel].prev_valid <= 1'b0;
-          ctl_q[channel].sum_open   <= 1'b0;
-          ctl_q[channel].sum_count  <= '0;
-          ctl_q[channel].dump_count <= '0;
+          busy_q[channel] <= 1'b1;
         end
       end
 
-      // Arrival
-      if (reseed_valid_i && reseed_ready_o) begin
-        gen_now_q[seed_arrival] <= reseed_i.gen;
-      end
-      for (int unsigned channel = 0; channel < Channels; channel++) begin
-        logic arrive;
-        logic leave;
-        arrive = reseed_valid_i && reseed_ready_o && seed_arrival == ChanW'(channel);
-        leave  = issue_seed && issue_chan == ChanW'(channel);
-        if (arrive && !leave) begin
-          pending_q[channel] <= pending_q[channel] + 1'b1;
-        end else if (leave && !arrive) begin
-          pending_q[channel] <= pending_q[channel] - 1'b1;
+      // A reseed marks the dump of its channel still in flight, if any. Tags
+      // of finished dumps may be marked too, and are cleared at their reuse.
+      for (int unsigned tag = 0; tag < Tags; tag++) begin
+        if (issue_seed && e_channel[tag] == issue_chan) begin
+          e_seeded[tag] <= 1'b1;
         end
       end
-    end
-  end
-
-  // The channel's state is picked by the one-hot head select, which keeps
-  // the load on each select register to one channel's bits.
-  svr_loop_ctl_t pick_ctl;
-  logic          pick_clear;
-  logic          pick_sum_bank;
-  logic          pick_prev_bank;
-
-  always_comb begin
-    pick_ctl       = '0;
-    pick_clear     = 1'b0;
-    pick_sum_bank  = 1'b0;
-    pick_prev_bank = 1'b0;
-    for (int unsigned channel = 0; channel < Channels; channel++) begin
-      if (issue_select[channel]) begin
-        pick_ctl       = pick_ctl | ctl_q[channel];
-        pick_clear     = pick_clear | (pending_q[channel] == '0);
-        pick_sum_bank  = pick_sum_bank | sum_bank_q[channel];
-        pick_prev_bank = pick_prev_bank | prev_bank_q[channel];
+      if (issue_dump) begin
+        e_seeded[next_tag_q] <= 1'b0;
       end
     end
   end
 
   always_ff @(posedge clk) begin
     if (issue_dump) begin
-      e_channel[next_tag_q]   <= issue_chan;
-      e_ctl[next_tag_q]       <= pick_ctl;
-      e_clear[next_tag_q]     <= pick_clear;
-      e_sum_bank[next_tag_q]  <= pick_sum_bank;
-      e_prev_bank[next_tag_q] <= pick_prev_bank;
-      e_has_slot[next_tag_q]  <= alloc_ok;
-      e_slot[next_tag_q]      <= alloc_slot;
+      e_channel[next_tag_q]  <= issue_chan;
+      e_clear[next_tag_q]    <= issue_clear;
+      e_has_slot[next_tag_q] <= alloc_ok;
+      e_slot[next_tag_q]     <= alloc_slot;
     end
     if (dump_at_q[StData]) begin
+      e_ctl[t_data]       <= state_now.ctl;
+      e_sum_bank[t_data]  <= state_now.sum_bank;
+      e_prev_bank[t_data] <= state_now.prev_bank;
       e_gen[t_data]       <= dump_rd_data_i.gen;
       e_sample[t_data]    <= dump_rd_data_i.sample;
       e_saturated[t_data] <= dump_rd_data_i.saturated;
@@ -698,7 +672,7 @@ module svr_loop
         lock_o.live     <= data_live;
         lock_o.channel  <= ChannelW'(e_channel[t_data]);
         lock_o.gen      <= dump_rd_data_i.gen;
-        lock_o.lock_set <= e_ctl[t_data].lock_set;
+        lock_o.lock_set <= state_now.ctl.lock_set;
         lock_o.sample   <= dump_rd_data_i.sample;
         lock_o.acc      <= dump_rd_data_i.acc;
       end else if (seed_at_q[StData]) begin
@@ -920,8 +894,11 @@ module svr_loop
       .reg_rsp_ready_i(reg_rsp_ready_i),
       .reg_rsp_o      (reg_rsp_o),
       .coef_o         (coef),
-      .ctl_i          (ctl_q),
-      .gen_i          (gen_now_q),
+      .state_free_i   (!dump_at_q[1]),
+      .state_read_o   (reg_state_read),
+      .state_channel_o(reg_state_channel),
+      .ctl_i          (state_now.ctl),
+      .gen_i          (gen_now),
       .dropped_i      (dropped),
       .view_write_i   (view_write),
       .view_channel_i (view_channel_q),
@@ -929,15 +906,15 @@ module svr_loop
       .view_data_i    (view_data)
   );
 
-  assign sec_req_o = '0;
-
   // ASSERTIONS
 `ifndef SYNTHESIS
   /* verilator lint_off SYNCASYNCNET */  // checks sample rst_n only to disable themselves
   localparam int unsigned LoneBound = 64;
   localparam int unsigned BurstBound = 512;
+  localparam int unsigned PendW = $clog2(ReseedSlots + 1);
 
   longint unsigned cycle_q;
+  logic [PendW-1:0] pending_q  [Channels];  // reseeds of the channel waiting in the queue
   longint unsigned dump_time_q [Channels];
   logic            dump_alone_q[Channels];
   int              in_flight_q [Channels];  // dumps seen and not yet recorded
@@ -946,6 +923,7 @@ module svr_loop
     if (!rst_n) begin
       cycle_q <= 0;
       for (int unsigned channel = 0; channel < Channels; channel++) begin
+        pending_q[channel]    <= '0;
         in_flight_q[channel]  <= 0;
         dump_alone_q[channel] <= 1'b0;
         dump_time_q[channel]  <= 0;
@@ -962,6 +940,13 @@ module svr_loop
           dump_alone_q[channel] <= !ahead && !busy_q[channel] && pending_q[channel] == '0;
           ahead = 1'b1;
         end
+      end
+      for (int unsigned channel = 0; channel < Channels; channel++) begin
+        logic arrive;
+        logic leave;
+        arrive = reseed_valid_i && reseed_ready_o && seed_arrival == ChanW'(channel);
+        leave  = issue_seed && issue_chan == ChanW'(channel);
+        pending_q[channel] <= pending_q[channel] + PendW'(arrive) - PendW'(leave);
       end
       for (int unsigned channel = 0; channel < Channels; channel++) begin
         int change;

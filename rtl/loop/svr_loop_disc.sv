@@ -10,7 +10,7 @@ module svr_loop_disc
     input logic clk,
     input logic rst_n,
 
-    // COHERENT SUM, RAM READ ONE CLOCK AHEAD
+    // COHERENT SUM, RAM READ TWO CLOCKS AHEAD
     input logic                          sum_read_i,
     input logic [   BankW-1:0]           sum_read_addr_i,
     input logic                          sum_i,
@@ -95,7 +95,10 @@ module svr_loop_disc
   end
 
   // SUM RAM
+  // The read data are registered before the add, because the macros take
+  // more than half the clock from their clock to their output.
   logic [SumWords-1:0] sum_old;
+  logic [SumWords-1:0] sum_old_q;
   logic [SumWords-1:0] sum_new_bits;
   logic                sum_write_q;
   logic [   BankW-1:0] sum_write_addr_q;
@@ -116,6 +119,10 @@ module svr_loop_disc
       .rdata_o(sum_old)
   );
 
+  always_ff @(posedge clk) begin
+    sum_old_q <= sum_old;
+  end
+
   // COHERENT SUM
   // Outside an extended block the loops see the epoch dump as it is. Inside
   // one the epoch is wiped by its secondary chip and added, and the sum is
@@ -135,7 +142,7 @@ module svr_loop_disc
         logic signed [SumW:0] plus;
         logic signed [SumW:0] minus;
         epoch = (SumW + 1)'($signed(acc_i[value]));
-        base  = open_i ? (SumW + 1)'($signed(sum_old[value*SumW+:SumW])) : '0;
+        base  = open_i ? (SumW + 1)'($signed(sum_old_q[value*SumW+:SumW])) : '0;
         plus  = base + epoch;
         minus = base - epoch;
         total_q[value] <= !extend_i ? epoch : negate_i ? minus : plus;

@@ -21,7 +21,7 @@ module svr_loop_filter
     input logic signed [CoefW-1:0] fll_k1_i,     // with the FLL error
     input logic signed [CoefW-1:0] fll_k2_i,
     input logic signed [CoefW-1:0] dll_k1_i,     // with the DLL error
-    input logic signed [CoefW-1:0] dll_k2_i,
+    input logic signed [CoefW-1:0] dll_k2_i,     // with the DLL error
     input logic signed [CoefW-1:0] aid_coef_i,   // seven clocks after the start
 
     // STATE
@@ -83,35 +83,49 @@ module svr_loop_filter
       .rdata_o(state_rdata)
   );
 
-  // PLL PRODUCTS
-  // One multiplier serves the three PLL gains, with operands registered in
-  // the first three clocks. Each product arrives three clocks after its
-  // operands are taken.
+  // PLL AND DLL PRODUCTS
+  // One multiplier serves the three PLL gains in the first three clocks and
+  // the two DLL gains once the DLL error is in. Each product arrives three
+  // clocks after its operands are taken.
   logic signed [ ErrW-1:0] pll_err_q;
-  logic signed [CoefW-1:0] pll_a_q;
-  logic signed [ ErrW-1:0] pll_b_q;
-  logic        [ EffW-1:0] pll_prod;
+  logic signed [ ErrW-1:0] dll_err_q;
+  logic signed [CoefW-1:0] dll_k2_q;
+  logic signed [CoefW-1:0] gain_a_q;
+  logic signed [ ErrW-1:0] gain_b_q;
+  logic        [ EffW-1:0] gain_prod;
   int_t                    pll_p1_q;
   int_t                    pll_p2_q;
   int_t                    pll_p3_q;
+  int_t                    dll_p1_q;
 
   always_ff @(posedge clk) begin
     if (start_i) begin
       pll_err_q <= angle_i;
-      pll_a_q   <= pll_coef_i;
-      pll_b_q   <= angle_i;
+      gain_a_q   <= pll_coef_i;
+      gain_b_q   <= angle_i;
     end else if (step_q[1] || step_q[2]) begin
-      pll_a_q <= pll_coef_i;
-      pll_b_q <= pll_err_q;
+      gain_a_q <= pll_coef_i;
+      gain_b_q <= pll_err_q;
+    end else if (step_q[5]) begin
+      gain_a_q   <= dll_k1_i;
+      gain_b_q   <= dll_i;
+      dll_err_q <= dll_i;
+      dll_k2_q  <= dll_k2_i;
+    end else if (step_q[6]) begin
+      gain_a_q <= dll_k2_q;
+      gain_b_q <= dll_err_q;
     end
     if (step_q[3]) begin
-      pll_p1_q <= widen(pll_prod);
+      pll_p1_q <= widen(gain_prod);
     end
     if (step_q[4]) begin
-      pll_p2_q <= widen(pll_prod);
+      pll_p2_q <= widen(gain_prod);
     end
     if (step_q[5]) begin
-      pll_p3_q <= widen(pll_prod);
+      pll_p3_q <= widen(gain_prod);
+    end
+    if (step_q[8]) begin
+      dll_p1_q <= widen(gain_prod);
     end
   end
 
@@ -120,32 +134,23 @@ module svr_loop_filter
       .BW    (ErrW),
       .Signed(1'b1),
       .Slices(4)
-  ) u_pll_mul (
+  ) u_gain_mul (
       .clk(clk),
-      .a_i(pll_a_q),
-      .b_i(pll_b_q),
-      .p_o(pll_prod)
+      .a_i(gain_a_q),
+      .b_i(gain_b_q),
+      .p_o(gain_prod)
   );
 
-  // FLL AND DLL PRODUCTS
-  // Both gains of each loop multiply its error in the same clock.
+  // FLL PRODUCTS
+  // Both FLL gains multiply the error in the same clock, because the carrier
+  // word and the aiding operand wait for both.
   logic signed [CoefW-1:0] fll_k1_q;
   logic signed [CoefW-1:0] fll_k2_q;
   logic signed [ ErrW-1:0] fll_err_q;
-  logic signed [CoefW-1:0] dll_k1_q;
-  logic signed [CoefW-1:0] dll_k2_q;
-  logic signed [ ErrW-1:0] dll_err_q;
   logic        [ EffW-1:0] fll_p1;
   logic        [ EffW-1:0] fll_p2;
-  logic        [ EffW-1:0] dll_p1;
-  logic        [ EffW-1:0] dll_p2;
 
   always_ff @(posedge clk) begin
-    if (step_q[5]) begin
-      dll_k1_q  <= dll_k1_i;
-      dll_k2_q  <= dll_k2_i;
-      dll_err_q <= dll_i;
-    end
     if (step_q[4]) begin
       fll_k1_q  <= fll_k1_i;
       fll_k2_q  <= fll_k2_i;
@@ -175,30 +180,6 @@ module svr_loop_filter
       .a_i(fll_k2_q),
       .b_i(fll_err_q),
       .p_o(fll_p2)
-  );
-
-  svr_mul #(
-      .AW    (CoefW),
-      .BW    (ErrW),
-      .Signed(1'b1),
-      .Slices(4)
-  ) u_dll1_mul (
-      .clk(clk),
-      .a_i(dll_k1_q),
-      .b_i(dll_err_q),
-      .p_o(dll_p1)
-  );
-
-  svr_mul #(
-      .AW    (CoefW),
-      .BW    (ErrW),
-      .Signed(1'b1),
-      .Slices(4)
-  ) u_dll2_mul (
-      .clk(clk),
-      .a_i(dll_k2_q),
-      .b_i(dll_err_q),
-      .p_o(dll_p2)
   );
 
   // INTEGRATORS
@@ -259,9 +240,9 @@ module svr_loop_filter
       aid_a_q     <= aid_coef_i;
       aid_b_q     <= CarrPhaseW'((aid_pre_q + widen(fll_p1) + widen(fll_p2)) >> IntFracW);
     end
-    if (step_q[8]) begin
-      code_pre_q <= code_q + widen(dll_p1) + widen(dll_p2);
-      code_new_q <= code_q + widen(dll_p2);
+    if (step_q[9]) begin
+      code_pre_q <= code_q + dll_p1_q + widen(gain_prod);
+      code_new_q <= code_q + widen(gain_prod);
     end
     if (step_q[10]) begin
       code_word_q <= code_word_next;

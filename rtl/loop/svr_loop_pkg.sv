@@ -14,7 +14,7 @@ package svr_loop_pkg;
   localparam int unsigned StData = 2;  // dump read data at the port
   localparam int unsigned StLockOut = 3;
   localparam int unsigned StLockIn = StLockOut + LockLatency;  // 19, lock result at the port
-  localparam int unsigned StSumRead = StLockIn;
+  localparam int unsigned StSumRead = StLockIn - 1;  // registered a clock before the sum
   localparam int unsigned StSum = StLockIn + 1;  // coherent sum
   localparam int unsigned StCopy = StLockIn + 1;  // set in use copied
   localparam int unsigned StPrompt = StSum + 2;  // saturated sum and its shift
@@ -108,6 +108,13 @@ package svr_loop_pkg;
     logic [7:0]  sum_count;
     logic [15:0] dump_count;
   } svr_loop_ctl_t;
+
+  // CONTROL WORD IN THE STATE RAM
+  typedef struct packed {
+    svr_loop_ctl_t ctl;
+    logic          sum_bank;   // copy of the coherent sum in use
+    logic          prev_bank;  // copy of the previous prompt in use
+  } svr_loop_state_t;
 
   // WHAT THE LOCK UNIT SAID ABOUT ONE DUMP
   typedef struct packed {

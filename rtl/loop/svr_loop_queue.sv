@@ -26,6 +26,7 @@ module svr_loop_queue
     output logic    [ChannelW-1:0] issue_channel_o,
     output logic    [Channels-1:0] issue_select_o,   // the same channel, one-hot
     output reseed_t                issue_data_o,
+    output logic                   issue_clear_o,    // no reseed of the issued dump's channel waits
     output logic                   empty_o           // no dump waits
 );
 
@@ -157,10 +158,12 @@ module svr_loop_queue
   logic [   PendW-1:0] seeds_q [Channels];  // reseeds of the channel waiting
   logic [   PendW-1:0] ahead_q [Channels];
   logic [Channels-1:0] behind;
+  logic [Channels-1:0] waiting;
 
   always_comb begin
     for (int unsigned channel = 0; channel < Channels; channel++) begin
-      behind[channel] = ahead_q[channel] != '0;
+      behind[channel]  = ahead_q[channel] != '0;
+      waiting[channel] = seeds_q[channel] != '0;
     end
   end
 
@@ -190,6 +193,7 @@ module svr_loop_queue
   assign issue_channel_o = seed_turn ? seed_channel_q : head_channel_q;
   assign issue_select_o  = seed_turn ? seed_select_q : head_select_q;
   assign issue_data_o    = payload_head;
+  assign issue_clear_o   = !(|(waiting & head_select_q));
   assign empty_o         = !head_valid;
 
   // STORAGE

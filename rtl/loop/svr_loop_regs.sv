@@ -25,9 +25,14 @@ module svr_loop_regs
     // COEFFICIENTS
     output svr_loop_coef_t coef_o[CoefSets],
 
+    // CONTROL RAM, READ DATA ONE CLOCK LATER
+    input  logic                 state_free_i,     // the pipeline leaves the read port free
+    output logic                 state_read_o,
+    output logic     [ChanW-1:0] state_channel_o,
+    input  svr_loop_ctl_t        ctl_i,
+    input  logic     [ GenW-1:0] gen_i,            // newest generation to arrive
+
     // STATE SHOWN TO THE HOST
-    input svr_loop_ctl_t                  ctl_i         [Channels],
-    input logic          [      GenW-1:0] gen_i         [Channels],
     input logic          [  DroppedW-1:0] dropped_i,
     input logic                           view_write_i,
     input logic          [     ChanW-1:0] view_channel_i,
@@ -98,8 +103,12 @@ module svr_loop_regs
   logic                accept;
   logic                busy_q;
 
-  assign reg_req_ready_o = !busy_q;
-  assign accept          = reg_req_valid_i && !busy_q;
+  // An access is taken only in a clock in which the control RAM can be read
+  // for it, so every access is answered three clocks after it is taken.
+  assign reg_req_ready_o = !busy_q && state_free_i;
+  assign accept          = reg_req_valid_i && reg_req_ready_o;
+  assign state_read_o    = accept && kind == KindChannel;
+  assign state_channel_o = ChanW'(channel);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -143,6 +152,8 @@ module svr_loop_regs
 
   // VIEW RAM
   // A channel's view reads as zero until its first record of each kind.
+  logic             view_read_q;
+  logic [ChanW-1:0] channel_q;
   logic [ViewW-1:0] view_rdata;
   logic [ViewW-1:0] view_wmask;
   logic [Channels-1:0] update_seen_q;
@@ -165,8 +176,8 @@ module svr_loop_regs
       .waddr_i(view_channel_i),
       .wmask_i(view_wmask),
       .wdata_i(view_data_i),
-      .re_i   (accept && kind == KindChannel),
-      .raddr_i(ChanW'(channel)),
+      .re_i   (view_read_q),
+      .raddr_i(channel_q),
       .rdata_o(view_rdata)
   );
 
@@ -185,22 +196,28 @@ module svr_loop_regs
   end
 
   // RESPONSE
-  // Every access is answered two clocks after it is taken, the first clock
-  // reading the view RAM.
+  // The control RAM is read in the clock the access is taken and its word is
+  // held in the next. The view RAM is read in that next clock from registers
+  // only, because its macros need most of the clock to set up their enables.
   kind_e                kind_q;
   logic                 write_q;
   logic     [      1:0] set_q;
   logic     [      3:0] word_q;
-  logic  [Channels-1:0] select_q;  // the channel of the access, one-hot
+  logic  [Channels-1:0] select_q;  // the channel of the access, one-hot, for the seen flags
   logic     [      7:0] offset_q;
   logic                 stage_q;
+  logic                 form_q;
   logic                 rsp_valid_q;
   reg_rsp_t             rsp_q;
+  svr_loop_ctl_t        ctl_q;
+  logic     [ GenW-1:0] gen_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       busy_q      <= 1'b0;
       stage_q     <= 1'b0;
+      form_q      <= 1'b0;
+      view_read_q <= 1'b0;
       rsp_valid_q <= 1'b0;
       kind_q      <= KindNone;
       write_q     <= 1'b0;
@@ -208,8 +225,10 @@ module svr_loop_regs
       word_q      <= '0;
       select_q    <= '0;
       offset_q    <= '0;
+      channel_q   <= '0;
       rsp_q       <= '0;
     end else begin
+      view_read_q <= accept && kind == KindChannel;
       if (accept) begin
         busy_q    <= 1'b1;
         stage_q   <= 1'b1;
@@ -221,9 +240,14 @@ module svr_loop_regs
           select_q[index] <= 32'(channel) == index;
         end
         offset_q  <= offset;
+        channel_q <= ChanW'(channel);
       end
       if (stage_q) begin
-        stage_q     <= 1'b0;
+        stage_q <= 1'b0;
+        form_q  <= 1'b1;
+      end
+      if (form_q) begin
+        form_q      <= 1'b0;
         rsp_valid_q <= 1'b1;
         rsp_q       <= '0;
         rsp_q.rdata <= write_q ? '0 : read_data();
@@ -236,23 +260,24 @@ module svr_loop_regs
     end
   end
 
+  always_ff @(posedge clk) begin
+    if (stage_q) begin
+      ctl_q <= ctl_i;
+      gen_q <= gen_i;
+    end
+  end
+
   function automatic logic [RegDataW-1:0] read_data();
-    logic          [ GenW-1:0] gen;
-    logic                      updated;
-    logic                      judged;
+    logic [GenW-1:0] gen;
+    logic            updated;
+    logic            judged;
     /* verilator lint_off UNUSEDSIGNAL */  // the status shows the newest generation to arrive
-    svr_loop_ctl_t             ctl;
+    svr_loop_ctl_t   ctl;
     /* verilator lint_on UNUSEDSIGNAL */
-    ctl     = '0;
-    gen     = '0;
+    ctl     = ctl_q;
+    gen     = gen_q;
     updated = |(update_seen_q & select_q);
     judged  = |(disc_seen_q & select_q);
-    for (int unsigned index = 0; index < Channels; index++) begin
-      if (select_q[index]) begin
-        ctl = ctl | ctl_i[index];
-        gen = gen | gen_i[index];
-      end
-    end
     unique case (kind_q)
       KindCoef: return coef_word(set_q, word_q);
       KindDropped: return RegDataW'(dropped_i);

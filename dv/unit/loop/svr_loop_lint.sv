@@ -25,8 +25,6 @@ module svr_loop_lint
   svr_lock_in_t lock_in;
   logic lock_out_valid;
   svr_lock_out_t lock_out;
-  svr_sec_req_t sec_req;
-  svr_sec_rsp_t sec_rsp;
   logic rec_valid;
   logic rec_ready;
   svr_rec_beat_t rec_beat;
@@ -57,7 +55,6 @@ module svr_loop_lint
   assign upd_rsp        = noise_q[850+:$bits(svr_upd_rsp_t)];
   assign lock_out_valid = noise_q[6];
   assign lock_out       = noise_q[920+:$bits(svr_lock_out_t)];
-  assign sec_rsp        = noise_q[7+:$bits(svr_sec_rsp_t)];
   assign rec_ready      = noise_q[16];
   assign reg_req_valid  = noise_q[17];
   assign reg_req        = noise_q[18+:$bits(svr_reg_req_t)];
@@ -90,8 +87,6 @@ module svr_loop_lint
       .lock_o           (lock_in),
       .lock_valid_i     (lock_out_valid),
       .lock_i           (lock_out),
-      .sec_req_o        (sec_req),
-      .sec_rsp_i        (sec_rsp),
       .rec_valid_o      (rec_valid),
       .rec_ready_i      (rec_ready),
       .rec_beat_o       (rec_beat),
@@ -108,7 +103,7 @@ module svr_loop_lint
   /* verilator lint_off UNUSEDSIGNAL */
   logic observed;
   assign observed = ^{dump_rd_valid, dump_rd_channel, reseed_ready, upd_valid, upd, lock_in_valid,
-                      lock_in, sec_req, rec_valid, rec_beat, rec_drop, reg_req_ready, reg_rsp_valid, reg_rsp};
+                      lock_in, rec_valid, rec_beat, rec_drop, reg_req_ready, reg_rsp_valid, reg_rsp};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -51,7 +51,6 @@ module svr_loop_tb #(
   svr_lock_in_t                  lock_in;
   logic                          lock_out_valid;
   svr_lock_out_t                 lock_out;
-  svr_sec_req_t                  sec_req;
   logic                          rec_valid;
   logic                          rec_ready = 1'b0;
   svr_rec_beat_t                 rec_beat;
@@ -86,8 +85,6 @@ module svr_loop_tb #(
       .lock_o           (lock_in),
       .lock_valid_i     (lock_out_valid),
       .lock_i           (lock_out),
-      .sec_req_o        (sec_req),
-      .sec_rsp_i        ('0),
       .rec_valid_o      (rec_valid),
       .rec_ready_i      (rec_ready),
       .rec_beat_o       (rec_beat),
