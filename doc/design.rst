@@ -40,6 +40,12 @@ events, updates taken in a slot clock) carry no handshake of their own. The
 host reaches every unit through one register request and response struct,
 so ``svr_host`` keeps no unit state except its own.
 
+Each unit takes its register request from an ``svr_reg_slice`` in
+``svr_top``, a valid/ready register slice with a skid entry whose ready comes
+from a register. The host's request register then drives six slices and no
+unit's decode. An access reaches its unit one clock later than without the
+slice, and the slice passes one request per clock.
+
 Clocking and reset
 ------------------
 

@@ -161,9 +161,6 @@ Verification
    * - The top-level model takes each reseed of ``svr_ctx`` at the handshake it sees, so the specified reseed clock is checked only in the context unit testbench.
      - ``svr_ctx``, ``dv``
      - The model does not predict the reseed schedule yet. ``commit_reseed`` checks that the commit's reseed comes in the same clock with the loop queue idle and busy, and the live verdict of the dump against the model, not the clock itself.
-   * - The loop unit does not read the secondary-code RAM.
-     - ``svr_loop``
-     - The reseed carries no code slot. The secondary chip comes from the lock result, and the lookup port is driven to zero.
    * - The loop pipeline proof was not rerun after the loop unit changed.
      - formal
      - Its last run stopped at the 900 s time-out at depth 56 on the earlier pipeline.

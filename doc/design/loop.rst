@@ -32,15 +32,18 @@ reseed the dump waits for.
 Pipeline
 ~~~~~~~~
 
-* The queue's one-hot select picks the channel's control state at the issue
-  without a wide multiplexer on the index, and the write-back and reseed
-  writes of the control state use registered one-hot selects too.
+* The channel's control word is read from the control RAM in the clock
+  after the issue, from the registered channel, and arrives with the dump
+  data. The queue reports with the issue whether a reseed of the channel
+  still waits.
 * The dump is read from the engine's holding register, which frees it. The
   verdict (live or stale) is taken when the data arrive and passed to
   ``svr_lock`` with the entry one clock later. The lock result comes back 16
   clocks after that. It chooses the coefficient set in use, which is copied
   whole in the next clock, and its mode bits are registered for the six
   coherent sums formed in that clock.
+* The stored coherent sum is read two clocks before the sum and registered,
+  so the add starts from a register and not from the RAM macros.
 * The six arm values are saturated, normalized by one shared shift and enter
   the CORDIC (PLL first, FLL four clocks later) and the restoring divider
   (DLL). The FLL's prompt products take the prompt as it leaves the shifter,
@@ -49,10 +52,15 @@ Pipeline
   clock and takes 16 clocks: the half-plane mirror shares a clock with the
   first iteration and the rounding with the last, whose x and y are not
   needed. The divider takes one quotient bit per clock and 17 clocks.
-* Every multiply (four lanes for the FLL and DLL products, one PLL gain
-  multiplier shared by three gains, two FLL and two DLL gain multipliers and
-  the aiding multiplier) is a ``svr_mul`` with registered operands and two
-  stages.
+* Every multiply is a ``svr_mul`` with registered operands and two stages:
+  four lanes for the FLL and DLL products, one gain multiplier for the three
+  PLL gains and the two DLL gains, two FLL gain multipliers and the aiding
+  multiplier. The DLL gains take the shared multiplier in the two clocks
+  after the DLL error arrives, which are free because the next entry starts
+  at least eight clocks after this one. Their products are summed a clock
+  later than with a multiplier of their own and are still ready for the
+  aiding sum. The two FLL gains keep their own multipliers, because the
+  carrier word and the aiding operand need both products in the same clock.
 * The filters write the integrators in the write-back clock. Every term of
   the carrier sum that does not depend on the FLL (state, the three PLL
   products, the base for the aiding operand) is added while the FLL error is
@@ -71,10 +79,55 @@ it needs, straight into registers, so a tag register drives one stage's
 multiplexers. Fields read after the tag is taken again by a new entry (the
 record slot and two control bits of the late beats) are copied before.
 
-Per-channel state sits in two-port RAMs of 48 words (filter state and the
-register view) or 96 words (coherent sums and previous prompts). State is
-written only in the write-back clock, and a dump of a channel is never issued
-while its previous dump is in flight, so the state needs no bypass.
+Control state
+~~~~~~~~~~~~~
+
+Every piece of per-channel state that is read one channel at a time sits in
+a two-port RAM (``svr_ram_2p``). Those under 4,096 bits are built in flops by
+the wrapper, the others from SRAM macros.
+
+==================  ==============  ====================================  ===================================
+RAM                 words x bits    read                                  written
+==================  ==============  ====================================  ===================================
+control word        48 x 43         ``i + 1``, or by the register port    write-back ``i + 50``, reseed issue
+newest generation   48 x 8          by the register port                  reseed arrival
+filter state        48 x 212        ``i + 42``                            write-back ``i + 50``
+coherent sums       96 x 192        ``i + 18``                            ``i + 22``
+previous prompt     96 x 36         ``i + 21``                            ``i + 23``
+loop view           48 x 160        by the register port                  ``i + 57``
+==================  ==============  ====================================  ===================================
+
+The control word holds the control state of the specification and the bank
+bits that say which copy of the coherent sum and of the previous prompt is
+current. The write-back writes the whole word. A reseed writes the whole word
+in the clock after its issue, with the banks back at zero, because a reseed
+drops the open block and the previous prompt, so their stored copies are not
+read again. When a reseed meets a write-back at the write port it waits one
+more clock. A reseed and a write-back of the same channel never meet there,
+because the write-back is dropped once a reseed of its channel is issued.
+Words not written since reset read as the reset state through a flop per
+channel.
+
+A reseed marks the in-flight entry of its channel (the entry tags compare
+their channel with the reseed's), and the mark cancels the entry's state
+writes. The write-back therefore needs no per-channel reseed flags. The
+busy mask that holds back a second dump of a channel stays in flops,
+because the queue checks it against its head in every clock.
+
+State is written only in the write-back clock, and a dump of a channel is
+never issued while its previous dump is in flight, so the state needs no
+bypass.
+
+Register port
+~~~~~~~~~~~~~
+
+``svr_loop_regs`` decodes the request and registers it. The control and
+generation RAMs are read in the clock the access is taken, and the loop view
+RAM in the next clock from the registered channel, because the view macros
+need most of a clock to set up their enables. The answer is formed in the
+third clock and offered from a register. The pipeline reads the control RAM
+in the clock after every dump issue, so the port takes no access in that
+clock, which it knows from a register.
 
 Record buffer
 ~~~~~~~~~~~~~
@@ -103,7 +156,6 @@ port                            dir  type                   use
 ``upd_rsp_*_i``                 in   ``svr_upd_rsp_t``      written flag and first sample, 3 clocks after the update
 ``lock_valid_o``, ``lock_o``    out  ``svr_lock_in_t``      one per issued entry with the live verdict, no backpressure
 ``lock_valid_i``, ``lock_i``    in   ``svr_lock_out_t``     16 clocks (``LockLatency``) after ``lock_o``
-``sec_req_o``                   out  ``svr_sec_req_t``      driven to zero (see the known issues)
 ``rec_*``                       --   ``svr_rec_beat_t``     dump records to the record writer, 8 beats each
 ``rec_drop_o``                  out  ``RecDropW``           dump records dropped, one clock after the issue
 ``reg_*``                       --   ``svr_reg_req_t``      register port, full 20-bit address
@@ -220,7 +272,7 @@ figure                                 measured    requirement
 =====================================  ==========  ==========================
 lone dump to update taken              60 clocks   64 clocks
 48 dumps, last update taken            429 clocks  512 clocks
-48 dumps with 8 reseeds waiting        489 clocks  512 clocks
+48 dumps with 8 reseeds waiting        498 clocks  512 clocks
 service interval                       8 clocks    at most 8 clocks
 issue to update offered                50 clocks   --
 =====================================  ==========  ==========================
@@ -228,8 +280,19 @@ issue to update offered                50 clocks   --
 The lone-dump figure is the dump announced in the clock in which another
 channel's reseed is issued, which then waits out the interval. A lone dump
 two clocks after a reseed entered took 54 clocks, and behind a dump issued
-four clocks before its event 57 clocks. Before the change the same cases
-took 63 clocks and 69 clocks, the second over the requirement.
+four clocks before its event 57 clocks. A lone dump with nothing else
+queued took 54 clocks.
+
+The schedule did not change when the control state moved into RAM. The
+burst with reseeds waiting gave 489 clocks before that change and 498 clocks
+after it, because every register access of the testbench now takes a clock
+more, which moves the burst to another phase of the reseed issues. Both are
+inside the 500 clocks that the specification derives for that case, and the
+reference model predicted every update clock in both runs.
+
+The burst of 48 dumps also reads the coefficient registers 64 times while
+the dumps are served. In every seed 19 clocks of an offered access were held
+by a dump issue, and every read returned the value written.
 
 SymbiYosys properties of the queue and the pipeline run under ``make
 formal``, and the formal report gives their results. Their concurrent twins

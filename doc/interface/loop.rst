@@ -277,9 +277,14 @@ Coefficient sets
 
 Set ``s`` (0 to 3) sits at ``0x04000 + 0x40 x s``. All registers are RW and
 reset to zero. Other addresses from ``0x04000`` to ``0x047FF`` that are not
-listed answer SLVERR. A register access is answered two clocks after it is
-taken, and a write taken in clock ``c`` is seen by the unit from clock
-``c + 1``.
+listed answer SLVERR. A register access is answered three clocks after it
+is taken, and a write taken in clock ``c`` is seen by the unit from clock
+``c + 1``. The unit takes no access in the clock after a dump's issue
+(``i + 1``). A read of ``LOOP_STATUS`` or ``LOOP_COUNT`` taken in clock ``c``
+shows ``gen_now`` at the start of clock ``c``, every write-back up to clock
+``c - 1`` and every reseed issued up to clock ``c - 3``. A reseed issued in
+clock ``c - 2`` shows as well, unless a write-back was made in clock
+``c - 1``.
 
 ==========  ==============  =================================================
 offset      name            fields

@@ -60,12 +60,16 @@ module svr_reg_slice #(
   /* verilator lint_off SYNCASYNCNET */  // checks sample rst_n only to disable themselves
   a_in_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-    in_valid_i && !in_ready_o |=> in_valid_i && $stable(in_data_i))
+    in_valid_i && !in_ready_o |=> in_valid_i && $stable(
+      in_data_i
+  ))
   else $error("slice input withdrawn or changed before it was taken");
 
   a_out_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-    out_valid_o && !out_ready_i |=> out_valid_o && $stable(out_data_o))
+    out_valid_o && !out_ready_i |=> out_valid_o && $stable(
+      out_data_o
+  ))
   else $error("slice output withdrawn or changed before it was taken");
 
   a_skid_only_when_full :

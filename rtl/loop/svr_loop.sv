@@ -51,10 +51,10 @@ module svr_loop
     input  lock_out_t lock_i,
 
     // RECORDS
-    output logic      rec_valid_o,
-    input  logic      rec_ready_i,
-    output rec_beat_t rec_beat_o,
-    output logic [RecDropW-1:0] rec_drop_o,
+    output logic                     rec_valid_o,
+    input  logic                     rec_ready_i,
+    output rec_beat_t                rec_beat_o,
+    output logic      [RecDropW-1:0] rec_drop_o,
 
     // REGISTERS
     input  logic     reg_req_valid_i,
@@ -166,15 +166,15 @@ module svr_loop
   // word in the clock after its issue and is judged live once, against that
   // word, and svr_lock gets the same verdict. The register port reads the
   // same RAM in the clocks the pipeline leaves free.
-  logic            state_read;
-  chan_t           state_channel;
-  svr_loop_state_t state_now;
-  logic [GenW-1:0] gen_now;
-  logic            reg_state_read;
-  chan_t           reg_state_channel;
-  chan_t           issue_chan_q;
-  logic            state_write;
-  svr_loop_state_t w_state;
+  logic                       state_read;
+  chan_t                      state_channel;
+  svr_loop_state_t            state_now;
+  logic            [GenW-1:0] gen_now;
+  logic                       reg_state_read;
+  chan_t                      reg_state_channel;
+  chan_t                      issue_chan_q;
+  logic                       state_write;
+  svr_loop_state_t            w_state;
 
   always_ff @(posedge clk) begin
     if (issue) begin
@@ -243,16 +243,16 @@ module svr_loop
   // are registered, so the lock port drives no wide logic.
   localparam int unsigned SnapW = 2;
 
-  tag_t                        t_lock;
-  tag_t                        t_copy;
-  svr_loop_lock_t              lock_now;
-  logic                        lock_extend;
-  logic                        lock_run;
-  logic           [       1:0] lock_set_use;
-  svr_loop_coef_t              coef         [CoefSets];
+  tag_t                          t_lock;
+  tag_t                          t_copy;
+  svr_loop_lock_t                lock_now;
+  logic                          lock_extend;
+  logic                          lock_run;
+  logic           [         1:0] lock_set_use;
+  svr_loop_coef_t                coef                               [  CoefSets];
   logic           [CoefSets-1:0] set_pick_q;  // set in use, one-hot
-  svr_loop_coef_t              coef_pick;
-  svr_loop_coef_t              coef_snap_q  [1 << SnapW];
+  svr_loop_coef_t                coef_pick;
+  svr_loop_coef_t                coef_snap_q                        [1 << SnapW];
 
   assign t_lock = tag_at_q[StLockIn];
   assign t_copy = tag_at_q[StCopy];
@@ -400,18 +400,18 @@ module svr_loop
   // before the write-back. The update is loaded a clock before the
   // write-back, from the code word as it leaves its adder, and offered in the
   // write-back clock.
-  chan_t                        w_chan_q;
-  logic        [  Channels-1:0] w_select_q;  // the same channel, one-hot, for the busy mask
-  logic                         w_keep_q;    // no reseed of the channel since the issue
-  logic                         w_live_q;
-  logic                         w_run_q;
-  logic                         w_active_q;  // hardware mode and not stopped
-  svr_loop_ctl_t                w_ctl_q;     // control state after this dump
-  logic                         w_sum_bank_q;
-  logic                         w_prev_bank_q;
-  logic        [      GenW-1:0] w_gen_q;
-  logic        [CarrPhaseW-1:0] w_carr_in_q;
-  logic        [ CodeFracW-1:0] w_code_in_q;
+  chan_t                          w_chan_q;
+  logic          [  Channels-1:0] w_select_q;  // the same channel, one-hot, for the busy mask
+  logic                           w_keep_q;  // no reseed of the channel since the issue
+  logic                           w_live_q;
+  logic                           w_run_q;
+  logic                           w_active_q;  // hardware mode and not stopped
+  svr_loop_ctl_t                  w_ctl_q;  // control state after this dump
+  logic                           w_sum_bank_q;
+  logic                           w_prev_bank_q;
+  logic          [      GenW-1:0] w_gen_q;
+  logic          [CarrPhaseW-1:0] w_carr_in_q;
+  logic          [ CodeFracW-1:0] w_code_in_q;
 
   always_ff @(posedge clk) begin
     if (dump_at_q[StWrite-3]) begin
@@ -422,7 +422,7 @@ module svr_loop
     if (dump_at_q[StWrite-2]) begin
       tag_t tag;
       tag = tag_at_q[StWrite-2];
-      w_chan_q           <= e_channel[tag];
+      w_chan_q <= e_channel[tag];
       for (int unsigned channel = 0; channel < Channels; channel++) begin
         w_select_q[channel] <= e_channel[tag] == ChanW'(channel);
       end
@@ -691,11 +691,11 @@ module svr_loop
   // buffer's single write port is never asked twice in one clock. The slot
   // and the control fields of the later beats are copied before the first
   // beat, because the tag is taken again by a new entry before the last one.
-  logic                rec_has_q;
-  logic [RecSlotW-1:0] rec_slot_q;
-  chan_t               rec_channel_q;
-  logic                rec_prev_valid_q;
-  logic                rec_stopped_q;
+  logic                 rec_has_q;
+  logic  [RecSlotW-1:0] rec_slot_q;
+  chan_t                rec_channel_q;
+  logic                 rec_prev_valid_q;
+  logic                 rec_stopped_q;
 
   function automatic logic [RecBeatW-1:0] record_beat(input int unsigned beat, input tag_t tag);
     logic [3:0][31:0] words;
@@ -774,17 +774,17 @@ module svr_loop
     return words;
   endfunction
 
-  logic [DroppedW-1:0] dropped;
-  logic                rec_form;
-  logic [   BeatW-1:0] rec_form_beat;
-  logic [RecBeatW-1:0] rec_form_data;
-  logic                rec_write_q;
-  logic [RecSlotW-1:0] rec_write_slot_q;
-  logic [   BeatW-1:0] rec_write_beat_q;
-  logic [RecBeatW-1:0] rec_write_data_q;
-  logic                rec_drop_q;
-  logic                rec_commit_q;
-  chan_t               rec_done_channel_q;
+  logic  [DroppedW-1:0] dropped;
+  logic                 rec_form;
+  logic  [   BeatW-1:0] rec_form_beat;
+  logic  [RecBeatW-1:0] rec_form_data;
+  logic                 rec_write_q;
+  logic  [RecSlotW-1:0] rec_write_slot_q;
+  logic  [   BeatW-1:0] rec_write_beat_q;
+  logic  [RecBeatW-1:0] rec_write_data_q;
+  logic                 rec_drop_q;
+  logic                 rec_commit_q;
+  chan_t                rec_done_channel_q;
 
   // One beat at most is formed per clock, so the beats are merged by OR.
   always_comb begin
@@ -814,16 +814,16 @@ module svr_loop
 
   always_ff @(posedge clk) begin
     if (dump_at_q[StRecord-1]) begin
-      rec_has_q     <= e_has_slot[tag_at_q[StRecord-1]];
-      rec_slot_q    <= e_slot[tag_at_q[StRecord-1]];
+      rec_has_q        <= e_has_slot[tag_at_q[StRecord-1]];
+      rec_slot_q       <= e_slot[tag_at_q[StRecord-1]];
       rec_channel_q    <= e_channel[tag_at_q[StRecord-1]];
       rec_prev_valid_q <= e_ctl[tag_at_q[StRecord-1]].prev_valid;
       rec_stopped_q    <= e_ctl[tag_at_q[StRecord-1]].stopped;
     end
     rec_write_slot_q   <= rec_slot_q;
     rec_done_channel_q <= rec_channel_q;
-    rec_write_beat_q <= rec_form_beat;
-    rec_write_data_q <= rec_form_data;
+    rec_write_beat_q   <= rec_form_beat;
+    rec_write_data_q   <= rec_form_data;
   end
 
   svr_loop_record #(
@@ -850,14 +850,14 @@ module svr_loop
   // REGISTERS AND VIEW
   // The view takes the words of the update, still held in the update
   // register, and the discriminators read a clock ahead.
-  logic                  view_write;
-  logic [ViewGroups-1:0] view_mask;
-  logic [     ViewW-1:0] view_data;
-  logic                  view_written_q;
-  logic [   SampleW-1:0] view_sample_q;
-  logic [  3*ErrW-1:0]   view_disc_q;
-  logic                  view_live_q;
-  chan_t                 view_channel_q;
+  logic                   view_write;
+  logic  [ViewGroups-1:0] view_mask;
+  logic  [     ViewW-1:0] view_data;
+  logic                   view_written_q;
+  logic  [   SampleW-1:0] view_sample_q;
+  logic  [    3*ErrW-1:0] view_disc_q;
+  logic                   view_live_q;
+  chan_t                  view_channel_q;
 
   always_ff @(posedge clk) begin
     if (dump_at_q[StView-1]) begin
@@ -877,8 +877,8 @@ module svr_loop
   end
 
   assign view_write = dump_at_q[StView] && view_live_q;
-  assign view_mask = {{3{1'b1}}, {7{view_written_q}}};
-  assign view_data = {view_disc_q, view_sample_q, upd_q.code_inc, upd_q.carr_inc};
+  assign view_mask  = {{3{1'b1}}, {7{view_written_q}}};
+  assign view_data  = {view_disc_q, view_sample_q, upd_q.code_inc, upd_q.carr_inc};
 
   svr_loop_regs #(
       .Cfg      (Cfg),
@@ -914,10 +914,10 @@ module svr_loop
   localparam int unsigned PendW = $clog2(ReseedSlots + 1);
 
   longint unsigned cycle_q;
-  logic [PendW-1:0] pending_q  [Channels];  // reseeds of the channel waiting in the queue
-  longint unsigned dump_time_q [Channels];
-  logic            dump_alone_q[Channels];
-  int              in_flight_q [Channels];  // dumps seen and not yet recorded
+  logic [PendW-1:0] pending_q[Channels];  // reseeds of the channel waiting in the queue
+  longint unsigned dump_time_q[Channels];
+  logic dump_alone_q[Channels];
+  int in_flight_q[Channels];  // dumps seen and not yet recorded
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -1005,8 +1005,7 @@ module svr_loop
   else $error("lock result without a dump");
 
   a_pending_bound :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    issue_seed |-> pending_q[issue_chan] != '0)
+  assert property (@(posedge clk) disable iff (!rst_n) issue_seed |-> pending_q[issue_chan] != '0)
   else $error("reseed issued that never arrived");
 
   a_upd_rsp_expected :

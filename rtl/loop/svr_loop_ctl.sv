@@ -12,32 +12,32 @@ module svr_loop_ctl
     input logic rst_n,
 
     // READ, DATA ONE CLOCK LATER
-    input  logic                read_i,
-    input  logic [   ChanW-1:0] read_channel_i,
-    output svr_loop_state_t     state_o,
-    output logic [    GenW-1:0] gen_o,  // newest generation to arrive
+    input  logic                        read_i,
+    input  logic            [ChanW-1:0] read_channel_i,
+    output svr_loop_state_t             state_o,
+    output logic            [ GenW-1:0] gen_o,           // newest generation to arrive
 
     // WRITES
-    input logic                  write_i,  // write-back of a dump
-    input logic [     ChanW-1:0] write_channel_i,
-    input svr_loop_state_t       write_state_i,
-    input logic                  seed_i,   // reseed issued
-    input logic [     ChanW-1:0] seed_channel_i,
+    input logic                        write_i,           // write-back of a dump
+    input logic            [ChanW-1:0] write_channel_i,
+    input svr_loop_state_t             write_state_i,
+    input logic                        seed_i,            // reseed issued
+    input logic            [ChanW-1:0] seed_channel_i,
     /* verilator lint_off UNUSEDSIGNAL */  // the channel comes decoded on its own port
-    input reseed_t               seed_data_i,
+    input reseed_t                     seed_data_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic                  arrive_i, // reseed taken into the queue
-    input logic [     ChanW-1:0] arrive_channel_i,
-    input logic [      GenW-1:0] arrive_gen_i
+    input logic                        arrive_i,          // reseed taken into the queue
+    input logic            [ChanW-1:0] arrive_channel_i,
+    input logic            [ GenW-1:0] arrive_gen_i
 );
 
   // RESEED WORD
   // A reseed clears the coherent block and the previous prompt, so the stored
   // sums and prompts of the channel are never read again and both banks can
   // restart at zero.
-  logic            seed_q;
-  logic [ChanW-1:0] seed_channel_q;
-  svr_loop_state_t seed_state_q;
+  logic                        seed_q;
+  logic            [ChanW-1:0] seed_channel_q;
+  svr_loop_state_t             seed_state_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -51,14 +51,14 @@ module svr_loop_ctl
 
   always_ff @(posedge clk) begin
     if (seed_i) begin
-      seed_channel_q              <= seed_channel_i;
-      seed_state_q                <= '0;
-      seed_state_q.ctl.gen        <= seed_data_i.gen;
-      seed_state_q.ctl.hardware   <= seed_data_i.hardware;
-      seed_state_q.ctl.stopped    <= seed_data_i.stop;
-      seed_state_q.ctl.coef_set   <= seed_data_i.coef_set;
-      seed_state_q.ctl.lock_set   <= seed_data_i.lock_set;
-      seed_state_q.ctl.fresh      <= 1'b1;
+      seed_channel_q            <= seed_channel_i;
+      seed_state_q              <= '0;
+      seed_state_q.ctl.gen      <= seed_data_i.gen;
+      seed_state_q.ctl.hardware <= seed_data_i.hardware;
+      seed_state_q.ctl.stopped  <= seed_data_i.stop;
+      seed_state_q.ctl.coef_set <= seed_data_i.coef_set;
+      seed_state_q.ctl.lock_set <= seed_data_i.lock_set;
+      seed_state_q.ctl.fresh    <= 1'b1;
     end
   end
 
@@ -66,10 +66,10 @@ module svr_loop_ctl
   // The write-back goes first, and a reseed that meets it waits one clock.
   // A reseed and a write-back of the same channel never meet here, because a
   // write-back is dropped once a reseed of its channel has been issued.
-  logic             ram_write;
-  logic [ChanW-1:0] ram_channel;
-  svr_loop_state_t  ram_state;
-  svr_loop_state_t  state_ram;
+  logic                        ram_write;
+  logic            [ChanW-1:0] ram_channel;
+  svr_loop_state_t             ram_state;
+  svr_loop_state_t             state_ram;
 
   assign ram_write   = write_i || seed_q;
   assign ram_channel = write_i ? write_channel_i : seed_channel_q;

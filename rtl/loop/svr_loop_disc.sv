@@ -127,11 +127,11 @@ module svr_loop_disc
   // Outside an extended block the loops see the epoch dump as it is. Inside
   // one the epoch is wiped by its secondary chip and added, and the sum is
   // saturated a clock later.
-  logic signed [  SumW:0] total_q[LoopVals];
-  logic                   extend_q;
-  sum_t                   sum_q  [LoopVals];
+  logic signed [    SumW:0] total_q  [LoopVals];
+  logic                     extend_q;
+  sum_t                     sum_q    [LoopVals];
   logic        [ShiftW-1:0] shift_q;
-  norm_t                  norm_q [LoopVals];
+  norm_t                    norm_q   [LoopVals];
 
   always_ff @(posedge clk) begin
     if (sum_i) begin
@@ -234,11 +234,11 @@ module svr_loop_disc
   // The FLL lanes take the prompt as it leaves the shifter, two clocks after
   // the sum, and the DLL lanes the registered arms a clock later. Products
   // follow two clocks after the operands.
-  lane_t                      lane_a_q       [Lanes];
-  lane_t                      lane_b_q       [Lanes];
-  logic        [MulProdW-1:0] lane_p         [Lanes];
-  lane_t                      early_late_i;
-  lane_t                      early_late_q;
+  lane_t                lane_a_q     [Lanes];
+  lane_t                lane_b_q     [Lanes];
+  logic  [MulProdW-1:0] lane_p       [Lanes];
+  lane_t                early_late_i;
+  lane_t                early_late_q;
 
   assign early_late_i = MulW'(norm_q[ValEI]) - MulW'(norm_q[ValLI]);
   assign early_late_q = MulW'(norm_q[ValEQ]) - MulW'(norm_q[ValLQ]);

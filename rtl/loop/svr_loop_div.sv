@@ -41,7 +41,7 @@ module svr_loop_div
     logic            take;
     logic [RemW-1:0] rest;
 
-    logic [RemW:0] diff;
+    logic [  RemW:0] diff;
 
     assign diff = {1'b0, rem_q[step]} - {1'b0, four_q[step]};
     assign take = !diff[RemW];

@@ -101,14 +101,14 @@ module svr_loop_filter
   always_ff @(posedge clk) begin
     if (start_i) begin
       pll_err_q <= angle_i;
-      gain_a_q   <= pll_coef_i;
-      gain_b_q   <= angle_i;
+      gain_a_q  <= pll_coef_i;
+      gain_b_q  <= angle_i;
     end else if (step_q[1] || step_q[2]) begin
       gain_a_q <= pll_coef_i;
       gain_b_q <= pll_err_q;
     end else if (step_q[5]) begin
-      gain_a_q   <= dll_k1_i;
-      gain_b_q   <= dll_i;
+      gain_a_q  <= dll_k1_i;
+      gain_b_q  <= dll_i;
       dll_err_q <= dll_i;
       dll_k2_q  <= dll_k2_i;
     end else if (step_q[6]) begin
@@ -261,15 +261,15 @@ module svr_loop_filter
       .p_o(aid_prod)
   );
 
-  assign code_word_next = CodeFracW'((code_pre_q + IntW'(aid_prod)) >> IntFracW);
+  assign code_word_next   = CodeFracW'((code_pre_q + IntW'(aid_prod)) >> IntFracW);
 
   // WRITE-BACK AND RESULTS
-  assign state_wdata = {base_q, code_new_q, freq_new_q, rate_new_q};
-  assign carr_word_o = carr_word_q;
+  assign state_wdata      = {base_q, code_new_q, freq_new_q, rate_new_q};
+  assign carr_word_o      = carr_word_q;
   assign code_word_o      = code_word_q;
   assign code_word_next_o = code_word_next;
-  assign freq_o      = freq_new_q[IntW-1:IntFracW];
-  assign code_int_o  = code_new_q[IntW-1:IntFracW];
+  assign freq_o           = freq_new_q[IntW-1:IntFracW];
+  assign code_int_o       = code_new_q[IntW-1:IntFracW];
 
   // ASSERTIONS
 `ifndef SYNTHESIS

@@ -26,18 +26,18 @@ module svr_loop_regs
     output svr_loop_coef_t coef_o[CoefSets],
 
     // CONTROL RAM, READ DATA ONE CLOCK LATER
-    input  logic                 state_free_i,     // the pipeline leaves the read port free
-    output logic                 state_read_o,
-    output logic     [ChanW-1:0] state_channel_o,
-    input  svr_loop_ctl_t        ctl_i,
-    input  logic     [ GenW-1:0] gen_i,            // newest generation to arrive
+    input  logic                      state_free_i,     // the pipeline leaves the read port free
+    output logic                      state_read_o,
+    output logic          [ChanW-1:0] state_channel_o,
+    input  svr_loop_ctl_t             ctl_i,
+    input  logic          [ GenW-1:0] gen_i,            // newest generation to arrive
 
     // STATE SHOWN TO THE HOST
-    input logic          [  DroppedW-1:0] dropped_i,
-    input logic                           view_write_i,
-    input logic          [     ChanW-1:0] view_channel_i,
-    input logic          [ViewGroups-1:0] view_mask_i,
-    input logic          [     ViewW-1:0] view_data_i
+    input logic [  DroppedW-1:0] dropped_i,
+    input logic                  view_write_i,
+    input logic [     ChanW-1:0] view_channel_i,
+    input logic [ViewGroups-1:0] view_mask_i,
+    input logic [     ViewW-1:0] view_data_i
 );
 
   // VIEW LAYOUT
@@ -152,10 +152,10 @@ module svr_loop_regs
 
   // VIEW RAM
   // A channel's view reads as zero until its first record of each kind.
-  logic             view_read_q;
-  logic [ChanW-1:0] channel_q;
-  logic [ViewW-1:0] view_rdata;
-  logic [ViewW-1:0] view_wmask;
+  logic                view_read_q;
+  logic [   ChanW-1:0] channel_q;
+  logic [   ViewW-1:0] view_rdata;
+  logic [   ViewW-1:0] view_wmask;
   logic [Channels-1:0] update_seen_q;
   logic [Channels-1:0] disc_seen_q;
 
@@ -199,18 +199,18 @@ module svr_loop_regs
   // The control RAM is read in the clock the access is taken and its word is
   // held in the next. The view RAM is read in that next clock from registers
   // only, because its macros need most of the clock to set up their enables.
-  kind_e                kind_q;
-  logic                 write_q;
-  logic     [      1:0] set_q;
-  logic     [      3:0] word_q;
-  logic  [Channels-1:0] select_q;  // the channel of the access, one-hot, for the seen flags
-  logic     [      7:0] offset_q;
-  logic                 stage_q;
-  logic                 form_q;
-  logic                 rsp_valid_q;
-  reg_rsp_t             rsp_q;
-  svr_loop_ctl_t        ctl_q;
-  logic     [ GenW-1:0] gen_q;
+  kind_e                        kind_q;
+  logic                         write_q;
+  logic          [         1:0] set_q;
+  logic          [         3:0] word_q;
+  logic          [Channels-1:0] select_q;  // the channel of the access, one-hot, for the seen flags
+  logic          [         7:0] offset_q;
+  logic                         stage_q;
+  logic                         form_q;
+  logic                         rsp_valid_q;
+  reg_rsp_t                     rsp_q;
+  svr_loop_ctl_t                ctl_q;
+  logic          [    GenW-1:0] gen_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -230,12 +230,12 @@ module svr_loop_regs
     end else begin
       view_read_q <= accept && kind == KindChannel;
       if (accept) begin
-        busy_q    <= 1'b1;
-        stage_q   <= 1'b1;
-        kind_q    <= kind;
-        write_q   <= reg_req_i.write;
-        set_q     <= set_index;
-        word_q    <= word_index;
+        busy_q  <= 1'b1;
+        stage_q <= 1'b1;
+        kind_q  <= kind;
+        write_q <= reg_req_i.write;
+        set_q   <= set_index;
+        word_q  <= word_index;
         for (int unsigned index = 0; index < Channels; index++) begin
           select_q[index] <= 32'(channel) == index;
         end
@@ -268,11 +268,11 @@ module svr_loop_regs
   end
 
   function automatic logic [RegDataW-1:0] read_data();
-    logic [GenW-1:0] gen;
-    logic            updated;
-    logic            judged;
+    logic          [GenW-1:0] gen;
+    logic                     updated;
+    logic                     judged;
     /* verilator lint_off UNUSEDSIGNAL */  // the status shows the newest generation to arrive
-    svr_loop_ctl_t   ctl;
+    svr_loop_ctl_t            ctl;
     /* verilator lint_on UNUSEDSIGNAL */
     ctl     = ctl_q;
     gen     = gen_q;

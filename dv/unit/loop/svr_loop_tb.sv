@@ -594,6 +594,14 @@ module svr_loop_tb #(
   endfunction
 
   // REGISTER ACCESS
+  int unsigned reg_waits;  // clocks an offered access waited for a dump issue
+
+  always @(posedge clk) begin
+    if (reg_req_valid && !reg_req_ready && u_dut.dump_at_q[1]) begin
+      reg_waits <= reg_waits + 1;
+    end
+  end
+
   task automatic reg_access(input bit write, input logic [19:0] addr, input logic [31:0] wdata,
                             output logic [31:0] rdata, output logic error);
     @(posedge clk);
@@ -803,10 +811,23 @@ module svr_loop_tb #(
     idle(600);
     earlier_worst = worst_any;
     worst_any = 0;
-    for (int unsigned channel = 0; channel < Channels; channel++) begin
-      post_dump(channel);
-    end
-    drain();
+    reg_waits = 0;
+    fork
+      begin
+        for (int unsigned channel = 0; channel < Channels; channel++) begin
+          post_dump(channel);
+        end
+        drain();
+      end
+      // Coefficient reads run through the burst and meet the clocks in which
+      // the pipeline holds the control RAM.
+      for (int unsigned read = 0; read < 64; read++) begin
+        reg_expect(20'h04004 + 20'((read % 8) * 4), 32'(coef_sets[0].k[read % 8]), 0);
+      end
+    join
+    if (reg_waits == 0) fail("no register access met a dump issue");
+    $display("burst of %0d dumps: %0d register access clocks held by a dump issue", Channels,
+             reg_waits);
     $display("burst of %0d dumps: last update %0d clocks after its dump event", Channels,
              worst_any);
     if (worst_any > BurstBound) fail("burst exceeded its bound");
