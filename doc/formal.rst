@@ -112,7 +112,7 @@ proof                  properties                    unit and size     engine   
 =====================  ============================  ================  ====================  =========================  ========  ======
 ``svr_corr.prove``     phase, slew step, commit      ``svr_corr``,     smtbmc bitwuzla,      unbounded                  PASS      268 s
                        guard and arm, generation     1 engine          k-induction, k = 12
-``svr_loop_queue``     order, spacing, busy, issue   queue, 3          smtbmc yices,         unbounded                  PASS      648 s
+``svr_loop_queue``     order, spacing, busy, issue   queue, 3          smtbmc yices,         unbounded                  PASS      967 s
 ``.prove``             bound, room                   channels, ring    k-induction, k = 4
                                                      of 8
 ``svr_loop.pipe``      lock port order, update       ``svr_loop``,     abc bmc3              depth 56 (no violation     FAIL      900 s
@@ -129,12 +129,20 @@ The whole run took 15 min 6 s of wall time and only 7 min 38 s of processor
 time, because the machine was shared. The failures are time-outs at 900 s,
 none is a counterexample. They stay failures until a run decides them.
 
-The queue proof was rerun alone after the queue began to serve dumps ahead
-of reseeds, with its result file as the target of ``make -C formal``
+The queue proof was rerun alone after the queue gained its ``issue_clear_o``
+output, with its result file as the target of ``make -C formal``
 (``build/formal/results/svr_loop_queue.prove.result``), on the same shared
-machine. Its row above is that run. The other rows are from the whole run
-before the change, and the pipeline proof was not rerun after the loop unit
-changed.
+machine at a load of about 60. Its row above is that run, made with
+``PROOF_TIMEOUT=2700``, because a first run with the default 900 s stopped
+in the induction step. The run before the change took 648 s. The other rows
+are from the whole run before both changes.
+
+The pipeline harness now cuts ``issue_clear`` as well and assumes it from
+its own reseed counts (``q_issue_clear``). The pipeline proof was not rerun
+after the loop unit changed. The concurrent twin of its harness
+(``svr_loop_formal_tb``, the first run of ``make -C formal sva``) passed
+100,000 clocks with 1,124 dumps, 741 updates and 1,124 records, built by
+hand with the command of that target.
 
 Earlier runs of the loop, outside ``make formal``, gave the following. PDR
 on the whole unit, one property at a time, did not converge in 10 minutes

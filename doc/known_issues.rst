@@ -23,9 +23,9 @@ Timing
    * - The unit misses 98.208 MHz after three restructures.
      - ``svr_code``
      - -6.689 ns plain (12,775 failing endpoints, 793,399 cells), -1.700 ns after repair (632 failing endpoints). The worst plain paths are the secondary length mux of a read port, whose select bits drive 256 loads, the generators' ``ctx_pend_q`` from ``loader_op_q`` through unbuffered nodes of 234 and 78 loads, and the generators' finished word. After repair, the paths run from a channel's commit flag (339 loads) through the generator's job abort (83 loads) into its finished word and ``ctx_pend_q``. The second restructure gave -18.638 ns and -7.973 ns. Before: -778.290 ns and -29.949 ns.
-   * - The unit misses 98.208 MHz after two attempts.
+   * - The unit misses 98.208 MHz and its area guide after three attempts.
      - ``svr_loop``
-     - -11.528 ns plain (4,464 endpoints), -6.177 ns after repair (1,147 endpoints) on the RTL with the 50-clock pipeline, in the coherent sum RAM read into the sum and in the filter's gain multipliers. The earlier RTL gave -16.748 ns and -6.378 ns.
+     - -9.155 ns plain (4,107 endpoints), -5.146 ns after repair (1,435 endpoints), 301,989 cells against a guide of 150,000, on the RTL with the control state in RAM. After repair the worst paths are the first stage of the FLL gain multipliers, the FLL dot and cross sums into their shift, and the three-operand sums of the aiding operand. The RTL before gave -11.528 ns and -6.177 ns (323,701 cells).
    * - The unit meets 98.208 MHz with little margin.
      - ``svr_fft``
      - +0.044 ns plain, +0.117 ns after repair (250,925 cells), in the sum stage of a rotator product behind span 2^12. The registered -j flag of span 2^6 still drives 91 loads (+0.184 ns plain).
@@ -40,7 +40,7 @@ Timing
      - -1.069 ns plain (a multiplier operand register with 109 loads into the partial products), +0.025 ns after repair.
    * - The whole default build misses 98.208 MHz.
      - ``svr_top``
-     - -18.638 ns plain (75,097 failing endpoints, 2,613,384 cells, 104 SRAM macros) from ``make synth FULL=1`` on main at ``32ed358``, in the code unit's own worst path. The worst path between units is -6.956 ns plain, from the host's register request ``u_host/unit_req_o[38]`` (175 loads) through the loop's register decode into its view RAM enables. The run after ``repair_design`` had not finished after 80 minutes, so there is no repaired figure.
+     - -18.638 ns plain (75,097 failing endpoints, 2,613,384 cells, 104 SRAM macros) from ``make synth FULL=1`` on main at ``32ed358``, in the code unit's own worst path. The worst path between units was -6.956 ns plain, from the host's register request ``u_host/unit_req_o[38]`` (175 loads) through the loop's register decode into its view RAM enables. Every unit now takes its request from a register slice, and the block has not been timed since. The run after ``repair_design`` had not finished after 80 minutes, so there is no repaired figure.
    * - No unit of the layout build has been routed, so there is no routed net count, router DRC count or signoff slack at either corner.
      - ``svr_rsmp``, ``svr_host``
      - ``make pnr UNITS=rsmp`` and ``make pnr UNITS=host`` were stopped after 26 to 27 minutes of global routing, still in the router's pin access (11,522 pins and 1,000 of 1,822 unique instance patterns of host analysed), on a machine at a load of 17 to 34. The macro placer could not put the SRAM pins on the routing tracks (MPL-0002) and the router reports pins with no access on the grid (DRT-0418). After clock tree synthesis the flow gave +0.008 ns setup and +0.200 ns hold (rsmp, 28,866 cells) and +0.037 ns and +0.200 ns (host, 32,497 cells), worst of both corners on placement parasitics. The summary step of ``make pnr`` (``syn/pnr/report.tcl``) has therefore not run on a routed unit.
@@ -163,7 +163,7 @@ Verification
      - The model does not predict the reseed schedule yet. ``commit_reseed`` checks that the commit's reseed comes in the same clock with the loop queue idle and busy, and the live verdict of the dump against the model, not the clock itself.
    * - The loop pipeline proof was not rerun after the loop unit changed.
      - formal
-     - Its last run stopped at the 900 s time-out at depth 56 on the earlier pipeline.
+     - Its last run stopped at the 900 s time-out at depth 56 on the earlier pipeline. Its harness now cuts the queue's ``issue_clear`` too, and only its simulation twin was run on the control RAM.
    * - The host record-path proof is not decided.
      - ``svr_host``
      - ``prove`` with ``abc pdr`` left 37 of 75 assertions open after 30 minutes. ``bmc`` passes to depth 17 only.

@@ -59,7 +59,7 @@ unit       before       before       after        after        meets
 ``dfe``    -17.297      +0.472       -1.069       +0.025       repaired
 ``fft``    -3.048       -1.622       +0.044       +0.117       yes
 ``lock``   -10.311      -7.777       -6.394       +0.143       repaired
-``loop``   -20.860      -9.086       -11.528      -6.177       no
+``loop``   -20.860      -9.086       -9.155       -5.146       no
 ``corr``   -859.656     -42.457      -6.423       -4.366       no
 ``code``   -778.290     -29.949      -6.689       -1.700       no
 =========  ===========  ===========  ===========  ===========  =========
@@ -71,6 +71,13 @@ code, whose ``before`` rows are the earlier figures of the same scripts.
 The ``after`` row of code is from ``make -C syn synth UNITS=code`` on the
 RTL with a registered fill select per channel and a one-hot Gold grant.
 The unchanged RTL, synthesized again beside it, gave -18.518 ns plain.
+
+The ``after`` row of loop is from ``make -C syn synth UNITS=loop`` on the
+RTL with the loop's control state in RAM, the coherent sum read registered
+and the DLL gains on the PLL's multiplier (301,989 cells). The RTL before
+that change gave -11.528 ns plain and -6.177 ns after repair (323,701
+cells). The plan's guide of 150,000 cells is not met. The loop's design note
+names the remaining paths.
 
 The ``after`` row of host is from the run of main at commit ``32ed358``
 that the whole block below is built from. The earlier run had given +1.350
@@ -164,6 +171,12 @@ The worst path of the block is the code unit's own, from a Gold
 generator's job slot into a channel's fetch word, with the unit's figure.
 The ten unit runs, with 3 ns on every unit port, fail at 75,085 endpoints
 together.
+
+Since that run, every unit takes its register request from a register
+slice in ``svr_top`` (``svr_reg_slice``), so the host's request register
+drives six slices, and the loop reads its view RAM from registered request
+fields. The whole block has not been timed again, so the figures below are
+those of the tree before the slices.
 
 The 20 worst paths between units all start at one register of the host,
 ``u_host/unit_req_o[38]``, a bit of the register request that reaches six

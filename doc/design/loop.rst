@@ -82,9 +82,9 @@ record slot and two control bits of the late beats) are copied before.
 Control state
 ~~~~~~~~~~~~~
 
-Every piece of per-channel state that is read one channel at a time sits in
-a two-port RAM (``svr_ram_2p``). Those under 4,096 bits are built in flops by
-the wrapper, the others from SRAM macros.
+Apart from one-bit flags, every piece of per-channel state that is read one
+channel at a time sits in a two-port RAM (``svr_ram_2p``). Those under 4,096
+bits are built in flops by the wrapper, the others from SRAM macros.
 
 ==================  ==============  ====================================  ===================================
 RAM                 words x bits    read                                  written
@@ -114,9 +114,10 @@ writes. The write-back therefore needs no per-channel reseed flags. The
 busy mask that holds back a second dump of a channel stays in flops,
 because the queue checks it against its head in every clock.
 
-State is written only in the write-back clock, and a dump of a channel is
-never issued while its previous dump is in flight, so the state needs no
-bypass.
+The state that a dump reads changes only at a write-back or a reseed (the
+sums and prompts go to the spare bank before the write-back), and a dump of
+a channel is never issued while its previous dump is in flight, so the state
+needs no bypass.
 
 Register port
 ~~~~~~~~~~~~~
@@ -166,74 +167,45 @@ Timing
 ~~~~~~
 
 All figures are the worst setup slack at the slow corner from ``make -C syn
-synth UNITS=loop``, before (plain) and after ``repair_design``.
+synth UNITS=loop``, plain and after ``repair_design``, with the cells of the
+mapped netlist. The plan's guide for the unit is 150,000 cells.
 
-Before this pipeline (the unit as first written) the figures were -20.860 ns
-plain and -9.086 ns after repair. The 20 worst plain paths all start at the
-tag register of the record stage, which drove 458 loads, and cross the
-record beat multiplexer (eight entries by eight beats) into the record
-buffer's write data. After repair the 20 worst paths all start at the tag
-register of the lock stage (346 loads) and cross the 8-to-1 multiplexer of
-the entry's accumulators, the secondary-chip negation, the 33-bit add of the
-stored coherent sum and the saturation, ending in the coherent sums and the
-prompt copies. Behind them, worst path first, came the record buffer data
-(-8.8 ns), the carrier gain multiplier fed through the coefficient set
-multiplexer (-8.7 ns), the dump read request from the queue's head decode
-(-8.6 ns), the queue's head and level (-7.3 ns), the aiding multiplier
-(-7.0 ns), the entry copies at the issue through a 48-to-1 multiplexer on
-the head index (-6.8 ns), the record slot counters (-6.5 ns), the view RAM
-(-5.8 ns), the register read through a 48-to-1 multiplexer on the channel
-index (-5.5 ns), the discriminator multipliers (-4.2 ns), the CORDIC at two
-iterations per clock (-3.5 ns) and the divider step (-1.9 ns).
+==========================================  ===========  ===========  =========
+RTL                                         plain        repaired     cells
+==========================================  ===========  ===========  =========
+first pipeline                              -20.860 ns   -9.086 ns    --
+50-clock pipeline, control state in flops   -11.528 ns   -6.177 ns    323,701
+control state in RAM, sum read registered   -9.155 ns    -5.146 ns    301,989
+==========================================  ===========  ===========  =========
 
-We addressed each of these in the RTL: every read of the entry arrays goes
-straight into a register and the reads are spread over the tag stages, the
-coherent sum and its saturation take a clock each, every multiply takes
-registered operands into ``svr_mul``, the queue head and the register read
-select their channel one-hot, the CORDIC does one iteration per clock and
-the divider step is one subtraction. The lone-dump budget paid for the
-longer CORDIC and the registered lock result, so the saturation shares a
-clock with the shift, the FLL sums share one with their shift, the FLL and
-DLL gains multiply in parallel and the update is offered in the write-back
-clock.
+Before the control RAM, the worst path before and after repair ran from the
+row select of the coherent sum RAM through the 33-bit add into the sums, and
+the write-back reached every channel's control flops through a 48-to-1 select
+of the channel's reseed flag. Both are gone. The sum now starts from the
+registered RAM word, and the control state is written through one RAM port.
 
-The first synthesis of the new pipeline gave -16.997 ns plain and -8.416 ns
-after repair, set by the lock port's fanout into the six sums, so the lock
-result is now registered. After the second and last synthesis of this work the unit stands at
--16.748 ns plain and -6.378 ns after repair (3,903 and 1,371 failing
-endpoints). The 20 worst plain paths start at the filter's state read
-register, which drives the read enables of the state RAM macros and 435
-loads, or at the row select of the coherent sum RAM, and end at the state
-RAM macros or the coherent sums. After repair 18 of the 20 worst paths start
-at the coherent sum RAM itself, whose read data arrive 5.2 ns after the
-clock, and cross the row multiplexer and the 33-bit add into the sums. The
-other two, and all remaining failures after repair (-6.0 ns to -2.7 ns), are
-the first and second stages of the filter's gain multipliers, whose error
-and coefficient registers each drive several partial products.
+In the last run 4,107 endpoints fail before repair and 1,435 after. Before
+repair the worst paths are high-fanout nets that repair buffers: the FLL
+error register into the partial products of both FLL gain multipliers, the
+filter state read enable into its seven RAM macros (289 loads, whose slew
+raises the macros' setup time to 11.6 ns), the open-block bit into the 192
+bits of the coherent sum, and the registered offset of a register read into
+the answer. After repair the 20 worst paths are:
 
-Two fixes remain, neither tried: register the coherent sum RAM's output a
-clock after an earlier read, which costs no latency, and cut the gain
-multipliers' operand fanout. Duplicated registers marked ``keep`` were tried
-and merged by synthesis all the same, so they were taken out again.
+* the FLL gain multipliers' first stage (-5.146 ns). Both multipliers took
+  the same error register, and on the path one signal after the first XOR
+  runs through a chain of about 60 buffers of fanout two, which fits one
+  Booth encoder shared by both multipliers (66 loads);
+* the sum of the FLL dot and cross products and the shift found from it
+  (-4.029 ns), which is a 38-bit add and a priority encoder in one clock;
+* the aiding operand and the carrier word (-3.826 ns), three-operand 60-bit
+  sums with the FLL products.
 
-With the new queue and the 50-clock pipeline, ``make -C syn synth
-UNITS=loop`` gave -11.637 ns plain and -6.942 ns after repair (4,395 and
-1,588 failing endpoints). The plain worst path is still the coherent sum
-RAM's row select into the sums. After repair the 20 worst paths start at the
-write-back channel register and cross the 48-to-1 select of the channel's
-reseed flag into the write enable of every channel's control state, a net of
-216 loads that repair left unbuffered (7 ns in one NAND). The repaired
-figure is 0.564 ns worse than before this change, so the write enable is now
-built from registers: the channel's one-hot select is registered with the
-channel, the reseed check is registered a clock before the write-back
-(counting a reseed issued in that clock), and the reseed writes of the
-control state use the queue's one-hot select.
-
-With that, the same target gives -11.528 ns plain and -6.177 ns after repair
-(4,464 and 1,147 failing endpoints). The worst path before and after repair
-is again the coherent sum RAM's row select into the sums. Both worst figures
-are better than before the queue and pipeline change (-16.748 ns and
--6.378 ns), but 561 more endpoints fail before repair.
+The FLL multipliers now take separate error registers, which synthesis
+keeps apart because one carries the missing-prompt zero in its error and
+the other in its gain. That RTL has not been synthesized yet. The other two
+paths need a further clock in the FLL and filter stages, which the lone-dump
+margin (4 clocks) allows but the specified schedule would have to follow.
 
 Verification
 ~~~~~~~~~~~~

@@ -143,18 +143,24 @@ module svr_loop_filter
 
   // FLL PRODUCTS
   // Both FLL gains multiply the error in the same clock, because the carrier
-  // word and the aiding operand wait for both.
+  // word and the aiding operand wait for both. Each multiplier has its own
+  // error register, and a missing previous prompt zeroes the error of one and
+  // the gain of the other. The two registers then differ in logic, so
+  // synthesis keeps them apart, and each drives the partial products of one
+  // multiplier only.
   logic signed [CoefW-1:0] fll_k1_q;
   logic signed [CoefW-1:0] fll_k2_q;
   logic signed [ ErrW-1:0] fll_err_q;
+  logic signed [ ErrW-1:0] fll_err2_q;
   logic        [ EffW-1:0] fll_p1;
   logic        [ EffW-1:0] fll_p2;
 
   always_ff @(posedge clk) begin
     if (step_q[4]) begin
-      fll_k1_q  <= fll_k1_i;
-      fll_k2_q  <= fll_k2_i;
-      fll_err_q <= fll_valid_i ? angle_i : '0;
+      fll_k1_q   <= fll_k1_i;
+      fll_k2_q   <= fll_valid_i ? fll_k2_i : '0;
+      fll_err_q  <= fll_valid_i ? angle_i : '0;
+      fll_err2_q <= angle_i;
     end
   end
 
@@ -178,7 +184,7 @@ module svr_loop_filter
   ) u_fll2_mul (
       .clk(clk),
       .a_i(fll_k2_q),
-      .b_i(fll_err_q),
+      .b_i(fll_err2_q),
       .p_o(fll_p2)
   );
 

@@ -114,7 +114,7 @@ specification's (1 dB).
 | what | target | measured | by |
 |---|---|---|---|
 | loop update after a lone dump | 64 clocks | 54 clocks, 60 clocks behind another channel's reseed (unit), 55 clocks (block) | `make -C dv/unit/loop test`, `make test` (`dv/top`) |
-| last update of 48 dumps in one sample | 512 clocks | 429 clocks, 489 clocks with 8 reseeds waiting (unit), 427 clocks (block) | `make -C dv/unit/loop test`, `make test` (`full:loop_burst_full_ring`) |
+| last update of 48 dumps in one sample | 512 clocks | 429 clocks, 498 clocks with 8 reseeds waiting (unit), 427 clocks (block) | `make -C dv/unit/loop test`, `make test` (`full:loop_burst_full_ring`) |
 | E1 search, 4 ms, 81 rows, 32,768 points | 33 ms from the last captured sample | 30.70 ms to the record's write response (38.70 ms from the first captured sample) | `make test` (`wide:search_time_e1`) |
 | side peaks, SinBOC(1,1) at 40 dB-Hz | 19 of 20 per side reach the main peak in 100 ms | 20 of 20 per side, 10.0 to 14.0 ms (3 satellites, 40 restarts) | `make test` (`small:side_peaks`) |
 | no false jump from the main peak, 40 dB-Hz | 20 runs of 200 ms | 3 runs of 200 ms, no jump (20 not run) | `make test` (`small:main_peak`) |
@@ -142,7 +142,7 @@ Worst setup slack at the slow corner, per unit of the default build, from
 | svr_dfe | -1.069 | +0.025 |
 | svr_fft | +0.044 | +0.117 |
 | svr_lock | -6.394 | +0.143 |
-| svr_loop | -11.528 | -6.177 |
+| svr_loop | -9.155 | -5.146 |
 | svr_corr | -6.423 | -4.366 |
 | svr_code | -6.689 | -1.700 |
 
