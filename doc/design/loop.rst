@@ -52,10 +52,13 @@ Pipeline
   clock and takes 16 clocks: the half-plane mirror shares a clock with the
   first iteration and the rounding with the last, whose x and y are not
   needed. The divider takes one quotient bit per clock and 17 clocks.
-* Every multiply is a ``svr_mul`` with registered operands and two stages:
-  four lanes for the FLL and DLL products, one gain multiplier for the three
-  PLL gains and the two DLL gains, two FLL gain multipliers and the aiding
-  multiplier. The DLL gains take the shared multiplier in the two clocks
+* Every multiply takes registered operands and two stages. The FLL and DLL
+  products are four lanes in two ``svr_loop_dot`` units, each of which sums
+  two products in its second stage, so the FLL's dot and cross products
+  (and the DLL's two pairs) leave the multipliers as sums. The cross
+  product takes ``Q'`` negated for that. The filter gains use ``svr_mul``:
+  one gain multiplier for the three PLL gains and the two DLL gains, two FLL
+  gain multipliers and the aiding multiplier. The DLL gains take the shared multiplier in the two clocks
   after the DLL error arrives, which are free because the next entry starts
   at least eight clocks after this one. Their products are summed a clock
   later than with a multiplier of their own and are still ready for the
@@ -201,11 +204,14 @@ the answer. After repair the 20 worst paths are:
 * the aiding operand and the carrier word (-3.826 ns), three-operand 60-bit
   sums with the FLL products.
 
-The FLL multipliers now take separate error registers, which synthesis
-keeps apart because one carries the missing-prompt zero in its error and
-the other in its gain. That RTL has not been synthesized yet. The other two
-paths need a further clock in the FLL and filter stages, which the lone-dump
-margin (4 clocks) allows but the specified schedule would have to follow.
+Two changes followed that run. The FLL multipliers take separate error
+registers, which synthesis keeps apart because one carries the
+missing-prompt zero in its error and the other in its gain. The FLL dot and
+cross products are summed inside the product pipeline, so the clock of the
+FLL shift holds only the OR of the magnitudes and the priority encoder.
+Neither change has been through synthesis yet. The aiding sums would need a
+further clock in the filter, which the lone-dump margin (4 clocks) allows
+but the specified schedule would have to follow.
 
 Verification
 ~~~~~~~~~~~~

@@ -2,6 +2,7 @@ svr_loop_pkg.sv
 svr_loop_queue.sv
 svr_loop_cordic.sv
 svr_loop_div.sv
+svr_loop_dot.sv
 svr_loop_disc.sv
 svr_loop_filter.sv
 svr_loop_record.sv

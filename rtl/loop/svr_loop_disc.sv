@@ -38,7 +38,7 @@ module svr_loop_disc
 );
 
   localparam int unsigned MulW = NormW + 1;
-  localparam int unsigned MulProdW = 2 * MulW;
+  localparam int unsigned PairW = 2 * MulW + 1;
   localparam int unsigned FllW = ProdW + 1;  // cross and dot
   localparam int unsigned NumW = ProdW + 1;
   localparam int unsigned DenW = ProdW;
@@ -232,13 +232,14 @@ module svr_loop_disc
 
   // PRODUCTS
   // The FLL lanes take the prompt as it leaves the shifter, two clocks after
-  // the sum, and the DLL lanes the registered arms a clock later. Products
-  // follow two clocks after the operands.
-  lane_t                lane_a_q     [Lanes];
-  lane_t                lane_b_q     [Lanes];
-  logic  [MulProdW-1:0] lane_p       [Lanes];
-  lane_t                early_late_i;
-  lane_t                early_late_q;
+  // the sum, and the DLL lanes the registered arms a clock later. Lanes 0
+  // and 1 and lanes 2 and 3 are summed in their multipliers, two clocks after
+  // the operands, so the FLL's cross product takes Q' negated.
+  lane_t             lane_a_q     [Lanes];
+  lane_t             lane_b_q     [Lanes];
+  logic  [PairW-1:0] pair_p       [    2];
+  lane_t             early_late_i;
+  lane_t             early_late_q;
 
   assign early_late_i = MulW'(norm_q[ValEI]) - MulW'(norm_q[ValLI]);
   assign early_late_q = MulW'(norm_q[ValEQ]) - MulW'(norm_q[ValLQ]);
@@ -251,7 +252,7 @@ module svr_loop_disc
       lane_b_q[1] <= MulW'(norm_next[ValPQ]);
       lane_a_q[2] <= MulW'(prev_i);
       lane_b_q[2] <= MulW'(norm_next[ValPQ]);
-      lane_a_q[3] <= MulW'(prev_q);
+      lane_a_q[3] <= -MulW'(prev_q);
       lane_b_q[3] <= MulW'(norm_next[ValPI]);
     end else if (step_q[3]) begin
       if (emlp_q) begin
@@ -276,17 +277,17 @@ module svr_loop_disc
     end
   end
 
-  for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
-    svr_mul #(
-        .AW    (MulW),
-        .BW    (MulW),
-        .Signed(1'b1),
+  for (genvar pair = 0; pair < 2; pair++) begin : g_pair
+    svr_loop_dot #(
+        .W     (MulW),
         .Slices(4)
-    ) u_mul (
-        .clk(clk),
-        .a_i(lane_a_q[lane]),
-        .b_i(lane_b_q[lane]),
-        .p_o(lane_p[lane])
+    ) u_dot (
+        .clk  (clk),
+        .a_i  (lane_a_q[2*pair]),
+        .b_i  (lane_b_q[2*pair]),
+        .c_i  (lane_a_q[2*pair+1]),
+        .d_i  (lane_b_q[2*pair+1]),
+        .sum_o(pair_p[pair])
     );
   end
 
@@ -303,8 +304,8 @@ module svr_loop_disc
       logic signed [FllW-1:0] dot_sum;
       logic signed [FllW-1:0] cross_sum;
       logic        [FllW-1:0] ored;
-      dot_sum   = FllW'($signed(lane_p[0])) + FllW'($signed(lane_p[1]));
-      cross_sum = FllW'($signed(lane_p[2])) - FllW'($signed(lane_p[3]));
+      dot_sum   = FllW'($signed(pair_p[0]));
+      cross_sum = FllW'($signed(pair_p[1]));
       ored      = (dot_sum ^ {FllW{dot_sum[FllW-1]}}) | (cross_sum ^ {FllW{cross_sum[FllW-1]}});
       dot_q       <= dot_sum;
       cross_q     <= cross_sum;
@@ -324,8 +325,8 @@ module svr_loop_disc
     if (step_q[6]) begin
       logic signed [NumW-1:0] pair_a;
       logic signed [NumW-1:0] pair_b;
-      pair_a = NumW'($signed(lane_p[0])) + NumW'($signed(lane_p[1]));
-      pair_b = NumW'($signed(lane_p[2])) + NumW'($signed(lane_p[3]));
+      pair_a = NumW'($signed(pair_p[0]));
+      pair_b = NumW'($signed(pair_p[1]));
       if (emlp_q) begin
         num_q <= pair_a - pair_b;
         den_q <= DenW'(pair_a + pair_b);
