@@ -44,7 +44,11 @@ Each unit takes its register request from an ``svr_reg_slice`` in
 ``svr_top``, a valid/ready register slice with a skid entry whose ready comes
 from a register. The host's request register then drives six slices and no
 unit's decode. An access reaches its unit one clock later than without the
-slice, and the slice passes one request per clock.
+slice, and the slice passes one request per clock. With the slices, the
+small build passed ``regs``, ``ro_writes``, ``refusals``, ``ctx_registers``,
+``tic_start_split``, ``commit_slew_dump``, ``track_bpsk1`` and
+``loop_mode_mix`` on the seeds of ``dv/top/Makefile``, run one by one. The
+whole ``make test`` was not run on that change.
 
 Clocking and reset
 ------------------
