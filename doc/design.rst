@@ -46,8 +46,9 @@ from a register. The host's request register then drives six slices and no
 unit's decode. An access reaches its unit one clock later than without the
 slice, and the slice passes one request per clock. With the slices, the
 small build passed ``regs``, ``ro_writes``, ``refusals``, ``ctx_registers``,
-``tic_start_split``, ``commit_slew_dump``, ``track_bpsk1`` and
-``loop_mode_mix`` on the seeds of ``dv/top/Makefile``, run one by one. The
+``tic_start_split``, ``commit_slew_dump``, ``track_bpsk1``,
+``loop_mode_mix`` and ``track_hw_e1`` on the seeds of ``dv/top/Makefile``,
+run one by one. The
 whole ``make test`` was not run on that change.
 
 Clocking and reset
