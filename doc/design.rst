@@ -40,6 +40,17 @@ events, updates taken in a slot clock) carry no handshake of their own. The
 host reaches every unit through one register request and response struct,
 so ``svr_host`` keeps no unit state except its own.
 
+Each unit takes its register request from an ``svr_reg_slice`` in
+``svr_top``, a valid/ready register slice with a skid entry whose ready comes
+from a register. The host's request register then drives six slices and no
+unit's decode. An access reaches its unit one clock later than without the
+slice, and the slice passes one request per clock. With the slices, the
+small build passed ``regs``, ``ro_writes``, ``refusals``, ``ctx_registers``,
+``tic_start_split``, ``commit_slew_dump``, ``track_bpsk1``,
+``loop_mode_mix`` and ``track_hw_e1`` on the seeds of ``dv/top/Makefile``,
+run one by one. The
+whole ``make test`` was not run on that change.
+
 Clocking and reset
 ------------------
 

@@ -267,6 +267,21 @@ queue pointer of 3, ring counts past the buffer, an address register valid
 with an empty table, and a gap in the record numbers left by a flush), and
 each gave the invariant that excludes it.
 
+The queue proof was rerun alone after the queue gained its ``issue_clear_o``
+output, with its result file as the target of ``make -C formal``
+(``build/formal/results/svr_loop_queue.prove.result``), on the same shared
+machine at a load of about 60. Its row above is that run, made with
+``PROOF_TIMEOUT=2700``, because a first run with the default 900 s stopped
+in the induction step. The run before the change took 648 s. The other rows
+are from the whole run before both changes.
+
+The pipeline harness now cuts ``issue_clear`` as well and assumes it from
+its own reseed counts (``q_issue_clear``). The pipeline proof was not rerun
+after the loop unit changed. The concurrent twin of its harness
+(``svr_loop_formal_tb``, the first run of ``make -C formal sva``) passed
+100,000 clocks with 1,124 dumps, 741 updates and 1,124 records, built by
+hand with the command of that target.
+
 Earlier runs of the loop, outside ``make formal``, gave the following. PDR
 on the whole unit, one property at a time, did not converge in 10 minutes
 for any property. Bounded model checking of the whole unit slowed to

@@ -32,15 +32,18 @@ reseed the dump waits for.
 Pipeline
 ~~~~~~~~
 
-* The queue's one-hot select picks the channel's control state at the issue
-  without a wide multiplexer on the index, and the write-back and reseed
-  writes of the control state use registered one-hot selects too.
+* The channel's control word is read from the control RAM in the clock
+  after the issue, from the registered channel, and arrives with the dump
+  data. The queue reports with the issue whether a reseed of the channel
+  still waits.
 * The dump is read from the engine's holding register, which frees it. The
   verdict (live or stale) is taken when the data arrive and passed to
   ``svr_lock`` with the entry one clock later. The lock result comes back 16
   clocks after that. It chooses the coefficient set in use, which is copied
   whole in the next clock, and its mode bits are registered for the six
   coherent sums formed in that clock.
+* The stored coherent sum is read two clocks before the sum and registered,
+  so the add starts from a register and not from the RAM macros.
 * The six arm values are saturated, normalized by one shared shift and enter
   the CORDIC (PLL first, FLL four clocks later) and the restoring divider
   (DLL). The FLL's prompt products take the prompt as it leaves the shifter,
@@ -49,10 +52,18 @@ Pipeline
   clock and takes 16 clocks: the half-plane mirror shares a clock with the
   first iteration and the rounding with the last, whose x and y are not
   needed. The divider takes one quotient bit per clock and 17 clocks.
-* Every multiply (four lanes for the FLL and DLL products, one PLL gain
-  multiplier shared by three gains, two FLL and two DLL gain multipliers and
-  the aiding multiplier) is a ``svr_mul`` with registered operands and two
-  stages.
+* Every multiply takes registered operands and two stages. The FLL and DLL
+  products are four lanes in two ``svr_loop_dot`` units, each of which sums
+  two products in its second stage, so the FLL's dot and cross products
+  (and the DLL's two pairs) leave the multipliers as sums. The cross
+  product takes ``Q'`` negated for that. The filter gains use ``svr_mul``:
+  one gain multiplier for the three PLL gains and the two DLL gains, two FLL
+  gain multipliers and the aiding multiplier. The DLL gains take the shared multiplier in the two clocks
+  after the DLL error arrives, which are free because the next entry starts
+  at least eight clocks after this one. Their products are summed a clock
+  later than with a multiplier of their own and are still ready for the
+  aiding sum. The two FLL gains keep their own multipliers, because the
+  carrier word and the aiding operand need both products in the same clock.
 * The filters write the integrators in the write-back clock. Every term of
   the carrier sum that does not depend on the FLL (state, the three PLL
   products, the base for the aiding operand) is added while the FLL error is
@@ -71,10 +82,56 @@ it needs, straight into registers, so a tag register drives one stage's
 multiplexers. Fields read after the tag is taken again by a new entry (the
 record slot and two control bits of the late beats) are copied before.
 
-Per-channel state sits in two-port RAMs of 48 words (filter state and the
-register view) or 96 words (coherent sums and previous prompts). State is
-written only in the write-back clock, and a dump of a channel is never issued
-while its previous dump is in flight, so the state needs no bypass.
+Control state
+~~~~~~~~~~~~~
+
+Apart from one-bit flags, every piece of per-channel state that is read one
+channel at a time sits in a two-port RAM (``svr_ram_2p``). Those under 4,096
+bits are built in flops by the wrapper, the others from SRAM macros.
+
+==================  ==============  ====================================  ===================================
+RAM                 words x bits    read                                  written
+==================  ==============  ====================================  ===================================
+control word        48 x 43         ``i + 1``, or by the register port    write-back ``i + 50``, reseed issue
+newest generation   48 x 8          by the register port                  reseed arrival
+filter state        48 x 212        ``i + 42``                            write-back ``i + 50``
+coherent sums       96 x 192        ``i + 18``                            ``i + 22``
+previous prompt     96 x 36         ``i + 21``                            ``i + 23``
+loop view           48 x 160        by the register port                  ``i + 57``
+==================  ==============  ====================================  ===================================
+
+The control word holds the control state of the specification and the bank
+bits that say which copy of the coherent sum and of the previous prompt is
+current. The write-back writes the whole word. A reseed writes the whole word
+in the clock after its issue, with the banks back at zero, because a reseed
+drops the open block and the previous prompt, so their stored copies are not
+read again. When a reseed meets a write-back at the write port it waits one
+more clock. A reseed and a write-back of the same channel never meet there,
+because the write-back is dropped once a reseed of its channel is issued.
+Words not written since reset read as the reset state through a flop per
+channel.
+
+A reseed marks the in-flight entry of its channel (the entry tags compare
+their channel with the reseed's), and the mark cancels the entry's state
+writes. The write-back therefore needs no per-channel reseed flags. The
+busy mask that holds back a second dump of a channel stays in flops,
+because the queue checks it against its head in every clock.
+
+The state that a dump reads changes only at a write-back or a reseed (the
+sums and prompts go to the spare bank before the write-back), and a dump of
+a channel is never issued while its previous dump is in flight, so the state
+needs no bypass.
+
+Register port
+~~~~~~~~~~~~~
+
+``svr_loop_regs`` decodes the request and registers it. The control and
+generation RAMs are read in the clock the access is taken, and the loop view
+RAM in the next clock from the registered channel, because the view macros
+need most of a clock to set up their enables. The answer is formed in the
+third clock and offered from a register. The pipeline reads the control RAM
+in the clock after every dump issue, so the port takes no access in that
+clock, which it knows from a register.
 
 Record buffer
 ~~~~~~~~~~~~~
@@ -103,7 +160,6 @@ port                            dir  type                   use
 ``upd_rsp_*_i``                 in   ``svr_upd_rsp_t``      written flag and first sample, 3 clocks after the update
 ``lock_valid_o``, ``lock_o``    out  ``svr_lock_in_t``      one per issued entry with the live verdict, no backpressure
 ``lock_valid_i``, ``lock_i``    in   ``svr_lock_out_t``     16 clocks (``LockLatency``) after ``lock_o``
-``sec_req_o``                   out  ``svr_sec_req_t``      driven to zero (see the known issues)
 ``rec_*``                       --   ``svr_rec_beat_t``     dump records to the record writer, 8 beats each
 ``rec_drop_o``                  out  ``RecDropW``           dump records dropped, one clock after the issue
 ``reg_*``                       --   ``svr_reg_req_t``      register port, full 20-bit address
@@ -114,74 +170,48 @@ Timing
 ~~~~~~
 
 All figures are the worst setup slack at the slow corner from ``make -C syn
-synth UNITS=loop``, before (plain) and after ``repair_design``.
+synth UNITS=loop``, plain and after ``repair_design``, with the cells of the
+mapped netlist. The plan's guide for the unit is 150,000 cells.
 
-Before this pipeline (the unit as first written) the figures were -20.860 ns
-plain and -9.086 ns after repair. The 20 worst plain paths all start at the
-tag register of the record stage, which drove 458 loads, and cross the
-record beat multiplexer (eight entries by eight beats) into the record
-buffer's write data. After repair the 20 worst paths all start at the tag
-register of the lock stage (346 loads) and cross the 8-to-1 multiplexer of
-the entry's accumulators, the secondary-chip negation, the 33-bit add of the
-stored coherent sum and the saturation, ending in the coherent sums and the
-prompt copies. Behind them, worst path first, came the record buffer data
-(-8.8 ns), the carrier gain multiplier fed through the coefficient set
-multiplexer (-8.7 ns), the dump read request from the queue's head decode
-(-8.6 ns), the queue's head and level (-7.3 ns), the aiding multiplier
-(-7.0 ns), the entry copies at the issue through a 48-to-1 multiplexer on
-the head index (-6.8 ns), the record slot counters (-6.5 ns), the view RAM
-(-5.8 ns), the register read through a 48-to-1 multiplexer on the channel
-index (-5.5 ns), the discriminator multipliers (-4.2 ns), the CORDIC at two
-iterations per clock (-3.5 ns) and the divider step (-1.9 ns).
+==========================================  ===========  ===========  =========
+RTL                                         plain        repaired     cells
+==========================================  ===========  ===========  =========
+first pipeline                              -20.860 ns   -9.086 ns    --
+50-clock pipeline, control state in flops   -11.528 ns   -6.177 ns    323,701
+control state in RAM, sum read registered   -9.155 ns    -5.146 ns    301,989
+==========================================  ===========  ===========  =========
 
-We addressed each of these in the RTL: every read of the entry arrays goes
-straight into a register and the reads are spread over the tag stages, the
-coherent sum and its saturation take a clock each, every multiply takes
-registered operands into ``svr_mul``, the queue head and the register read
-select their channel one-hot, the CORDIC does one iteration per clock and
-the divider step is one subtraction. The lone-dump budget paid for the
-longer CORDIC and the registered lock result, so the saturation shares a
-clock with the shift, the FLL sums share one with their shift, the FLL and
-DLL gains multiply in parallel and the update is offered in the write-back
-clock.
+Before the control RAM, the worst path before and after repair ran from the
+row select of the coherent sum RAM through the 33-bit add into the sums, and
+the write-back reached every channel's control flops through a 48-to-1 select
+of the channel's reseed flag. Both are gone. The sum now starts from the
+registered RAM word, and the control state is written through one RAM port.
 
-The first synthesis of the new pipeline gave -16.997 ns plain and -8.416 ns
-after repair, set by the lock port's fanout into the six sums, so the lock
-result is now registered. After the second and last synthesis of this work the unit stands at
--16.748 ns plain and -6.378 ns after repair (3,903 and 1,371 failing
-endpoints). The 20 worst plain paths start at the filter's state read
-register, which drives the read enables of the state RAM macros and 435
-loads, or at the row select of the coherent sum RAM, and end at the state
-RAM macros or the coherent sums. After repair 18 of the 20 worst paths start
-at the coherent sum RAM itself, whose read data arrive 5.2 ns after the
-clock, and cross the row multiplexer and the 33-bit add into the sums. The
-other two, and all remaining failures after repair (-6.0 ns to -2.7 ns), are
-the first and second stages of the filter's gain multipliers, whose error
-and coefficient registers each drive several partial products.
+In the last run 4,107 endpoints fail before repair and 1,435 after. Before
+repair the worst paths are high-fanout nets that repair buffers: the FLL
+error register into the partial products of both FLL gain multipliers, the
+filter state read enable into its seven RAM macros (289 loads, whose slew
+raises the macros' setup time to 11.6 ns), the open-block bit into the 192
+bits of the coherent sum, and the registered offset of a register read into
+the answer. After repair the 20 worst paths are:
 
-Two fixes remain, neither tried: register the coherent sum RAM's output a
-clock after an earlier read, which costs no latency, and cut the gain
-multipliers' operand fanout. Duplicated registers marked ``keep`` were tried
-and merged by synthesis all the same, so they were taken out again.
+* the FLL gain multipliers' first stage (-5.146 ns). Both multipliers took
+  the same error register, and on the path one signal after the first XOR
+  runs through a chain of about 60 buffers of fanout two, which fits one
+  Booth encoder shared by both multipliers (66 loads);
+* the sum of the FLL dot and cross products and the shift found from it
+  (-4.029 ns), which is a 38-bit add and a priority encoder in one clock;
+* the aiding operand and the carrier word (-3.826 ns), three-operand 60-bit
+  sums with the FLL products.
 
-With the new queue and the 50-clock pipeline, ``make -C syn synth
-UNITS=loop`` gave -11.637 ns plain and -6.942 ns after repair (4,395 and
-1,588 failing endpoints). The plain worst path is still the coherent sum
-RAM's row select into the sums. After repair the 20 worst paths start at the
-write-back channel register and cross the 48-to-1 select of the channel's
-reseed flag into the write enable of every channel's control state, a net of
-216 loads that repair left unbuffered (7 ns in one NAND). The repaired
-figure is 0.564 ns worse than before this change, so the write enable is now
-built from registers: the channel's one-hot select is registered with the
-channel, the reseed check is registered a clock before the write-back
-(counting a reseed issued in that clock), and the reseed writes of the
-control state use the queue's one-hot select.
-
-With that, the same target gives -11.528 ns plain and -6.177 ns after repair
-(4,464 and 1,147 failing endpoints). The worst path before and after repair
-is again the coherent sum RAM's row select into the sums. Both worst figures
-are better than before the queue and pipeline change (-16.748 ns and
--6.378 ns), but 561 more endpoints fail before repair.
+Two changes followed that run. The FLL multipliers take separate error
+registers, which synthesis keeps apart because one carries the
+missing-prompt zero in its error and the other in its gain. The FLL dot and
+cross products are summed inside the product pipeline, so the clock of the
+FLL shift holds only the OR of the magnitudes and the priority encoder.
+Neither change has been through synthesis yet. The aiding sums would need a
+further clock in the filter, which the lone-dump margin (4 clocks) allows
+but the specified schedule would have to follow.
 
 Verification
 ~~~~~~~~~~~~
@@ -220,7 +250,7 @@ figure                                 measured    requirement
 =====================================  ==========  ==========================
 lone dump to update taken              60 clocks   64 clocks
 48 dumps, last update taken            429 clocks  512 clocks
-48 dumps with 8 reseeds waiting        489 clocks  512 clocks
+48 dumps with 8 reseeds waiting        498 clocks  512 clocks
 service interval                       8 clocks    at most 8 clocks
 issue to update offered                50 clocks   --
 =====================================  ==========  ==========================
@@ -228,8 +258,19 @@ issue to update offered                50 clocks   --
 The lone-dump figure is the dump announced in the clock in which another
 channel's reseed is issued, which then waits out the interval. A lone dump
 two clocks after a reseed entered took 54 clocks, and behind a dump issued
-four clocks before its event 57 clocks. Before the change the same cases
-took 63 clocks and 69 clocks, the second over the requirement.
+four clocks before its event 57 clocks. A lone dump with nothing else
+queued took 54 clocks.
+
+The schedule did not change when the control state moved into RAM. The
+burst with reseeds waiting gave 489 clocks before that change and 498 clocks
+after it, because every register access of the testbench now takes a clock
+more, which moves the burst to another phase of the reseed issues. Both are
+inside the 500 clocks that the specification derives for that case, and the
+reference model predicted every update clock in both runs.
+
+The burst of 48 dumps also reads the coefficient registers 64 times while
+the dumps are served. In every seed 19 clocks of an offered access were held
+by a dump issue, and every read returned the value written.
 
 SymbiYosys properties of the queue and the pipeline run under ``make
 formal``, and the formal report gives their results. Their concurrent twins
