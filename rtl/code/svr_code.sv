@@ -1,27 +1,26 @@
-// Code memory, code slots, per-channel chip windows, secondary codes and replica chips.
+// Code memory, code slots and the code word service of the correlator engines.
 module svr_code
   import svr_pkg::*;
   import svr_code_pkg::*;
 #(
     parameter svr_cfg_t Cfg = SvrCfgDefault,
-    parameter type time_t = svr_time_t,
     parameter type reg_req_t = svr_reg_req_t,
     parameter type reg_rsp_t = svr_reg_rsp_t,
     parameter type cmd_t = svr_chcmd_t,
     parameter type event_t = svr_eng_event_t,
-    parameter type window_t = svr_window_t,
+    parameter type word_req_t = svr_word_tag_t,
+    parameter type word_t = svr_word_t,
+    parameter type armed_t = svr_code_armed_t,
     parameter type sec_req_t = svr_sec_req_t,
     parameter type sec_rsp_t = svr_sec_rsp_t,
     parameter type rep_req_t = svr_replica_req_t,
     parameter type rep_rsp_t = svr_replica_rsp_t,
     parameter type sec_held_t = svr_sec_held_t,
     parameter int unsigned MissW = 16,
-    localparam int unsigned Engines = Cfg.Engines,
-    localparam int unsigned SecReaders = 2
+    localparam int unsigned Engines = Cfg.Engines
 ) (
-    input logic  clk,
-    input logic  rst_n,
-    input time_t time_i,
+    input logic clk,
+    input logic rst_n,
 
     input  logic     reg_req_valid_i,
     output logic     reg_req_ready_o,
@@ -36,14 +35,22 @@ module svr_code
     input  cmd_t cmd_i,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    /* verilator lint_off UNUSEDSIGNAL */  // epoch and dump flags are not needed here
-    input  event_t  event_i [Engines],
+    /* verilator lint_off UNUSEDSIGNAL */  // only the commit flag and the slot are needed here
+    input event_t event_i[Engines],
     /* verilator lint_on UNUSEDSIGNAL */
-    output window_t window_o[Engines],
 
-    input sec_req_t sec_req_i[SecReaders],
-    output sec_rsp_t sec_rsp_o[SecReaders],
-    input sec_held_t sec_held_i,  // secondary slots in use by svr_lock
+    input  logic      [Engines-1:0] word_req_valid_i,
+    output logic      [Engines-1:0] word_req_ready_o,
+    input  word_req_t               word_req_i      [Engines],
+    output logic      [Engines-1:0] word_valid_o,
+    output word_t                   word_o          [Engines],
+    input  logic      [Engines-1:0] word_credit_i,
+    output logic      [Engines-1:0] armed_valid_o,
+    output armed_t                  armed_o         [Engines],
+
+    input  sec_req_t  sec_req_i,
+    output sec_rsp_t  sec_rsp_o,
+    input  sec_held_t sec_held_i,  // secondary slots in use by svr_lock
 
     input  logic     rep_req_valid_i,
     output logic     rep_req_ready_o,
@@ -52,15 +59,27 @@ module svr_code
     input  logic     rep_ready_i,
     output rep_rsp_t rep_o,
 
-    output logic [MissW-1:0] window_miss_o
+    output logic [MissW-1:0] gold_miss_o
 );
 
   localparam int unsigned Channels = SlotsPerSample * Engines;
-  localparam int unsigned TableUsers = 2 + Engines;
+  localparam int unsigned TableUsers = 2;
   localparam int unsigned UserLoader = 0;
   localparam int unsigned UserReplica = 1;
-  localparam int unsigned UserGenerator = 2;
   localparam int unsigned HeadWords = 3;
+  localparam int unsigned GoldWords = 2 * CompWords - 2;  // generator words of both components
+  localparam int unsigned ReadW = 4;
+
+  function automatic logic [EngineW-1:0] engine_of(logic [ChannelW-1:0] channel);
+    logic [EngineW-1:0] engine;
+    engine = '0;
+    for (int index = 1; index < MaxEngines; index++) begin
+      if (32'(channel) >= SlotsPerSample * index) begin
+        engine = EngineW'(index);
+      end
+    end
+    return engine;
+  endfunction
 
   // TABLE PORT
   logic [TableUsers-1:0] tbl_req;
@@ -70,332 +89,475 @@ module svr_code
   logic [TableUsers-1:0] tbl_rsp_valid;
   logic [  RegDataW-1:0] tbl_rsp_data;
 
+  assign tbl_urgent = 2'b01;
+
   // COMMAND LOADER
-  // A start or arm reads the CODE word and both SOURCE words of its slot
-  // and hands the result to the channel. Other operations are taken and
-  // dropped.
-  typedef enum logic [1:0] {
+  // A start or arm reads CODE and both SOURCE words of its slot, then the
+  // generator words of each Gold component, and the channel's assignment
+  // row beside them. It writes the slot entry into the entry that is not
+  // current and tells the engine. A stop only releases the channel.
+  typedef enum logic [2:0] {
     LoaderIdle,
-    LoaderRead,
-    LoaderSend
+    LoaderHead,
+    LoaderGold,
+    LoaderWrite
   } loader_e;
 
-  loader_e                       loader_q;
-  logic                          alive_q;
-  logic           [ChannelW-1:0] loader_channel_q;
-  svr_code_load_e                loader_op_q;
-  svr_code_desc_t                loader_desc_q;
-  logic           [         1:0] loader_issued_q;
-  logic           [         1:0] loader_received_q;
-  logic                          cmd_take;
-  logic                          cmd_known;
-
-  logic                          reg_hold;
+  loader_e                                  loader_q;
+  logic                                     alive_q;
+  logic                                     loader_start_q;
+  logic                [     ChannelW-1:0]  loader_channel_q;
+  logic                [      EngineW-1:0]  loader_engine_q;
+  logic                [        SlotW-1:0]  loader_slot_q;
+  logic                [    CodeSlotW-1:0]  loader_code_slot_q;
+  logic                [        ReadW-1:0]  issued_q;
+  logic                [        ReadW-1:0]  received_q;
+  logic                [        ReadW-1:0]  gold_end_q;
+  logic                [        ChipW-1:0]  length_q;
+  logic                                     single_q;
+  svr_code_src_t       [        Comps-1:0]  src_q;
+  logic                [     RegDataW-1:0]  taps_word_q;
+  svr_code_lfsr_desc_t [        Comps-1:0]  gold_q;
+  logic                                     row_seen_q;
+  logic                                     row_asked_q;
+  /* verilator lint_off UNUSEDSIGNAL */  // the loader needs the latest stamp only
+  svr_code_row_t                            row_seen;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                     row_valid;
+  logic                                     cmd_take;
+  logic                                     cmd_known;
+  logic                                     reg_hold;
+  logic                                     row_read;
+  logic                                     row_write;
+  logic                [     Channels-1:0]  cur_next;
+  logic                                     target;
+  svr_code_entry_t                          new_entry;
+  svr_code_row_t                            row_wdata;
+  svr_code_row_t                            row_wmask;
+  logic                [       StampW-1:0]  new_stamp;
+  logic                                     head_done;
+  logic                [        ReadW-1:0]  gold_begin;
+  logic                [        ReadW-1:0]  gold_end;
 
   assign cmd_ready_o = alive_q && loader_q == LoaderIdle && !reg_hold;
   assign cmd_take    = cmd_valid_i && cmd_ready_o;
   assign cmd_known   = 32'(cmd_i.channel) < Channels;
 
-  assign tbl_req[UserLoader] = loader_q == LoaderRead && loader_issued_q < 2'(HeadWords);
-  assign tbl_urgent[UserLoader] = 1'b1;
-  assign tbl_urgent[UserReplica] = 1'b0;
+  // Generator words 0 to 3 belong to the pilot, 4 to 7 to the data component
   always_comb begin
-    unique case (loader_issued_q)
-      2'd0:    tbl_addr[UserLoader] = TableAddrW'({loader_desc_q.slot, WordCode});
-      2'd1:    tbl_addr[UserLoader] = TableAddrW'({loader_desc_q.slot, WordPilotSource});
-      default: tbl_addr[UserLoader] = TableAddrW'({loader_desc_q.slot, WordDataSource});
-    endcase
+    tbl_req[UserLoader] = 1'b0;
+    tbl_addr[UserLoader] = TableAddrW'({loader_code_slot_q, WordCode});
+    if (loader_q == LoaderHead && issued_q < ReadW'(HeadWords)) begin
+      tbl_req[UserLoader] = 1'b1;
+      unique case (issued_q)
+        4'd0:    tbl_addr[UserLoader] = TableAddrW'({loader_code_slot_q, WordCode});
+        4'd1:    tbl_addr[UserLoader] = TableAddrW'({loader_code_slot_q, WordPilotSource});
+        default: tbl_addr[UserLoader] = TableAddrW'({loader_code_slot_q, WordDataSource});
+      endcase
+    end else if (loader_q == LoaderGold && issued_q < gold_end_q) begin
+      tbl_req[UserLoader] = 1'b1;
+      tbl_addr[UserLoader] = TableAddrW'({loader_code_slot_q, WordPilotSource})
+          + TableAddrW'(1) + TableAddrW'(issued_q) + TableAddrW'(issued_q[2]);
+    end
   end
+
+  assign head_done = loader_q == LoaderHead && tbl_rsp_valid[UserLoader]
+      && received_q == ReadW'(HeadWords - 1);
+
+  // Both sources are known once the last head word arrives
+  always_comb begin
+    gold_begin = src_q[CompPilot].lfsr ? ReadW'(0) : ReadW'(GoldWords / 2);
+    gold_end   = (tbl_rsp_data[FlagBit] && !single_q) ? ReadW'(GoldWords) : ReadW'(GoldWords / 2);
+  end
+
+  // ASSIGNMENT WRITE
+  // The entry that is not current after this clock's commit is written.
+  always_comb begin
+    target = 1'b0;
+    for (int channel = 0; channel < Channels; channel++) begin
+      if (loader_channel_q == ChannelW'(channel)) begin
+        target = !cur_next[channel];
+      end
+    end
+    new_stamp        = row_seen.latest + 1'b1;
+    new_entry.stamp  = new_stamp;
+    new_entry.slot   = loader_code_slot_q;
+    new_entry.length = length_q;
+    new_entry.single = single_q;
+    for (int comp = 0; comp < Comps; comp++) begin
+      new_entry.comp[comp].src  = src_q[comp];
+      new_entry.comp[comp].gold = gold_q[comp];
+    end
+    row_wdata        = '0;
+    row_wmask        = '0;
+    row_wdata.latest = new_stamp;
+    row_wmask.latest = '1;
+    row_wdata.entry[target] = new_entry;
+    row_wmask.entry[target] = '1;
+  end
+
+  assign row_read  = loader_q == LoaderHead && !row_asked_q;
+  assign row_write = loader_q == LoaderWrite && row_seen_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      alive_q           <= 1'b0;
-      loader_q          <= LoaderIdle;
-      loader_channel_q  <= '0;
-      loader_op_q       <= LoadStop;
-      loader_desc_q     <= '0;
-      loader_issued_q   <= '0;
-      loader_received_q <= '0;
+      alive_q            <= 1'b0;
+      loader_q           <= LoaderIdle;
+      loader_start_q     <= 1'b0;
+      loader_channel_q   <= '0;
+      loader_engine_q    <= '0;
+      loader_slot_q      <= '0;
+      loader_code_slot_q <= '0;
+      issued_q           <= '0;
+      received_q         <= '0;
+      gold_end_q         <= '0;
+      length_q           <= '0;
+      single_q           <= 1'b0;
+      src_q              <= '0;
+      taps_word_q        <= '0;
+      gold_q             <= '0;
+      row_seen_q         <= 1'b0;
     end else begin
       alive_q <= 1'b1;
+      if (row_valid) begin
+        row_seen_q <= 1'b1;
+      end
+
       unique case (loader_q)
         LoaderIdle: begin
-          if (cmd_take && cmd_known) begin
+          if (cmd_take && cmd_known && (cmd_i.op == CmdStart || cmd_i.op == CmdArm)) begin
+            loader_start_q     <= cmd_i.op == CmdStart;
             loader_channel_q   <= cmd_i.channel;
-            loader_desc_q      <= '0;
-            loader_desc_q.slot <= cmd_i.words.code_slot;
-            loader_issued_q    <= '0;
-            loader_received_q  <= '0;
-            if (cmd_i.op == CmdStart || cmd_i.op == CmdArm) begin
-              loader_op_q <= (cmd_i.op == CmdStart) ? LoadStart : LoadArm;
-              loader_q    <= LoaderRead;
-            end else if (cmd_i.op == CmdStop) begin
-              loader_op_q <= LoadStop;
-              loader_q    <= LoaderSend;
-            end
+            loader_engine_q    <= engine_of(cmd_i.channel);
+            loader_slot_q      <= SlotW'(cmd_i.channel - SlotsPerSample * engine_of(cmd_i.channel));
+            loader_code_slot_q <= cmd_i.words.code_slot;
+            issued_q           <= '0;
+            received_q         <= '0;
+            gold_q             <= '0;
+            row_seen_q         <= 1'b0;
+            loader_q           <= LoaderHead;
           end
         end
-        LoaderRead: begin
+
+        LoaderHead: begin
           if (tbl_req[UserLoader] && tbl_gnt[UserLoader]) begin
-            loader_issued_q <= loader_issued_q + 1'b1;
+            issued_q <= issued_q + 1'b1;
           end
           if (tbl_rsp_valid[UserLoader]) begin
-            loader_received_q <= loader_received_q + 1'b1;
-            unique case (loader_received_q)
-              2'd0: begin
-                loader_desc_q.length <= tbl_rsp_data[ChipW-1:0];
-                loader_desc_q.single <= tbl_rsp_data[FlagBit];
+            received_q <= received_q + 1'b1;
+            unique case (received_q)
+              4'd0: begin
+                length_q <= tbl_rsp_data[ChipW-1:0];
+                single_q <= tbl_rsp_data[FlagBit];
               end
-              2'd1: begin
-                loader_desc_q.src[CompPilot] <= '{
+              4'd1: begin
+                src_q[CompPilot] <= '{
                     lfsr: tbl_rsp_data[FlagBit],
                     base: tbl_rsp_data[CodeMemAddrW-1:0]
                 };
               end
               default: begin
-                loader_desc_q.src[CompData] <= '{
+                src_q[CompData] <= '{
                     lfsr: tbl_rsp_data[FlagBit],
                     base: tbl_rsp_data[CodeMemAddrW-1:0]
                 };
-                loader_q <= LoaderSend;
               end
             endcase
           end
+          if (head_done) begin
+            issued_q   <= gold_begin;
+            received_q <= gold_begin;
+            gold_end_q <= gold_end;
+            loader_q   <= (gold_begin == gold_end) ? LoaderWrite : LoaderGold;
+          end
         end
-        LoaderSend: loader_q <= LoaderIdle;
-        default:    loader_q <= LoaderIdle;
+
+        LoaderGold: begin
+          if (tbl_req[UserLoader] && tbl_gnt[UserLoader]) begin
+            issued_q <= issued_q + 1'b1;
+          end
+          if (tbl_rsp_valid[UserLoader]) begin
+            received_q <= received_q + 1'b1;
+            if (!received_q[0]) begin
+              taps_word_q <= tbl_rsp_data;
+            end else if (!received_q[1]) begin
+              gold_q[received_q[2]].a <= lfsr_reg_decode(taps_word_q, tbl_rsp_data);
+            end else begin
+              gold_q[received_q[2]].b <= lfsr_reg_decode(taps_word_q, tbl_rsp_data);
+            end
+            if (received_q + 1'b1 == gold_end_q) begin
+              loader_q <= LoaderWrite;
+            end
+          end
+        end
+
+        LoaderWrite: begin
+          if (row_write) begin
+            loader_q <= LoaderIdle;
+          end
+        end
+
+        default: loader_q <= LoaderIdle;
       endcase
     end
   end
 
-  // LOAD STROBES
-  // Each channel has its own registered load strobe, set as the loader
-  // enters LoaderSend, because the strobe enables the whole pending state of
-  // the channel.
-  logic                send_next;
-  logic [ChannelW-1:0] send_channel;
-  logic [Channels-1:0] chan_load_q;
-
-  assign send_next = (loader_q == LoaderIdle && cmd_take && cmd_known && cmd_i.op == CmdStop)
-      || (loader_q == LoaderRead && tbl_rsp_valid[UserLoader] && loader_received_q[1]);
-  assign send_channel = (loader_q == LoaderIdle) ? cmd_i.channel : loader_channel_q;
+  // The row is asked for in the first clock of the head reads
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      chan_load_q <= '0;
-    end else begin
-      for (int channel = 0; channel < Channels; channel++) begin
-        chan_load_q[channel] <= send_next && send_channel == ChannelW'(channel);
-      end
+      row_asked_q <= 1'b0;
+    end else if (loader_q == LoaderIdle) begin
+      row_asked_q <= 1'b0;
+    end else if (row_read) begin
+      row_asked_q <= 1'b1;
     end
   end
 
-  // ENGINE EVENTS AND SLOT
-  // The slot of the clock before last is the slot after the current one,
-  // which every view selects in advance. The event of every channel is
-  // decoded into flops of its own, because its commit steers the whole
-  // channel state.
-  event_t                event_held_q   [Engines];
-  logic   [Channels-1:0] event_valid_q;
-  logic   [Channels-1:0] event_commit_q;
-  logic   [   SlotW-1:0] slot_ahead_q;
+  // COMMAND STROBES
+  logic                 load_q;
+  logic                 load_start_q;
+  logic                 load_target_q;
+  logic [ChannelW-1:0]  load_channel_q;
+  logic [CodeSlotW-1:0] load_code_slot_q;
+  logic                 stop_q;
+  logic [ChannelW-1:0]  stop_channel_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      slot_ahead_q   <= '0;
-      event_valid_q  <= '0;
-      event_commit_q <= '0;
+      load_q           <= 1'b0;
+      load_start_q     <= 1'b0;
+      load_target_q    <= 1'b0;
+      load_channel_q   <= '0;
+      load_code_slot_q <= '0;
+      stop_q           <= 1'b0;
+      stop_channel_q   <= '0;
+    end else begin
+      load_q           <= row_write;
+      load_start_q     <= loader_start_q;
+      load_target_q    <= target;
+      load_channel_q   <= loader_channel_q;
+      load_code_slot_q <= loader_code_slot_q;
+      stop_q           <= loader_q == LoaderIdle && cmd_take && cmd_known && cmd_i.op == CmdStop;
+      stop_channel_q   <= cmd_i.channel;
+    end
+  end
+
+  // ARMED NOTICES
+  // Sent in the clock the assignment RAM is written, two clocks before an
+  // engine request can read it.
+  logic   [Engines-1:0] armed_valid_q;
+  armed_t               armed_q      [Engines];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      armed_valid_q <= '0;
       for (int engine = 0; engine < Engines; engine++) begin
-        event_held_q[engine] <= '0;
+        armed_q[engine] <= '0;
       end
     end else begin
-      slot_ahead_q <= time_i.slot;
-      event_held_q <= event_i;
-      for (int channel = 0; channel < Channels; channel++) begin
-        event_valid_q[channel] <= event_i[channel/SlotsPerSample].valid
-            && event_i[channel/SlotsPerSample].slot == SlotW'(channel % SlotsPerSample);
-        event_commit_q[channel] <= event_i[channel/SlotsPerSample].valid
-            && event_i[channel/SlotsPerSample].slot == SlotW'(channel % SlotsPerSample)
-            && event_i[channel/SlotsPerSample].committed;
+      for (int engine = 0; engine < Engines; engine++) begin
+        armed_valid_q[engine] <= row_write && loader_engine_q == EngineW'(engine);
+        if (row_write && loader_engine_q == EngineW'(engine)) begin
+          armed_q[engine] <= '{
+              slot: loader_slot_q,
+              stamp: new_stamp,
+              length: length_q,
+              single: single_q
+          };
+        end
       end
     end
   end
 
-  // CHANNELS
-  logic           [     Channels-1:0] mem_req_pend;
-  logic           [     Channels-1:0] mem_req_fill;
-  logic           [     Channels-1:0] mem_grant;
-  logic           [ CodeMemAddrW-1:0] mem_addr          [Channels];
-  svr_code_dest_t                     mem_dest          [Channels];
-  svr_code_fill_t                     mem_fill          [ Engines];
-  svr_code_sel_t                      mem_fill_sel      [Channels];
+  assign armed_valid_o = armed_valid_q;
+  assign armed_o       = armed_q;
 
-  logic           [     Channels-1:0] chan_running;
-  logic           [     Channels-1:0] chan_pending;
-  logic           [     Channels-1:0] chan_fresh;
-  logic           [        ChipW-1:0] chan_chip         [Channels];
-  svr_code_desc_t                     chan_cur_desc     [Channels];
-  svr_code_desc_t                     chan_pend_desc    [Channels];
-  logic           [     Channels-1:0] chan_committed;
-  logic           [     Channels-1:0] chan_commit_miss;
-  logic           [     Channels-1:0] chan_load;
-  svr_window_t                        chan_cur_view     [Channels];
-  svr_window_t                        chan_next_view    [Channels];
-  logic           [        Comps-1:0] chan_gen_req_pend [Channels];
-  logic           [        Comps-1:0] chan_gen_req_fill [Channels];
-  svr_code_dest_t                     chan_gen_dest     [Channels];
+  // CHANNEL STATE
+  // Which entry is current, which entries are live and the slots they name,
+  // kept by each engine for its own three channels. A commit releases the
+  // entry it leaves, a start releases the current entry, a stop both.
+  logic [Entries-1:0] chan_live[Channels];
+  logic [CodeSlots-1:0] engine_use_q[Engines];
 
-  logic           [     Channels-1:0] gen_grant;
-  logic                               gen_grant_pend    [ Engines];
-  logic           [PrefetchWords-1:0] gen_grant_words   [ Engines];
-  logic           [        Comps-1:0] chan_gen_req_first[Channels];
-  svr_comp_e                          gen_grant_comp    [ Engines];
-  svr_code_fill_t                     gen_fill          [ Engines];
-  svr_code_sel_t                      gen_fill_sel      [Channels];
-
-  for (genvar channel = 0; channel < Channels; channel++) begin : g_channel
-    localparam int unsigned Engine = channel / SlotsPerSample;
-
-    /* verilator lint_off UNUSEDSIGNAL */  // the channel takes the chip
-    event_t event_here;
-    /* verilator lint_on UNUSEDSIGNAL */
-
-    assign chan_load[channel] = chan_load_q[channel];
-    assign event_here         = event_held_q[Engine];
-
-    svr_code_chan u_chan (
-        .clk              (clk),
-        .rst_n            (rst_n),
-        .load_valid_i     (chan_load[channel]),
-        .load_op_i        (loader_op_q),
-        .load_desc_i      (loader_desc_q),
-        .event_valid_i    (event_valid_q[channel]),
-        .event_commit_i   (event_commit_q[channel]),
-        .event_chip_i     (event_here.chip),
-        .mem_req_pend_o   (mem_req_pend[channel]),
-        .mem_req_fill_o   (mem_req_fill[channel]),
-        .mem_grant_i      (mem_grant[channel]),
-        .mem_addr_o       (mem_addr[channel]),
-        .mem_dest_o       (mem_dest[channel]),
-        .mem_fill_i       (mem_fill[Engine]),
-        .mem_sel_i        (mem_fill_sel[channel]),
-        .gen_req_pend_o   (chan_gen_req_pend[channel]),
-        .gen_req_first_o  (chan_gen_req_first[channel]),
-        .gen_req_fill_o   (chan_gen_req_fill[channel]),
-        .gen_grant_i      (gen_grant[channel]),
-        .gen_grant_pend_i (gen_grant_pend[Engine]),
-        .gen_grant_words_i(gen_grant_words[Engine]),
-        .gen_grant_comp_i (gen_grant_comp[Engine]),
-        .gen_dest_o       (chan_gen_dest[channel]),
-        .gen_fill_i       (gen_fill[Engine]),
-        .gen_sel_i        (gen_fill_sel[channel]),
-        .running_o        (chan_running[channel]),
-        .pending_o        (chan_pending[channel]),
-        .fresh_o          (chan_fresh[channel]),
-        .chip_o           (chan_chip[channel]),
-        .cur_desc_o       (chan_cur_desc[channel]),
-        .pend_desc_o      (chan_pend_desc[channel]),
-        .committed_o      (chan_committed[channel]),
-        .commit_miss_o    (chan_commit_miss[channel]),
-        .cur_view_o       (chan_cur_view[channel]),
-        .next_view_o      (chan_next_view[channel])
-    );
-  end
-
-  // ENGINES
-  logic [Engines-1:0] view_miss;
-
-  for (genvar engine = 0; engine < Engines; engine++) begin : g_engine
-    localparam int unsigned First = SlotsPerSample * engine;
-
-    logic           [SlotsPerSample-1:0] running;
-    logic           [SlotsPerSample-1:0] pending;
-    logic           [SlotsPerSample-1:0] fresh;
-    logic           [SlotsPerSample-1:0] cur_reset;
-    logic           [SlotsPerSample-1:0] pend_reset;
-    logic           [         ChipW-1:0] chip       [SlotsPerSample];
-    svr_code_desc_t                      cur_desc   [SlotsPerSample];
-    svr_code_desc_t                      pend_desc  [SlotsPerSample];
-    logic           [         Comps-1:0] req_pend   [SlotsPerSample];
-    logic           [         Comps-1:0] req_first  [SlotsPerSample];
-    logic           [         Comps-1:0] req_fill   [SlotsPerSample];
-    logic           [SlotsPerSample-1:0] commit;
-    logic           [SlotsPerSample-1:0] kill;
-    svr_window_t                         cur_view   [SlotsPerSample];
-    svr_window_t                         next_view  [SlotsPerSample];
-    svr_code_dest_t                      gen_dest   [SlotsPerSample];
-    svr_code_sel_t                       fill_sel   [SlotsPerSample];
+  for (genvar engine = 0; engine < Engines; engine++) begin : g_channels
+    logic [SlotsPerSample-1:0] cur_q;
+    logic [Entries-1:0] live_q[SlotsPerSample];
+    logic [CodeSlotW-1:0] entry_slot_q[SlotsPerSample][Entries];
+    logic [SlotsPerSample-1:0] commit_now;
+    logic [SlotsPerSample-1:0] load_hit;
+    logic [SlotsPerSample-1:0] stop_hit;
 
     always_comb begin
       for (int slot = 0; slot < SlotsPerSample; slot++) begin
-        running[slot] = chan_running[First+slot];
-        pending[slot] = chan_pending[First+slot];
-        fresh[slot] = chan_fresh[First+slot];
-        chip[slot] = chan_chip[First+slot];
-        cur_desc[slot] = chan_cur_desc[First+slot];
-        pend_desc[slot] = chan_pend_desc[First+slot];
-        req_pend[slot] = chan_gen_req_pend[First+slot];
-        req_first[slot] = chan_gen_req_first[First+slot];
-        req_fill[slot] = chan_gen_req_fill[First+slot];
-        commit[slot] = chan_committed[First+slot];
-        kill[slot] = chan_load[First+slot] && loader_op_q != LoadArm;
-        cur_view[slot] = chan_cur_view[First+slot];
-        next_view[slot] = chan_next_view[First+slot];
-        cur_reset[slot]  = chan_committed[First+slot]
-            || (chan_load[First+slot] && loader_op_q != LoadArm);
-        pend_reset[slot] = chan_committed[First+slot] || chan_load[First+slot];
-        gen_dest[slot] = chan_gen_dest[First+slot];
-        gen_fill_sel[First+slot] = fill_sel[slot];
+        localparam int unsigned Channel = SlotsPerSample * engine;
+        commit_now[slot] = event_i[engine].valid && event_i[engine].committed
+            && event_i[engine].slot == SlotW'(slot);
+        load_hit[slot] = load_q && load_channel_q == ChannelW'(Channel + slot);
+        stop_hit[slot] = stop_q && stop_channel_q == ChannelW'(Channel + slot);
+        cur_next[Channel+slot] = cur_q[slot] ^ commit_now[slot];
+        chan_live[Channel+slot] = live_q[slot];
       end
     end
 
-    svr_code_lfsr u_lfsr (
-        .clk            (clk),
-        .rst_n          (rst_n),
-        .running_i      (running),
-        .cur_desc_i     (cur_desc),
-        .pend_desc_i    (pend_desc),
-        .req_pend_i     (req_pend),
-        .req_first_i    (req_first),
-        .req_fill_i     (req_fill),
-        .commit_i       (commit),
-        .kill_i         (kill),
-        .cur_reset_i    (cur_reset),
-        .pend_reset_i   (pend_reset),
-        .grant_o        (gen_grant[First+:SlotsPerSample]),
-        .grant_pend_o   (gen_grant_pend[engine]),
-        .grant_words_o  (gen_grant_words[engine]),
-        .grant_comp_o   (gen_grant_comp[engine]),
-        .grant_dest_i   (gen_dest),
-        .fill_o         (gen_fill[engine]),
-        .fill_sel_o     (fill_sel),
-        .tbl_req_o      (tbl_req[UserGenerator+engine]),
-        .tbl_urgent_o   (tbl_urgent[UserGenerator+engine]),
-        .tbl_addr_o     (tbl_addr[UserGenerator+engine]),
-        .tbl_gnt_i      (tbl_gnt[UserGenerator+engine]),
-        .tbl_rsp_valid_i(tbl_rsp_valid[UserGenerator+engine]),
-        .tbl_rsp_data_i (tbl_rsp_data)
-    );
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        cur_q <= '0;
+        for (int slot = 0; slot < SlotsPerSample; slot++) begin
+          live_q[slot] <= '0;
+          for (int index = 0; index < Entries; index++) begin
+            entry_slot_q[slot][index] <= '0;
+          end
+        end
+      end else begin
+        for (int slot = 0; slot < SlotsPerSample; slot++) begin
+          if (commit_now[slot]) begin
+            cur_q[slot] <= !cur_q[slot];
+            live_q[slot][cur_q[slot]] <= 1'b0;
+          end
+          if (load_hit[slot]) begin
+            live_q[slot][load_target_q] <= 1'b1;
+            entry_slot_q[slot][load_target_q] <= load_code_slot_q;
+            if (load_start_q) begin
+              live_q[slot][!load_target_q] <= 1'b0;
+            end
+          end
+          if (stop_hit[slot]) begin
+            live_q[slot] <= '0;
+          end
+        end
+      end
+    end
 
-    svr_code_view #(
-        .event_t (event_t),
-        .window_t(window_t)
-    ) u_view (
+    // Slots named by a live entry of this engine
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        engine_use_q[engine] <= '0;
+      end else begin
+        for (int code_slot = 0; code_slot < CodeSlots; code_slot++) begin
+          logic used;
+          used = 1'b0;
+          for (int slot = 0; slot < SlotsPerSample; slot++) begin
+            for (int index = 0; index < Entries; index++) begin
+              if (live_q[slot][index] && entry_slot_q[slot][index] == CodeSlotW'(code_slot)) begin
+                used = 1'b1;
+              end
+            end
+          end
+          engine_use_q[engine][code_slot] <= used;
+        end
+      end
+    end
+  end
+
+  // LOOKUP
+  logic                  mem_valid;
+  logic                  mem_ready;
+  svr_code_mem_req_t     mem_req;
+  logic [Engines-1:0]    job_free;
+  logic [Engines-1:0]    job_load;
+  svr_code_job_t         job;
+  logic [Engines-1:0]    ctx_write;
+  logic [Engines-1:0]    ctx_entry;
+  logic [  SlotW-1:0]    ctx_slot  [Engines];
+  svr_comp_e             ctx_comp  [Engines];
+  svr_code_ctx_t         ctx       [Engines];
+  logic [Engines-1:0]    ctx_grant;
+  logic [Engines-1:0]    gen_miss;
+  svr_word_tag_t         word_req  [Engines];
+
+  always_comb begin
+    for (int engine = 0; engine < Engines; engine++) begin
+      word_req[engine] = word_req_i[engine];
+    end
+  end
+
+  svr_code_lookup #(
+      .Engines(Engines)
+  ) u_lookup (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .req_valid_i  (word_req_valid_i),
+      .req_ready_o  (word_req_ready_o),
+      .req_i        (word_req),
+      .credit_i     (word_credit_i),
+      .release_i    (gen_miss),
+      .live_i       (chan_live),
+      .row_read_i   (row_read),
+      .row_write_i  (row_write),
+      .row_channel_i(loader_channel_q),
+      .row_wdata_i  (row_wdata),
+      .row_wmask_i  (row_wmask),
+      .row_valid_o  (row_valid),
+      .row_o        (row_seen),
+      .mem_valid_o  (mem_valid),
+      .mem_ready_i  (mem_ready),
+      .mem_o        (mem_req),
+      .job_free_i   (job_free),
+      .job_load_o   (job_load),
+      .job_o        (job),
+      .ctx_write_i  (ctx_write),
+      .ctx_entry_i  (ctx_entry),
+      .ctx_slot_i   (ctx_slot),
+      .ctx_comp_i   (ctx_comp),
+      .ctx_i        (ctx),
+      .ctx_grant_o  (ctx_grant)
+  );
+
+  // GOLD GENERATORS AND RETURNED WORDS
+  // A code SRAM word goes out in the clock it is read, and a finished Gold
+  // word waits for a clock without one. Each engine has its own output
+  // register.
+  logic          [  Engines-1:0] fill_hot;
+  svr_word_tag_t                 fill_tag;
+  logic          [CodeWordW-1:0] fill_chips;
+  logic          [  Engines-1:0] word_valid_q;
+  word_t                         word_q       [Engines];
+
+  for (genvar engine = 0; engine < Engines; engine++) begin : g_engine
+    logic      gen_valid;
+    svr_word_t gen_word;
+    logic      gen_take;
+
+    assign gen_take = gen_valid && !fill_hot[engine];
+
+    svr_code_gold u_gold (
         .clk         (clk),
         .rst_n       (rst_n),
-        .slot_ahead_i(slot_ahead_q),
-        .event_i     (event_i[engine]),
-        .event_held_i(event_held_q[engine]),
-        .running_i   (running),
-        .pending_i   (pending),
-        .fresh_i     (fresh),
-        .chip_i      (chip),
-        .cur_view_i  (cur_view),
-        .next_view_i (next_view),
-        .window_o    (window_o[engine]),
-        .miss_o      (view_miss[engine])
+        .job_load_i  (job_load[engine]),
+        .job_i       (job),
+        .job_free_o  (job_free[engine]),
+        .ctx_write_o (ctx_write[engine]),
+        .ctx_entry_o (ctx_entry[engine]),
+        .ctx_slot_o  (ctx_slot[engine]),
+        .ctx_comp_o  (ctx_comp[engine]),
+        .ctx_o       (ctx[engine]),
+        .ctx_grant_i (ctx_grant[engine]),
+        .word_valid_o(gen_valid),
+        .word_o      (gen_word),
+        .word_take_i (gen_take),
+        .miss_o      (gen_miss[engine])
     );
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        word_valid_q[engine] <= 1'b0;
+      end else begin
+        word_valid_q[engine] <= fill_hot[engine] || gen_take;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (fill_hot[engine]) begin
+        word_q[engine] <= '{tag: fill_tag, chips: fill_chips};
+      end else if (gen_take) begin
+        word_q[engine] <= gen_word;
+      end
+    end
   end
+
+  assign word_valid_o = word_valid_q;
+  assign word_o       = word_q;
 
   // CODE SRAM
   logic                    rep_mem_req;
@@ -416,13 +578,12 @@ module svr_code
   ) u_fetch (
       .clk            (clk),
       .rst_n          (rst_n),
-      .req_pend_i     (mem_req_pend),
-      .req_fill_i     (mem_req_fill),
-      .grant_o        (mem_grant),
-      .addr_i         (mem_addr),
-      .dest_i         (mem_dest),
-      .fill_o         (mem_fill),
-      .fill_sel_o     (mem_fill_sel),
+      .mem_valid_i    (mem_valid),
+      .mem_ready_o    (mem_ready),
+      .mem_i          (mem_req),
+      .fill_hot_o     (fill_hot),
+      .fill_tag_o     (fill_tag),
+      .fill_chips_o   (fill_chips),
       .rep_req_i      (rep_mem_req),
       .rep_addr_i     (rep_mem_addr),
       .rep_gnt_o      (rep_mem_gnt),
@@ -445,6 +606,11 @@ module svr_code
   logic                    sec_len_we;
   logic [     CodeSlotW:0] sec_len_index;
   logic [     SecLenW-1:0] sec_len;
+  logic                    slot_write;
+  logic [   CodeSlotW-1:0] slot_write_slot;
+  logic [   SlotWordW-1:0] slot_write_word;
+  logic [    RegDataW-1:0] slot_write_data;
+  logic [    RegDataW-1:0] slot_write_mask;
   logic                    guard_valid;
   logic                    guard_memory;
   logic                    guard_sec;
@@ -454,61 +620,68 @@ module svr_code
   logic                    guard_hit;
   logic                    guard_hold;
   logic                    rep_busy;
-  logic                    rep_known;
   logic [   CodeSlotW-1:0] rep_slot;
-  logic                    rep_memory;
-  logic [CodeMemAddrW-1:0] rep_base;
-  logic [CodeWordIdxW-1:0] rep_last_word;
 
   svr_code_regs #(
       .reg_req_t(reg_req_t),
       .reg_rsp_t(reg_rsp_t),
       .Users    (TableUsers)
   ) u_regs (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .reg_req_valid_i(reg_req_valid_i),
-      .reg_req_ready_o(reg_req_ready_o),
-      .reg_req_i      (reg_req_i),
-      .reg_rsp_valid_o(reg_rsp_valid_o),
-      .reg_rsp_ready_i(reg_rsp_ready_i),
-      .reg_rsp_o      (reg_rsp_o),
-      .tbl_req_i      (tbl_req),
-      .tbl_urgent_i   (tbl_urgent),
-      .tbl_addr_i     (tbl_addr),
-      .tbl_gnt_o      (tbl_gnt),
-      .tbl_rsp_valid_o(tbl_rsp_valid),
-      .tbl_rsp_data_o (tbl_rsp_data),
-      .sec_we_o       (sec_we),
-      .sec_waddr_o    (sec_waddr),
-      .sec_wmask_o    (sec_wmask),
-      .sec_wdata_o    (sec_wdata),
-      .sec_len_we_o   (sec_len_we),
-      .sec_len_index_o(sec_len_index),
-      .sec_len_o      (sec_len),
-      .guard_valid_o  (guard_valid),
-      .guard_memory_o (guard_memory),
-      .guard_sec_o    (guard_sec),
-      .guard_slot_o   (guard_slot),
-      .guard_word_o   (guard_word),
-      .guard_done_i   (guard_done),
-      .guard_hit_i    (guard_hit),
-      .guard_hold_i   (guard_hold),
-      .hold_o         (reg_hold),
-      .mem_req_o      (host_mem_req),
-      .mem_write_o    (host_mem_write),
-      .mem_addr_o     (host_mem_addr),
-      .mem_wdata_o    (host_mem_wdata),
-      .mem_strb_o     (host_mem_strb),
-      .mem_done_i     (host_mem_done),
-      .mem_rdata_i    (host_mem_rdata)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .reg_req_valid_i  (reg_req_valid_i),
+      .reg_req_ready_o  (reg_req_ready_o),
+      .reg_req_i        (reg_req_i),
+      .reg_rsp_valid_o  (reg_rsp_valid_o),
+      .reg_rsp_ready_i  (reg_rsp_ready_i),
+      .reg_rsp_o        (reg_rsp_o),
+      .tbl_req_i        (tbl_req),
+      .tbl_urgent_i     (tbl_urgent),
+      .tbl_addr_i       (tbl_addr),
+      .tbl_gnt_o        (tbl_gnt),
+      .tbl_rsp_valid_o  (tbl_rsp_valid),
+      .tbl_rsp_data_o   (tbl_rsp_data),
+      .sec_we_o         (sec_we),
+      .sec_waddr_o      (sec_waddr),
+      .sec_wmask_o      (sec_wmask),
+      .sec_wdata_o      (sec_wdata),
+      .sec_len_we_o     (sec_len_we),
+      .sec_len_index_o  (sec_len_index),
+      .sec_len_o        (sec_len),
+      .slot_write_o     (slot_write),
+      .slot_write_slot_o(slot_write_slot),
+      .slot_write_word_o(slot_write_word),
+      .slot_write_data_o(slot_write_data),
+      .slot_write_mask_o(slot_write_mask),
+      .guard_valid_o    (guard_valid),
+      .guard_memory_o   (guard_memory),
+      .guard_sec_o      (guard_sec),
+      .guard_slot_o     (guard_slot),
+      .guard_word_o     (guard_word),
+      .guard_done_i     (guard_done),
+      .guard_hit_i      (guard_hit),
+      .guard_hold_i     (guard_hold),
+      .hold_o           (reg_hold),
+      .mem_req_o        (host_mem_req),
+      .mem_write_o      (host_mem_write),
+      .mem_addr_o       (host_mem_addr),
+      .mem_wdata_o      (host_mem_wdata),
+      .mem_strb_o       (host_mem_strb),
+      .mem_done_i       (host_mem_done),
+      .mem_rdata_i      (host_mem_rdata)
   );
 
   // SECONDARY CODES
+  sec_req_t sec_reqs[1];
+  sec_rsp_t sec_rsps[1];
+
+  assign sec_reqs[0] = sec_req_i;
+  assign sec_rsp_o   = sec_rsps[0];
+
   svr_code_sec #(
       .sec_req_t(sec_req_t),
       .sec_rsp_t(sec_rsp_t),
-      .Readers  (SecReaders)
+      .Readers  (1)
   ) u_sec (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -519,39 +692,53 @@ module svr_code
       .len_we_i   (sec_len_we),
       .len_index_i(sec_len_index),
       .len_i      (sec_len),
-      .sec_req_i  (sec_req_i),
-      .sec_rsp_o  (sec_rsp_o)
+      .sec_req_i  (sec_reqs),
+      .sec_rsp_o  (sec_rsps)
   );
 
   // IN-USE CHECK
+  logic [CodeSlots-1:0] rep_use_q;
+  logic [CodeSlots-1:0] all_use;
+  logic [CodeSlots-1:0] in_use_q;
+
+  always_comb begin
+    all_use = rep_use_q;
+    for (int engine = 0; engine < Engines; engine++) begin
+      all_use = all_use | engine_use_q[engine];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rep_use_q <= '0;
+      in_use_q  <= '0;
+    end else begin
+      rep_use_q <= rep_busy ? CodeSlots'(1) << rep_slot : '0;
+      in_use_q  <= all_use;
+    end
+  end
+
   svr_code_guard #(
-      .Channels  (Channels),
       .sec_held_t(sec_held_t)
   ) u_guard (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .check_valid_i  (guard_valid),
-      .check_memory_i (guard_memory),
-      .check_sec_i    (guard_sec),
-      .check_slot_i   (guard_slot),
-      .check_word_i   (guard_word),
-      .check_done_o   (guard_done),
-      .check_hit_o    (guard_hit),
-      .hold_o         (guard_hold),
-      .running_i      (chan_running),
-      .pending_i      (chan_pending),
-      .cur_desc_i     (chan_cur_desc),
-      .pend_desc_i    (chan_pend_desc),
-      .loader_busy_i  (loader_q != LoaderIdle && loader_op_q != LoadStop),
-      .loader_send_i  (loader_q == LoaderSend && loader_op_q != LoadStop),
-      .loader_desc_i  (loader_desc_q),
-      .rep_busy_i     (rep_busy),
-      .rep_known_i    (rep_known),
-      .rep_slot_i     (rep_slot),
-      .rep_memory_i   (rep_memory),
-      .rep_base_i     (rep_base),
-      .rep_last_word_i(rep_last_word),
-      .sec_held_i     (sec_held_i)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .check_valid_i    (guard_valid),
+      .check_memory_i   (guard_memory),
+      .check_sec_i      (guard_sec),
+      .check_slot_i     (guard_slot),
+      .check_word_i     (guard_word),
+      .check_done_o     (guard_done),
+      .check_hit_o      (guard_hit),
+      .hold_o           (guard_hold),
+      .slot_write_i     (slot_write),
+      .slot_write_slot_i(slot_write_slot),
+      .slot_write_word_i(slot_write_word),
+      .slot_write_data_i(slot_write_data),
+      .slot_write_mask_i(slot_write_mask),
+      .in_use_i         (in_use_q),
+      .loader_busy_i    (loader_q != LoaderIdle || load_q),
+      .sec_held_i       (sec_held_i)
   );
 
   // REPLICA
@@ -569,11 +756,7 @@ module svr_code
       .rep_o          (rep_o),
       .hold_i         (reg_hold),
       .busy_o         (rep_busy),
-      .known_o        (rep_known),
       .slot_o         (rep_slot),
-      .memory_o       (rep_memory),
-      .base_o         (rep_base),
-      .last_word_o    (rep_last_word),
       .tbl_req_o      (tbl_req[UserReplica]),
       .tbl_addr_o     (tbl_addr[UserReplica]),
       .tbl_gnt_i      (tbl_gnt[UserReplica]),
@@ -587,25 +770,19 @@ module svr_code
   );
 
   // MISS COUNTER
-  // An engine has one event per clock, so it adds at most a view miss and a
-  // commit miss. The two bits per engine are registered, summed in groups of
-  // four and then in one adder chain, each step behind a register.
-  localparam int unsigned MissBits = 2 * Engines;
-  localparam int unsigned Groups = (MissBits + 3) / 4;
+  // The miss bits of the generators are registered, counted in groups of
+  // four and the groups summed, each step behind a register.
+  localparam int unsigned Groups = (Engines + 3) / 4;
   localparam int unsigned GroupW = 3;
-  localparam int unsigned MissSumW = $clog2(MissBits + 1);
+  localparam int unsigned MissSumW = $clog2(Engines + 1);
 
-  logic [MissBits-1:0] miss_bits_q;
+  logic [ Engines-1:0] miss_bits_q;
   logic [  GroupW-1:0] miss_group_q[Groups];
   logic [MissSumW-1:0] miss_sum;
   logic [MissSumW-1:0] miss_sum_q;
   logic [   MissW-1:0] miss_q;
-  logic [ Engines-1:0] commit_miss;
 
   always_comb begin
-    for (int engine = 0; engine < Engines; engine++) begin
-      commit_miss[engine] = |chan_commit_miss[SlotsPerSample*engine+:SlotsPerSample];
-    end
     miss_sum = '0;
     for (int group = 0; group < Groups; group++) begin
       miss_sum = miss_sum + MissSumW'(miss_group_q[group]);
@@ -621,11 +798,11 @@ module svr_code
         miss_group_q[group] <= '0;
       end
     end else begin
-      miss_bits_q <= {view_miss, commit_miss};
+      miss_bits_q <= gen_miss;
       for (int group = 0; group < Groups; group++) begin
         logic [GroupW-1:0] count;
         count = '0;
-        for (int member = 4 * group; member < 4 * group + 4 && member < MissBits; member++) begin
+        for (int member = 4 * group; member < 4 * group + 4 && member < Engines; member++) begin
           count = count + GroupW'(miss_bits_q[member]);
         end
         miss_group_q[group] <= count;
@@ -638,71 +815,39 @@ module svr_code
     end
   end
 
-  assign window_miss_o = miss_q;
+  assign gold_miss_o = miss_q;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  /* verilator lint_off UNUSEDSIGNAL */  // the lag needs the sample and slot only
-  function automatic bit event_on_time(time_t now, event_t happened);
-    longint lag;
-    lag = 3 * (longint'(now.sample) - longint'(happened.sample))
-        + longint'(now.slot) - longint'(happened.slot);
-    return lag == 1 || lag == 2;
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
   /* verilator lint_off SYNCASYNCNET */  // checks sample rst_n only to disable themselves
-  assert property (@(posedge clk) disable iff (!rst_n) view_miss == '0)
-  else $error("chip window presented without a word an arm may read");
-
-  assert property (@(posedge clk) disable iff (!rst_n) chan_commit_miss == '0)
-  else $error("commit with an incomplete prefetch");
-
   assert property (@(posedge clk) disable iff (!rst_n) cmd_take |-> cmd_known)
   else $error("command for channel %0d, which this build lacks", cmd_i.channel);
 
-  // The lag is checked on registered copies so that both sides are sampled
-  // in the same clock.
-  time_t  time_seen_q;
-  event_t event_seen_q[Engines];
+  assert property (@(posedge clk) disable iff (!rst_n) row_valid |-> loader_q != LoaderIdle)
+  else $error("assignment row returned to an idle loader");
 
-  always_ff @(posedge clk) begin
-    time_seen_q  <= time_i;
-    event_seen_q <= event_i;
-  end
+  assert property (@(posedge clk) disable iff (!rst_n)
+      loader_q == LoaderWrite && !row_seen_q |-> row_asked_q)
+  else $error("loader waits for an assignment row it never asked for");
 
-  for (genvar channel = 0; channel < Channels; channel++) begin : g_strobe_checks
-    assert property (@(posedge clk) disable iff (!rst_n)
-        chan_load_q[channel] == (loader_q == LoaderSend && loader_channel_q == ChannelW'(channel)))
-    else $error("load strobe of channel %0d out of step with the loader", channel);
+  // Words handed to an engine and not yet credited back
+  for (genvar engine = 0; engine < Engines; engine++) begin : g_credit_checks
+    logic [$clog2(LandingWords+2)-1:0] held_q;
 
-    assert property (@(posedge clk) disable iff (!rst_n)
-        event_valid_q[channel] == (event_held_q[channel/SlotsPerSample].valid
-        && event_held_q[channel/SlotsPerSample].slot == SlotW'(channel % SlotsPerSample)))
-    else $error("event flag of channel %0d out of step with the engine event", channel);
-  end
-
-  // The views select the next slot from the slot of the clock before last
-  logic time_primed_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      time_primed_q <= 1'b0;
-    end else begin
-      time_primed_q <= 1'b1;
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        held_q <= '0;
+      end else begin
+        held_q <= held_q + word_valid_q[engine] - word_credit_i[engine];
+      end
     end
-  end
 
-  assert property (@(posedge clk) disable iff (!rst_n) time_primed_q |->
-      time_i.slot == ((time_seen_q.slot == SlotW'(SlotsPerSample - 1)) ? '0 : time_seen_q.slot + 1'b1))
-  else $error("slot did not advance by one");
+    assert property (@(posedge clk) disable iff (!rst_n) 32'(held_q) <= LandingWords)
+    else $error("engine %0d holds more words than it has landing entries", engine);
 
-  for (genvar engine = 0; engine < Engines; engine++) begin : g_event_checks
     assert property (@(posedge clk) disable iff (!rst_n)
-        event_seen_q[engine].valid |-> event_on_time(
-        time_seen_q, event_seen_q[engine]
-    ))
-    else $error("event of engine %0d not one or two clocks after its sample", engine);
+        word_credit_i[engine] |-> held_q != '0 || word_valid_q[engine])
+    else $error("engine %0d returned a credit for no word", engine);
   end
   /* verilator lint_on SYNCASYNCNET */
 `endif

@@ -1,22 +1,21 @@
-// Scheduler and pipeline of the single code SRAM port.
+// Scheduler and read pipeline of the single code SRAM port.
 module svr_code_fetch
   import svr_pkg::*;
   import svr_code_pkg::*;
 #(
     parameter int unsigned Engines = 16,
-    parameter int unsigned Patience = 16,  // clocks a low-priority user waits before it wins
-    localparam int unsigned Channels = SlotsPerSample * Engines
+    parameter int unsigned Patience = 16  // clocks a low-priority user waits before it wins
 ) (
     input logic clk,
     input logic rst_n,
 
-    input  logic           [    Channels-1:0] req_pend_i,
-    input  logic           [    Channels-1:0] req_fill_i,
-    output logic           [    Channels-1:0] grant_o,
-    input  logic           [CodeMemAddrW-1:0] addr_i    [Channels],
-    input  svr_code_dest_t                    dest_i    [Channels],
-    output svr_code_fill_t                    fill_o    [ Engines],
-    output svr_code_sel_t                     fill_sel_o[Channels],
+    input  logic              mem_valid_i,
+    output logic              mem_ready_o,
+    input  svr_code_mem_req_t mem_i,
+
+    output logic          [  Engines-1:0] fill_hot_o,    // engine of the word read in this clock
+    output svr_word_tag_t                 fill_tag_o,
+    output logic          [CodeWordW-1:0] fill_chips_o,  // straight from the macro
 
     input  logic                    rep_req_i,
     input  logic [CodeMemAddrW-1:0] rep_addr_i,
@@ -51,13 +50,6 @@ module svr_code_fetch
     HostDone
   } host_state_e;
 
-  typedef struct packed {
-    logic                      pend;
-    logic [CodeMemAddrW-1:0]   addr;
-    svr_code_dest_t            dest;
-    logic [SlotsPerSample-1:0] slot;  // one-hot
-  } engine_req_t;
-
   // HOST SEQUENCE
   // The SRAM has whole-word writes only, so a partial write reads the word
   // first and writes the merged value back.
@@ -71,88 +63,10 @@ module svr_code_fetch
   assign host_want       = host_state_q == HostRead || host_state_q == HostWrite;
   assign host_want_write = host_state_q == HostWrite;
 
-  // ENGINE REQUEST REGISTERS
-  // Each engine picks one of the registered word requests of its three
-  // channels into a register of its own, prefetches first. The grant only
-  // empties the channel's register, which counted the word when it was
-  // filled. A register is refilled only once it is empty, so an engine sends
-  // at most one word every two clocks, against a worst-case demand of one
-  // word in 256 clocks per stream.
-  logic        [Engines-1:0] eng_valid_q;
-  engine_req_t               eng_req_q                                       [Engines];
-  logic        [Engines-1:0] eng_taken;  // granted at the port in this clock
-
-  for (genvar engine = 0; engine < Engines; engine++) begin : g_engine
-    localparam int unsigned First = SlotsPerSample * engine;
-
-    logic        [SlotsPerSample-1:0] pend_req;
-    logic        [SlotsPerSample-1:0] fill_req;
-    logic        [SlotsPerSample-1:0] class_req;
-    logic        [SlotsPerSample-1:0] local_grant;
-    logic                             capture;
-    engine_req_t                      picked;
-
-    assign pend_req  = req_pend_i[First+:SlotsPerSample];
-    assign fill_req  = req_fill_i[First+:SlotsPerSample];
-    assign class_req = (|pend_req) ? pend_req : fill_req;
-    assign capture   = !eng_valid_q[engine] && |class_req;
-
-    svr_rr_arb #(
-        .N(SlotsPerSample)
-    ) u_local_arb (
-        .clk     (clk),
-        .rst_n   (rst_n),
-        .req_i   (class_req),
-        .accept_i(capture),
-        .grant_o (local_grant)
-    );
-
-    always_comb begin
-      picked      = '0;
-      picked.pend = |pend_req;
-      for (int slot = 0; slot < SlotsPerSample; slot++) begin
-        if (local_grant[slot]) begin
-          picked.addr = addr_i[First+slot];
-          picked.dest = dest_i[First+slot];
-          picked.slot[slot] = 1'b1;
-        end
-      end
-    end
-
-    assign grant_o[First+:SlotsPerSample] = capture ? local_grant : '0;
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        eng_valid_q[engine] <= 1'b0;
-        eng_req_q[engine]   <= '0;
-      end else if (capture) begin
-        eng_valid_q[engine] <= 1'b1;
-        eng_req_q[engine]   <= picked;
-      end else if (eng_taken[engine]) begin
-        eng_valid_q[engine] <= 1'b0;
-      end
-    end
-  end
-
-  // PORT ARBITRATION
-  // Between engine registers, prefetches before refills, round-robin within
-  // each class. A host access or replica read that has waited its patience
-  // goes first.
-  logic        [Engines-1:0] pend_valid;
-  logic        [Engines-1:0] fill_valid;
-  logic        [Engines-1:0] pend_grant;
-  logic        [Engines-1:0] fill_grant;
-  logic        [Engines-1:0] engine_grant;
-  user_e                     pick;
-  logic                      pick_pend;
-  engine_req_t               granted_req;
-
-  always_comb begin
-    for (int engine = 0; engine < Engines; engine++) begin
-      pend_valid[engine] = eng_valid_q[engine] && eng_req_q[engine].pend;
-      fill_valid[engine] = eng_valid_q[engine] && !eng_req_q[engine].pend;
-    end
-  end
+  // PORT PRIORITY
+  // Engine reads go first, in the order the lookup queued them. A host
+  // access or replica read that has waited its patience goes before them.
+  user_e pick;
 
   always_comb begin
     pick = UserNone;
@@ -160,7 +74,7 @@ module svr_code_fetch
       pick = UserHost;
     end else if (rep_req_i && rep_wait_q == WaitW'(Patience)) begin
       pick = UserReplica;
-    end else if (|eng_valid_q) begin
+    end else if (mem_valid_i) begin
       pick = UserChannel;
     end else if (rep_req_i) begin
       pick = UserReplica;
@@ -169,51 +83,16 @@ module svr_code_fetch
     end
   end
 
-  assign pick_pend = |pend_valid;
-
-  svr_rr_arb #(
-      .N(Engines)
-  ) u_pend_arb (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .req_i   (pend_valid),
-      .accept_i(pick == UserChannel && pick_pend),
-      .grant_o (pend_grant)
-  );
-
-  svr_rr_arb #(
-      .N(Engines)
-  ) u_fill_arb (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .req_i   (fill_valid),
-      .accept_i(pick == UserChannel && !pick_pend),
-      .grant_o (fill_grant)
-  );
-
-  assign engine_grant = pick_pend ? pend_grant : fill_grant;
-  assign eng_taken    = (pick == UserChannel) ? engine_grant : '0;
-  assign rep_gnt_o    = pick == UserReplica;
-
-  always_comb begin
-    granted_req = '0;
-    for (int engine = 0; engine < Engines; engine++) begin
-      if (engine_grant[engine]) begin
-        granted_req = granted_req | eng_req_q[engine];
-      end
-    end
-  end
+  assign mem_ready_o = pick == UserChannel;
+  assign rep_gnt_o   = pick == UserReplica;
 
   // SRAM ACCESS
-  // The destination travels with the read as an engine and a slot, both
-  // one-hot, so the channel select at the output needs no decode.
   logic                                ram_req_q;
   logic                                ram_write_q;
   user_e                               ram_user_q;
   logic           [  CodeMemAddrW-1:0] ram_addr_q;
-  svr_code_dest_t                      ram_dest_q;
+  svr_word_tag_t                       ram_tag_q;
   logic           [       Engines-1:0] ram_engine_q;
-  logic           [SlotsPerSample-1:0] ram_slot_q;
   logic           [     CodeWordW-1:0] ram_rdata;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -224,9 +103,8 @@ module svr_code_fetch
       ram_write_q  <= 1'b0;
       ram_user_q   <= UserNone;
       ram_addr_q   <= '0;
-      ram_dest_q   <= '0;
+      ram_tag_q    <= '0;
       ram_engine_q <= '0;
-      ram_slot_q   <= '0;
     end else begin
       if (!host_want || pick == UserHost) begin
         host_wait_q <= '0;
@@ -239,16 +117,17 @@ module svr_code_fetch
         rep_wait_q <= rep_wait_q + 1'b1;
       end
 
-      ram_req_q    <= pick != UserNone;
-      ram_write_q  <= pick == UserHost && host_want_write;
-      ram_user_q   <= pick;
-      ram_dest_q   <= granted_req.dest;
-      ram_engine_q <= eng_taken;
-      ram_slot_q   <= (pick == UserChannel) ? granted_req.slot : '0;
+      ram_req_q   <= pick != UserNone;
+      ram_write_q <= pick == UserHost && host_want_write;
+      ram_user_q  <= pick;
+      ram_tag_q   <= mem_i.tag;
+      for (int engine = 0; engine < Engines; engine++) begin
+        ram_engine_q[engine] <= pick == UserChannel && mem_i.engine == EngineW'(engine);
+      end
       unique case (pick)
         UserHost:    ram_addr_q <= host_addr_i;
         UserReplica: ram_addr_q <= rep_addr_i;
-        default:     ram_addr_q <= granted_req.addr;
+        default:     ram_addr_q <= mem_i.addr;
       endcase
     end
   end
@@ -268,66 +147,43 @@ module svr_code_fetch
       .rdata_o(ram_rdata)
   );
 
-  // READ DATA AND OUTPUT
-  // Every engine has its own copy of the fetched word, and every channel a
-  // registered one-hot select of the words it writes. The decode is done
-  // one clock ahead, because a shared fill register fanned out to the ring
-  // words of all channels.
-  logic                                f3_valid_q;
-  user_e                               f3_user_q;
-  logic           [  CodeWordIdxW-1:0] f3_index_q;
-  logic           [               1:0] f3_epoch_q;
-  svr_code_sel_t                       f3_sel_q;
-  logic           [       Engines-1:0] f3_engine_q;
-  logic           [SlotsPerSample-1:0] f3_slot_q;
-  svr_code_fill_t                      fill_q                      [ Engines];
-  svr_code_sel_t                       fill_sel_q                  [Channels];
-  logic           [     CodeWordW-1:0] read_q;  // replica and host
-  logic                                rep_rsp_valid_q;
-  logic           [      RegDataW-1:0] host_rdata_q;
+  // READ DATA
+  // An engine's word leaves with the macro's data, which the top registers
+  // per engine. The replica stream and the host read a register of their
+  // own.
+  logic                             f3_valid_q;
+  user_e                            f3_user_q;
+  svr_word_tag_t                    f3_tag_q;
+  logic          [    Engines-1:0]  f3_engine_q;
+  logic          [  CodeWordW-1:0]  read_q;
+  logic                             rep_rsp_valid_q;
+  logic          [   RegDataW-1:0]  host_rdata_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       f3_valid_q      <= 1'b0;
       f3_user_q       <= UserNone;
-      f3_index_q      <= '0;
-      f3_epoch_q      <= '0;
-      f3_sel_q        <= '0;
+      f3_tag_q        <= '0;
       f3_engine_q     <= '0;
-      f3_slot_q       <= '0;
       rep_rsp_valid_q <= 1'b0;
-      for (int channel = 0; channel < Channels; channel++) begin
-        fill_sel_q[channel] <= '0;
-      end
     end else begin
       f3_valid_q      <= ram_req_q && !ram_write_q;
       f3_user_q       <= ram_user_q;
-      f3_index_q      <= ram_dest_q.index;
-      f3_epoch_q      <= ram_dest_q.epoch;
-      f3_sel_q        <= dest_sel(ram_dest_q);
+      f3_tag_q        <= ram_tag_q;
       f3_engine_q     <= ram_engine_q;
-      f3_slot_q       <= ram_slot_q;
       rep_rsp_valid_q <= f3_valid_q && f3_user_q == UserReplica;
-      for (int channel = 0; channel < Channels; channel++) begin
-        fill_sel_q[channel] <= (f3_engine_q[channel/SlotsPerSample]
-            && f3_slot_q[channel%SlotsPerSample]) ? f3_sel_q : '0;
-      end
     end
   end
 
   always_ff @(posedge clk) begin
-    for (int engine = 0; engine < Engines; engine++) begin
-      if (f3_engine_q[engine]) begin
-        fill_q[engine] <= '{index: f3_index_q, epoch: f3_epoch_q, chips: ram_rdata};
-      end
-    end
     if (f3_valid_q && f3_user_q != UserChannel) begin
       read_q <= ram_rdata;
     end
   end
 
-  assign fill_o          = fill_q;
-  assign fill_sel_o      = fill_sel_q;
+  assign fill_hot_o      = f3_engine_q;
+  assign fill_tag_o      = f3_tag_q;
+  assign fill_chips_o    = ram_rdata;
   assign rep_rsp_valid_o = rep_rsp_valid_q;
   assign rep_rsp_data_o  = read_q;
   assign host_done_o     = host_state_q == HostDone;
@@ -387,12 +243,6 @@ module svr_code_fetch
   // ASSERTIONS
 `ifndef SYNTHESIS
   /* verilator lint_off SYNCASYNCNET */  // checks sample rst_n only to disable themselves
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(eng_taken))
-  else $error("two engines granted the SRAM port");
-
-  assert property (@(posedge clk) disable iff (!rst_n) (eng_taken & ~eng_valid_q) == '0)
-  else $error("empty engine request register granted");
-
   assert property (@(posedge clk) disable iff (!rst_n)
       host_want && host_wait_q == WaitW'(Patience) |-> pick == UserHost)
   else $error("host access to the code SRAM passed over after its wait");
@@ -404,16 +254,12 @@ module svr_code_fetch
   assert property (@(posedge clk) disable iff (!rst_n) host_done_o |-> host_req_i)
   else $error("host access completed with no request");
 
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-      f3_engine_q
-  ) && $onehot0(
-      f3_slot_q
-  ) && (f3_engine_q != '0) == (f3_slot_q != '0))
-  else $error("fetched word sent to more than one channel");
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(f3_engine_q))
+  else $error("code SRAM word sent to more than one engine");
 
   assert property (@(posedge clk) disable iff (!rst_n)
       f3_engine_q != '0 |-> f3_valid_q && f3_user_q == UserChannel)
-  else $error("channel select on a read the channels did not ask for");
+  else $error("engine word on a read the engines did not ask for");
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

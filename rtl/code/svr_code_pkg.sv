@@ -5,12 +5,11 @@ package svr_code_pkg;
 
   // DIMENSIONS
   localparam int unsigned Comps = 2;
-  localparam int unsigned RingW = 2;  // ring slot of a window, WinWords = 4
-  localparam int unsigned LeadW = 3;  // words fetched from the reference word on
-  localparam int unsigned LeadFull = 3;
+  localparam int unsigned Entries = 2;  // assignments per channel, current and pending
   localparam int unsigned WordBitW = 5;  // chip inside a 32-chip word
-  localparam int unsigned PrefetchWords = 2;
   localparam int unsigned MinCodeChips = 128;
+  localparam int unsigned StreamsPerEngine = SlotsPerSample * Comps * Entries;
+  localparam int unsigned StreamW = 4;
 
   // TABLE MEMORY
   // Slot words sit at slot x 16 + word, the secondary chips from 1,024 on.
@@ -40,60 +39,6 @@ package svr_code_pkg;
   localparam logic [RegAddrW-1:0] SecBase = 20'h0_6000;
   localparam logic [RegAddrW-1:0] CodeMemBase = 20'h1_0000;
 
-  // CHANNEL DESCRIPTORS
-  typedef struct packed {
-    logic                    lfsr;
-    logic [CodeMemAddrW-1:0] base;
-  } svr_code_src_t;
-
-  typedef struct packed {
-    logic [CodeSlotW-1:0]      slot;
-    logic [ChipW-1:0]          length;  // 0 stands for 16,384
-    logic                      single;
-    svr_code_src_t [Comps-1:0] src;
-  } svr_code_desc_t;
-
-  typedef enum logic [1:0] {
-    LoadStart = 2'd0,
-    LoadArm   = 2'd1,
-    LoadStop  = 2'd2
-  } svr_code_load_e;
-
-  // FETCHED WORDS
-  typedef struct packed {
-    logic                    pend;   // pending window, else the current ring
-    svr_comp_e               comp;
-    logic [RingW-1:0]        place;  // ring slot, or pending word
-    logic [CodeWordIdxW-1:0] index;
-    logic [1:0]              epoch;
-  } svr_code_dest_t;
-
-  // Ring words and pending words of one channel, one-hot
-  typedef struct packed {
-    logic [Comps-1:0][WinWords-1:0]      ring;
-    logic [Comps-1:0][PrefetchWords-1:0] pend;
-  } svr_code_sel_t;
-
-  // A fetched word as the channels of one engine see it, without its place
-  typedef struct packed {
-    logic [CodeWordIdxW-1:0] index;
-    logic [1:0]              epoch;
-    logic [CodeWordW-1:0]    chips;
-  } svr_code_fill_t;
-
-  /* verilator lint_off UNUSEDSIGNAL */  // the place only
-  function automatic svr_code_sel_t dest_sel(svr_code_dest_t dest);
-    svr_code_sel_t sel;
-    sel = '0;
-    if (dest.pend) begin
-      sel.pend[dest.comp][dest.place[0]] = 1'b1;
-    end else begin
-      sel.ring[dest.comp][dest.place] = 1'b1;
-    end
-    return sel;
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
   // GOLD GENERATOR
   typedef struct packed {
     logic [LfsrW-1:0] taps;
@@ -114,6 +59,61 @@ package svr_code_pkg;
     logic [LfsrW-1:0] count_b;
     logic [ChipW-1:0] chip;     // index of the chip this state produces
   } svr_code_lfsr_state_t;
+
+  // ASSIGNMENTS
+  typedef struct packed {
+    logic                    lfsr;
+    logic [CodeMemAddrW-1:0] base;
+  } svr_code_src_t;
+
+  typedef struct packed {
+    svr_code_src_t       src;
+    svr_code_lfsr_desc_t gold;
+  } svr_code_comp_t;
+
+  // A slot entry as a start or arm copied it, with the stamp it was taken under
+  typedef struct packed {
+    logic [StampW-1:0]          stamp;
+    logic [CodeSlotW-1:0]       slot;
+    logic [ChipW-1:0]           length;  // 0 stands for 16,384
+    logic                       single;
+    svr_code_comp_t [Comps-1:0] comp;
+  } svr_code_entry_t;
+
+  typedef struct packed {
+    logic [StampW-1:0]                latest;  // stamp of the last start or arm
+    svr_code_entry_t [Entries-1:0]    entry;
+  } svr_code_row_t;
+
+  // GOLD STREAMS
+  // Generator state at the start of the word a stream serves next
+  typedef struct packed {
+    logic [StampW-1:0]       stamp;
+    logic [CodeWordIdxW-1:0] next;
+    logic [LfsrW-1:0]        a;
+    logic [LfsrW-1:0]        b;
+    logic [LfsrW-1:0]        count_a;
+    logic [LfsrW-1:0]        count_b;
+  } svr_code_ctx_t;
+
+  typedef struct packed {
+    svr_word_tag_t       tag;
+    logic                entry;
+    svr_code_lfsr_desc_t desc;
+    logic [ChipW-1:0]    last_chip;
+    svr_code_ctx_t       ctx;  // as read with the request
+  } svr_code_job_t;
+
+  // A code SRAM read for an engine
+  typedef struct packed {
+    logic [EngineW-1:0]      engine;
+    svr_word_tag_t           tag;
+    logic [CodeMemAddrW-1:0] addr;
+  } svr_code_mem_req_t;
+
+  function automatic logic [StreamW-1:0] stream_of(logic [SlotW-1:0] slot, logic comp, logic entry);
+    return {slot, comp, entry};
+  endfunction
 
   /* verilator lint_off UNUSEDSIGNAL */  // reserved bits of the register words are ignored
   function automatic svr_code_lfsr_reg_t lfsr_reg_decode(logic [RegDataW-1:0] taps_word,
@@ -194,19 +194,6 @@ package svr_code_pkg;
       end
     end
     return next;
-  endfunction
-
-  // Neighbours of a chip on the code circle
-
-  function automatic logic [ChipW-1:0] chip_before(logic [ChipW-1:0] chip,
-                                                   logic [ChipW-1:0] length);
-    return (chip == '0) ? length - 1'b1 : chip - 1'b1;
-  endfunction
-
-  function automatic logic [ChipW-1:0] chip_after(logic [ChipW-1:0] chip, logic [ChipW-1:0] length);
-    logic [ChipW-1:0] next;
-    next = chip + 1'b1;
-    return (next == length) ? '0 : next;
   endfunction
 
 endpackage

@@ -5,7 +5,7 @@ module svr_code_regs
 #(
     parameter type reg_req_t = svr_reg_req_t,
     parameter type reg_rsp_t = svr_reg_rsp_t,
-    parameter int unsigned Users = 3  // table readers besides the host
+    parameter int unsigned Users = 2  // table readers besides the host
 ) (
     input logic clk,
     input logic rst_n,
@@ -18,7 +18,7 @@ module svr_code_regs
     output reg_rsp_t reg_rsp_o,
 
     input  logic [     Users-1:0] tbl_req_i,
-    input  logic [     Users-1:0] tbl_urgent_i,  // command and prefetch reads
+    input  logic [     Users-1:0] tbl_urgent_i,  // command reads
     input  logic [TableAddrW-1:0] tbl_addr_i     [Users],
     output logic [     Users-1:0] tbl_gnt_o,
     output logic [     Users-1:0] tbl_rsp_valid_o,
@@ -31,6 +31,12 @@ module svr_code_regs
     output logic                sec_len_we_o,
     output logic [ CodeSlotW:0] sec_len_index_o,  // slot and component
     output logic [ SecLenW-1:0] sec_len_o,
+
+    output logic                 slot_write_o,  // a slot-table word as written
+    output logic [CodeSlotW-1:0] slot_write_slot_o,
+    output logic [SlotWordW-1:0] slot_write_word_o,
+    output logic [ RegDataW-1:0] slot_write_data_o,
+    output logic [ RegDataW-1:0] slot_write_mask_o,
 
     output logic                    guard_valid_o,
     output logic                    guard_memory_o,
@@ -340,7 +346,17 @@ module svr_code_regs
       sec_len_we_o    <= 1'b0;
       sec_len_index_o <= '0;
       sec_len_o       <= '0;
+      slot_write_o      <= 1'b0;
+      slot_write_slot_o <= '0;
+      slot_write_word_o <= '0;
+      slot_write_data_o <= '0;
+      slot_write_mask_o <= '0;
     end else begin
+      slot_write_o      <= port_gnt[Host] && req_q.write && !sec_word_q;
+      slot_write_slot_o <= table_addr_q[SlotWordW+:CodeSlotW];
+      slot_write_word_o <= table_addr_q[SlotWordW-1:0];
+      slot_write_data_o <= req_q.wdata & field_mask_q;
+      slot_write_mask_o <= strobe_mask & field_mask_q;
       sec_we_o <= port_gnt[Host] && req_q.write && sec_word_q;
       sec_waddr_o <= table_addr_q[SecWordW-1:0];
       sec_wmask_o <= strobe_mask;

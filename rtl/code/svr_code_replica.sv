@@ -19,11 +19,7 @@ module svr_code_replica
 
     input  logic                    hold_i,
     output logic                    busy_o,
-    output logic                    known_o,     // source read, memory or Gold
     output logic [   CodeSlotW-1:0] slot_o,
-    output logic                    memory_o,    // streaming the code memory
-    output logic [CodeMemAddrW-1:0] base_o,
-    output logic [CodeWordIdxW-1:0] last_word_o,
 
     output logic                  tbl_req_o,
     output logic [TableAddrW-1:0] tbl_addr_o,
@@ -182,11 +178,7 @@ module svr_code_replica
 
   // STATUS FOR THE IN-USE CHECK
   assign busy_o      = state_q != RepIdle;
-  assign known_o     = state_q != RepHead;
   assign slot_o      = req_q.slot;
-  assign memory_o    = state_q == RepMemory;
-  assign base_o      = src_q[comp_q].base;
-  assign last_word_o = last_word;
 
   // CONTROL
   always_ff @(posedge clk or negedge rst_n) begin
