@@ -120,6 +120,7 @@ module svr_code
   svr_code_lfsr_desc_t [        Comps-1:0]  gold_q;
   logic                                     row_seen_q;
   logic                                     row_asked_q;
+  logic                [       StampW-1:0]  latest_q;
   /* verilator lint_off UNUSEDSIGNAL */  // the loader needs the latest stamp only
   svr_code_row_t                            row_seen;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -179,7 +180,7 @@ module svr_code
         target = !cur_next[channel];
       end
     end
-    new_stamp        = row_seen.latest + 1'b1;
+    new_stamp        = latest_q + 1'b1;
     new_entry.stamp  = new_stamp;
     new_entry.slot   = loader_code_slot_q;
     new_entry.length = length_q;
@@ -217,10 +218,12 @@ module svr_code
       taps_word_q        <= '0;
       gold_q             <= '0;
       row_seen_q         <= 1'b0;
+      latest_q           <= '0;
     end else begin
       alive_q <= 1'b1;
       if (row_valid) begin
         row_seen_q <= 1'b1;
+        latest_q   <= row_seen.latest;
       end
 
       unique case (loader_q)
@@ -377,8 +380,12 @@ module svr_code
   // Which entry is current, which entries are live and the slots they name,
   // kept by each engine for its own three channels. A commit releases the
   // entry it leaves, a start releases the current entry, a stop both.
-  logic [Entries-1:0] chan_live[Channels];
-  logic [CodeSlots-1:0] engine_use_q[Engines];
+  logic [  Entries-1:0] chan_live      [Channels];
+  logic [          2:0] scan_step;
+  logic [CodeSlotW-1:0] check_slot;
+  logic [CodeSlots-1:0] covers;
+  logic [  Engines-1:0] scan_slot_hit_q;
+  logic [  Engines-1:0] scan_word_hit_q;
 
   for (genvar engine = 0; engine < Engines; engine++) begin : g_channels
     logic [SlotsPerSample-1:0] cur_q;
@@ -429,24 +436,40 @@ module svr_code
       end
     end
 
-    // Slots named by a live entry of this engine
+    // In-use scan: the entry named by the guard's step is compared with
+    // the slot checked, or looked up in the map of slots whose memory code
+    // holds the word checked.
+    logic                 scan_live;
+    logic [CodeSlotW-1:0] scan_slot;
+
+    always_comb begin
+      scan_live = live_q[scan_step[2:1]][scan_step[0]];
+      scan_slot = entry_slot_q[scan_step[2:1]][scan_step[0]];
+    end
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        engine_use_q[engine] <= '0;
+        scan_slot_hit_q[engine] <= 1'b0;
+        scan_word_hit_q[engine] <= 1'b0;
       end else begin
-        for (int code_slot = 0; code_slot < CodeSlots; code_slot++) begin
-          logic used;
-          used = 1'b0;
-          for (int slot = 0; slot < SlotsPerSample; slot++) begin
-            for (int index = 0; index < Entries; index++) begin
-              if (live_q[slot][index] && entry_slot_q[slot][index] == CodeSlotW'(code_slot)) begin
-                used = 1'b1;
-              end
-            end
-          end
-          engine_use_q[engine][code_slot] <= used;
-        end
+        scan_slot_hit_q[engine] <= scan_live && scan_slot == check_slot;
+        scan_word_hit_q[engine] <= scan_live && covers[scan_slot];
       end
+    end
+  end
+
+  // The step runs over the six entries of an engine, which slot 3 does not
+  // reach.
+  logic scan_slot_any_q;
+  logic scan_word_any_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scan_slot_any_q <= 1'b0;
+      scan_word_any_q <= 1'b0;
+    end else begin
+      scan_slot_any_q <= |scan_slot_hit_q;
+      scan_word_any_q <= |scan_word_hit_q;
     end
   end
 
@@ -620,7 +643,9 @@ module svr_code
   logic                    guard_hit;
   logic                    guard_hold;
   logic                    rep_busy;
+  logic                    rep_known;
   logic [   CodeSlotW-1:0] rep_slot;
+  svr_comp_e               rep_comp;
 
   svr_code_regs #(
       .reg_req_t(reg_req_t),
@@ -698,23 +723,12 @@ module svr_code
 
   // IN-USE CHECK
   logic [CodeSlots-1:0] rep_use_q;
-  logic [CodeSlots-1:0] all_use;
-  logic [CodeSlots-1:0] in_use_q;
-
-  always_comb begin
-    all_use = rep_use_q;
-    for (int engine = 0; engine < Engines; engine++) begin
-      all_use = all_use | engine_use_q[engine];
-    end
-  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rep_use_q <= '0;
-      in_use_q  <= '0;
     end else begin
       rep_use_q <= rep_busy ? CodeSlots'(1) << rep_slot : '0;
-      in_use_q  <= all_use;
     end
   end
 
@@ -736,7 +750,14 @@ module svr_code
       .slot_write_word_i(slot_write_word),
       .slot_write_data_i(slot_write_data),
       .slot_write_mask_i(slot_write_mask),
-      .in_use_i         (in_use_q),
+      .scan_step_o      (scan_step),
+      .scan_slot_o      (check_slot),
+      .covers_o         (covers),
+      .slot_hit_i       (scan_slot_any_q),
+      .word_hit_i       (scan_word_any_q),
+      .rep_use_i        (rep_use_q),
+      .rep_known_i      (rep_known),
+      .rep_comp_i       (rep_comp),
       .loader_busy_i    (loader_q != LoaderIdle || load_q),
       .sec_held_i       (sec_held_i)
   );
@@ -756,7 +777,9 @@ module svr_code
       .rep_o          (rep_o),
       .hold_i         (reg_hold),
       .busy_o         (rep_busy),
+      .known_o        (rep_known),
       .slot_o         (rep_slot),
+      .comp_o         (rep_comp),
       .tbl_req_o      (tbl_req[UserReplica]),
       .tbl_addr_o     (tbl_addr[UserReplica]),
       .tbl_gnt_i      (tbl_gnt[UserReplica]),

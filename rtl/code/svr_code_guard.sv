@@ -4,7 +4,7 @@ module svr_code_guard
   import svr_code_pkg::*;
 #(
     parameter type sec_held_t = svr_sec_held_t,
-    parameter int unsigned SettleClocks = 4  // in-use map latency after the loader is idle
+    parameter int unsigned SettleClocks = 2  // release latency after the loader is idle
 ) (
     input logic clk,
     input logic rst_n,
@@ -24,16 +24,27 @@ module svr_code_guard
     input logic [ RegDataW-1:0] slot_write_data_i,
     input logic [ RegDataW-1:0] slot_write_mask_i,
 
-    input logic [CodeSlots-1:0] in_use_i,  // slots named by a live assignment or the replica
+    output logic [          2:0] scan_step_o,  // entry every engine compares, 3 slots x 2
+    output logic [CodeSlotW-1:0] scan_slot_o,
+    output logic [CodeSlots-1:0] covers_o,     // slots whose memory code holds the word
+    input  logic                 slot_hit_i,   // a live entry names the slot, 2 clocks later
+    input  logic                 word_hit_i,   // a live entry covers the word, 2 clocks later
+    input logic [CodeSlots-1:0] rep_use_i,   // the slot the replica stream reads
+    input logic                 rep_known_i,
+    input svr_comp_e            rep_comp_i,
     input logic                 loader_busy_i,
     input sec_held_t            sec_held_i  // secondary slots that svr_lock reads
 );
 
   localparam int unsigned SettleW = $clog2(SettleClocks + 1);
 
+  localparam int unsigned ScanSteps = 6;
+  localparam int unsigned ScanLatency = 2;
+
   typedef enum logic [1:0] {
     GuardIdle,
     GuardSettle,
+    GuardScan,
     GuardDecide
   } guard_e;
 
@@ -93,22 +104,43 @@ module svr_code_guard
   logic        [   CodeSlotW-1:0] slot_q;
   logic        [CodeMemAddrW-1:0] word_q;
   logic        [     SettleW-1:0] settle_q;
+  logic        [             3:0] step_q;
   logic        [   CodeSlots-1:0] covers_q;  // slots whose memory code holds the word
+  logic        [       Comps-1:0] covers_comp_q [CodeSlots];
   logic                           done_q;
   logic                           hit_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      covers_q <= '0;
+      for (int slot = 0; slot < CodeSlots; slot++) begin
+        covers_comp_q[slot] <= '0;
+      end
     end else begin
       for (int slot = 0; slot < CodeSlots; slot++) begin
-        covers_q[slot] <= 1'b0;
         for (int comp = 0; comp < Comps; comp++) begin
-          if ((comp == 0 || !map_q[slot].single) && !map_q[slot].src[comp].lfsr
-              && word_in_code(word_q, map_q[slot].src[comp].base, map_q[slot].last_word)) begin
-            covers_q[slot] <= 1'b1;
-          end
+          covers_comp_q[slot][comp] <= (comp == 0 || !map_q[slot].single)
+              && !map_q[slot].src[comp].lfsr
+              && word_in_code(word_q, map_q[slot].src[comp].base, map_q[slot].last_word);
         end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int slot = 0; slot < CodeSlots; slot++) begin
+      covers_q[slot] = |covers_comp_q[slot];
+    end
+  end
+
+  // The replica stream claims the memory of the component it reads, or the
+  // whole slot until that is known.
+  logic rep_covers;
+
+  always_comb begin
+    rep_covers = 1'b0;
+    for (int slot = 0; slot < CodeSlots; slot++) begin
+      if (rep_use_i[slot]) begin
+        rep_covers = rep_known_i ? covers_comp_q[slot][rep_comp_i] : covers_q[slot];
       end
     end
   end
@@ -121,6 +153,7 @@ module svr_code_guard
       slot_q   <= '0;
       word_q   <= '0;
       settle_q <= '0;
+      step_q   <= '0;
       done_q   <= 1'b0;
       hit_q    <= 1'b0;
     end else begin
@@ -133,26 +166,39 @@ module svr_code_guard
             slot_q   <= check_slot_i;
             word_q   <= check_word_i;
             settle_q <= SettleW'(SettleClocks);
+            hit_q    <= 1'b0;
             state_q  <= GuardSettle;
           end
         end
 
-        // A command already taken is finished first, and the map of slots in
-        // use then settles.
+        // A command already taken is finished first, and its release of
+        // entries then settles.
         GuardSettle: begin
           if (loader_busy_i) begin
             settle_q <= SettleW'(SettleClocks);
           end else if (settle_q != '0) begin
             settle_q <= settle_q - 1'b1;
           end else begin
+            step_q  <= '0;
+            state_q <= GuardScan;
+          end
+        end
+
+        GuardScan: begin
+          if (32'(step_q) < ScanSteps + ScanLatency - 1) begin
+            step_q <= step_q + 1'b1;
+          end else begin
             state_q <= GuardDecide;
+          end
+          if (32'(step_q) >= ScanLatency) begin
+            hit_q <= hit_q || (memory_q ? word_hit_i : slot_hit_i);
           end
         end
 
         GuardDecide: begin
           done_q  <= 1'b1;
-          hit_q   <= memory_q ? |(covers_q & in_use_i) :
-              (in_use_i[slot_q] || (sec_q && sec_held_i[slot_q]));
+          hit_q   <= hit_q || (memory_q ? rep_covers :
+              (rep_use_i[slot_q] || (sec_q && sec_held_i[slot_q])));
           state_q <= GuardIdle;
         end
 
@@ -161,6 +207,9 @@ module svr_code_guard
     end
   end
 
+  assign scan_step_o  = (32'(step_q) < ScanSteps) ? step_q[2:0] : '0;
+  assign scan_slot_o  = slot_q;
+  assign covers_o     = covers_q;
   assign check_done_o = done_q;
   assign check_hit_o  = hit_q;
   assign hold_o       = state_q != GuardIdle;

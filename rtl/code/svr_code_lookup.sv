@@ -436,12 +436,18 @@ module svr_code_lookup
     assert property (@(posedge clk) disable iff (!rst_n) ready_q[engine] |-> req_valid_i[engine])
     else $error("word request of engine %0d taken while not valid", engine);
 
-    svr_word_tag_t head;
+    // The head is compared with a registered copy of its own, because the
+    // simulator shares the history of $stable between generate instances.
+    svr_word_tag_t head_q;
+    logic          holding_q;
 
-    assign head = req_i[engine];
+    always_ff @(posedge clk) begin
+      head_q    <= req_i[engine];
+      holding_q <= rst_n && busy_q[engine] && !d_hot_q[engine];
+    end
 
     assert property (@(posedge clk) disable iff (!rst_n)
-        busy_q[engine] && !d_hot_q[engine] |=> $stable(head) && req_valid_i[engine])
+        holding_q |-> req_i[engine] == head_q && req_valid_i[engine])
     else $error("engine %0d changed or withdrew its request head before it was taken", engine);
   end
 

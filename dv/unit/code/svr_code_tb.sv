@@ -1,4 +1,4 @@
-// Self-checking unit testbench of the code unit with behavioral prompt trackers.
+// Self-checking unit testbench of the code unit with a behavioral model of the engines.
 module svr_code_tb;
 
   import svr_pkg::*;
@@ -22,10 +22,12 @@ module svr_code_tb;
   localparam logic [31:0] RateBpsk1 = 32'h0800_0000;  // 1.023 / 32.736 chip per sample
   localparam logic [31:0] RateBpsk10 = 32'h5000_0000;
   localparam logic [31:0] SlewStep = 32'h1000_0000;  // 1/16 chip per sample
-  localparam int unsigned GuardChips = 64;
+  localparam int unsigned GuardChips = CommitGuardChips;
   localparam int unsigned GoldPairSlot = 5;  // Gold codes on both components
-  localparam int unsigned WordOneSamples = 64;
+  localparam int unsigned GoldOtherSlot = 4;
+  localparam int unsigned StaleGrace = 4;  // clocks a take may trail the death of its stamp
   localparam int unsigned MaxLogged = 20;
+  localparam int unsigned TagW = $bits(svr_word_tag_t);
 
   typedef bit chip_array_t[];
 
@@ -53,69 +55,87 @@ module svr_code_tb;
   end
 
   // DEVICE
-  logic                    reg_req_valid = 1'b0;
-  logic                    reg_req_ready;
-  svr_reg_req_t            reg_req = '0;
-  logic                    reg_rsp_valid;
-  logic                    reg_rsp_ready = 1'b0;
-  svr_reg_rsp_t            reg_rsp;
-  logic                    cmd_valid = 1'b0;
-  logic                    cmd_ready;
-  svr_chcmd_t              cmd = '0;
-  svr_eng_event_t          event_q              [Engines];
-  svr_eng_event_t          event_stage_q        [Engines];
-  svr_window_t             window               [Engines];
-  svr_sec_req_t            sec_req              [      2];
-  svr_sec_rsp_t            sec_rsp              [      2];
-  svr_sec_held_t           sec_held = '0;
-  logic                    rep_req_valid = 1'b0;
-  logic                    rep_req_ready;
-  svr_replica_req_t        rep_req = '0;
-  logic                    rep_valid;
-  logic                    rep_ready = 1'b0;
-  svr_replica_rsp_t        rep;
-  logic             [15:0] window_miss;
+  logic                            reg_req_valid = 1'b0;
+  logic                            reg_req_ready;
+  svr_reg_req_t                    reg_req = '0;
+  logic                            reg_rsp_valid;
+  logic                            reg_rsp_ready = 1'b0;
+  svr_reg_rsp_t                    reg_rsp;
+  logic                            cmd_valid = 1'b0;
+  logic                            cmd_ready;
+  svr_chcmd_t                      cmd = '0;
+  svr_eng_event_t                  event_q          [Engines];
+  svr_eng_event_t                  event_stage_q    [Engines];
+  logic            [Engines-1:0]   word_req_valid;
+  logic            [Engines-1:0]   word_req_ready;
+  svr_word_tag_t                   word_req         [Engines];
+  logic            [Engines-1:0]   word_valid;
+  svr_word_t                       word             [Engines];
+  logic            [Engines-1:0]   word_credit;
+  logic            [Engines-1:0]   armed_valid;
+  svr_code_armed_t                 armed            [Engines];
+  svr_sec_req_t                    sec_req;
+  svr_sec_rsp_t                    sec_rsp;
+  svr_sec_held_t                   sec_held = '0;
+  logic                            rep_req_valid = 1'b0;
+  logic                            rep_req_ready;
+  svr_replica_req_t                rep_req = '0;
+  logic                            rep_valid;
+  logic                            rep_ready = 1'b0;
+  svr_replica_rsp_t                rep;
+  logic            [         15:0] gold_miss;
 
   svr_code #(
       .Cfg(Cfg)
   ) dut (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .time_i         (time_q),
-      .reg_req_valid_i(reg_req_valid),
-      .reg_req_ready_o(reg_req_ready),
-      .reg_req_i      (reg_req),
-      .reg_rsp_valid_o(reg_rsp_valid),
-      .reg_rsp_ready_i(reg_rsp_ready),
-      .reg_rsp_o      (reg_rsp),
-      .cmd_valid_i    (cmd_valid),
-      .cmd_ready_o    (cmd_ready),
-      .cmd_i          (cmd),
-      .event_i        (event_q),
-      .window_o       (window),
-      .sec_req_i      (sec_req),
-      .sec_rsp_o      (sec_rsp),
-      .sec_held_i     (sec_held),
-      .rep_req_valid_i(rep_req_valid),
-      .rep_req_ready_o(rep_req_ready),
-      .rep_req_i      (rep_req),
-      .rep_valid_o    (rep_valid),
-      .rep_ready_i    (rep_ready),
-      .rep_o          (rep),
-      .window_miss_o  (window_miss)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .reg_req_valid_i (reg_req_valid),
+      .reg_req_ready_o (reg_req_ready),
+      .reg_req_i       (reg_req),
+      .reg_rsp_valid_o (reg_rsp_valid),
+      .reg_rsp_ready_i (reg_rsp_ready),
+      .reg_rsp_o       (reg_rsp),
+      .cmd_valid_i     (cmd_valid),
+      .cmd_ready_o     (cmd_ready),
+      .cmd_i           (cmd),
+      .event_i         (event_q),
+      .word_req_valid_i(word_req_valid),
+      .word_req_ready_o(word_req_ready),
+      .word_req_i      (word_req),
+      .word_valid_o    (word_valid),
+      .word_o          (word),
+      .word_credit_i   (word_credit),
+      .armed_valid_o   (armed_valid),
+      .armed_o         (armed),
+      .sec_req_i       (sec_req),
+      .sec_rsp_o       (sec_rsp),
+      .sec_held_i      (sec_held),
+      .rep_req_valid_i (rep_req_valid),
+      .rep_req_ready_o (rep_req_ready),
+      .rep_req_i       (rep_req),
+      .rep_valid_o     (rep_valid),
+      .rep_ready_i     (rep_ready),
+      .rep_o           (rep),
+      .gold_miss_o     (gold_miss)
   );
 
   // ERRORS
   int unsigned errors = 0;
   int unsigned window_checks = 0;
-  int unsigned word_checks = 0;
+  int unsigned words_checked = 0;
+  int unsigned requests_made = 0;
+  int unsigned words_dropped = 0;
   int unsigned commits_seen = 0;
   int unsigned starts_seen = 0;
+  int unsigned armed_seen = 0;
   int unsigned replicas_checked = 0;
   int unsigned sec_checks = 0;
   int unsigned host_checks = 0;
   int unsigned host_worst = 0;
   int unsigned refusals_checked = 0;
+  int unsigned misses_expected = 0;
+  int unsigned worst_landing = 0;
 
   function automatic void fail(string message);
     errors++;
@@ -421,9 +441,6 @@ module svr_code_tb;
     bit              slew;
     int unsigned     guard;
     bit              fresh;
-    bit              wrapped;       // an epoch without a commit since the last commit
-    longint unsigned pend_cycle;
-    longint unsigned started;       // sample of the first epoch after a start
   } chan_t;
 
   typedef struct {
@@ -441,9 +458,18 @@ module svr_code_tb;
   order_t order_live;
   bit     order_taken = 1'b0;
   bit     checking = 1'b0;
+  bit     hold_commands = 1'b0;
 
   function automatic bit chan_rate_fast(int unsigned channel);
     return channel % 3 != 2;
+  endfunction
+
+  function automatic bit comp_used(int unsigned slot, int unsigned comp);
+    return comp == 0 || !code_single[slot];
+  endfunction
+
+  function automatic int unsigned code_words(int unsigned slot);
+    return (code_length[slot] + 31) / 32;
   endfunction
 
   // COMMAND DRIVER
@@ -454,7 +480,7 @@ module svr_code_tb;
         cmd_valid   = 1'b0;
         order_taken = 1'b0;
       end
-      if (!cmd_valid && orders.size() != 0) begin
+      if (!cmd_valid && !hold_commands && orders.size() != 0) begin
         order_live = orders.pop_front();
         cmd = '0;
         cmd.op = order_live.op;
@@ -476,10 +502,176 @@ module svr_code_tb;
     end
   end
 
-  // TRACKERS AND WINDOW CHECKS
+  // ENGINE MODEL
+  // Each engine keeps the words of the current and the pending code of its
+  // channels by index, asks for word k + 2 when the earliest arm (one chip
+  // ahead of the prompt) enters word k, and asks for words 0 and 1 of a
+  // pending code when its armed notice arrives. A returned word waits in a
+  // landing entry until its channel's next slot clock, is then kept if its
+  // stamp is the current or pending one, and its credit goes back.
+  typedef struct {
+    bit          live;
+    int unsigned stamp;
+  } bank_t;
+
+  bank_t                    cur_bank      [Channels];
+  bank_t                    pend_bank     [Channels];
+  logic            [31:0]   cur_words     [Channels][2][int];
+  logic            [31:0]   pend_words    [Channels][2][int];
+  bit                       cur_asked     [Channels][2][int];
+  int unsigned              stamp_slot    [Channels][int];
+  longint unsigned          stamp_death   [Channels][int];
+  bit                       stamp_known   [Channels];
+  int unsigned              stamp_last    [Channels];
+  int unsigned              cmd_slot      [Channels];
+  bit                       cmd_start     [Channels];
+  int                       earliest_word [Channels];
+  int unsigned              window_misses [Channels];
+  svr_word_tag_t            req_queue     [Engines][$];
+  int unsigned              outstanding   [Engines][bit [TagW-1:0]];
+  longint unsigned          taken_at      [Engines][bit [TagW-1:0]];  // latest take of the tag
+  longint unsigned          forbidden     [Engines][bit [TagW-1:0]];  // no word until then
+  svr_word_t                landing       [Engines][$];
+  int unsigned              worst_queue = 0;
+
+  function automatic void kill_cur(int unsigned channel);
+    if (cur_bank[channel].live) stamp_death[channel][cur_bank[channel].stamp] = cycle;
+    cur_bank[channel].live = 1'b0;
+  endfunction
+
+  function automatic void kill_pend(int unsigned channel);
+    if (pend_bank[channel].live) stamp_death[channel][pend_bank[channel].stamp] = cycle;
+    pend_bank[channel].live = 1'b0;
+  endfunction
+
+  function automatic void ask(int unsigned channel, int unsigned comp, int unsigned index,
+                              svr_bank_e bank, int unsigned stamp);
+    svr_word_tag_t tag;
+    tag.slot  = SlotW'(channel % 3);
+    tag.comp  = svr_comp_e'(comp);
+    tag.index = CodeWordIdxW'(index);
+    tag.bank  = bank;
+    tag.stamp = StampW'(stamp);
+    req_queue[channel/3].push_back(tag);
+    requests_made++;
+    if (req_queue[channel/3].size() > worst_queue) worst_queue = req_queue[channel/3].size();
+    if (req_queue[channel/3].size() > WordQueueDepth) begin
+      fail($sformatf("engine %0d request queue past %0d", channel / 3, WordQueueDepth));
+    end
+  endfunction
+
+  function automatic void take_armed(int unsigned engine, svr_code_armed_t notice);
+    int unsigned channel = 3 * engine + 32'(notice.slot);
+    int unsigned slot = cmd_slot[channel];
+    armed_seen++;
+    if (stamp_known[channel] && 32'(notice.stamp) != (stamp_last[channel] + 1) % 256) begin
+      fail($sformatf("channel %0d stamp %0d after %0d", channel, notice.stamp,
+                     stamp_last[channel]));
+    end
+    if (notice.length != ChipW'(code_length[slot]) || notice.single != code_single[slot]) begin
+      fail($sformatf("channel %0d armed with length %0d single %0d for slot %0d", channel,
+                     notice.length, notice.single, slot));
+    end
+    stamp_known[channel] = 1'b1;
+    stamp_last[channel] = 32'(notice.stamp);
+    stamp_slot[channel][32'(notice.stamp)] = slot;
+    stamp_death[channel].delete(32'(notice.stamp));
+    kill_pend(channel);
+    if (cmd_start[channel]) begin
+      kill_cur(channel);
+    end
+    pend_bank[channel] = '{live: 1'b1, stamp: 32'(notice.stamp)};
+    for (int comp = 0; comp < 2; comp++) pend_words[channel][comp].delete();
+    for (int index = 0; index < 2; index++) begin
+      for (int comp = 0; comp < 2; comp++) begin
+        if (comp_used(slot, comp)) ask(channel, comp, index, BankPending, 32'(notice.stamp));
+      end
+    end
+  endfunction
+
+  function automatic void take_word(int unsigned engine, svr_word_t returned);
+    svr_word_tag_t tag = returned.tag;
+    int unsigned channel = 3 * engine + 32'(tag.slot);
+    int unsigned stamp = 32'(tag.stamp);
+    bit [TagW-1:0] key = tag;
+    bit live;
+
+    if (!outstanding[engine].exists(key)) begin
+      fail($sformatf("engine %0d got word %0d of channel %0d stamp %0d that it did not ask for",
+                     engine, tag.index, channel, stamp));
+    end else begin
+      outstanding[engine][key]--;
+      if (outstanding[engine][key] == 0) outstanding[engine].delete(key);
+    end
+    if (forbidden[engine].exists(key) && cycle < forbidden[engine][key]) begin
+      fail($sformatf("engine %0d served a request that must be dropped (word %0d stamp %0d)",
+                     engine, tag.index, stamp));
+    end
+
+    live = (cur_bank[channel].live && cur_bank[channel].stamp == stamp)
+        || (pend_bank[channel].live && pend_bank[channel].stamp == stamp);
+    // The unit sees a commit two clocks after the model and takes a request
+    // one clock after deciding it, so a few clocks of grace are allowed.
+    if (!live && stamp_death[channel].exists(stamp) && taken_at[engine].exists(key)
+        && taken_at[engine][key] > stamp_death[channel][stamp] + 64'(StaleGrace)) begin
+      fail($sformatf("channel %0d word %0d taken %0d clocks after stamp %0d went stale",
+                     channel, tag.index, taken_at[engine][key] - stamp_death[channel][stamp],
+                     stamp));
+    end
+
+    if (!stamp_slot[channel].exists(stamp)) begin
+      fail($sformatf("channel %0d word under stamp %0d, which was never armed", channel, stamp));
+    end else begin
+      int unsigned slot = stamp_slot[channel][stamp];
+      int unsigned length = code_length[slot];
+      words_checked++;
+      if (32'(tag.index) >= code_words(slot)) begin
+        fail($sformatf("channel %0d word %0d beyond slot %0d", channel, tag.index, slot));
+      end
+      for (int bit_index = 0; bit_index < 32; bit_index++) begin
+        int unsigned chip = 32 * 32'(tag.index) + bit_index;
+        if (chip < length && returned.chips[bit_index] != ref_chip(slot, 32'(tag.comp), chip)) begin
+          fail($sformatf("channel %0d slot %0d comp %0d word %0d chip %0d wrong", channel, slot,
+                         tag.comp, tag.index, chip));
+          break;
+        end
+      end
+    end
+
+    landing[engine].push_back(returned);
+    if (landing[engine].size() > worst_landing) worst_landing = landing[engine].size();
+    if (landing[engine].size() > LandingWords) begin
+      fail($sformatf("engine %0d landing buffer overflow", engine));
+    end
+  endfunction
+
+  // The landing entry of the channel served in this clock is written
+  function automatic bit land_word(int unsigned engine, int unsigned slot);
+    foreach (landing[engine][entry]) begin
+      svr_word_t landed = landing[engine][entry];
+      if (32'(landed.tag.slot) == slot) begin
+        int unsigned channel = 3 * engine + slot;
+        int unsigned stamp = 32'(landed.tag.stamp);
+        int unsigned comp = 32'(landed.tag.comp);
+        if (cur_bank[channel].live && cur_bank[channel].stamp == stamp) begin
+          cur_words[channel][comp][32'(landed.tag.index)] = landed.chips;
+        end else if (pend_bank[channel].live && pend_bank[channel].stamp == stamp) begin
+          pend_words[channel][comp][32'(landed.tag.index)] = landed.chips;
+        end else begin
+          words_dropped++;
+        end
+        landing[engine].delete(entry);
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // TRACKERS
   function automatic void take_order();
     chan_t chan;
-    chan = chans[32'(cmd.channel)];
+    int unsigned channel = 32'(cmd.channel);
+    chan = chans[channel];
     unique case (cmd.op)
       CmdStart: begin
         chan.mode         = ModeWait;
@@ -491,23 +683,44 @@ module svr_code_tb;
         chan.frac         = cmd.start_frac;
         chan.rate         = cmd.words.code_inc;
         chan.slew         = order_live.slew;
-        chan.pend_cycle   = cycle;
+        cmd_slot[channel] = chan.pend;
+        cmd_start[channel] = 1'b1;
       end
       CmdArm: begin
-        chan.pend       = 32'(cmd.words.code_slot);
-        chan.has_pend   = 1'b1;
-        chan.armed      = 1'b1;
-        chan.guard      = 0;
-        chan.pend_cycle = cycle;
+        chan.pend          = 32'(cmd.words.code_slot);
+        chan.has_pend      = 1'b1;
+        chan.armed         = 1'b1;
+        chan.guard         = 0;
+        cmd_slot[channel]  = chan.pend;
+        cmd_start[channel] = 1'b0;
       end
       CmdStop: begin
         chan.mode     = ModeIdle;
         chan.has_pend = 1'b0;
         chan.armed    = 1'b0;
+        kill_cur(channel);
+        kill_pend(channel);
       end
       default: ;
     endcase
-    chans[32'(cmd.channel)] = chan;
+    chans[channel] = chan;
+  endfunction
+
+  function automatic void switch_banks(int unsigned channel);
+    if (!pend_bank[channel].live) begin
+      fail($sformatf("channel %0d reached its epoch before its armed notice", channel));
+    end
+    kill_cur(channel);
+    cur_bank[channel] = pend_bank[channel];
+    pend_bank[channel].live = 1'b0;
+    for (int comp = 0; comp < 2; comp++) begin
+      cur_words[channel][comp] = pend_words[channel][comp];
+      pend_words[channel][comp].delete();
+      cur_asked[channel][comp].delete();
+      cur_asked[channel][comp][0] = 1'b1;
+      cur_asked[channel][comp][1] = 1'b1;
+    end
+    earliest_word[channel] = -1;
   endfunction
 
   function automatic svr_eng_event_t step_channel(int unsigned channel, longint unsigned sample);
@@ -541,19 +754,15 @@ module svr_code_tb;
             happened.committed = 1'b1;
             if (chan.mode == ModeDry) begin
               starts_seen++;
-              chan.started = sample;
             end else begin
               commits_seen++;
-              chan.started = 0;
             end
             chan.mode     = ModeTrack;
             chan.cur      = chan.pend;
             chan.has_pend = 1'b0;
             chan.armed    = 1'b0;
             chan.fresh    = 1'b1;
-            chan.wrapped  = 1'b0;
-          end else begin
-            chan.wrapped = 1'b1;
+            switch_banks(channel);
           end
         end else if (chan.chip != 0) begin
           chan.fresh = 1'b0;
@@ -566,94 +775,58 @@ module svr_code_tb;
     return happened;
   endfunction
 
-  function automatic void check_window(int unsigned engine, int unsigned channel,
-                                       svr_window_t shown);
+  // Words the arms read must be in the current window, and the word two
+  // ahead of the earliest arm is asked for.
+  function automatic void serve_arms(int unsigned channel);
     chan_t chan = chans[channel];
-    int unsigned length = code_length[chan.cur];
-    int unsigned words = (length + 31) / 32;
+    int unsigned slot = chan.cur;
+    int unsigned length = code_length[slot];
+    int unsigned words = code_words(slot);
     int unsigned needed[$];
+    int unsigned earliest;
 
-    if (chan.mode != ModeTrack) return;
+    if (chan.mode != ModeTrack || !checking) return;
     window_checks++;
-
-    if (shown.length != ChipW'(length)) begin
-      fail($sformatf("channel %0d length %0d, expected %0d", channel, shown.length, length));
-    end
-    if (chan.has_pend && cycle - chan.pend_cycle > 40) begin
-      if (shown.length_next != ChipW'(code_length[chan.pend])) begin
-        fail($sformatf("channel %0d pending length %0d", channel, shown.length_next));
-      end
-    end else if (!chan.has_pend && shown.length_next != ChipW'(length)) begin
-      fail($sformatf(
-           "channel %0d length_next %0d without a pending code", channel, shown.length_next));
-    end
 
     needed.push_back(chan.chip);
     needed.push_back((chan.chip + 1) % length);
     if (!chan.fresh) needed.push_back((chan.chip + length - 1) % length);
-
-    // One word beyond the earliest arm, and one behind the latest once the
-    // word behind belongs to the same code. After a start a Gold component
-    // may bring word 1 up to WordOneSamples after the first epoch.
-    if (!(chan.started != 0 && 64'(time_q.sample) < chan.started + 64'(WordOneSamples)
-          && (code_lfsr[2*chan.cur] || code_lfsr[2*chan.cur+1]))) begin
-      needed.push_back((32 * ((chan.chip + 1) % length / 32) + 32) % (32 * words));
-    end
-    if (!chan.fresh && (chan.wrapped || (chan.chip + length - 1) % length >= 32)) begin
-      needed.push_back(
-          (32 * ((chan.chip + length - 1) % length / 32) + 32 * words - 32) % (32 * words));
-    end
-
     for (int comp = 0; comp < 2; comp++) begin
-      svr_win_word_t [WinWords-1:0] ring;
-      ring = (comp == 0) ? shown.pilot : shown.data;
-      for (int place = 0; place < WinWords; place++) begin
-        if (!ring[place].valid) continue;
-        word_checks++;
-        if (32'(ring[place].index) >= words) begin
-          fail($sformatf(
-               "channel %0d comp %0d word index %0d beyond the code",
-               channel,
-               comp,
-               ring[place].index
-               ));
-          continue;
-        end
-        for (int bit_index = 0; bit_index < 32; bit_index++) begin
-          int unsigned chip = 32 * ring[place].index + bit_index;
-          if (chip < length && ring[place].chips[bit_index] != ref_chip(chan.cur, comp, chip)) begin
-            fail($sformatf(
-                 "channel %0d slot %0d comp %0d word %0d chip %0d wrong",
-                 channel,
-                 chan.cur,
-                 comp,
-                 ring[place].index,
-                 chip
-                 ));
-            break;
+      if (!comp_used(slot, comp)) continue;
+      foreach (needed[need]) begin
+        if (!cur_words[channel][comp].exists(needed[need] / 32)) begin
+          window_misses[channel]++;
+          if (window_misses[channel] <= 2) begin
+            fail($sformatf("window miss: channel %0d comp %0d lacks word %0d at chip %0d",
+                           channel, comp, needed[need] / 32, chan.chip));
           end
         end
       end
-      foreach (needed[need]) begin
-        bit found = 1'b0;
-        for (int place = 0; place < WinWords; place++) begin
-          if (ring[place].valid && 32'(ring[place].index) == needed[need] / 32) found = 1'b1;
+    end
+
+    earliest = ((chan.chip + 1) % length) / 32;
+    if (int'(earliest) != earliest_word[channel]) begin
+      int unsigned ahead = (earliest + 2) % words;
+      earliest_word[channel] = int'(earliest);
+      for (int comp = 0; comp < 2; comp++) begin
+        if (comp_used(slot, comp) && !cur_words[channel][comp].exists(ahead)
+            && !cur_asked[channel][comp].exists(ahead)) begin
+          cur_asked[channel][comp][ahead] = 1'b1;
+          ask(channel, comp, ahead, BankCurrent, cur_bank[channel].stamp);
         end
-        if (!found) begin
-          fail($sformatf(
-               "channel %0d comp %0d lacks word %0d at chip %0d",
-               channel,
-               comp,
-               needed[need] / 32,
-               chan.chip
-               ));
-        end
+      end
+      // words left behind are let go
+      for (int comp = 0; comp < 2; comp++) begin
+        int unsigned behind = (earliest + words - 3) % words;
+        cur_words[channel][comp].delete(behind);
+        cur_asked[channel][comp].delete(behind);
       end
     end
   endfunction
 
+  // CLOCKED MODEL
   // The engine count is a variable here, so that Verilator keeps the loop
-  // and does not copy the tracker and the check into it once per engine.
+  // and does not copy the model into it once per engine.
   int unsigned engines_run = Engines;
 
   always @(posedge clk) begin
@@ -662,58 +835,83 @@ module svr_code_tb;
         event_q[engine]       <= '0;
         event_stage_q[engine] <= '0;
       end
+      word_req_valid <= '0;
+      word_credit    <= '0;
+      for (int engine = 0; engine < Engines; engine++) word_req[engine] <= '0;
     end else begin
       svr_eng_event_t happened[Engines];
+      logic [Engines-1:0] credit;
       cycle++;
+      credit = '0;
       if (cmd_valid && cmd_ready) begin
         take_order();
         order_taken = 1'b1;
       end
       for (int engine = 0; engine < engines_run; engine++) begin
         automatic int unsigned channel = 3 * engine + 32'(time_q.slot);
-        if (checking) check_window(engine, channel, window[engine]);
+        if (word_req_valid[engine] && word_req_ready[engine]) begin
+          automatic bit [TagW-1:0] key = req_queue[engine][0];
+          void'(req_queue[engine].pop_front());
+          outstanding[engine][key]++;
+          taken_at[engine][key] = cycle;
+        end
+        if (armed_valid[engine]) take_armed(engine, armed[engine]);
+        credit[engine] = land_word(engine, 32'(time_q.slot));
+        if (word_valid[engine]) take_word(engine, word[engine]);
         happened[engine] = step_channel(channel, 64'(time_q.sample));
+        serve_arms(channel);
       end
       event_stage_q <= happened;
       event_q       <= event_stage_q;
+      word_credit   <= credit;
+      for (int engine = 0; engine < Engines; engine++) begin
+        word_req_valid[engine] <= req_queue[engine].size() != 0;
+        word_req[engine]       <= (req_queue[engine].size() != 0) ? req_queue[engine][0] : '0;
+      end
     end
   end
 
-  // SECONDARY PORTS
-  svr_sec_req_t sec_sent      [2][2];  // requests of the last two clocks, oldest first
+  // Puts a request into an engine's queue outside the model's own rules
+  function automatic void inject(int unsigned channel, int unsigned comp, int unsigned index,
+                                 svr_bank_e bank, int unsigned stamp, longint unsigned quiet);
+    svr_word_tag_t tag;
+    bit [TagW-1:0] key;
+    tag.slot  = SlotW'(channel % 3);
+    tag.comp  = svr_comp_e'(comp);
+    tag.index = CodeWordIdxW'(index);
+    tag.bank  = bank;
+    tag.stamp = StampW'(stamp);
+    key = tag;
+    req_queue[channel/3].push_back(tag);
+    if (quiet != 0) forbidden[channel/3][key] = cycle + quiet;
+  endfunction
+
+  // SECONDARY PORT
+  svr_sec_req_t sec_sent[2];  // requests of the last two clocks, oldest first
   bit           sec_on = 1'b0;
 
   initial begin
-    sec_req = '{default: '0};
+    sec_req = '0;
     forever begin
       @(negedge clk);
-      for (int port = 0; port < 2; port++) begin
-        if (sec_on) begin
-          automatic svr_sec_req_t asked = sec_sent[port][0];
-          automatic bit expected = sec_chips[asked.slot][asked.comp][asked.index];
-          sec_checks++;
-          if (sec_rsp[port].chip != expected
-              || sec_rsp[port].length != SecLenW'(sec_length[asked.slot][asked.comp])) begin
-            fail($sformatf(
-                 "secondary port %0d slot %0d comp %0d chip %0d: %0d/%0d",
-                 port,
-                 asked.slot,
-                 asked.comp,
-                 asked.index,
-                 sec_rsp[port].chip,
-                 sec_rsp[port].length
-                 ));
-          end
+      if (sec_on) begin
+        automatic svr_sec_req_t asked = sec_sent[0];
+        automatic bit expected = sec_chips[asked.slot][asked.comp][asked.index];
+        sec_checks++;
+        if (sec_rsp.chip != expected
+            || sec_rsp.length != SecLenW'(sec_length[asked.slot][asked.comp])) begin
+          fail($sformatf("secondary slot %0d comp %0d chip %0d: %0d/%0d", asked.slot, asked.comp,
+                         asked.index, sec_rsp.chip, sec_rsp.length));
         end
-        begin
-          svr_sec_req_t asking;
-          asking.slot       = CodeSlotW'($urandom);
-          asking.comp       = svr_comp_e'($urandom_range(0, 1));
-          asking.index      = SecIdxW'($urandom);
-          sec_req[port]     = asking;
-          sec_sent[port][0] = sec_sent[port][1];
-          sec_sent[port][1] = asking;
-        end
+      end
+      begin
+        svr_sec_req_t asking;
+        asking.slot  = CodeSlotW'($urandom);
+        asking.comp  = svr_comp_e'($urandom_range(0, 1));
+        asking.index = SecIdxW'($urandom);
+        sec_req      = asking;
+        sec_sent[0]  = sec_sent[1];
+        sec_sent[1]  = asking;
       end
     end
   end
@@ -893,22 +1091,156 @@ module svr_code_tb;
     orders.push_back(order);
   endfunction
 
+  function automatic void order_on(svr_cmd_op_e op, int unsigned channel, int unsigned slot,
+                                   bit at_end);
+    order_t order;
+    order.op      = op;
+    order.channel = channel;
+    order.slot    = slot;
+    order.lead    = StartLead;
+    order.fast    = 1'b1;
+    order.slew    = 1'b1;
+    order.at_end  = at_end;
+    orders.push_back(order);
+  endfunction
+
   // The three channels of an engine on Gold codes in both components, each
-  // started at the minimum lead on the last chip, so that six prefetches
+  // started at the minimum lead on the last chip, so that twelve Gold words
   // race three first epochs.
   function automatic void order_gold_burst(int unsigned engine);
     for (int unsigned slot = 0; slot < 3; slot++) begin
-      order_t order;
-      order.op      = CmdStart;
-      order.channel = 3 * engine + slot;
-      order.slot    = GoldPairSlot;
-      order.lead    = StartLead;
-      order.fast    = 1'b1;
-      order.slew    = 1'b1;
-      order.at_end  = 1'b1;
-      orders.push_back(order);
+      order_on(CmdStart, 3 * engine + slot, GoldPairSlot, 1'b1);
     end
   endfunction
+
+  task automatic wait_tracking(int unsigned channel);
+    while (chans[channel].mode != ModeTrack || chans[channel].has_pend) @(negedge clk);
+  endtask
+
+  task automatic wait_chip(int unsigned channel, int unsigned chip);
+    while (chans[channel].chip != chip) @(negedge clk);
+  endtask
+
+  // W2: a start on an idle engine gets its four words back to back, then a
+  // Gold start comes while the generator is busy with another.
+  task automatic case_credit();
+    order_on(CmdStart, 0, 1, 1'b1);
+    wait_tracking(0);
+    order_on(CmdStart, 1, GoldPairSlot, 1'b1);
+    while (armed_seen < 2) @(negedge clk);
+    order_on(CmdStart, 2, GoldPairSlot, 1'b1);
+    wait_tracking(1);
+    wait_tracking(2);
+  endtask
+
+  // W3: the three Gold channels of engine 0 are re-armed on consecutive
+  // commands, the first exactly the guard ahead of its epoch.
+  task automatic case_gold_arm();
+    int unsigned commits;
+    order_gold_burst(0);
+    for (int channel = 0; channel < 3; channel++) wait_tracking(channel);
+    wait_chip(0, code_length[GoldPairSlot] - GuardChips - 1);
+    commits = commits_seen;
+    for (int channel = 0; channel < 3; channel++) begin
+      order_on(CmdArm, channel, GoldPairSlot, 1'b0);
+    end
+    while (commits_seen < commits + 3) @(negedge clk);
+  endtask
+
+  // W4: a request under the stamp of an arm that svr_code has not taken yet
+  // waits at the head of the queue, and is served from the new code once
+  // the arm is taken. Slot writes are refused while the arm is pending.
+  task automatic case_staging();
+    int unsigned stamp;
+    int unsigned waited;
+    order_on(CmdStart, 0, 1, 1'b1);
+    wait_tracking(0);
+    stamp = (stamp_last[0] + 1) % 256;
+    inject(0, 0, 0, BankPending, stamp, 0);
+    repeat (60) @(negedge clk);
+    if (req_queue[0].size() == 0 || 32'(req_queue[0][0].stamp) != stamp) begin
+      fail("request under a stamp not yet armed left the queue");
+    end
+    hold_commands = 1'b1;
+    order_on(CmdArm, 0, 2, 1'b0);
+    repeat (20) @(negedge clk);
+    hold_commands = 1'b0;
+    waited = 0;
+    while (req_queue[0].size() != 0 && waited < 200) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (req_queue[0].size() != 0) fail("request under a new stamp not served after its arm");
+    expect_refused(slot_reg(2, 0), (code_length[2] & 32'h3FFF) ^ 32'h20);
+    expect_refused(slot_reg(1, 4), 32'h0);
+    expect_refused(20'h10000 + 20'(4 * code_base[4]), ~code_word(4, 0));
+    wait_tracking(0);
+    if (chans[0].cur != 2) fail("arm of channel 0 did not commit");
+    expect_refused(slot_reg(2, 9), 32'h0);
+  endtask
+
+  // W5: after a Gold-to-Gold commit, a request of the old code is dropped
+  // before it reaches a stream. A request for a Gold word that is not its
+  // stream's next word is a counted miss and returns nothing.
+  task automatic case_stale_gold();
+    int unsigned old_stamp;
+    int unsigned commits;
+    int unsigned words;
+    order_on(CmdStart, 0, GoldPairSlot, 1'b1);
+    order_on(CmdStart, 1, GoldPairSlot, 1'b1);
+    wait_tracking(0);
+    wait_tracking(1);
+    wait_chip(0, code_length[GoldPairSlot] - GuardChips - 20);
+    old_stamp = cur_bank[0].stamp;
+    commits = commits_seen;
+    order_on(CmdArm, 0, GoldPairSlot, 1'b0);
+    while (commits_seen == commits) @(negedge clk);
+    repeat (3) @(negedge clk);
+    inject(0, 0, 0, BankCurrent, old_stamp, 4000);
+    inject(0, 1, 9, BankCurrent, old_stamp, 4000);
+
+    words = code_words(GoldPairSlot);
+    inject(1, 0, (earliest_word[1] + 6) % words, BankCurrent, cur_bank[1].stamp, 300);
+    misses_expected++;
+    repeat (400) @(negedge clk);
+  endtask
+
+  // Every channel is re-armed on consecutive commands
+  task automatic case_arm_all();
+    for (int channel = 0; channel < Channels; channel++) wait_tracking(channel);
+    for (int channel = 0; channel < Channels; channel++) begin
+      order_on(CmdArm, channel, pick_slot(), 1'b0);
+    end
+    for (int channel = 0; channel < Channels; channel++) wait_tracking(channel);
+  endtask
+
+  // Arms, restarts and stops on random channels
+  task automatic random_commands(bit all_fast, ref bit stop_run);
+    while (!stop_run) begin
+      automatic int unsigned channel = $urandom_range(0, Channels - 1);
+      automatic int unsigned choice = $urandom_range(0, 9);
+      repeat ($urandom_range(200, 1500)) @(negedge clk);
+      if (orders.size() != 0) continue;
+      if (choice < 6 && chans[channel].mode == ModeTrack && !chans[channel].has_pend) begin
+        order_t order;
+        order.op      = CmdArm;
+        order.channel = channel;
+        order.slot    = pick_slot();
+        order.at_end  = 1'b0;
+        orders.push_back(order);
+      end else if (choice < 8) begin
+        order_start(channel, $urandom_range(64 + 8, 400), all_fast);
+      end else if (chans[channel].mode == ModeTrack) begin
+        order_t order;
+        order.op      = CmdStop;
+        order.channel = channel;
+        order.at_end  = 1'b0;
+        orders.push_back(order);
+        repeat ($urandom_range(50, 500)) @(negedge clk);
+        order_start(channel, $urandom_range(64 + 8, 400), all_fast);
+      end
+    end
+  endtask
 
   // WATCHDOG
   // A unit that stops answering leaves a wait of the test open for good, so the
@@ -928,12 +1260,14 @@ module svr_code_tb;
     int unsigned seed;
     bit all_fast;
     string pool;
+    string scenario;
     string rates;
     bit stop_run;
 
     if (!$value$plusargs("samples=%d", samples)) samples = 40000;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("pool=%s", pool)) pool = "all";
+    if (!$value$plusargs("case=%s", scenario)) scenario = "mixed";
     all_fast = $test$plusargs("all_fast");
     stop_run = 1'b0;
     void'($urandom(seed));
@@ -942,11 +1276,15 @@ module svr_code_tb;
       "memory": slot_pool = '{0, 1, 2, 6, 7};
       "lfsr":   slot_pool = '{3, 4, 5};
       "long":   slot_pool = '{2, 4, 5};
+      "short":  slot_pool = '{0, 3, 7};
       default:  slot_pool = '{0, 1, 2, 3, 4, 5, 6, 7};
     endcase
 
     for (int channel = 0; channel < Channels; channel++) begin
       chans[channel] = '{mode: ModeIdle, default: 0};
+      cur_bank[channel] = '{live: 1'b0, stamp: 0};
+      pend_bank[channel] = '{live: 1'b0, stamp: 0};
+      earliest_word[channel] = -1;
     end
 
     repeat (10) @(posedge clk);
@@ -956,15 +1294,17 @@ module svr_code_tb;
     program_codes();
     register_checks();
     lock_slot_checks();
-    rates = all_fast ? "BPSK(10) with full slew on every channel" : "mixed rates";
-    $display("svr_code_tb: %0d engines, pool %s, %s, codes programmed at cycle %0d", Engines, pool,
-             rates, cycle);
+    rates = all_fast ? "BPSK(10) with full slew" : "mixed rates";
+    $display("svr_code_tb: %0d engines, case %s, pool %s, %s, codes programmed at cycle %0d",
+             Engines, scenario, pool, rates, cycle);
 
     checking = 1'b1;
     sec_on   = 1'b1;
-    order_gold_burst(0);
-    for (int channel = 3; channel < Channels; channel++) begin
-      order_start(channel, 100 + 10 * channel, all_fast);
+    if (scenario == "mixed" || scenario == "arm_all") begin
+      order_gold_burst(0);
+      for (int channel = 3; channel < Channels; channel++) begin
+        order_start(channel, 100 + 10 * channel, all_fast);
+      end
     end
 
     fork
@@ -986,41 +1326,34 @@ module svr_code_tb;
         end
       end
       begin
-        // arms, restarts and stops on random channels
-        while (!stop_run) begin
-          automatic int unsigned channel = $urandom_range(0, Channels - 1);
-          automatic int unsigned choice = $urandom_range(0, 9);
-          repeat ($urandom_range(200, 1500)) @(negedge clk);
-          if (orders.size() != 0) continue;
-          if (choice < 6 && chans[channel].mode == ModeTrack && !chans[channel].has_pend) begin
-            order_t order;
-            order.op      = CmdArm;
-            order.channel = channel;
-            order.slot    = pick_slot();
-            order.at_end  = 1'b0;
-            orders.push_back(order);
-          end else if (choice < 8) begin
-            order_start(channel, $urandom_range(64 + 8, 400), all_fast);
-          end else if (chans[channel].mode == ModeTrack) begin
-            order_t order;
-            order.op      = CmdStop;
-            order.channel = channel;
-            order.at_end  = 1'b0;
-            orders.push_back(order);
-            repeat ($urandom_range(50, 500)) @(negedge clk);
-            order_start(channel, $urandom_range(64 + 8, 400), all_fast);
-          end
+        unique case (scenario)
+          "w2_credit":     case_credit();
+          "w3_gold_arm":   case_gold_arm();
+          "w4_staging":    case_staging();
+          "w5_stale_gold": case_stale_gold();
+          "arm_all":       case_arm_all();
+          default:         random_commands(all_fast, stop_run);
+        endcase
+        if (!stop_run && scenario != "mixed") begin
+          $display("svr_code_tb: case %s done at sample %0d", scenario, time_q.sample);
         end
       end
     join
 
-    repeat (20) @(negedge clk);
-    if (window_miss != 0) fail($sformatf("window_miss_o counted %0d misses", window_miss));
-    if (starts_seen < Channels) fail($sformatf("only %0d starts took effect", starts_seen));
+    repeat (40) @(negedge clk);
+    if (gold_miss != 16'(misses_expected)) begin
+      fail($sformatf("gold_miss_o counted %0d misses, expected %0d", gold_miss, misses_expected));
+    end
+    if (scenario == "mixed" && starts_seen < Channels) begin
+      fail($sformatf("only %0d starts took effect", starts_seen));
+    end
 
-    $display("svr_code_tb: %0d window checks, %0d words, %0d starts, %0d commits", window_checks,
-             word_checks, starts_seen, commits_seen);
-    $display("svr_code_tb: %0d writes to codes in use refused", refusals_checked);
+    $display("svr_code_tb: %0d window checks, %0d requests, %0d words checked, %0d dropped",
+             window_checks, requests_made, words_checked, words_dropped);
+    $display("svr_code_tb: %0d starts, %0d commits, %0d armed, deepest queue %0d, fullest landing %0d",
+             starts_seen, commits_seen, armed_seen, worst_queue, worst_landing);
+    $display("svr_code_tb: %0d writes to codes in use refused, %0d Gold misses", refusals_checked,
+             gold_miss);
     $display(
         "svr_code_tb: %0d replica streams, %0d secondary reads, %0d host reads, worst host wait %0d clocks",
         replicas_checked, sec_checks, host_checks, host_worst);
