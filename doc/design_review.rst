@@ -324,3 +324,69 @@ We did not get to these:
   beat is taken;
 * the widths of the handoff arithmetic and the Doppler interpolation;
 * the front-end changes.
+
+Review of the word path
+-----------------------
+
+The change that moves the chip windows into the correlator engines and makes
+``svr_code`` a word server was reviewed in the same way. These are the
+rows of the code unit. Each names the unit case that covers it, and the
+engine's side of each fault is checked by the correlator's own tests.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A returned word does not say whether it is for the current or the
+       pending code. Near its period end a channel asks for the old code's
+       word 0 while a commit to another slot asks for the new code's words
+       0 and 1, and the old word lands in the pending bank.
+     - high
+     - Requests and words carry the bank and a stamp per start or arm. A
+       request is served against the live entry with its stamp, and its tag
+       comes back unchanged.
+     - code unit runs ``e4_mixed``, ``e1_mixed``, ``e4_memory``,
+       ``e4_lfsr`` and ``e16_long``: every word is checked against the code
+       of its stamp and against an outstanding request, with random commit
+       phases and re-arms
+   * - The landing register overflows without flow control when a start on
+       an idle engine gets its four words on four consecutive clocks, or a
+       Gold word meets a code SRAM word.
+     - high
+     - Two landing entries per engine and credits. An engine is looked up
+       only while it holds a credit, and a finished Gold word waits for a
+       clock without a code SRAM word.
+     - code unit case ``e1_w2_credit`` (a start on an idle engine, then a
+       Gold start while the generator is busy), with assertions on the
+       credits and the engine model's landing count
+   * - The refill budget left out pending words, so a guard or queue sized
+       from the current words misses at the epoch.
+     - high
+     - The budget counts pending words. The worst arm (three Gold channels
+       of one engine) needs about 340 clocks against the 512 of the guard,
+       and an engine asks for word 0 of each component before word 1.
+     - code unit cases ``e1_w3_gold_arm`` (the three-channel Gold arm, the
+       first exactly the guard ahead of its epoch, after a Gold start at
+       the minimum lead) and ``e16_arm_all`` (all 48 channels re-armed), with
+       every arm read checked for a present word
+   * - ``svr_code`` served a request against whatever assignment it held
+       when its staging came late.
+     - high
+     - A start or arm copies the slot into the channel's pending entry with
+       a new stamp. A request under a newer stamp waits, and an older one
+       is dropped. Writes to slots in use stay refused.
+     - code unit case ``e1_w4_staging`` (a request under the next stamp
+       waits while the arm is held off, and is then served from the new
+       code, with slot and memory writes refused while the arm is pending)
+   * - A stale request advances a Gold stream, which cannot go back.
+     - high
+     - Stale requests are dropped before the generator. Each stream serves
+       word 0 or its next word, and any other word is a counted miss.
+     - code unit case ``e2_w5_stale_gold`` (old-code requests after a
+       Gold-to-Gold commit are never served, and a request for a word that
+       is not its stream's next is counted in ``gold_miss_o``), and an
+       assertion that every Gold word served is its stream's next

@@ -143,9 +143,15 @@ Verification
    * - With the reset lock settings, a channel on noise can declare code lock at its eighth live dump about one time in four, and phase lock less often.
      - ``svr_lock``
      - Found by reasoning, not by a run. The first live dump seeds the filters, and with the power shift of 6 it still carries about 90 % of ``fp`` and ``fn`` at ``LOCK_MIN`` = 8, so the code detector compares two single noise powers against 2.5 (probability 1/3.5). With the phase shift of 4 the first dump keeps 64 % of ``fd`` and ``fw``. The E1 tests use shift 3 and ``LOCK_MIN`` 16.
-   * - The code unit is not run on the macro models beyond ``e1_mixed``, or under a formal proof.
+   * - The code unit is not run on the macro models since it became a word server, or under a formal proof.
      - ``svr_code``
-     - Not yet run.
+     - Not yet run. ``make -C dv/unit/code test MACROS=1`` builds the same runs on the SRAM macro models.
+   * - ``svr_top`` does not build with the code unit, because it still wires the chip window ports that the unit no longer has.
+     - ``svr_top``, ``svr_corr``
+     - The engines' side of the word path (requests, landing buffers, windows in the engine state) is being built separately, and ``make lint``, ``make elab`` and the top-level tests need both. The code unit lints alone on the three builds.
+   * - A Gold start at the minimum lead on the three channels of one engine fits the lead only when the engine asks for word 0 of each component of a channel before its word 1.
+     - ``svr_code``, ``svr_corr``
+     - The specification states the order. With it the third channel's data word 0 is ready about 18 clocks before its first epoch in the unit's worst case, and the unit testbench's engine model uses that order. A generator at four chips per clock would remove the rule.
    * - Parts of the context unit testbench's cases have no top-level counterpart checked by the reference model.
      - ``svr_ctx``
      - The unit testbench takes its expected values from its stub. The top level does not reach: a TIC that finds the collector busy (``test_tic_busy``), overruns and saturation (``test_flags``), sync messages (``test_sync_and_lock``), a late handoff (``test_handoff``), an old epoch or a commit epoch inside a start's write window (``test_start_fence``), loop slews queued behind a stop or in flight at a reset, and the ``SAMPLE_HI`` latch. The test plan maps every case.

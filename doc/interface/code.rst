@@ -1,8 +1,8 @@
 Codes
 -----
 
-``svr_code`` holds the spreading codes and hands each engine the chips its
-arms read. It answers three windows of the register map: the code slot
+``svr_code`` holds the spreading codes and serves each engine the code
+words its arms read. It answers three windows of the register map: the code slot
 table, the secondary codes and the code memory. An access to any other
 address, or to an unlisted word of a slot, answers SLVERR and changes
 nothing. Reserved bits read as zero. Every register of the block can be
@@ -40,8 +40,8 @@ offset      name               acc   fields
 Offsets ``0x0C``, ``0x38`` and ``0x3C`` are unmapped. Both components share
 the length in ``CODE``. A code has 128 to 16,384 chips, and a length of 1
 modulo 32 is not allowed, because the last word of such a code holds a
-single chip and the four words of a ring cannot then hold the words on both
-sides of the arms at the wrap. A write of ``CODE`` answers SLVERR and changes
+single chip, and an engine that asks for word ``k + 2`` as its earliest arm
+enters word ``k`` then has less than one word of lead at the wrap. A write of ``CODE`` answers SLVERR and changes
 nothing when its length field is 1 to 127 or 1 modulo 32 (129 or 16,353, for
 example), or when exactly one of the strobes of bytes 0 and 1 is set. A
 write of byte 2 alone changes only the single flag. With ``CODE[16]``
@@ -56,8 +56,9 @@ Secondary codes
 The chips of slot ``s`` and component ``k`` (0 pilot, 1 data) sit at
 ``0x06000 + 0x20 x s + 0x10 x k``, four words per component. Secondary chip
 ``i`` is bit ``i mod 32`` of word ``i / 32``, and a set bit means -1. A
-lookup by the loop or lock unit is answered two clocks after its request
-with the chip and the component's secondary length.
+lookup on ``sec_req_i`` (the lock unit's port) is answered on ``sec_rsp_o``
+two clocks after its request with the chip and the component's secondary
+length.
 
 Code memory
 ~~~~~~~~~~~
@@ -66,8 +67,8 @@ Word ``w`` of the code memory (0 to 16,383) is at ``0x10000 + 4 x w`` and can
 be read and written. Chip ``j`` of a memory code with first word ``B`` is bit
 ``j mod 32`` of word ``B + (j / 32)``, modulo 16,384, and a set bit means -1.
 The bits of the last word beyond the code length are not used. A write first
-waits for its in-use check (below), about 55 clocks in the default build,
-or 2 clocks while no channel, command or replica stream uses a code. A
+waits for its in-use check (below), which takes 13 clocks in every build,
+plus the rest of a start or arm already being taken (at most 19 clocks). A
 host access then waits behind code fetches for at most 16 clocks, and a
 write with partial strobes reads the word and writes the merged value.
 
@@ -94,29 +95,127 @@ state ``0x3FF`` (G1), and B with taps ``0x3A6`` and the G2 state whose stage
 pair has its own short cycle, because the GPS L5 codes restart the first
 register after 8,190 chips while the second runs on.
 
-Chip windows
+Word service
 ~~~~~~~~~~~~
 
-Each channel has a window per component, a ring of four 32-chip words
-tagged by their word index in the code, and ``svr_code`` presents to every
-engine, in the slot clock of a channel, the windows of that channel for the
-current sample. A ring word carries ``valid``, its word index and 32 chips,
-where bit ``k`` is chip ``32 x index + k``. The words of a ring are in no
-particular order, and the data ring equals the pilot ring for a
-single-component code. ``length`` is the current code length and
-``length_next`` the length of the pending start or commit, or the current
-length when nothing is pending, both with 0 for 16,384.
+Every engine fetches the 32-chip words of its channels' codes from
+``svr_code`` on ports of its own. The unit copies a slot into a channel's
+assignment when it takes a start or arm, tells the engine, and from then on
+serves the engine's word requests against that copy, so a later change of
+the slot table never reaches a code that is running.
 
-* The engine event of sample ``n`` must arrive one or two clocks after the
-  window of that sample was presented. A committed event in sample ``n``
-  makes the window presented for sample ``n + 1`` the new code.
-* After a commit the rings hold words 0 and 1 of the new code from a
-  prefetch, and the words behind chip 0 are absent until the next epoch.
-* After a start the rings hold word 0 of every component at the first
-  epoch. A memory component also holds word 1 then. A Gold component may
-  bring word 1 later, and holds it from 64 samples after the first epoch on.
-* A commit whose prefetch is not complete still switches codes, counts a
-  window miss and refetches the missing words.
+=======================  ===  =====================  ==============================================
+port                     dir  type                   meaning
+=======================  ===  =====================  ==============================================
+``word_req_valid_i[e]``  in   bit                    head of engine ``e``'s request queue is valid
+``word_req_ready_o[e]``  out  bit                    the head is taken
+``word_req_i[e]``        in   ``svr_word_tag_t``     slot in the engine, component, word index,
+                                                     bank and stamp of the word asked for
+``word_valid_o[e]``      out  bit                    one returned word, without a ready
+``word_o[e]``            out  ``svr_word_t``         the request's tag and 32 chips
+``word_credit_i[e]``     in   bit                    one landing entry of engine ``e`` freed
+``armed_valid_o[e]``     out  bit                    a pending assignment has been written
+``armed_o[e]``           out  ``svr_code_armed_t``   slot in the engine, stamp, code length
+                                                     (0 means 16,384) and single flag
+``event_i[e]``           in   ``svr_eng_event_t``    the engine's events, of which ``committed``
+                                                     is used
+``gold_miss_o``          out  16 bits                saturating count of Gold misses
+=======================  ===  =====================  ==============================================
+
+Assignments
+^^^^^^^^^^^
+
+Each channel has two assignments (entries) and a bit that names the current
+one. An entry holds the slot's length, single flag, sources and generator
+words as they were when the start or arm was taken, and the stamp of that
+command. The stamp of a channel counts its starts and arms modulo 256, so
+each start or arm carries the stamp of the one before plus one. Its value
+after reset is undefined.
+
+* A start or arm writes the entry that is not current, after any
+  ``committed`` event of the channel that has arrived by then. The entry is
+  live from that write. A start also releases the current entry, and an
+  arm replaces an earlier pending entry.
+* A ``committed`` event flips the current bit, so the pending entry becomes
+  current with its stamp, and releases the entry it leaves.
+* A stop releases both entries.
+* ``armed_valid_o[e]`` is asserted for one clock in the clock after the
+  entry is written, with the stamp the engine must use for that code's
+  words. The engine always takes it.
+
+Requests
+^^^^^^^^
+
+A request is a valid/ready handshake, and ``word_req_i[e]`` must stay
+unchanged while it is valid and not taken. Each request is decided once it
+is at the head, the engine holds a credit and the engine's generator has
+room for a job.
+
+* A request whose stamp equals the stamp of a live entry of its channel is
+  served from that entry. The bank field is not used to find the entry, and
+  it is returned unchanged. A data request of a single-component code is
+  served from the pilot code.
+* A request whose stamp is 1 to 127 ahead of the channel's latest stamp,
+  modulo 256, waits. It is not taken, and the engine's head is decided
+  again 15 clocks later.
+* Any other request is stale. It is taken and dropped without using a
+  credit, and it never reaches the code SRAM or a Gold stream.
+
+Pending-bank heads are decided before current-bank heads, round-robin over
+the engines within each class. The unit decides at most one request per
+clock, and an engine has one request being decided at a time.
+
+Credits and returned words
+^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Every engine has ``LandingWords`` = 2 credits at reset. A served request
+uses one, and each ``word_credit_i[e]`` pulse gives one back, so an engine
+never has more than two words that it has not credited. A credit must not
+be returned for a word that has not arrived. ``word_valid_o[e]`` carries
+the request's tag and the chips, where bit ``k`` is chip
+``32 x index + k``. The bits beyond the code length are the code memory's
+own bits for a memory code and 0 for a Gold code. The unit sends no word
+that was not asked for, and each request served gives exactly one word.
+
+Memory codes
+^^^^^^^^^^^^
+
+Word ``k`` of a memory component with first word ``B`` is code memory word
+``B + k`` modulo 16,384. Served memory requests queue for the code SRAM in
+the order they were decided.
+
+Gold codes
+^^^^^^^^^^
+
+Each engine has one Gold generator, which makes two chips per clock (16
+clocks for a whole word, and about 19 with its setup). It serves the
+streams of the engine's channels, one for each channel, component and
+entry. A Gold stream cannot seek:
+
+* a request for word 0 starts the stream from the initial states;
+* a request for the word after the last one the stream made (word 0 after
+  the last word of the code) continues it;
+* any other request is a Gold miss. It is taken, returns no word, gives its
+  credit back and adds one to ``gold_miss_o``.
+
+A stream belongs to its entry, so a commit leaves its next word unchanged.
+A stream of an entry that a start or arm rewrites starts again at word 0,
+because the stamp it continues under no longer matches.
+
+Timing of the service
+^^^^^^^^^^^^^^^^^^^^^
+
+A memory word is returned about 9 clocks after its request reaches the
+head with a credit, when nothing else waits for the code SRAM. A Gold word
+takes about 24 clocks, and the generator can hold one more job while it
+runs. A start at the minimum lead (``StartLead`` = 64 samples) reaches its
+first epoch 192 clocks after it is taken at the earliest, and the three
+channels of one engine started together on Gold codes in both components
+owe 12 words to one generator, about 230 clocks in all. An engine must
+therefore ask for word 0 of each component of a channel before its word 1. The commit
+guard ``CommitGuardChips`` = 64 gives an arm at least 512 clocks at the
+fastest code (BPSK(10) with a slew of 1/16 chip per sample), against about
+340 clocks for the 12 pending and 6 current Gold words of an engine.
 
 The replica stream for the search sends ``ceil(L / 32)`` beats of 32 chips
 from chip 0 of a slot and component, with the count of valid chips (32
@@ -139,23 +238,20 @@ SLVERR and changes nothing. Reads are never refused.
   not ``s`` is any channel's code slot (see the lock unit). The other words
   of such a slot can be written.
 * A write to code memory word ``w`` is refused while ``w`` belongs to a
-  memory code in use: a component of the current or pending code of a
-  channel, of a start or arm being taken, or the component that the replica
-  stream reads from memory. Word ``w`` belongs to a component with first
-  word ``B`` and length ``L`` when ``(w - B) mod 16,384`` is at most
-  ``(L - 1) / 32``.
-* A channel uses a pending code from the clock its start or arm is taken
-  until its commit or the next command of the channel, and its current code
-  until a start or stop. The replica stream uses its slot from the clock its
+  memory code in use: a component of a live entry of any channel, of a
+  start or arm being taken, or the component that the replica stream reads
+  from memory (both components of its slot until it has read ``CODE``).
+  Word ``w`` belongs to a component with first word ``B`` and length ``L``
+  when ``(w - B) mod 16,384`` is at most ``(L - 1) / 32``.
+* A channel uses an entry from the clock its start or arm is taken until
+  the entry is released (above), which takes effect in the clock the
+  committed event or the stop reaches the unit. The replica stream uses its slot from the clock its
   request is taken until its last beat has been read from memory or
   generated.
-* The check is made before the write. While a slot write is checked and
-  done, and from the end of the check of a code memory write until the
-  write is done, no command and no replica request is taken. This lasts the
-  wait for the slot-table port or the SRAM port (16 clocks at most for the
-  latter) and the rest of a command already being taken. A start or arm
-  taken after an accepted write sees the new contents, and a write checked
-  while a start or arm of the code is being taken is refused.
+* The check is made before the write. From the start of the check until
+  the write is done no command and no replica request is taken. A start
+  or arm already being taken is finished first. A start or arm taken after
+  an accepted write sees the new contents.
 
 A stopped channel is free at once in this unit, but ``svr_loop`` and
 ``svr_lock`` look up its secondary chips while its last dump is processed,
@@ -164,8 +260,10 @@ so software lets that dump be written before it rewrites the slot.
 Commands
 ~~~~~~~~
 
-* A second start or arm of a channel replaces its pending code, and words
-  still in flight for the old one are dropped. A stop releases the channel at
-  once.
-* The command port takes a start or arm every 6 clocks or so, while the
-  slot's ``CODE`` and both SOURCE words are read.
+* A second start or arm of a channel replaces its pending entry, and the
+  requests still queued under the old stamp become stale. A stop releases
+  the channel at once.
+* The command port takes a start or arm every 8 clocks for a memory code,
+  and every 19 clocks when both components are Gold codes, while the slot's
+  ``CODE``, SOURCE and generator words and the channel's assignment are
+  read.
