@@ -207,3 +207,101 @@ port                      dir  type                    meaning
 
 The parameter ``MissW`` sets the width of ``gold_miss_o``. No ready is high
 while ``rst_n`` is low or in the first clock after it rises.
+
+Verification
+~~~~~~~~~~~~
+
+``make -C dv/unit/code test`` loads every code through the register port and
+runs a behavioral model of the engines against the unit. The model tracks
+the prompt of every channel, asks for word ``k + 2`` when the earliest arm
+enters word ``k`` and for words 0 and 1 of each component when an armed
+notice arrives (word 0 of each component first), returns credits in the
+channel's next slot clock and drops words whose stamp is neither current
+nor pending. It checks:
+
+* every returned word against an outstanding request with the same tag,
+  and its chips against the reference chips of the slot its stamp was armed
+  with (memory words and the Gold recurrence of the specification);
+* that no word is taken more than 4 clocks after its stamp went stale,
+  which covers the two clocks of event delay and the decision clock;
+* that every chip the arms read (the prompt chip and one chip on either
+  side) is in the current window, on every sample of every tracking
+  channel;
+* the stamp sequence and the length and single flag of every armed notice;
+* the landing buffer and the request queue against ``LandingWords`` and
+  ``WordQueueDepth``, and ``gold_miss_o`` against the misses it forced.
+
+The codes are:
+
+====  ======  ======  ==================================================
+slot  length  single  pilot and data
+====  ======  ======  ==================================================
+0     1,023   no      memory, random chips
+1     4,092   no      memory, random chips
+2     10,230  no      memory, random chips
+3     1,023   yes     Gold pair for GPS C/A PRN 1
+4     10,230  no      13-stage Gold pair, A short-cycled at 8,190, and memory
+5     10,230  no      two 14-stage Gold pairs, B short-cycled at 5,001 in data
+6     16,384  yes     memory (length written as 0)
+7     1,024   no      memory, a whole last word
+====  ======  ======  ==================================================
+
+The C/A reference comes from the phase-selector form of the GPS interface
+specification and is checked against its first ten chips (1440 octal). The
+register, length refusal, replica, secondary port and in-use checks of the
+window unit are kept: refused lengths and partial length writes, writes to
+a slot and to memory words that a stalled replica stream reads, writes to
+the secondary codes of a slot that ``svr_lock`` holds, and writes to the
+codes of tracking channels while host traffic, replica streams and random
+secondary reads run.
+
+The random runs start the three channels of engine 0 on Gold pairs at the
+minimum lead on their last chip, and then arm, restart and stop random
+channels. The named cases are:
+
+=====================  ==========================================================
+case                   what it does
+=====================  ==========================================================
+``e1_w2_credit``       a start on an idle engine (four words back to back), then
+                       Gold starts of the other two channels while the generator
+                       is busy
+``e1_w3_gold_arm``     a Gold start of three channels at the minimum lead, then
+                       all three re-armed on consecutive commands, the first
+                       exactly the guard ahead of its epoch
+``e1_w4_staging``      a request under the next stamp is queued before the arm
+                       and held 60 clocks, the arm is held off 20 more clocks,
+                       and the request is then served from the new code, while
+                       writes to the slots and memory of both codes are refused
+``e2_w5_stale_gold``   after a Gold-to-Gold commit, requests of the old code
+                       for words 0 and 9 must never be served, and a request for
+                       a word that is not its stream's next must count one miss
+``e16_arm_all``        all 48 channels tracking at BPSK(10) with full slew, then
+                       re-armed on consecutive commands
+=====================  ==========================================================
+
+A copy of the unit in which stale requests are served instead of dropped
+fails ``e2_w5_stale_gold`` (the old code's word 0 is served 96 clocks after
+its stamp went stale, and three misses are counted for one).
+
+====================  =======  =================================  =======  ==========================================
+run                   engines  codes and rates                    samples  result
+====================  =======  =================================  =======  ==========================================
+``e4_mixed``          4        all slots, mixed rates             200,000  pass, 251 starts, 31 commits, 24,472 words
+``e1_mixed``          1        all slots, mixed rates             100,000  pass, 59 starts, 2,129 words
+``e4_memory``         4        memory, BPSK(10), full slew        100,000  pass, 134 starts, 27 commits
+``e4_lfsr``           4        Gold, BPSK(10), full slew          100,000  pass, 125 starts, 25 commits
+``e16_long``          16       10,230 chips, BPSK(10), full slew  40,000   pass, 73 starts, 22,482 words
+``e1_w2_credit``      1        slots 1 and 5                      20,000   pass
+``e1_w3_gold_arm``    1        slot 5                             40,000   pass, 3 commits
+``e1_w4_staging``     1        slots 1 and 2                      30,000   pass, 1 commit
+``e2_w5_stale_gold``  2        slot 5                             40,000   pass, 1 commit, 1 Gold miss
+``e16_arm_all``       16       1,023 and 1,024 chips, BPSK(10)    40,000   pass, 48 starts, 45 commits
+====================  =======  =================================  =======  ==========================================
+
+No window miss, no stale word and no assertion occurred in these runs. The
+deepest request queue was 13 entries (``e1_w3_gold_arm``), and every engine
+held at most two words. The runs refused between 15 and 292 writes to codes
+in use. The codes are programmed before the channels start and take the
+first 16,500 samples of every run, so ``e16_long`` reaches no commit. The
+runs on the SRAM macro models (``MACROS=1``), the engines together with this
+unit and any formal proof were not run.

@@ -30,7 +30,7 @@ e1_w2_credit_ARGS := 1 20000 7 +case=w2_credit
 e1_w3_gold_arm_ARGS := 1 40000 8 +case=w3_gold_arm
 e1_w4_staging_ARGS := 1 30000 9 +case=w4_staging
 e2_w5_stale_gold_ARGS := 2 40000 10 +case=w5_stale_gold
-e16_arm_all_ARGS := 16 20000 11 +case=arm_all +all_fast +pool=short
+e16_arm_all_ARGS := 16 40000 11 +case=arm_all +all_fast +pool=short
 
 .PHONY: all lint test mutant-build mutant-test $(RUNS)
 
