@@ -20,9 +20,9 @@ Timing
    * - The unit misses 98.208 MHz after two restructures.
      - ``svr_corr``
      - -6.423 ns plain, -4.366 ns after repair (773,132 cells) on the final RTL, in the slew clamp of stage 0 (``chan_s0_q`` into ``u_nco.step_q``). The first version of the second restructure gave -9.221 ns plain and -3.229 ns after repair, the best figure. Before: -859.656 ns and -42.457 ns.
-   * - The unit misses 98.208 MHz after three restructures.
+   * - The unit misses 98.208 MHz and its budget of 100,000 cells as a word server.
      - ``svr_code``
-     - -6.689 ns plain (12,775 failing endpoints, 793,399 cells), -1.700 ns after repair (632 failing endpoints). The worst plain paths are the secondary length mux of a read port, whose select bits drive 256 loads, the generators' ``ctx_pend_q`` from ``loader_op_q`` through unbuffered nodes of 234 and 78 loads, and the generators' finished word. After repair, the paths run from a channel's commit flag (339 loads) through the generator's job abort (83 loads) into its finished word and ``ctx_pend_q``. The second restructure gave -18.638 ns and -7.973 ns. Before: -778.290 ns and -29.949 ns.
+     - -10.199 ns plain (2,028 failing endpoints), -6.515 ns after repair, 203,654 cells of which 111,018 are buffers, from ``make -C syn synth UNITS=code`` on the first word-server RTL. The worst path runs from the lookup's read address through the write-buffer compare of the stream context RAM's wrapper (``svr_ram_2p``) into the bit masks of its macros, a node of 157 loads. That RTL decoded the slot of every entry into a 64-bit map per engine for the in-use check, which the RTL now replaces by a scan of one entry per clock. Before, with a chip window per channel: -6.689 ns and -1.700 ns in 793,399 cells.
    * - The unit misses 98.208 MHz after two attempts.
      - ``svr_loop``
      - -11.528 ns plain (4,464 endpoints), -6.177 ns after repair (1,147 endpoints) on the RTL with the 50-clock pipeline, in the coherent sum RAM read into the sum and in the filter's gain multipliers. The earlier RTL gave -16.748 ns and -6.378 ns.

@@ -61,16 +61,21 @@ unit       before       before       after        after        meets
 ``lock``   -10.311      -7.777       -6.394       +0.143       repaired
 ``loop``   -20.860      -9.086       -11.528      -6.177       no
 ``corr``   -859.656     -42.457      -6.423       -4.366       no
-``code``   -778.290     -29.949      -6.689       -1.700       no
+``code``   -6.689       -1.700       -10.199      -6.515       no
 =========  ===========  ===========  ===========  ===========  =========
 
 The ``before`` rows of host, rsmp, ctx, acq, dfe, fft, lock and loop come
 from one run of the unchanged tree. That run did not finish for corr and
 code, whose ``before`` rows are the earlier figures of the same scripts.
 
-The ``after`` row of code is from ``make -C syn synth UNITS=code`` on the
-RTL with a registered fill select per channel and a one-hot Gold grant.
-The unchanged RTL, synthesized again beside it, gave -18.518 ns plain.
+The ``before`` row of code is the unit with a chip window per channel
+(793,399 cells), and the ``after`` row is ``make -C syn synth UNITS=code``
+on the first RTL of the word server (203,654 cells, 111,018 of them
+buffers that synthesis inserts for fanout). Its worst path, plain and
+repaired, runs from the lookup's read address through the write-buffer
+compare of the stream context RAM's wrapper into the bit masks of its five
+macros, a node of 157 loads that repair leaves unbuffered. The window unit
+had first given -778.290 ns and -29.949 ns.
 
 The ``after`` row of host is from the run of main at commit ``32ed358``
 that the whole block below is built from. The earlier run had given +1.350
