@@ -229,9 +229,9 @@ A write that would change a code while it is read is refused. It answers
 SLVERR and changes nothing. Reads are never refused.
 
 * A write to any word of slot ``s``, in the slot table or in its secondary
-  codes, is refused while ``s`` is in use: a channel runs ``s`` or has it
-  pending from a start or arm, the command port holds a start or arm of
-  ``s``, or the replica stream reads ``s``.
+  codes, is refused while ``s`` is in use: a live entry of a channel names
+  ``s``, a start or arm of ``s`` is being taken, or the replica stream
+  reads ``s``.
 * A write to the secondary chips of slot ``s``, or to its ``PILOT_SEC`` or
   ``DATA_SEC``, is also refused while ``svr_lock`` holds ``s`` on
   ``sec_held_i``, which it does for a lock set's secondary slot whether or
@@ -245,17 +245,17 @@ SLVERR and changes nothing. Reads are never refused.
   when ``(w - B) mod 16,384`` is at most ``(L - 1) / 32``.
 * A channel uses an entry from the clock its start or arm is taken until
   the entry is released (above), which takes effect in the clock the
-  committed event or the stop reaches the unit. The replica stream uses its slot from the clock its
-  request is taken until its last beat has been read from memory or
-  generated.
+  committed event or the stop reaches the unit. The replica stream uses
+  its slot from the clock its request is taken until its last beat has
+  been read from memory or generated.
 * The check is made before the write. From the start of the check until
   the write is done no command and no replica request is taken. A start
   or arm already being taken is finished first. A start or arm taken after
   an accepted write sees the new contents.
 
-A stopped channel is free at once in this unit, but ``svr_loop`` and
-``svr_lock`` look up its secondary chips while its last dump is processed,
-so software lets that dump be written before it rewrites the slot.
+A stopped channel is free at once in this unit, but ``svr_lock`` looks up
+its secondary chips while its last dump is processed, so software lets that
+dump be written before it rewrites the slot.
 
 Commands
 ~~~~~~~~
