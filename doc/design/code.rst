@@ -211,20 +211,21 @@ while ``rst_n`` is low or in the first clock after it rises.
 Timing and area
 ~~~~~~~~~~~~~~~
 
-The first word-server RTL does not yet meet the clock or the cell budget
-(the figures are in the timing notes). More than half of its cells are
-buffers that synthesis put in for fanout. Its worst path runs from the
-lookup's read address into the stream context RAM, where the wrapper of the
-two-port macros compares the read address with its write buffer and drives
-the bit masks of all five macros from the result. We see these next steps:
+The word server does not yet meet the clock or the cell budget (the
+figures are in the timing notes). More than half of its cells are buffers
+that synthesis put in for fanout. We see these next steps:
 
+* register the code SRAM's read data once before they reach the output
+  registers of 16 engines, at one clock of latency;
+* select the secondary length from registered copies of the length of
+  each code group, as the chip is;
 * give the stream contexts a one-port RAM written only in clocks the lookup
-  leaves free, or register the read address compare in front of the macros;
-* keep the in-use check's entry scan (already in the RTL), which removes a
-  64-bit slot decode of every entry in every engine;
-* count the generator's and the lookup's registers against the buffers
-  once the figures of the scan are in, because the job broadcast to 16
-  generators and the row register of 470 bits are the widest fanouts left.
+  leaves free, or register the read address compare of the two-port
+  wrapper in front of the macros, which was the worst path of the first
+  run;
+* count the generator's and the lookup's registers against the buffers,
+  because the job broadcast to 16 generators and the row register of 470
+  bits are the widest fanouts left.
 
 Verification
 ~~~~~~~~~~~~
