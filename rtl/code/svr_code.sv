@@ -50,7 +50,7 @@ module svr_code
 
     input  sec_req_t  sec_req_i,
     output sec_rsp_t  sec_rsp_o,
-    input  sec_held_t sec_held_i,  // secondary slots in use by svr_lock
+    input  sec_held_t sec_held_i, // secondary slots in use by svr_lock
 
     input  logic     rep_req_valid_i,
     output logic     rep_req_ready_o,
@@ -103,42 +103,42 @@ module svr_code
     LoaderWrite
   } loader_e;
 
-  loader_e                                  loader_q;
-  logic                                     alive_q;
-  logic                                     loader_start_q;
-  logic                [     ChannelW-1:0]  loader_channel_q;
-  logic                [      EngineW-1:0]  loader_engine_q;
-  logic                [        SlotW-1:0]  loader_slot_q;
-  logic                [    CodeSlotW-1:0]  loader_code_slot_q;
-  logic                [        ReadW-1:0]  issued_q;
-  logic                [        ReadW-1:0]  received_q;
-  logic                [        ReadW-1:0]  gold_end_q;
-  logic                [        ChipW-1:0]  length_q;
-  logic                                     single_q;
-  svr_code_src_t       [        Comps-1:0]  src_q;
-  logic                [     RegDataW-1:0]  taps_word_q;
-  svr_code_lfsr_desc_t [        Comps-1:0]  gold_q;
-  logic                                     row_seen_q;
-  logic                                     row_asked_q;
-  logic                [       StampW-1:0]  latest_q;
+  loader_e                             loader_q;
+  logic                                alive_q;
+  logic                                loader_start_q;
+  logic                [ ChannelW-1:0] loader_channel_q;
+  logic                [  EngineW-1:0] loader_engine_q;
+  logic                [    SlotW-1:0] loader_slot_q;
+  logic                [CodeSlotW-1:0] loader_code_slot_q;
+  logic                [    ReadW-1:0] issued_q;
+  logic                [    ReadW-1:0] received_q;
+  logic                [    ReadW-1:0] gold_end_q;
+  logic                [    ChipW-1:0] length_q;
+  logic                                single_q;
+  svr_code_src_t       [    Comps-1:0] src_q;
+  logic                [ RegDataW-1:0] taps_word_q;
+  svr_code_lfsr_desc_t [    Comps-1:0] gold_q;
+  logic                                row_seen_q;
+  logic                                row_asked_q;
+  logic                [   StampW-1:0] latest_q;
   /* verilator lint_off UNUSEDSIGNAL */  // the loader needs the latest stamp only
-  svr_code_row_t                            row_seen;
+  svr_code_row_t                       row_seen;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                     row_valid;
-  logic                                     cmd_take;
-  logic                                     cmd_known;
-  logic                                     reg_hold;
-  logic                                     row_read;
-  logic                                     row_write;
-  logic                [     Channels-1:0]  cur_next;
-  logic                                     target;
-  svr_code_entry_t                          new_entry;
-  svr_code_row_t                            row_wdata;
-  svr_code_row_t                            row_wmask;
-  logic                [       StampW-1:0]  new_stamp;
-  logic                                     head_done;
-  logic                [        ReadW-1:0]  gold_begin;
-  logic                [        ReadW-1:0]  gold_end;
+  logic                                row_valid;
+  logic                                cmd_take;
+  logic                                cmd_known;
+  logic                                reg_hold;
+  logic                                row_read;
+  logic                                row_write;
+  logic                [ Channels-1:0] cur_next;
+  logic                                target;
+  svr_code_entry_t                     new_entry;
+  svr_code_row_t                       row_wdata;
+  svr_code_row_t                       row_wmask;
+  logic                [   StampW-1:0] new_stamp;
+  logic                                head_done;
+  logic                [    ReadW-1:0] gold_begin;
+  logic                [    ReadW-1:0] gold_end;
 
   assign cmd_ready_o = alive_q && loader_q == LoaderIdle && !reg_hold;
   assign cmd_take    = cmd_valid_i && cmd_ready_o;
@@ -146,7 +146,7 @@ module svr_code
 
   // Generator words 0 to 3 belong to the pilot, 4 to 7 to the data component
   always_comb begin
-    tbl_req[UserLoader] = 1'b0;
+    tbl_req[UserLoader]  = 1'b0;
     tbl_addr[UserLoader] = TableAddrW'({loader_code_slot_q, WordCode});
     if (loader_q == LoaderHead && issued_q < ReadW'(HeadWords)) begin
       tbl_req[UserLoader] = 1'b1;
@@ -189,10 +189,10 @@ module svr_code
       new_entry.comp[comp].src  = src_q[comp];
       new_entry.comp[comp].gold = gold_q[comp];
     end
-    row_wdata        = '0;
-    row_wmask        = '0;
-    row_wdata.latest = new_stamp;
-    row_wmask.latest = '1;
+    row_wdata               = '0;
+    row_wmask               = '0;
+    row_wdata.latest        = new_stamp;
+    row_wmask.latest        = '1;
     row_wdata.entry[target] = new_entry;
     row_wmask.entry[target] = '1;
   end
@@ -321,10 +321,10 @@ module svr_code
   logic                 load_q;
   logic                 load_start_q;
   logic                 load_target_q;
-  logic [ChannelW-1:0]  load_channel_q;
+  logic [ ChannelW-1:0] load_channel_q;
   logic [CodeSlotW-1:0] load_code_slot_q;
   logic                 stop_q;
-  logic [ChannelW-1:0]  stop_channel_q;
+  logic [ ChannelW-1:0] stop_channel_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -350,7 +350,7 @@ module svr_code
   // Sent in the clock the assignment RAM is written, two clocks before an
   // engine request can read it.
   logic   [Engines-1:0] armed_valid_q;
-  armed_t               armed_q      [Engines];
+  armed_t               armed_q       [Engines];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -380,7 +380,7 @@ module svr_code
   // Which entry is current, which entries are live and the slots they name,
   // kept by each engine for its own three channels. A commit releases the
   // entry it leaves, a start releases the current entry, a stop both.
-  logic [  Entries-1:0] chan_live      [Channels];
+  logic [  Entries-1:0] chan_live       [Channels];
   logic [          2:0] scan_step;
   logic [CodeSlotW-1:0] check_slot;
   logic [CodeSlots-1:0] covers;
@@ -474,20 +474,20 @@ module svr_code
   end
 
   // LOOKUP
-  logic                  mem_valid;
-  logic                  mem_ready;
-  svr_code_mem_req_t     mem_req;
-  logic [Engines-1:0]    job_free;
-  logic [Engines-1:0]    job_load;
-  svr_code_job_t         job;
-  logic [Engines-1:0]    ctx_write;
-  logic [Engines-1:0]    ctx_entry;
-  logic [  SlotW-1:0]    ctx_slot  [Engines];
-  svr_comp_e             ctx_comp  [Engines];
-  svr_code_ctx_t         ctx       [Engines];
-  logic [Engines-1:0]    ctx_grant;
-  logic [Engines-1:0]    gen_miss;
-  svr_word_tag_t         word_req  [Engines];
+  logic                            mem_valid;
+  logic                            mem_ready;
+  svr_code_mem_req_t               mem_req;
+  logic              [Engines-1:0] job_free;
+  logic              [Engines-1:0] job_load;
+  svr_code_job_t                   job;
+  logic              [Engines-1:0] ctx_write;
+  logic              [Engines-1:0] ctx_entry;
+  logic              [  SlotW-1:0] ctx_slot  [Engines];
+  svr_comp_e                       ctx_comp  [Engines];
+  svr_code_ctx_t                   ctx       [Engines];
+  logic              [Engines-1:0] ctx_grant;
+  logic              [Engines-1:0] gen_miss;
+  svr_word_tag_t                   word_req  [Engines];
 
   always_comb begin
     for (int engine = 0; engine < Engines; engine++) begin
@@ -622,30 +622,30 @@ module svr_code
   );
 
   // REGISTERS AND SLOT TABLE
-  logic                    sec_we;
-  logic [    SecWordW-1:0] sec_waddr;
-  logic [    RegDataW-1:0] sec_wmask;
-  logic [    RegDataW-1:0] sec_wdata;
-  logic                    sec_len_we;
-  logic [     CodeSlotW:0] sec_len_index;
-  logic [     SecLenW-1:0] sec_len;
-  logic                    slot_write;
-  logic [   CodeSlotW-1:0] slot_write_slot;
-  logic [   SlotWordW-1:0] slot_write_word;
-  logic [    RegDataW-1:0] slot_write_data;
-  logic [    RegDataW-1:0] slot_write_mask;
-  logic                    guard_valid;
-  logic                    guard_memory;
-  logic                    guard_sec;
-  logic [   CodeSlotW-1:0] guard_slot;
-  logic [CodeMemAddrW-1:0] guard_word;
-  logic                    guard_done;
-  logic                    guard_hit;
-  logic                    guard_hold;
-  logic                    rep_busy;
-  logic                    rep_known;
-  logic [   CodeSlotW-1:0] rep_slot;
-  svr_comp_e               rep_comp;
+  logic                         sec_we;
+  logic      [    SecWordW-1:0] sec_waddr;
+  logic      [    RegDataW-1:0] sec_wmask;
+  logic      [    RegDataW-1:0] sec_wdata;
+  logic                         sec_len_we;
+  logic      [     CodeSlotW:0] sec_len_index;
+  logic      [     SecLenW-1:0] sec_len;
+  logic                         slot_write;
+  logic      [   CodeSlotW-1:0] slot_write_slot;
+  logic      [   SlotWordW-1:0] slot_write_word;
+  logic      [    RegDataW-1:0] slot_write_data;
+  logic      [    RegDataW-1:0] slot_write_mask;
+  logic                         guard_valid;
+  logic                         guard_memory;
+  logic                         guard_sec;
+  logic      [   CodeSlotW-1:0] guard_slot;
+  logic      [CodeMemAddrW-1:0] guard_word;
+  logic                         guard_done;
+  logic                         guard_hit;
+  logic                         guard_hold;
+  logic                         rep_busy;
+  logic                         rep_known;
+  logic      [   CodeSlotW-1:0] rep_slot;
+  svr_comp_e                    rep_comp;
 
   svr_code_regs #(
       .reg_req_t(reg_req_t),

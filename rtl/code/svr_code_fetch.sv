@@ -3,8 +3,8 @@ module svr_code_fetch
   import svr_pkg::*;
   import svr_code_pkg::*;
 #(
-    parameter int unsigned Engines = 16,
-    parameter int unsigned Patience = 16  // clocks a low-priority user waits before it wins
+    parameter int unsigned Engines  = 16,
+    parameter int unsigned Patience = 16   // clocks a low-priority user waits before it wins
 ) (
     input logic clk,
     input logic rst_n,
@@ -13,9 +13,9 @@ module svr_code_fetch
     output logic              mem_ready_o,
     input  svr_code_mem_req_t mem_i,
 
-    output logic          [  Engines-1:0] fill_hot_o,    // engine of the word read in this clock
+    output logic          [  Engines-1:0] fill_hot_o,   // engine of the word read in this clock
     output svr_word_tag_t                 fill_tag_o,
-    output logic          [CodeWordW-1:0] fill_chips_o,  // straight from the macro
+    output logic          [CodeWordW-1:0] fill_chips_o, // straight from the macro
 
     input  logic                    rep_req_i,
     input  logic [CodeMemAddrW-1:0] rep_addr_i,
@@ -87,13 +87,13 @@ module svr_code_fetch
   assign rep_gnt_o   = pick == UserReplica;
 
   // SRAM ACCESS
-  logic                                ram_req_q;
-  logic                                ram_write_q;
-  user_e                               ram_user_q;
-  logic           [  CodeMemAddrW-1:0] ram_addr_q;
-  svr_word_tag_t                       ram_tag_q;
-  logic           [       Engines-1:0] ram_engine_q;
-  logic           [     CodeWordW-1:0] ram_rdata;
+  logic                             ram_req_q;
+  logic                             ram_write_q;
+  user_e                            ram_user_q;
+  logic          [CodeMemAddrW-1:0] ram_addr_q;
+  svr_word_tag_t                    ram_tag_q;
+  logic          [     Engines-1:0] ram_engine_q;
+  logic          [   CodeWordW-1:0] ram_rdata;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -151,13 +151,13 @@ module svr_code_fetch
   // An engine's word leaves with the macro's data, which the top registers
   // per engine. The replica stream and the host read a register of their
   // own.
-  logic                             f3_valid_q;
-  user_e                            f3_user_q;
-  svr_word_tag_t                    f3_tag_q;
-  logic          [    Engines-1:0]  f3_engine_q;
-  logic          [  CodeWordW-1:0]  read_q;
-  logic                             rep_rsp_valid_q;
-  logic          [   RegDataW-1:0]  host_rdata_q;
+  logic                          f3_valid_q;
+  user_e                         f3_user_q;
+  svr_word_tag_t                 f3_tag_q;
+  logic          [  Engines-1:0] f3_engine_q;
+  logic          [CodeWordW-1:0] read_q;
+  logic                          rep_rsp_valid_q;
+  logic          [ RegDataW-1:0] host_rdata_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

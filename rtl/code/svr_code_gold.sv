@@ -10,12 +10,12 @@ module svr_code_gold
     input  svr_code_job_t job_i,
     output logic          job_free_o,
 
-    output logic          ctx_write_o,
-    output logic          ctx_entry_o,
-    output logic [SlotW-1:0] ctx_slot_o,
-    output svr_comp_e     ctx_comp_o,
-    output svr_code_ctx_t ctx_o,
-    input  logic          ctx_grant_i,
+    output logic                      ctx_write_o,
+    output logic                      ctx_entry_o,
+    output logic          [SlotW-1:0] ctx_slot_o,
+    output svr_comp_e                 ctx_comp_o,
+    output svr_code_ctx_t             ctx_o,
+    input  logic                      ctx_grant_i,
 
     output logic      word_valid_o,
     output svr_word_t word_o,
@@ -31,35 +31,35 @@ module svr_code_gold
   } gen_state_e;
 
   // JOB REGISTER
-  logic          job_valid_q;
+  logic job_valid_q;
   svr_code_job_t job_q;
 
   // RUNNING WORD
-  gen_state_e                           state_q;
-  svr_word_tag_t                        tag_q;
-  logic                                 entry_q;
-  svr_code_lfsr_desc_t                  desc_q;
-  logic                 [    ChipW-1:0] last_chip_q;
-  svr_code_lfsr_state_t                 run_q;
-  logic                 [CodeWordW-1:0] chips_q;
-  logic                                 word_pending_q;
-  logic                                 ctx_pending_q;
-  svr_code_ctx_t                        ctx_q;  // last context written, forwarded to the next job
-  logic                 [  StreamW-1:0] ctx_stream_q;
-  logic                                 ctx_forward_q;
-  logic [StreamsPerEngine-1:0]          known_q;  // streams whose context has been written
-  logic                                 miss_q;
+  gen_state_e state_q;
+  svr_word_tag_t tag_q;
+  logic entry_q;
+  svr_code_lfsr_desc_t desc_q;
+  logic [ChipW-1:0] last_chip_q;
+  svr_code_lfsr_state_t run_q;
+  logic [CodeWordW-1:0] chips_q;
+  logic word_pending_q;
+  logic ctx_pending_q;
+  svr_code_ctx_t ctx_q;  // last context written, forwarded to the next job
+  logic [StreamW-1:0] ctx_stream_q;
+  logic ctx_forward_q;
+  logic [StreamsPerEngine-1:0] known_q;  // streams whose context has been written
+  logic miss_q;
 
   // START
   // The context read with the request is stale when the job before wrote the
   // same stream, so that job's context is taken instead.
-  logic          [StreamW-1:0] job_stream;
-  svr_code_ctx_t               start_ctx;
-  logic                        start_known;
-  logic                        start_reseed;
-  logic                        start_follows;
-  logic                        start;
-  svr_code_lfsr_state_t        start_state;
+  logic [StreamW-1:0] job_stream;
+  svr_code_ctx_t start_ctx;
+  logic start_known;
+  logic start_reseed;
+  logic start_follows;
+  logic start;
+  svr_code_lfsr_state_t start_state;
 
   always_comb begin
     job_stream = stream_of(job_q.tag.slot, job_q.tag.comp, job_q.entry);
@@ -68,11 +68,11 @@ module svr_code_gold
     end else begin
       start_ctx = job_q.ctx;
     end
-    start_known   = known_q[job_stream];
-    start_reseed  = job_q.tag.index == '0;
+    start_known = known_q[job_stream];
+    start_reseed = job_q.tag.index == '0;
     start_follows = start_known && start_ctx.stamp == job_q.tag.stamp
         && start_ctx.next == job_q.tag.index;
-    start         = state_q == GenIdle && job_valid_q;
+    start = state_q == GenIdle && job_valid_q;
 
     if (start_reseed) begin
       start_state = lfsr_start(job_q.desc);
@@ -101,14 +101,14 @@ module svr_code_gold
   svr_code_lfsr_state_t                 end_state;
 
   always_comb begin
-    step_one   = lfsr_next(desc_q, last_chip_q, run_q);
-    step_two   = lfsr_next(desc_q, last_chip_q, step_one);
-    chip_one   = lfsr_chip(desc_q, run_q);
-    chip_two   = lfsr_chip(desc_q, step_one);
-    end_one    = &run_q.chip[WordBitW-1:0] || run_q.chip == last_chip_q;
-    end_two    = &step_one.chip[WordBitW-1:0] || step_one.chip == last_chip_q;
-    word_done  = end_one || end_two;
-    end_state  = end_one ? step_one : step_two;
+    step_one = lfsr_next(desc_q, last_chip_q, run_q);
+    step_two = lfsr_next(desc_q, last_chip_q, step_one);
+    chip_one = lfsr_chip(desc_q, run_q);
+    chip_two = lfsr_chip(desc_q, step_one);
+    end_one = &run_q.chip[WordBitW-1:0] || run_q.chip == last_chip_q;
+    end_two = &step_one.chip[WordBitW-1:0] || step_one.chip == last_chip_q;
+    word_done = end_one || end_two;
+    end_state = end_one ? step_one : step_two;
 
     chips_next = chips_q;
     chips_next[run_q.chip[WordBitW-1:0]] = chip_one;
@@ -168,8 +168,8 @@ module svr_code_gold
           chips_q <= chips_next;
           if (word_done) begin
             word_pending_q <= 1'b1;
-            ctx_pending_q  <= 1'b1;
-            ctx_q          <= '{
+            ctx_pending_q <= 1'b1;
+            ctx_q <= '{
                 stamp: tag_q.stamp,
                 next: word_of(end_state.chip),
                 a: end_state.a,
@@ -177,10 +177,10 @@ module svr_code_gold
                 count_a: end_state.count_a,
                 count_b: end_state.count_b
             };
-            ctx_stream_q   <= stream_of(tag_q.slot, tag_q.comp, entry_q);
-            ctx_forward_q  <= 1'b1;
+            ctx_stream_q <= stream_of(tag_q.slot, tag_q.comp, entry_q);
+            ctx_forward_q <= 1'b1;
             known_q[stream_of(tag_q.slot, tag_q.comp, entry_q)] <= 1'b1;
-            state_q        <= GenFinish;
+            state_q <= GenFinish;
           end
         end
 
@@ -221,8 +221,9 @@ module svr_code_gold
       start && !start_reseed && start_follows |-> start_ctx.next == job_q.tag.index)
   else $error("Gold word served that is not its stream's next word");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-      state_q == GenRun |-> word_of(run_q.chip) == tag_q.index)
+  assert property (@(posedge clk) disable iff (!rst_n) state_q == GenRun |-> word_of(
+      run_q.chip
+  ) == tag_q.index)
   else $error("generator left the word it was asked for");
 
   assert property (@(posedge clk) disable iff (!rst_n) word_take_i |-> word_pending_q)

@@ -18,22 +18,22 @@ module svr_code_guard
     output logic                    check_hit_o,
     output logic                    hold_o,          // no new command or replica request
 
-    input logic                 slot_write_i,  // a slot-table write as it is done
+    input logic                 slot_write_i,       // a slot-table write as it is done
     input logic [CodeSlotW-1:0] slot_write_slot_i,
     input logic [SlotWordW-1:0] slot_write_word_i,
     input logic [ RegDataW-1:0] slot_write_data_i,
     input logic [ RegDataW-1:0] slot_write_mask_i,
 
-    output logic [          2:0] scan_step_o,  // entry every engine compares, 3 slots x 2
+    output logic [2:0] scan_step_o,  // entry every engine compares, 3 slots x 2
     output logic [CodeSlotW-1:0] scan_slot_o,
-    output logic [CodeSlots-1:0] covers_o,     // slots whose memory code holds the word
-    input  logic                 slot_hit_i,   // a live entry names the slot, 2 clocks later
-    input  logic                 word_hit_i,   // a live entry covers the word, 2 clocks later
-    input logic [CodeSlots-1:0] rep_use_i,   // the slot the replica stream reads
-    input logic                 rep_known_i,
-    input svr_comp_e            rep_comp_i,
-    input logic                 loader_busy_i,
-    input sec_held_t            sec_held_i  // secondary slots that svr_lock reads
+    output logic [CodeSlots-1:0] covers_o,  // slots whose memory code holds the word
+    input logic slot_hit_i,  // a live entry names the slot, 2 clocks later
+    input logic word_hit_i,  // a live entry covers the word, 2 clocks later
+    input logic [CodeSlots-1:0] rep_use_i,  // the slot the replica stream reads
+    input logic rep_known_i,
+    input svr_comp_e rep_comp_i,
+    input logic loader_busy_i,
+    input sec_held_t sec_held_i  // secondary slots that svr_lock reads
 );
 
   localparam int unsigned SettleW = $clog2(SettleClocks + 1);
@@ -54,8 +54,8 @@ module svr_code_guard
   // slot in use matches what its channels copied at their starts and arms.
   // A slot never written claims no memory.
   typedef struct packed {
-    logic [CodeWordIdxW-1:0] last_word;
-    logic                    single;
+    logic [CodeWordIdxW-1:0]   last_word;
+    logic                      single;
     svr_code_src_t [Comps-1:0] src;
   } slot_map_t;
 
@@ -98,17 +98,17 @@ module svr_code_guard
   end
 
   // CHECK
-  guard_e                         state_q;
-  logic                           memory_q;
-  logic                           sec_q;
-  logic        [   CodeSlotW-1:0] slot_q;
-  logic        [CodeMemAddrW-1:0] word_q;
-  logic        [     SettleW-1:0] settle_q;
-  logic        [             3:0] step_q;
-  logic        [   CodeSlots-1:0] covers_q;  // slots whose memory code holds the word
-  logic        [       Comps-1:0] covers_comp_q [CodeSlots];
-  logic                           done_q;
-  logic                           hit_q;
+  guard_e                    state_q;
+  logic                      memory_q;
+  logic                      sec_q;
+  logic   [   CodeSlotW-1:0] slot_q;
+  logic   [CodeMemAddrW-1:0] word_q;
+  logic   [     SettleW-1:0] settle_q;
+  logic   [             3:0] step_q;
+  logic   [   CodeSlots-1:0] covers_q;  // slots whose memory code holds the word
+  logic   [       Comps-1:0] covers_comp_q                                       [CodeSlots];
+  logic                      done_q;
+  logic                      hit_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -196,7 +196,7 @@ module svr_code_guard
         end
 
         GuardDecide: begin
-          done_q  <= 1'b1;
+          done_q <= 1'b1;
           hit_q   <= hit_q || (memory_q ? rep_covers :
               (rep_use_i[slot_q] || (sec_q && sec_held_i[slot_q])));
           state_q <= GuardIdle;

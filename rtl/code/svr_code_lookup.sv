@@ -12,18 +12,18 @@ module svr_code_lookup
 
     input  logic          [Engines-1:0] req_valid_i,
     output logic          [Engines-1:0] req_ready_o,
-    input  svr_word_tag_t               req_i      [Engines],
+    input  svr_word_tag_t               req_i      [ Engines],
     input  logic          [Engines-1:0] credit_i,
-    input  logic          [Engines-1:0] release_i,  // credit of a Gold word not made
+    input  logic          [Engines-1:0] release_i,              // credit of a Gold word not made
     input  logic          [Entries-1:0] live_i     [Channels],
 
-    input  logic                row_read_i,
-    input  logic                row_write_i,
-    input  logic [ChannelW-1:0] row_channel_i,
-    input  svr_code_row_t       row_wdata_i,
-    input  svr_code_row_t       row_wmask_i,
-    output logic                row_valid_o,
-    output svr_code_row_t       row_o,
+    input  logic                         row_read_i,
+    input  logic                         row_write_i,
+    input  logic          [ChannelW-1:0] row_channel_i,
+    input  svr_code_row_t                row_wdata_i,
+    input  svr_code_row_t                row_wmask_i,
+    output logic                         row_valid_o,
+    output svr_code_row_t                row_o,
 
     output logic              mem_valid_o,
     input  logic              mem_ready_i,
@@ -70,27 +70,27 @@ module svr_code_lookup
   endfunction
 
   // CREDITS AND ENGINE STATE
-  logic   [CreditW-1:0] avail_q  [Engines];
-  logic   [Engines-1:0] busy_q;  // a lookup of the engine's head is in flight
-  logic   [  ParkW-1:0] park_q   [Engines];
-  logic   [Engines-1:0] taken;
-  logic   [Engines-1:0] handed_back;
+  logic [    CreditW-1:0] avail_q                                               [Engines];
+  logic [    Engines-1:0] busy_q;  // a lookup of the engine's head is in flight
+  logic [      ParkW-1:0] park_q                                                [Engines];
+  logic [    Engines-1:0] taken;
+  logic [    Engines-1:0] handed_back;
 
   // ARBITRATION
   // Pending-bank heads go first, round-robin within each class. The loader
   // has the assignment RAM in the clock after it asks, so no lookup starts
   // in the clock it asks.
-  logic               [    Engines-1:0] eligible;
-  logic               [    Engines-1:0] pend_req;
-  logic               [    Engines-1:0] other_req;
-  logic               [    Engines-1:0] pend_grant;
-  logic               [    Engines-1:0] other_grant;
-  logic               [    Engines-1:0] grant;
-  logic                                 pick_pend;
-  logic                                 queue_room;
-  logic                                 loader_claim;
-  logic               [QueueLevelW-1:0] queue_level;
-  logic               [    EngineW-1:0] grant_engine;
+  logic [    Engines-1:0] eligible;
+  logic [    Engines-1:0] pend_req;
+  logic [    Engines-1:0] other_req;
+  logic [    Engines-1:0] pend_grant;
+  logic [    Engines-1:0] other_grant;
+  logic [    Engines-1:0] grant;
+  logic                   pick_pend;
+  logic                   queue_room;
+  logic                   loader_claim;
+  logic [QueueLevelW-1:0] queue_level;
+  logic [    EngineW-1:0] grant_engine;
 
   assign loader_claim = row_read_i || row_write_i;
   assign queue_room   = 32'(queue_level) + Stages < MemQueueDepth;
@@ -144,20 +144,20 @@ module svr_code_lookup
   // LOOKUP PIPELINE
   // s1 drives the RAMs, their data are registered at the end of s2, and s3
   // decides. The decision acts from registers one clock later.
-  stage_t                                     s1_q;
-  stage_t                                     s2_q;
-  stage_t                                     s3_q;
-  logic                                       l1_read_q;
-  logic                                       l1_write_q;
-  logic            [         ChannelW-1:0]    l1_channel_q;
-  svr_code_row_t                              l1_wdata_q;
-  svr_code_row_t                              l1_wmask_q;
-  logic                                       l2_read_q;
-  logic                                       l3_read_q;
-  svr_code_row_t                              row_rdata;
-  svr_code_row_t                              row_q;
-  logic            [Entries-1:0][CtxW-1:0]    ctx_rdata;
-  logic            [Entries-1:0][CtxW-1:0]    ctx_row_q;
+  stage_t                                 s1_q;
+  stage_t                                 s2_q;
+  stage_t                                 s3_q;
+  logic                                   l1_read_q;
+  logic                                   l1_write_q;
+  logic          [ChannelW-1:0]           l1_channel_q;
+  svr_code_row_t                          l1_wdata_q;
+  svr_code_row_t                          l1_wmask_q;
+  logic                                   l2_read_q;
+  logic                                   l3_read_q;
+  svr_code_row_t                          row_rdata;
+  svr_code_row_t                          row_q;
+  logic          [ Entries-1:0][CtxW-1:0] ctx_rdata;
+  logic          [ Entries-1:0][CtxW-1:0] ctx_row_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -178,15 +178,15 @@ module svr_code_lookup
           channel: channel_of(grant_engine, grant_tag.slot),
           tag: grant_tag
       };
-      s2_q         <= s1_q;
-      s3_q         <= s2_q;
-      l1_read_q    <= row_read_i;
-      l1_write_q   <= row_write_i;
+      s2_q <= s1_q;
+      s3_q <= s2_q;
+      l1_read_q <= row_read_i;
+      l1_write_q <= row_write_i;
       l1_channel_q <= row_channel_i;
-      l1_wdata_q   <= row_wdata_i;
-      l1_wmask_q   <= row_wmask_i;
-      l2_read_q    <= l1_read_q;
-      l3_read_q    <= l2_read_q;
+      l1_wdata_q <= row_wdata_i;
+      l1_wmask_q <= row_wmask_i;
+      l2_read_q <= l1_read_q;
+      l3_read_q <= l2_read_q;
     end
   end
 
@@ -222,11 +222,11 @@ module svr_code_lookup
   // STREAM CONTEXTS
   // One row per channel and component holds the contexts of both entries.
   // The generators write back one at a time, round-robin.
-  logic                             ctx_we_q;
-  logic [           CtxAddrW-1:0]   ctx_waddr_q;
-  logic [Entries-1:0][CtxW-1:0]     ctx_wmask_q;
-  logic [Entries-1:0][CtxW-1:0]     ctx_wdata_q;
-  logic [            EngineW-1:0]   ctx_engine;
+  logic                          ctx_we_q;
+  logic [CtxAddrW-1:0]           ctx_waddr_q;
+  logic [ Entries-1:0][CtxW-1:0] ctx_wmask_q;
+  logic [ Entries-1:0][CtxW-1:0] ctx_wdata_q;
+  logic [ EngineW-1:0]           ctx_engine;
 
   svr_rr_arb #(
       .N(Engines)
@@ -293,17 +293,17 @@ module svr_code_lookup
   // DECISION
   // A request is served against the live entry that carries its stamp. A
   // stamp newer than the channel's latest waits, anything else is stale.
-  logic            [ Entries-1:0] live;
-  logic            [ Entries-1:0] match;
-  logic                           entry_sel;
+  logic            [Entries-1:0] live;
+  logic            [Entries-1:0] match;
+  logic                          entry_sel;
   /* verilator lint_off UNUSEDSIGNAL */  // the stamp and slot were compared per entry
-  svr_code_entry_t                entry;
+  svr_code_entry_t               entry;
   /* verilator lint_on UNUSEDSIGNAL */
-  svr_comp_e                      comp_sel;
-  svr_code_comp_t                 comp;
-  logic            [  StampW-1:0] stamp_lead;
-  logic                           newer;
-  outcome_e                       outcome;
+  svr_comp_e                     comp_sel;
+  svr_code_comp_t                comp;
+  logic            [ StampW-1:0] stamp_lead;
+  logic                          newer;
+  outcome_e                      outcome;
 
   always_comb begin
     live = '0;
@@ -331,12 +331,12 @@ module svr_code_lookup
     end
   end
 
-  logic              d_valid_q;
-  outcome_e          d_outcome_q;
-  logic [Engines-1:0] d_hot_q;
-  svr_code_mem_req_t d_mem_q;
-  svr_code_job_t     d_job_q;
-  logic [Engines-1:0] ready_q;
+  logic                            d_valid_q;
+  outcome_e                        d_outcome_q;
+  logic              [Engines-1:0] d_hot_q;
+  svr_code_mem_req_t               d_mem_q;
+  svr_code_job_t                   d_job_q;
+  logic              [Engines-1:0] ready_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -459,7 +459,9 @@ module svr_code_lookup
   else $error("loader reads and writes an assignment in one clock");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      s3_q.valid && |match |-> 32'(s3_q.tag.index) <= 32'(word_of(entry.length - 1'b1)))
+      s3_q.valid && |match |-> 32'(s3_q.tag.index) <= 32'(word_of(
+      entry.length - 1'b1
+  )))
   else $error("word %0d requested beyond the code", s3_q.tag.index);
   /* verilator lint_on SYNCASYNCNET */
 `endif

@@ -81,8 +81,8 @@ package svr_code_pkg;
   } svr_code_entry_t;
 
   typedef struct packed {
-    logic [StampW-1:0]                latest;  // stamp of the last start or arm
-    svr_code_entry_t [Entries-1:0]    entry;
+    logic [StampW-1:0]             latest;  // stamp of the last start or arm
+    svr_code_entry_t [Entries-1:0] entry;
   } svr_code_row_t;
 
   // GOLD STREAMS
@@ -101,7 +101,7 @@ package svr_code_pkg;
     logic                entry;
     svr_code_lfsr_desc_t desc;
     logic [ChipW-1:0]    last_chip;
-    svr_code_ctx_t       ctx;  // as read with the request
+    svr_code_ctx_t       ctx;        // as read with the request
   } svr_code_job_t;
 
   // A code SRAM read for an engine

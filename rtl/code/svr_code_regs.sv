@@ -18,7 +18,7 @@ module svr_code_regs
     output reg_rsp_t reg_rsp_o,
 
     input  logic [     Users-1:0] tbl_req_i,
-    input  logic [     Users-1:0] tbl_urgent_i,  // command reads
+    input  logic [     Users-1:0] tbl_urgent_i,            // command reads
     input  logic [TableAddrW-1:0] tbl_addr_i     [Users],
     output logic [     Users-1:0] tbl_gnt_o,
     output logic [     Users-1:0] tbl_rsp_valid_o,
@@ -32,7 +32,7 @@ module svr_code_regs
     output logic [ CodeSlotW:0] sec_len_index_o,  // slot and component
     output logic [ SecLenW-1:0] sec_len_o,
 
-    output logic                 slot_write_o,  // a slot-table word as written
+    output logic                 slot_write_o,       // a slot-table word as written
     output logic [CodeSlotW-1:0] slot_write_slot_o,
     output logic [SlotWordW-1:0] slot_write_word_o,
     output logic [ RegDataW-1:0] slot_write_data_o,
@@ -46,7 +46,7 @@ module svr_code_regs
     input  logic                    guard_done_i,
     input  logic                    guard_hit_i,
     input  logic                    guard_hold_i,
-    output logic                    hold_o,  // keeps commands and replica requests out
+    output logic                    hold_o,          // keeps commands and replica requests out
 
     output logic                    mem_req_o,
     output logic                    mem_write_o,
@@ -109,7 +109,7 @@ module svr_code_regs
   logic       [  RegDataW-1:0] rsp_data_q;
 
   // DECODE
-  logic in_memory_q;
+  logic                        in_memory_q;
 
   assign in_memory_q = req_q.addr[RegAddrW-1:16] == CodeMemBase[RegAddrW-1:16];
   assign in_table  = reg_req_i.addr[RegAddrW-1:12] == SlotTableBase[RegAddrW-1:12];
@@ -159,19 +159,19 @@ module svr_code_regs
   // Every write to the slot table, the secondary codes or the code memory is
   // checked against the codes in use before it is done.
   assign reg_req_ready_o = alive_q && state_q == RegIdle;
-  assign capture         = reg_req_valid_i && reg_req_ready_o;
+  assign capture = reg_req_valid_i && reg_req_ready_o;
   assign guarded         = reg_req_i.write
       && ((in_table && slot_word_mapped && !length_refused) || in_sec || in_memory);
 
-  assign guard_valid_o   = capture && guarded;
-  assign guard_memory_o  = in_memory;
+  assign guard_valid_o = capture && guarded;
+  assign guard_memory_o = in_memory;
   assign guard_sec_o     = in_sec || (in_table && (slot_word == WordPilotSec || slot_word == WordDataSec));
-  assign guard_slot_o    = in_table ? reg_req_i.addr[6+:CodeSlotW] : reg_req_i.addr[5+:CodeSlotW];
-  assign guard_word_o    = reg_req_i.addr[2+:CodeMemAddrW];
+  assign guard_slot_o = in_table ? reg_req_i.addr[6+:CodeSlotW] : reg_req_i.addr[5+:CodeSlotW];
+  assign guard_word_o = reg_req_i.addr[2+:CodeMemAddrW];
   assign hold_o          = guard_hold_i || (req_q.write
       && (state_q == RegTable || state_q == RegMemory || (state_q == RegGuard && guard_done_i)));
 
-  assign host_port_req   = state_q == RegTable;
+  assign host_port_req = state_q == RegTable;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -339,20 +339,20 @@ module svr_code_regs
   // SECONDARY CODE COPIES
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sec_we_o        <= 1'b0;
-      sec_waddr_o     <= '0;
-      sec_wmask_o     <= '0;
-      sec_wdata_o     <= '0;
-      sec_len_we_o    <= 1'b0;
-      sec_len_index_o <= '0;
-      sec_len_o       <= '0;
+      sec_we_o          <= 1'b0;
+      sec_waddr_o       <= '0;
+      sec_wmask_o       <= '0;
+      sec_wdata_o       <= '0;
+      sec_len_we_o      <= 1'b0;
+      sec_len_index_o   <= '0;
+      sec_len_o         <= '0;
       slot_write_o      <= 1'b0;
       slot_write_slot_o <= '0;
       slot_write_word_o <= '0;
       slot_write_data_o <= '0;
       slot_write_mask_o <= '0;
     end else begin
-      slot_write_o      <= port_gnt[Host] && req_q.write && !sec_word_q;
+      slot_write_o <= port_gnt[Host] && req_q.write && !sec_word_q;
       slot_write_slot_o <= table_addr_q[SlotWordW+:CodeSlotW];
       slot_write_word_o <= table_addr_q[SlotWordW-1:0];
       slot_write_data_o <= req_q.wdata & field_mask_q;

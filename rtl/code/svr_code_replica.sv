@@ -17,11 +17,11 @@ module svr_code_replica
     input  logic     rep_ready_i,
     output rep_rsp_t rep_o,
 
-    input  logic                    hold_i,
-    output logic                    busy_o,
-    output logic                    known_o,  // the streamed component is known
-    output logic [   CodeSlotW-1:0] slot_o,
-    output svr_comp_e               comp_o,
+    input  logic                      hold_i,
+    output logic                      busy_o,
+    output logic                      known_o,  // the streamed component is known
+    output logic      [CodeSlotW-1:0] slot_o,
+    output svr_comp_e                 comp_o,
 
     output logic                  tbl_req_o,
     output logic [TableAddrW-1:0] tbl_addr_o,
@@ -179,10 +179,10 @@ module svr_code_replica
   assign rep_req_ready_o = alive_q && state_q == RepIdle && !hold_i;
 
   // STATUS FOR THE IN-USE CHECK
-  assign busy_o      = state_q != RepIdle;
-  assign known_o     = state_q != RepHead;
-  assign slot_o      = req_q.slot;
-  assign comp_o      = comp_q;
+  assign busy_o          = state_q != RepIdle;
+  assign known_o         = state_q != RepHead;
+  assign slot_o          = req_q.slot;
+  assign comp_o          = comp_q;
 
   // CONTROL
   always_ff @(posedge clk or negedge rst_n) begin

@@ -33,13 +33,13 @@ module svr_code_tb;
 
   // 1 and 127 chips are too short, the others leave one chip in the last word
   localparam logic [31:0] RefusedLengths[5] = '{32'd1, 32'd127, 32'd129, 32'd993, 32'd16353};
-  logic [31:0] refused_lengths[5] = RefusedLengths;
+  logic            [31:0] refused_lengths[5] = RefusedLengths;
 
   // CLOCK, RESET AND TIME
-  logic            clk = 1'b0;
-  logic            rst_n = 1'b0;
-  svr_time_t       time_q;
-  longint unsigned cycle = 0;
+  logic                   clk = 1'b0;
+  logic                   rst_n = 1'b0;
+  svr_time_t              time_q;
+  longint unsigned        cycle = 0;
 
   always #5 clk = ~clk;
 
@@ -55,35 +55,35 @@ module svr_code_tb;
   end
 
   // DEVICE
-  logic                            reg_req_valid = 1'b0;
-  logic                            reg_req_ready;
-  svr_reg_req_t                    reg_req = '0;
-  logic                            reg_rsp_valid;
-  logic                            reg_rsp_ready = 1'b0;
-  svr_reg_rsp_t                    reg_rsp;
-  logic                            cmd_valid = 1'b0;
-  logic                            cmd_ready;
-  svr_chcmd_t                      cmd = '0;
-  svr_eng_event_t                  event_q          [Engines];
-  svr_eng_event_t                  event_stage_q    [Engines];
-  logic            [Engines-1:0]   word_req_valid;
-  logic            [Engines-1:0]   word_req_ready;
-  svr_word_tag_t                   word_req         [Engines];
-  logic            [Engines-1:0]   word_valid;
-  svr_word_t                       word             [Engines];
-  logic            [Engines-1:0]   word_credit;
-  logic            [Engines-1:0]   armed_valid;
-  svr_code_armed_t                 armed            [Engines];
-  svr_sec_req_t                    sec_req;
-  svr_sec_rsp_t                    sec_rsp;
-  svr_sec_held_t                   sec_held = '0;
-  logic                            rep_req_valid = 1'b0;
-  logic                            rep_req_ready;
-  svr_replica_req_t                rep_req = '0;
-  logic                            rep_valid;
-  logic                            rep_ready = 1'b0;
-  svr_replica_rsp_t                rep;
-  logic            [         15:0] gold_miss;
+  logic                           reg_req_valid = 1'b0;
+  logic                           reg_req_ready;
+  svr_reg_req_t                   reg_req = '0;
+  logic                           reg_rsp_valid;
+  logic                           reg_rsp_ready = 1'b0;
+  svr_reg_rsp_t                   reg_rsp;
+  logic                           cmd_valid = 1'b0;
+  logic                           cmd_ready;
+  svr_chcmd_t                     cmd = '0;
+  svr_eng_event_t                 event_q              [Engines];
+  svr_eng_event_t                 event_stage_q        [Engines];
+  logic             [Engines-1:0] word_req_valid;
+  logic             [Engines-1:0] word_req_ready;
+  svr_word_tag_t                  word_req             [Engines];
+  logic             [Engines-1:0] word_valid;
+  svr_word_t                      word                 [Engines];
+  logic             [Engines-1:0] word_credit;
+  logic             [Engines-1:0] armed_valid;
+  svr_code_armed_t                armed                [Engines];
+  svr_sec_req_t                   sec_req;
+  svr_sec_rsp_t                   sec_rsp;
+  svr_sec_held_t                  sec_held = '0;
+  logic                           rep_req_valid = 1'b0;
+  logic                           rep_req_ready;
+  svr_replica_req_t               rep_req = '0;
+  logic                           rep_valid;
+  logic                           rep_ready = 1'b0;
+  svr_replica_rsp_t               rep;
+  logic             [       15:0] gold_miss;
 
   svr_code #(
       .Cfg(Cfg)
@@ -450,11 +450,11 @@ module svr_code_tb;
     int unsigned lead;
     bit          fast;
     bit          slew;
-    bit          at_end;  // start on the last chip, the first epoch in the next sample
+    bit          at_end;   // start on the last chip, the first epoch in the next sample
   } order_t;
 
-  chan_t  chans              [Channels];
-  order_t orders             [       $];
+  chan_t  chans                [Channels];
+  order_t orders               [       $];
   order_t order_live;
   bit     order_taken = 1'b0;
   bit     checking = 1'b0;
@@ -514,25 +514,25 @@ module svr_code_tb;
     int unsigned stamp;
   } bank_t;
 
-  bank_t                    cur_bank      [Channels];
-  bank_t                    pend_bank     [Channels];
-  logic            [31:0]   cur_words     [Channels][2][int];
-  logic            [31:0]   pend_words    [Channels][2][int];
-  bit                       cur_asked     [Channels][2][int];
-  int unsigned              stamp_slot    [Channels][int];
-  longint unsigned          stamp_death   [Channels][int];
-  bit                       stamp_known   [Channels];
-  int unsigned              stamp_last    [Channels];
-  int unsigned              cmd_slot      [Channels];
-  bit                       cmd_start     [Channels];
-  int                       earliest_word [Channels];
-  int unsigned              window_misses [Channels];
-  svr_word_tag_t            req_queue     [Engines][$];
-  int unsigned              outstanding   [Engines][bit [TagW-1:0]];
-  longint unsigned          taken_at      [Engines][bit [TagW-1:0]];  // latest take of the tag
-  longint unsigned          forbidden     [Engines][bit [TagW-1:0]];  // no word until then
-  svr_word_t                landing       [Engines][$];
-  int unsigned              worst_queue = 0;
+  bank_t cur_bank[Channels];
+  bank_t pend_bank[Channels];
+  logic [31:0] cur_words[Channels][2][int];
+  logic [31:0] pend_words[Channels][2][int];
+  bit cur_asked[Channels][2][int];
+  int unsigned stamp_slot[Channels][int];
+  longint unsigned stamp_death[Channels][int];
+  bit stamp_known[Channels];
+  int unsigned stamp_last[Channels];
+  int unsigned cmd_slot[Channels];
+  bit cmd_start[Channels];
+  int earliest_word[Channels];
+  int unsigned window_misses[Channels];
+  svr_word_tag_t req_queue[Engines][$];
+  int unsigned outstanding[Engines][bit [TagW-1:0]];
+  longint unsigned taken_at[Engines][bit [TagW-1:0]];  // latest take of the tag
+  longint unsigned forbidden[Engines][bit [TagW-1:0]];  // no word until then
+  svr_word_t landing[Engines][$];
+  int unsigned worst_queue = 0;
 
   function automatic void kill_cur(int unsigned channel);
     if (cur_bank[channel].live) stamp_death[channel][cur_bank[channel].stamp] = cycle;
@@ -565,12 +565,17 @@ module svr_code_tb;
     int unsigned slot = cmd_slot[channel];
     armed_seen++;
     if (stamp_known[channel] && 32'(notice.stamp) != (stamp_last[channel] + 1) % 256) begin
-      fail($sformatf("channel %0d stamp %0d after %0d", channel, notice.stamp,
-                     stamp_last[channel]));
+      fail($sformatf("channel %0d stamp %0d after %0d", channel, notice.stamp, stamp_last[channel]
+           ));
     end
     if (notice.length != ChipW'(code_length[slot]) || notice.single != code_single[slot]) begin
-      fail($sformatf("channel %0d armed with length %0d single %0d for slot %0d", channel,
-                     notice.length, notice.single, slot));
+      fail($sformatf(
+           "channel %0d armed with length %0d single %0d for slot %0d",
+           channel,
+           notice.length,
+           notice.single,
+           slot
+           ));
     end
     stamp_known[channel] = 1'b1;
     stamp_last[channel] = 32'(notice.stamp);
@@ -597,26 +602,42 @@ module svr_code_tb;
     bit live;
 
     if (!outstanding[engine].exists(key)) begin
-      fail($sformatf("engine %0d got word %0d of channel %0d stamp %0d that it did not ask for",
-                     engine, tag.index, channel, stamp));
+      fail($sformatf(
+           "engine %0d got word %0d of channel %0d stamp %0d that it did not ask for",
+           engine,
+           tag.index,
+           channel,
+           stamp
+           ));
     end else begin
       outstanding[engine][key]--;
       if (outstanding[engine][key] == 0) outstanding[engine].delete(key);
     end
     if (forbidden[engine].exists(key) && cycle < forbidden[engine][key]) begin
-      fail($sformatf("engine %0d served a request that must be dropped (word %0d stamp %0d)",
-                     engine, tag.index, stamp));
+      fail($sformatf(
+           "engine %0d served a request that must be dropped (word %0d stamp %0d)",
+           engine,
+           tag.index,
+           stamp
+           ));
     end
 
     live = (cur_bank[channel].live && cur_bank[channel].stamp == stamp)
         || (pend_bank[channel].live && pend_bank[channel].stamp == stamp);
     // The unit sees a commit two clocks after the model and takes a request
     // one clock after deciding it, so a few clocks of grace are allowed.
-    if (!live && stamp_death[channel].exists(stamp) && taken_at[engine].exists(key)
-        && taken_at[engine][key] > stamp_death[channel][stamp] + 64'(StaleGrace)) begin
-      fail($sformatf("channel %0d word %0d taken %0d clocks after stamp %0d went stale",
-                     channel, tag.index, taken_at[engine][key] - stamp_death[channel][stamp],
-                     stamp));
+    if (!live && stamp_death[channel].exists(
+            stamp
+        ) && taken_at[engine].exists(
+            key
+        ) && taken_at[engine][key] > stamp_death[channel][stamp] + 64'(StaleGrace)) begin
+      fail($sformatf(
+           "channel %0d word %0d taken %0d clocks after stamp %0d went stale",
+           channel,
+           tag.index,
+           taken_at[engine][key] - stamp_death[channel][stamp],
+           stamp
+           ));
     end
 
     if (!stamp_slot[channel].exists(stamp)) begin
@@ -631,8 +652,14 @@ module svr_code_tb;
       for (int bit_index = 0; bit_index < 32; bit_index++) begin
         int unsigned chip = 32 * 32'(tag.index) + bit_index;
         if (chip < length && returned.chips[bit_index] != ref_chip(slot, 32'(tag.comp), chip)) begin
-          fail($sformatf("channel %0d slot %0d comp %0d word %0d chip %0d wrong", channel, slot,
-                         tag.comp, tag.index, chip));
+          fail($sformatf(
+               "channel %0d slot %0d comp %0d word %0d chip %0d wrong",
+               channel,
+               slot,
+               tag.comp,
+               tag.index,
+               chip
+               ));
           break;
         end
       end
@@ -674,16 +701,16 @@ module svr_code_tb;
     chan = chans[channel];
     unique case (cmd.op)
       CmdStart: begin
-        chan.mode         = ModeWait;
-        chan.pend         = 32'(cmd.words.code_slot);
-        chan.has_pend     = 1'b1;
-        chan.armed        = 1'b0;
-        chan.start_sample = 64'(cmd.start_sample);
-        chan.chip         = 32'(cmd.start_chip);
-        chan.frac         = cmd.start_frac;
-        chan.rate         = cmd.words.code_inc;
-        chan.slew         = order_live.slew;
-        cmd_slot[channel] = chan.pend;
+        chan.mode          = ModeWait;
+        chan.pend          = 32'(cmd.words.code_slot);
+        chan.has_pend      = 1'b1;
+        chan.armed         = 1'b0;
+        chan.start_sample  = 64'(cmd.start_sample);
+        chan.chip          = 32'(cmd.start_chip);
+        chan.frac          = cmd.start_frac;
+        chan.rate          = cmd.words.code_inc;
+        chan.slew          = order_live.slew;
+        cmd_slot[channel]  = chan.pend;
         cmd_start[channel] = 1'b1;
       end
       CmdArm: begin
@@ -797,8 +824,13 @@ module svr_code_tb;
         if (!cur_words[channel][comp].exists(needed[need] / 32)) begin
           window_misses[channel]++;
           if (window_misses[channel] <= 2) begin
-            fail($sformatf("window miss: channel %0d comp %0d lacks word %0d at chip %0d",
-                           channel, comp, needed[need] / 32, chan.chip));
+            fail($sformatf(
+                 "window miss: channel %0d comp %0d lacks word %0d at chip %0d",
+                 channel,
+                 comp,
+                 needed[need] / 32,
+                 chan.chip
+                 ));
           end
         end
       end
@@ -809,8 +841,13 @@ module svr_code_tb;
       int unsigned ahead = (earliest + 2) % words;
       earliest_word[channel] = int'(earliest);
       for (int comp = 0; comp < 2; comp++) begin
-        if (comp_used(slot, comp) && !cur_words[channel][comp].exists(ahead)
-            && !cur_asked[channel][comp].exists(ahead)) begin
+        if (comp_used(
+                slot, comp
+            ) && !cur_words[channel][comp].exists(
+                ahead
+            ) && !cur_asked[channel][comp].exists(
+                ahead
+            )) begin
           cur_asked[channel][comp][ahead] = 1'b1;
           ask(channel, comp, ahead, BankCurrent, cur_bank[channel].stamp);
         end
@@ -876,10 +913,10 @@ module svr_code_tb;
                                  svr_bank_e bank, int unsigned stamp, longint unsigned quiet);
     svr_word_tag_t tag;
     bit [TagW-1:0] key;
-    tag.slot  = SlotW'(channel % 3);
-    tag.comp  = svr_comp_e'(comp);
+    tag.slot = SlotW'(channel % 3);
+    tag.comp = svr_comp_e'(comp);
     tag.index = CodeWordIdxW'(index);
-    tag.bank  = bank;
+    tag.bank = bank;
     tag.stamp = StampW'(stamp);
     key = tag;
     req_queue[channel/3].push_back(tag);
@@ -887,7 +924,7 @@ module svr_code_tb;
   endfunction
 
   // SECONDARY PORT
-  svr_sec_req_t sec_sent[2];  // requests of the last two clocks, oldest first
+  svr_sec_req_t sec_sent      [2];  // requests of the last two clocks, oldest first
   bit           sec_on = 1'b0;
 
   initial begin
@@ -900,8 +937,14 @@ module svr_code_tb;
         sec_checks++;
         if (sec_rsp.chip != expected
             || sec_rsp.length != SecLenW'(sec_length[asked.slot][asked.comp])) begin
-          fail($sformatf("secondary slot %0d comp %0d chip %0d: %0d/%0d", asked.slot, asked.comp,
-                         asked.index, sec_rsp.chip, sec_rsp.length));
+          fail($sformatf(
+               "secondary slot %0d comp %0d chip %0d: %0d/%0d",
+               asked.slot,
+               asked.comp,
+               asked.index,
+               sec_rsp.chip,
+               sec_rsp.length
+               ));
         end
       end
       begin
@@ -1028,10 +1071,12 @@ module svr_code_tb;
     int unsigned comp;
     int unsigned index;
     if (chans[channel].mode != ModeTrack || chans[channel].has_pend) return;
-    slot = chans[channel].cur;
-    comp = $urandom_range(0, 1);
+    slot  = chans[channel].cur;
+    comp  = $urandom_range(0, 1);
     index = 2 * slot + (code_single[slot] ? 0 : comp);
-    unique case ($urandom_range(0, 2))
+    unique case ($urandom_range(
+        0, 2
+    ))
       0: expect_refused(slot_reg(slot, $urandom_range(0, 2)), 32'h5A);
       1: expect_refused(20'h06000 + 20'(32 * slot + 16 * comp), ~sec_chips[slot][comp][31:0]);
       default: begin
@@ -1192,7 +1237,7 @@ module svr_code_tb;
     wait_tracking(1);
     wait_chip(0, code_length[GoldPairSlot] - GuardChips - 20);
     old_stamp = cur_bank[0].stamp;
-    commits = commits_seen;
+    commits   = commits_seen;
     order_on(CmdArm, 0, GoldPairSlot, 1'b0);
     while (commits_seen == commits) @(negedge clk);
     repeat (3) @(negedge clk);
@@ -1350,8 +1395,9 @@ module svr_code_tb;
 
     $display("svr_code_tb: %0d window checks, %0d requests, %0d words checked, %0d dropped",
              window_checks, requests_made, words_checked, words_dropped);
-    $display("svr_code_tb: %0d starts, %0d commits, %0d armed, deepest queue %0d, fullest landing %0d",
-             starts_seen, commits_seen, armed_seen, worst_queue, worst_landing);
+    $display(
+        "svr_code_tb: %0d starts, %0d commits, %0d armed, deepest queue %0d, fullest landing %0d",
+        starts_seen, commits_seen, armed_seen, worst_queue, worst_landing);
     $display("svr_code_tb: %0d writes to codes in use refused, %0d Gold misses", refusals_checked,
              gold_miss);
     $display(
