@@ -528,9 +528,8 @@ module svr_code
   );
 
   // GOLD GENERATORS AND RETURNED WORDS
-  // A code SRAM word goes out in the clock it is read, and a finished Gold
-  // word waits for a clock without one. Each engine has its own output
-  // register.
+  // A code SRAM word goes out in the clock after its read register is
+  // loaded, and a finished Gold word waits for a clock without one.
   logic          [  Engines-1:0] fill_hot;
   svr_word_tag_t                 fill_tag;
   logic          [CodeWordW-1:0] fill_chips;

@@ -15,7 +15,7 @@ module svr_code_fetch
 
     output logic          [  Engines-1:0] fill_hot_o,   // engine of the word read in this clock
     output svr_word_tag_t                 fill_tag_o,
-    output logic          [CodeWordW-1:0] fill_chips_o, // straight from the macro
+    output logic          [CodeWordW-1:0] fill_chips_o,
 
     input  logic                    rep_req_i,
     input  logic [CodeMemAddrW-1:0] rep_addr_i,
@@ -148,14 +148,17 @@ module svr_code_fetch
   );
 
   // READ DATA
-  // An engine's word leaves with the macro's data, which the top registers
-  // per engine. The replica stream and the host read a register of their
-  // own.
+  // The macro's data arrive late in the clock, so every read is registered
+  // once before it fans out to the engines, the replica stream and the host.
+  // The register holds a read for one clock only, which is all that the
+  // replica stream and the host sequence need.
   logic                          f3_valid_q;
   user_e                         f3_user_q;
   svr_word_tag_t                 f3_tag_q;
   logic          [  Engines-1:0] f3_engine_q;
   logic          [CodeWordW-1:0] read_q;
+  logic          [  Engines-1:0] fill_hot_q;
+  svr_word_tag_t                 fill_tag_q;
   logic                          rep_rsp_valid_q;
   logic          [ RegDataW-1:0] host_rdata_q;
 
@@ -165,25 +168,29 @@ module svr_code_fetch
       f3_user_q       <= UserNone;
       f3_tag_q        <= '0;
       f3_engine_q     <= '0;
+      fill_hot_q      <= '0;
+      fill_tag_q      <= '0;
       rep_rsp_valid_q <= 1'b0;
     end else begin
       f3_valid_q      <= ram_req_q && !ram_write_q;
       f3_user_q       <= ram_user_q;
       f3_tag_q        <= ram_tag_q;
       f3_engine_q     <= ram_engine_q;
+      fill_hot_q      <= f3_engine_q;
+      fill_tag_q      <= f3_tag_q;
       rep_rsp_valid_q <= f3_valid_q && f3_user_q == UserReplica;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (f3_valid_q && f3_user_q != UserChannel) begin
+    if (f3_valid_q) begin
       read_q <= ram_rdata;
     end
   end
 
-  assign fill_hot_o      = f3_engine_q;
-  assign fill_tag_o      = f3_tag_q;
-  assign fill_chips_o    = ram_rdata;
+  assign fill_hot_o      = fill_hot_q;
+  assign fill_tag_o      = fill_tag_q;
+  assign fill_chips_o    = read_q;
   assign rep_rsp_valid_o = rep_rsp_valid_q;
   assign rep_rsp_data_o  = read_q;
   assign host_done_o     = host_state_q == HostDone;
@@ -218,8 +225,6 @@ module svr_code_fetch
             host_state_q <= HostMerge;
           end
         end
-        // The macro's read data arrive late in the clock, so the host takes
-        // them from the read register one clock later.
         HostMerge: begin
           if (f3_valid_q && f3_user_q == UserHost) begin
             host_state_q <= HostMix;
