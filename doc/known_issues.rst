@@ -20,10 +20,12 @@ Timing
    * - The unit misses 98.208 MHz after two restructures.
      - ``svr_corr``
      - -6.423 ns plain, -4.366 ns after repair (773,132 cells) on the final RTL, in the slew clamp of stage 0 (``chan_s0_q`` into ``u_nco.step_q``). The first version of the second restructure gave -9.221 ns plain and -3.229 ns after repair, the best figure. Before: -859.656 ns and -42.457 ns.
-   * - The unit misses 98.208 MHz after three restructures.
+   * - The unit misses 98.208 MHz and its budget of 100,000 cells as a word server.
      - ``svr_code``
      - -6.689 ns plain (12,775 failing endpoints, 793,399 cells), -1.700 ns after repair (632 failing endpoints). The worst plain paths are the secondary length mux of a read port, whose select bits drive 256 loads, the generators' ``ctx_pend_q`` from ``loader_op_q`` through unbuffered nodes of 234 and 78 loads, and the generators' finished word. After repair, the paths run from a channel's commit flag (339 loads) through the generator's job abort (83 loads) into its finished word and ``ctx_pend_q``. The second restructure gave -18.638 ns and -7.973 ns. Before: -778.290 ns and -29.949 ns.
    * - The unit misses 98.208 MHz and its area guide after three attempts.
+     - -6.185 ns plain (916 failing endpoints), -0.863 ns after repair (544 failing endpoints), 188,599 cells of which 103,564 are buffers, from ``make -C syn synth UNITS=code``. The worst plain path is the secondary length mux of the read port. After repair the worst path runs from the code SRAM macro's late read data through the select of every engine's output register, so the read data need a register of their own first. The first word-server RTL gave -10.199 ns and -6.515 ns in 203,654 cells, in the write-buffer compare of the stream context RAM's wrapper. Before, with a chip window per channel: -6.689 ns and -1.700 ns in 793,399 cells.
+   * - The unit misses 98.208 MHz after two attempts.
      - ``svr_loop``
      - -9.155 ns plain (4,107 endpoints), -5.146 ns after repair (1,435 endpoints), 301,989 cells against a guide of 150,000, on the RTL with the control state in RAM. After repair the worst paths are the first stage of the FLL gain multipliers, the FLL dot and cross sums into their shift, and the three-operand sums of the aiding operand. The RTL before gave -11.528 ns and -6.177 ns (323,701 cells).
    * - The unit meets 98.208 MHz with little margin.
@@ -141,8 +143,18 @@ Verification
      - top-level tests
      - ``bump_e1`` and the other E1 tests compare ``SLEW_DROPS`` with the model, which is 0 in those runs. We did not try to make one. On the small build a dump is issued about three clocks after its event, before the reseed of a start or stop can reach the loop queue, and a start timed into the 22 clocks between a dump and its slew would fall inside the register write's own window, which the model reports as ambiguous.
    * - The code unit is not run on the macro models beyond ``e1_mixed``, or under a formal proof.
+   * - With the reset lock settings, a channel on noise can declare code lock at its eighth live dump about one time in four, and phase lock less often.
+     - ``svr_lock``
+     - Found by reasoning, not by a run. The first live dump seeds the filters, and with the power shift of 6 it still carries about 90 % of ``fp`` and ``fn`` at ``LOCK_MIN`` = 8, so the code detector compares two single noise powers against 2.5 (probability 1/3.5). With the phase shift of 4 the first dump keeps 64 % of ``fd`` and ``fw``. The E1 tests use shift 3 and ``LOCK_MIN`` 16.
+   * - The code unit is not run on the macro models since it became a word server, or under a formal proof.
      - ``svr_code``
-     - Not yet run.
+     - Not yet run. ``make -C dv/unit/code test MACROS=1`` builds the same runs on the SRAM macro models.
+   * - ``svr_top`` does not build with the code unit, because it still wires the chip window ports that the unit no longer has.
+     - ``svr_top``, ``svr_corr``
+     - The engines' side of the word path (requests, landing buffers, windows in the engine state) is being built separately, and ``make lint``, ``make elab`` and the top-level tests need both. The code unit lints alone on the three builds.
+   * - A Gold start at the minimum lead on the three channels of one engine fits the lead only when the engine asks for word 0 of each component of a channel before its word 1.
+     - ``svr_code``, ``svr_corr``
+     - The specification states the order. With it the third channel's data word 0 is ready about 18 clocks before its first epoch in the unit's worst case, and the unit testbench's engine model uses that order. A generator at four chips per clock would remove the rule.
    * - Parts of the context unit testbench's cases have no top-level counterpart checked by the reference model.
      - ``svr_ctx``
      - The unit testbench takes its expected values from its stub. The top level does not reach: a TIC that finds the collector busy (``test_tic_busy``), overruns and saturation (``test_flags``), sync messages (``test_sync_and_lock``), a late handoff (``test_handoff``), an old epoch or a commit epoch inside a start's write window (``test_start_fence``), loop slews queued behind a stop or in flight at a reset, and the ``SAMPLE_HI`` latch. The test plan maps every case.

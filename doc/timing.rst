@@ -61,16 +61,22 @@ unit       before       before       after        after        meets
 ``lock``   -10.311      -7.777       -6.394       +0.143       repaired
 ``loop``   -20.860      -9.086       -9.155       -5.146       no
 ``corr``   -859.656     -42.457      -6.423       -4.366       no
-``code``   -778.290     -29.949      -6.689       -1.700       no
+``code``   -6.689       -1.700       -6.185       -0.863       no
 =========  ===========  ===========  ===========  ===========  =========
 
 The ``before`` rows of host, rsmp, ctx, acq, dfe, fft, lock and loop come
 from one run of the unchanged tree. That run did not finish for corr and
 code, whose ``before`` rows are the earlier figures of the same scripts.
 
-The ``after`` row of code is from ``make -C syn synth UNITS=code`` on the
-RTL with a registered fill select per channel and a one-hot Gold grant.
-The unchanged RTL, synthesized again beside it, gave -18.518 ns plain.
+The ``before`` row of code is the unit with a chip window per channel
+(793,399 cells), and the ``after`` row is ``make -C syn synth UNITS=code``
+on the word server with the in-use check's entry scan (188,599 cells, of
+which 103,564 are buffers that synthesis inserts for fanout). Its worst
+plain path is the secondary length mux of the read port. After repair it
+runs from the code SRAM macro's late read data through the select of each
+engine's output register. The first word-server RTL, which decoded every
+entry's slot for the in-use check, gave -10.199 ns and -6.515 ns in 203,654
+cells. The window unit had first given -778.290 ns and -29.949 ns.
 
 The ``after`` row of loop is from ``make -C syn synth UNITS=loop`` on the
 RTL with the loop's control state in RAM, the coherent sum read registered
