@@ -268,20 +268,6 @@ package svr_pkg;
     logic       stale_write;  // a stale host write was refused since the dump before
   } svr_dump_info_t;
 
-  // CODE WINDOWS
-  typedef struct packed {
-    logic                    valid;
-    logic [CodeWordIdxW-1:0] index;
-    logic [CodeWordW-1:0]    chips;  // bit k is chip 32*index+k, 1 means -1
-  } svr_win_word_t;
-
-  typedef struct packed {
-    svr_win_word_t [WinWords-1:0] pilot;
-    svr_win_word_t [WinWords-1:0] data;
-    logic [ChipW-1:0]             length;       // current code
-    logic [ChipW-1:0]             length_next;  // pending commit or start
-  } svr_window_t;
-
   // CODE WORD SERVICE
   // A stamp counts the starts and arms that svr_code has taken for a channel,
   // modulo 2^StampW. The current and the pending code of a channel each carry
@@ -316,6 +302,35 @@ package svr_pkg;
     logic [ChipW-1:0]  length;  // 0 means 16,384
     logic              single;  // the data arm reads the pilot code
   } svr_code_armed_t;
+
+  // CHIP WINDOWS
+  // The window of a channel is part of its state in its correlator engine.
+  typedef struct packed {
+    logic                    valid;
+    logic [CodeWordIdxW-1:0] index;
+    logic [CodeWordW-1:0]    chips;
+  } svr_ring_word_t;
+
+  typedef struct packed {
+    logic                 valid;
+    logic [CodeWordW-1:0] chips;
+  } svr_first_word_t;
+
+  typedef struct packed {
+    svr_ring_word_t [1:0][WinWords-1:0] ring;        // by component, current code
+    svr_first_word_t [1:0][1:0]         first;       // words 0 and 1 of the pending code
+    logic [StampW-1:0]                  stamp;
+    logic                               single;      // the data arm reads the pilot ring
+    logic [StampW-1:0]                  next_stamp;
+    logic [ChipW:0]                     next_length;
+    logic                               next_single;
+    logic                               next_known;  // an armed notice waits for its epoch
+    logic                               lead_valid;
+    logic [CodeWordIdxW-1:0]            lead;        // word of the earliest arm
+    logic [1:0][1:0]                    want_first;  // by component and word
+    logic [1:0]                         want_ahead;  // by component
+    logic [CodeWordIdxW-1:0]            ahead;
+  } svr_chip_window_t;
 
   typedef struct packed {
     logic [CodeSlotW-1:0] slot;

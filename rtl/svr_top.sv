@@ -109,7 +109,14 @@ module svr_top
   svr_chcmd_t                            code_cmd;
 
   svr_eng_event_t                        engine_events    [Engines];
-  svr_window_t                           windows          [Engines];
+  logic                                  word_req_valid   [Engines];
+  logic                                  word_req_ready   [Engines];
+  svr_word_tag_t                         word_req         [Engines];
+  logic                                  word_valid       [Engines];
+  svr_word_t                             word             [Engines];
+  logic                                  word_credit      [Engines];
+  logic                                  armed_valid      [Engines];
+  svr_code_armed_t                       armed            [Engines];
 
   logic                                  upd_valid;
   logic                                  upd_ready;
@@ -270,7 +277,14 @@ module svr_top
       .cmd_ready_o    (code_cmd_ready),
       .cmd_i          (code_cmd),
       .event_i        (engine_events),
-      .window_o       (windows),
+      .word_req_valid_i(word_req_valid),
+      .word_req_ready_o(word_req_ready),
+      .word_req_i     (word_req),
+      .word_valid_o   (word_valid),
+      .word_o         (word),
+      .word_credit_i  (word_credit),
+      .armed_valid_o  (armed_valid),
+      .armed_o        (armed),
       .sec_req_i      (sec_req),
       .sec_rsp_o      (sec_rsp),
       .sec_held_i     (sec_held),
@@ -279,10 +293,7 @@ module svr_top
       .rep_req_i      (rep_req),
       .rep_valid_o    (rep_valid),
       .rep_ready_i    (rep_ready),
-      .rep_o          (rep),
-      /* verilator lint_off PINCONNECTEMPTY */  // the engines count and assert on a miss
-      .window_miss_o  ()
-      /* verilator lint_on PINCONNECTEMPTY */
+      .rep_o          (rep)
   );
 
   // CORRELATOR ENGINES
@@ -302,7 +313,14 @@ module svr_top
       .upd_rsp_valid_o  (upd_rsp_valid),
       .upd_rsp_o        (upd_rsp),
       .event_o          (engine_events),
-      .window_i         (windows),
+      .word_req_valid_o (word_req_valid),
+      .word_req_ready_i (word_req_ready),
+      .word_req_o       (word_req),
+      .word_valid_i     (word_valid),
+      .word_i           (word),
+      .word_credit_o    (word_credit),
+      .armed_valid_i    (armed_valid),
+      .armed_i          (armed),
       .dump_rd_valid_i  (dump_rd_valid),
       .dump_rd_channel_i(dump_rd_channel),
       .dump_rd_data_o   (dump_rd_data),

@@ -11,8 +11,9 @@ module svr_corr
     parameter  type         dump_t      = svr_dump_t,
     parameter  type         snapshot_t  = svr_snapshot_t,
     parameter  type         eng_event_t = svr_eng_event_t,
-    parameter  type         window_t    = svr_window_t,
-    parameter  type         win_word_t  = svr_win_word_t,
+    parameter  type         word_tag_t  = svr_word_tag_t,
+    parameter  type         word_t      = svr_word_t,
+    parameter  type         code_armed_t = svr_code_armed_t,
     localparam int unsigned MissCountW  = 16
 ) (
     input logic clk,
@@ -36,7 +37,16 @@ module svr_corr
 
     // ENGINE STATE
     output eng_event_t event_o [Cfg.Engines],
-    input  window_t    window_i[Cfg.Engines],
+
+    // CODE WORDS, PER ENGINE
+    output logic        word_req_valid_o[Cfg.Engines],
+    input  logic        word_req_ready_i[Cfg.Engines],
+    output word_tag_t   word_req_o      [Cfg.Engines],
+    input  logic        word_valid_i    [Cfg.Engines],
+    input  word_t       word_i          [Cfg.Engines],
+    output logic        word_credit_o   [Cfg.Engines],
+    input  logic        armed_valid_i   [Cfg.Engines],
+    input  code_armed_t armed_i         [Cfg.Engines],
 
     // DUMP AND SNAPSHOT READS
     input  logic                     dump_rd_valid_i,
@@ -179,8 +189,9 @@ module svr_corr
         .dump_t     (dump_t),
         .snapshot_t (snapshot_t),
         .eng_event_t(eng_event_t),
-        .window_t   (window_t),
-        .win_word_t (win_word_t)
+        .word_tag_t (word_tag_t),
+        .word_t     (word_t),
+        .code_armed_t(code_armed_t)
     ) u_engine (
         .clk               (clk),
         .rst_n             (rst_n),
@@ -188,7 +199,14 @@ module svr_corr
         .time_s1_i         (time_s1_q),
         .time_s2_i         (time_s2_q),
         .smp_i             (smp_i),
-        .window_i          (window_i[engine]),
+        .word_req_valid_o  (word_req_valid_o[engine]),
+        .word_req_ready_i  (word_req_ready_i[engine]),
+        .word_req_o        (word_req_o[engine]),
+        .word_valid_i      (word_valid_i[engine]),
+        .word_i            (word_i[engine]),
+        .word_credit_o     (word_credit_o[engine]),
+        .armed_valid_i     (armed_valid_i[engine]),
+        .armed_i           (armed_i[engine]),
         .cmd_valid_i       (cmd_engine_q[engine]),
         .cmd_i             (cmd_q),
         .upd_valid_i       (upd_engine_q[engine]),

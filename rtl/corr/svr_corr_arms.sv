@@ -2,7 +2,7 @@
 module svr_corr_arms
   import svr_pkg::*;
 #(
-    parameter type win_word_t = svr_win_word_t,
+    parameter type ring_word_t = svr_ring_word_t,
     localparam int unsigned LengthW = ChipW + 1,
     localparam int unsigned WipedW = 9,
     localparam int unsigned ProductW = 13
@@ -17,8 +17,8 @@ module svr_corr_arms
     input svr_arm_offsets_t                 offsets_i,
 
     // STAGE 1
-    input win_word_t   [WinWords-1:0] pilot_i,       // registered in stage 0
-    input win_word_t   [WinWords-1:0] data_i,
+    input ring_word_t  [WinWords-1:0] pilot_i,       // window ring of the channel
+    input ring_word_t  [WinWords-1:0] data_i,
     input svr_mod_e                   modulation_i,
     input logic                       sinboc_i,
     input logic                       new_code_i,    // no chips behind chip 0 yet
@@ -29,6 +29,7 @@ module svr_corr_arms
 
     output logic signed [NumArms-1:0][ProductW-1:0] product_i_o,  // replica sign applied
     output logic signed [NumArms-1:0][ProductW-1:0] product_q_o,
+    output logic        [CodeWordIdxW-1:0]          lead_word_o,  // word of the earliest arm
     output logic                                    miss_o
 );
 
@@ -84,6 +85,11 @@ module svr_corr_arms
     end
   end
 
+  logic                              very_leads;
+  logic                              very_leads_q;
+
+  assign very_leads = offsets_i.very >= offsets_i.early_late;
+
   logic [  Phases-1:0][   ChipW-1:0] phase_chip_q;
   logic [  Phases-1:0][FracTopW-1:0] phase_frac_q;
   logic [  Phases-1:0]               phase_behind_q;
@@ -93,8 +99,12 @@ module svr_corr_arms
     phase_chip_q <= phase_chip;
     phase_frac_q <= phase_frac;
     phase_behind_q <= phase_behind;
+    very_leads_q <= very_leads;
     frac_low_q <= frac_i[FracLowW-1:0];
   end
+
+  assign lead_word_o = very_leads_q ? CodeWordIdxW'(phase_chip_q[ArmVe][ChipW-1:BitW]) :
+      CodeWordIdxW'(phase_chip_q[ArmE][ChipW-1:BitW]);
 
   // CHIP LOOKUP
   logic [Phases-1:0] pilot_hit;

@@ -11,8 +11,10 @@ module svr_corr_engine
     parameter  type         dump_t      = svr_dump_t,
     parameter  type         snapshot_t  = svr_snapshot_t,
     parameter  type         eng_event_t = svr_eng_event_t,
-    parameter  type         window_t    = svr_window_t,
-    parameter  type         win_word_t  = svr_win_word_t,
+    parameter  type         word_tag_t  = svr_word_tag_t,
+    parameter  type         word_t      = svr_word_t,
+    parameter  type         code_armed_t = svr_code_armed_t,
+    parameter  type         window_t    = svr_chip_window_t,
     localparam int unsigned Slots       = SlotsPerSample
 ) (
     input logic clk,
@@ -25,9 +27,16 @@ module svr_corr_engine
     /* verilator lint_on UNUSEDSIGNAL */
     input time_t   time_s2_i,
     input smp_t    smp_i    [Cfg.Bands],
-    /* verilator lint_off UNUSEDSIGNAL */  // the current code length is counted here, not taken
-    input window_t window_i,
-    /* verilator lint_on UNUSEDSIGNAL */
+
+    // CODE WORDS
+    output logic        word_req_valid_o,
+    input  logic        word_req_ready_i,
+    output word_tag_t   word_req_o,
+    input  logic        word_valid_i,
+    input  word_t       word_i,
+    output logic        word_credit_o,
+    input  logic        armed_valid_i,
+    input  code_armed_t armed_i,
 
     // COMMANDS AND UPDATES, ALIGNED TO STAGE 1
     /* verilator lint_off UNUSEDSIGNAL */  // the channel was decoded by the routing
@@ -89,6 +98,7 @@ module svr_corr_engine
     logic [SampleW-1:0]      start_sample;
     logic [ChipW-1:0]        start_chip;
     logic [CodeFracW-1:0]    start_frac;
+    window_t                 window;
   } chan_t;
 
   function automatic logic signed [SlewW-1:0] slew_add(input logic signed [SlewW-1:0] left,
@@ -138,17 +148,6 @@ module svr_corr_engine
     assign sample_s0 = smp_i[chan_s0_q.band];
   end else begin : g_one_band
     assign sample_s0 = smp_i[0];
-  end
-
-  // WINDOW REGISTER
-  win_word_t [WinWords-1:0] pilot_s1_q;
-  win_word_t [WinWords-1:0] data_s1_q;
-  logic      [ LengthW-1:0] length_next_s1_q;
-
-  always_ff @(posedge clk) begin
-    pilot_s1_q <= window_i.pilot;
-    data_s1_q <= window_i.data;
-    length_next_s1_q <= {window_i.length_next == '0, window_i.length_next};
   end
 
   logic start_s1_q;
@@ -266,17 +265,17 @@ module svr_corr_engine
   logic signed [NumArms-1:0][ProductW-1:0] product_i;
   logic signed [NumArms-1:0][ProductW-1:0] product_q;
 
-  svr_corr_arms #(
-      .win_word_t(win_word_t)
-  ) u_arms (
+  logic [CodeWordIdxW-1:0] lead_s1;
+
+  svr_corr_arms u_arms (
       .clk         (clk),
       .rst_n       (rst_n),
       .chip_i      (chan_s0_q.chip),
       .frac_i      (chan_s0_q.frac),
       .length_i    (chan_s0_q.length),
       .offsets_i   (chan_s0_q.offsets),
-      .pilot_i     (pilot_s1_q),
-      .data_i      (data_s1_q),
+      .pilot_i     (chan_s1_q.window.ring[CompPilot]),
+      .data_i      (chan_s1_q.window.ring[chan_s1_q.window.single ? CompPilot : CompData]),
       .modulation_i(chan_s1_q.modulation),
       .sinboc_i    (chan_s1_q.sinboc),
       .new_code_i  (chan_s1_q.new_code),
@@ -286,6 +285,7 @@ module svr_corr_engine
       .wiped_q_i   (wiped_q),
       .product_i_o (product_i),
       .product_q_o (product_q),
+      .lead_word_o (lead_s1),
       .miss_o      (miss_s1)
   );
 
@@ -327,7 +327,6 @@ module svr_corr_engine
   logic        [CarrCycleW-1:0] carr_cycles_s2_q;
   logic        [    GuardW-1:0] guard_s2_q;
   logic        [    NoiseW-1:0] noise_s2_q;
-  logic        [   LengthW-1:0] length_next_s2_q;
   logic                         cmd_valid_s2_q;
   /* verilator lint_off UNUSEDSIGNAL */  // the channel was decoded and the slew summed
   chcmd_t                       cmd_s2_q;
@@ -352,7 +351,6 @@ module svr_corr_engine
     carr_cycles_s2_q <= nco_carr_cycles;
     guard_s2_q <= guard_s1;
     noise_s2_q <= noise_s1;
-    length_next_s2_q <= length_next_s1_q;
     cmd_s2_q <= cmd_i;
     cmd_gen_same_s2_q <= cmd_gen_same_s1;
     cmd_gen_next_s2_q <= cmd_gen_next_s1;
@@ -432,7 +430,7 @@ module svr_corr_engine
       sampled_s2.carr_cycles = '0;
       sampled_s2.chip = chan_s2_q.start_chip;
       sampled_s2.frac = chan_s2_q.start_frac;
-      sampled_s2.length = length_next_s2_q;
+      sampled_s2.length = chan_s2_q.window.next_length;
       sampled_s2.remainder = '0;
       sampled_s2.noise = NoiseW'(Slots * EngineIndex + 1) + NoiseW'(time_s2_i.slot);
     end else if (running_s2_q) begin
@@ -459,7 +457,7 @@ module svr_corr_engine
         sampled_s2.carr_inc = chan_s2_q.staged.carr_inc;
         sampled_s2.code_inc = chan_s2_q.staged.code_inc;
         sampled_s2.offsets = chan_s2_q.staged.offsets;
-        sampled_s2.length = length_next_s2_q;
+        sampled_s2.length = chan_s2_q.window.next_length;
         sampled_s2.remainder = '0;
         sampled_s2.pending = '0;
         clear_pending_s2 = 1'b1;
@@ -536,6 +534,7 @@ module svr_corr_engine
     end
     upd_written = upd_valid_s2_q && gen_matches;
     next_s2 = ordered_s2;
+    next_s2.window = window_next;
     if (upd_written) begin
       next_s2.carr_inc = upd_carr_inc_s2_q;
       next_s2.code_inc = upd_code_inc_s2_q;
@@ -543,6 +542,36 @@ module svr_corr_engine
   end
 
   assign upd_written_o = upd_written;
+
+  // CHIP WINDOW
+  window_t window_next;
+
+  svr_corr_window #(
+      .window_t    (window_t),
+      .word_tag_t  (word_tag_t),
+      .word_t      (word_t),
+      .code_armed_t(code_armed_t)
+  ) u_window (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .slot_s1_i       (time_s1_i.slot),
+      .window_s1_i     (chan_s1_q.window),
+      .length_s1_i     (chan_s1_q.length),
+      .track_s1_i      (track_s1),
+      .lead_s1_i       (lead_s1),
+      .slot_s2_i       (time_s2_i.slot),
+      .window_s2_i     (chan_s2_q.window),
+      .switch_s2_i     (dry_epoch_s2_q || commit_s2_q),
+      .window_o        (window_next),
+      .word_req_valid_o(word_req_valid_o),
+      .word_req_ready_i(word_req_ready_i),
+      .word_req_o      (word_req_o),
+      .word_valid_i    (word_valid_i),
+      .word_i          (word_i),
+      .word_credit_o   (word_credit_o),
+      .armed_valid_i   (armed_valid_i),
+      .armed_i         (armed_i)
+  );
 
   // ACCUMULATORS
   svr_corr_accum #(
@@ -621,13 +650,21 @@ module svr_corr_engine
 
   a_start_chip_in_code :
   assert property (@(posedge clk) disable iff (!rst_n)
-    start_s1_q |-> LengthW'(chan_s1_q.start_chip) < length_next_s1_q)
+    start_s1_q |-> LengthW'(chan_s1_q.start_chip) < chan_s1_q.window.next_length)
   else $error("start chip outside the started code");
 
   a_code_long_enough :
   assert property (@(posedge clk) disable iff (!rst_n)
-    start_s1_q || commit_s1 |-> length_next_s1_q >= LengthW'(2))
+    start_s1_q || commit_s1 |-> chan_s1_q.window.next_length >= LengthW'(2))
   else $error("code shorter than two chips");
+
+  a_start_after_notice :
+  assert property (@(posedge clk) disable iff (!rst_n) start_s1_q |-> chan_s1_q.window.next_known)
+  else $error("start sample reached before the armed notice of its code");
+
+  a_commit_after_notice :
+  assert property (@(posedge clk) disable iff (!rst_n) commit_s1 |-> chan_s1_q.window.next_known)
+  else $error("commit epoch reached before the armed notice of its code");
 
   a_commit_after_guard :
   assert property (@(posedge clk) disable iff (!rst_n) commit_s1 |-> guard_s1 == GuardW'(CommitGuardChips))

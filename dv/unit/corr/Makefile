@@ -5,7 +5,7 @@ THREADS ?= 1
 # stimulus in another order and fails on seed 1, which is listed as a known issue.
 COVERAGE :=
 JOBS ?= 2
-TESTS := bpsk start commit slew blank tic boc overrun limits miss mixed
+TESTS := bpsk start commit slew blank tic boc overrun limits miss mixed rearm landing gold late
 SEEDS := 1 2 3
 
 # RUNS
@@ -19,7 +19,7 @@ WIDE_TESTS := bpsk tic overrun miss mixed
 RUNS := $(foreach engines,1 2,$(foreach test,$(TESTS),$(foreach seed,$(SEEDS),e$(engines)-$(test)-$(seed)))) \
   $(foreach test,$(WIDE_TESTS),e16-$(test)-1)
 
-SOURCES := $(ROOT)/rtl/svr_pkg.sv $(addprefix $(ROOT)/rtl/corr/,$(shell cat $(ROOT)/rtl/corr/svr_corr.f)) \
+SOURCES := $(ROOT)/rtl/svr_pkg.sv $(ROOT)/rtl/common/svr_fifo.sv $(addprefix $(ROOT)/rtl/corr/,$(shell cat $(ROOT)/rtl/corr/svr_corr.f)) \
   $(addprefix $(ROOT)/,$(filter %.sv,$(shell cat $(ROOT)/dv/unit/corr/svr_corr_tb.f)))
 
 .PHONY: all test mutant-build mutant-test $(RUNS)

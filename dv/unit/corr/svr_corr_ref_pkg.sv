@@ -19,16 +19,18 @@ package svr_corr_ref_pkg;
   // A code with its pilot and data chips, 1 meaning -1.
   class ref_code;
     int unsigned length;
+    bit single;  // the data component is the pilot code
     bit pilot[];
     bit data[];
 
     function new(int unsigned length, bit two_components);
       this.length = length;
+      single = !two_components;
       pilot = new[length];
       data = new[length];
       foreach (pilot[chip]) begin
         pilot[chip] = 1'($urandom);
-        data[chip]  = two_components ? 1'($urandom) : pilot[chip];
+        data[chip]  = single ? pilot[chip] : 1'($urandom);
       end
     endfunction
 
@@ -112,6 +114,12 @@ package svr_corr_ref_pkg;
     bit hold_full;
     svr_dump_t hold;
 
+    // Words lost on their way to the window, by ring (0 pilot, 1 data), until
+    // every arm has passed them.
+    int lost_word[2];
+    bit lost_seen[2];
+    bit missed;  // an arm needed a lost word in the last sample
+
     // counts for the checks
     int unsigned dumps;
     int unsigned drops;
@@ -140,7 +148,20 @@ package svr_corr_ref_pkg;
       hold_full = 1'b0;
       hold = '0;
       overrun = 1'b0;
+      lost_word = '{-1, -1};
+      lost_seen = '{0, 0};
+      missed = 1'b0;
       clear_integration();
+    endfunction
+
+    function void lose(int unsigned ring, int unsigned index);
+      lost_word[ring] = int'(index);
+      lost_seen[ring] = 1'b0;
+    endfunction
+
+    function void forget_losses();
+      lost_word = '{-1, -1};
+      lost_seen = '{0, 0};
     endfunction
 
     function void clear_integration();
@@ -169,18 +190,11 @@ package svr_corr_ref_pkg;
       sine   = table_sin[k];
     endfunction
 
-    // Replica of one arm, zero where the arm sees no chip.
-    function int replica(svr_arm_e arm);
+    // Code phase of one arm, or -1 where the arm sees no chip.
+    function longint arm_phase(svr_arm_e arm);
       longint offset;
       longint phase;
-      bit chip_bit;
-      longint fraction;
-      int sign_chip;
-      int s1;
-      int s6;
-      int value;
       longint span = longint'(length()) * ChipOne;
-
       unique case (arm)
         ArmVe: offset = longint'(words.offsets.very) <<< 20;
         ArmE: offset = longint'(words.offsets.early_late) <<< 20;
@@ -188,14 +202,38 @@ package svr_corr_ref_pkg;
         ArmVl: offset = -(longint'(words.offsets.very) <<< 20);
         default: offset = 0;
       endcase
-
       phase = position + offset;
       if (phase < 0) begin
-        if (new_code) return 0;
+        if (new_code) return -1;
         phase += span;
       end
       if (phase >= span) phase -= span;
+      return phase;
+    endfunction
 
+    function int unsigned arm_ring(svr_arm_e arm);
+      return arm == ArmDp && !code.single ? 1 : 0;
+    endfunction
+
+    // An arm reads a lost word.
+    function bit arm_lost(svr_arm_e arm);
+      longint phase = arm_phase(arm);
+      int unsigned ring = arm_ring(arm);
+      if (phase < 0 || lost_word[ring] < 0) return 1'b0;
+      return int'((phase >> 32) / CodeWordW) == lost_word[ring];
+    endfunction
+
+    // Replica of one arm, zero where the arm sees no chip.
+    function int replica(svr_arm_e arm);
+      longint phase = arm_phase(arm);
+      bit chip_bit;
+      longint fraction;
+      int sign_chip;
+      int s1;
+      int s6;
+      int value;
+
+      if (phase < 0) return 0;
       chip_bit = arm == ArmDp ? code.data[phase>>32] : code.pilot[phase>>32];
       fraction = phase & (ChipOne - 1);
       sign_chip = chip_bit ? -1 : 1;
@@ -218,7 +256,26 @@ package svr_corr_ref_pkg;
       return value;
     endfunction
 
-    function void correlate(ref_sample_t sample, bit chips_present);
+    // Marks the misses of this sample, and ends a loss once every arm has passed its word.
+    function void check_losses();
+      bit reading[2] = '{0, 0};
+      missed = 1'b0;
+      for (int arm = 0; arm < NumArms; arm++) begin
+        if (arm_lost(svr_arm_e'(arm))) begin
+          missed = 1'b1;
+          reading[arm_ring(svr_arm_e'(arm))] = 1'b1;
+        end
+      end
+      for (int ring = 0; ring < 2; ring++) begin
+        if (reading[ring]) lost_seen[ring] = 1'b1;
+        else if (lost_seen[ring]) begin
+          lost_word[ring] = -1;
+          lost_seen[ring] = 1'b0;
+        end
+      end
+    endfunction
+
+    function void correlate(ref_sample_t sample);
       int level_i;
       int level_q;
       int cosine;
@@ -236,7 +293,7 @@ package svr_corr_ref_pkg;
       wiped_i = level_i * cosine + level_q * sine;
       wiped_q = level_q * cosine - level_i * sine;
       for (int arm = 0; arm < NumArms; arm++) begin
-        int r = chips_present ? replica(svr_arm_e'(arm)) : 0;
+        int r = arm_lost(svr_arm_e'(arm)) ? 0 : replica(svr_arm_e'(arm));
         for (int rail = 0; rail < 2; rail++) begin
           longint total = acc[2*arm+rail] + longint'(r * (rail == 0 ? wiped_i : wiped_q));
           if (total > AccHigh || total < AccLow) saturated = 1'b1;
@@ -269,6 +326,7 @@ package svr_corr_ref_pkg;
     endfunction
 
     function void take_words(svr_chan_words_t source, ref_code source_code);
+      forget_losses();
       words = source;
       carr_inc = source.carr_inc;
       code_inc = source.code_inc;
@@ -276,9 +334,10 @@ package svr_corr_ref_pkg;
     endfunction
 
     // One sample: steps 1 to 5 of the channel order, then the snapshot.
-    function void step(longint sample, ref_sample_t band_sample[MaxBands], bit chips_present,
+    function void step(longint sample, ref_sample_t band_sample[MaxBands],
                        output ref_event_t event_out);
       event_out = '{default: 0};
+      missed = 1'b0;
 
       if (mode == RefWait && sample == start_sample) begin
         mode = RefDry;
@@ -303,7 +362,8 @@ package svr_corr_ref_pkg;
 
         event_out.valid = 1'b1;
         if (mode == RefTrack) begin
-          correlate(band_sample[words.band], chips_present);
+          check_losses();
+          correlate(band_sample[words.band]);
         end
 
         // advance
@@ -329,6 +389,7 @@ package svr_corr_ref_pkg;
           event_out.epoch = 1'b1;
           new_code = 1'b0;
           if (mode == RefDry) begin
+            forget_losses();
             mode = RefTrack;
             new_code = 1'b1;
             event_out.committed = 1'b1;
@@ -422,6 +483,24 @@ package svr_corr_ref_pkg;
       carr_inc = carrier;
       code_inc = rate;
       return 1'b1;
+    endfunction
+
+    // Samples until the prompt first sits on the given chip after a sample, or -1.
+    function int samples_to_chip(int unsigned target, int limit);
+      longint probe_position = position;
+      longint probe_remainder = remainder;
+      for (int count = 0; count < limit; count++) begin
+        longint step_size = probe_remainder;
+        if (step_size < -longint'(code_inc)) step_size = -longint'(code_inc);
+        if (step_size > longint'(MaxSlewStep)) step_size = longint'(MaxSlewStep);
+        probe_remainder -= step_size;
+        probe_position += longint'(code_inc) + step_size;
+        if (probe_position >= longint'(length()) * ChipOne) begin
+          probe_position -= longint'(length()) * ChipOne;
+        end
+        if (int'(probe_position >> 32) == int'(target)) return count;
+      end
+      return -1;
     endfunction
 
     // Samples to the next prompt epoch if nothing else happens, or -1 past the limit.

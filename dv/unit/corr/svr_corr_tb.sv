@@ -55,7 +55,14 @@ module svr_corr_tb #(
   logic                          upd_rsp_valid_o;
   svr_upd_rsp_t                  upd_rsp_o;
   svr_eng_event_t                event_o           [ Engines];
-  svr_window_t                   window_i          [ Engines];
+  logic                          word_req_valid_o  [ Engines];
+  logic                          word_req_ready_i  [ Engines];
+  svr_word_tag_t                 word_req_o        [ Engines];
+  logic                          word_valid_i      [ Engines];
+  svr_word_t                     word_i            [ Engines];
+  logic                          word_credit_o     [ Engines];
+  logic                          armed_valid_i     [ Engines];
+  svr_code_armed_t               armed_i           [ Engines];
   logic                          dump_rd_valid_i;
   logic           [ChannelW-1:0] dump_rd_channel_i;
   svr_dump_t                     dump_rd_data_o;
@@ -83,7 +90,14 @@ module svr_corr_tb #(
       .upd_rsp_valid_o  (upd_rsp_valid_o),
       .upd_rsp_o        (upd_rsp_o),
       .event_o          (event_o),
-      .window_i         (window_i),
+      .word_req_valid_o (word_req_valid_o),
+      .word_req_ready_i (word_req_ready_i),
+      .word_req_o       (word_req_o),
+      .word_valid_i     (word_valid_i),
+      .word_i           (word_i),
+      .word_credit_o    (word_credit_o),
+      .armed_valid_i    (armed_valid_i),
+      .armed_i          (armed_i),
       .dump_rd_valid_i  (dump_rd_valid_i),
       .dump_rd_channel_i(dump_rd_channel_i),
       .dump_rd_data_o   (dump_rd_data_o),
@@ -111,8 +125,6 @@ module svr_corr_tb #(
   tb_update upd_taken[4];
   expected_rsp_t rsp_expected[4];
   bit withhold[Channels];
-  longint absent_from[Channels];
-  longint absent_to[Channels];
   int unsigned dump_reads[$];
   int unsigned snap_reads[$];
   svr_dump_t dump_expected[4];
@@ -297,35 +309,161 @@ module svr_corr_tb #(
     end
   endfunction
 
-  // CODE WINDOWS
-  function automatic bit chips_present(int unsigned channel, longint sample);
-    return !(sample >= absent_from[channel] && sample <= absent_to[channel]);
+  // WORD SERVER
+  // A behavioural svr_code: it answers word requests from the stamped codes
+  // it was given at each start and arm, with random latency and order, within
+  // the engine's landing credits. Gold mode serves one word at a time at
+  // two chips per clock, as a shared generator would.
+  typedef struct {
+    svr_word_t word;
+    longint    due;
+  } flight_t;
+
+  typedef struct {
+    svr_code_armed_t notice;
+    longint          due;
+  } notice_t;
+
+  ref_code issued[Channels][int unsigned];  // codes by stamp
+  logic [StampW-1:0] issued_stamp[Channels];
+  svr_word_tag_t waiting[Engines][$];
+  flight_t flight[Engines][$];
+  notice_t notices[Engines][$];
+  bit outstanding[Engines][int unsigned];
+  int unsigned credits[Engines];
+  longint generator_free[Engines];
+  bit gold_mode = 1'b0;
+  int unsigned ready_percent = 70;
+  int unsigned latency_low = 2;
+  int unsigned latency_high = 24;
+  int unsigned notice_low = 1;
+  int unsigned notice_high = 20;
+  int unsigned stale_percent = 0;  // per mille of clocks with a spare credit
+  int lose_index[Channels];  // the next current pilot request for this word is lost
+  int unsigned words_served = 0;
+  int unsigned words_lost = 0;
+  int unsigned stale_sent = 0;
+  int unsigned requests_seen = 0;
+
+  function automatic int unsigned tag_key(svr_word_tag_t tag);
+    return int'(tag);
   endfunction
 
-  function automatic svr_window_t make_window(int unsigned channel, longint sample);
-    svr_window_t window = '0;
-    ref_channel chan = model[channel];
-    bit pending = chan.mode == RefWait || chan.mode == RefDry || chan.armed;
-    window.length = chan.code == null ? '0 : ChipW'(chan.code.length);
-    window.length_next = pending ? ChipW'(chan.staged_code.length) : ChipW'($urandom);
-    if (chan.mode != RefTrack || !chips_present(channel, sample)) return window;
-    for (int offset = -1; offset <= 2; offset++) begin
-      int index = int'(chan.chip() / CodeWordW) + offset;
-      int words = int'(chan.code.words());
-      int unsigned place = unsigned'(index + WinWords) % WinWords;
-      if (index < 0) begin
-        if (chan.new_code) continue;
-        index += words;
-      end
-      if (index >= words) index -= words;
-      window.pilot[place].valid = 1'b1;
-      window.pilot[place].index = CodeWordIdxW'(index);
-      window.pilot[place].chips = chan.code.word(index);
-      window.data[place].valid  = 1'b1;
-      window.data[place].index  = CodeWordIdxW'(index);
-      window.data[place].chips  = chan.code.data_word(index);
+  function automatic void issue_stamp(int unsigned channel, ref_code code, longint this_cycle);
+    notice_t item;
+    int unsigned engine = channel / SlotsPerSample;
+    issued_stamp[channel] = issued_stamp[channel] + 1'b1;
+    issued[channel][int'(issued_stamp[channel])] = code;
+    item.notice.slot = SlotW'(channel % SlotsPerSample);
+    item.notice.stamp = issued_stamp[channel];
+    item.notice.length = ChipW'(code.length);
+    item.notice.single = code.single;
+    item.due = this_cycle + notice_low + $urandom % (notice_high - notice_low + 1);
+    // notices of one engine leave in order
+    if (notices[engine].size() > 0 && notices[engine][$].due >= item.due) begin
+      item.due = notices[engine][$].due + 1;
     end
-    return window;
+    notices[engine].push_back(item);
+  endfunction
+
+  function automatic logic [CodeWordW-1:0] served_chips(svr_word_tag_t tag, int unsigned engine,
+                                                         output bit known);
+    int unsigned channel = SlotsPerSample * engine + tag.slot;
+    ref_code code;
+    known = issued[channel].exists(int'(tag.stamp));
+    if (!known) return '0;
+    code = issued[channel][int'(tag.stamp)];
+    return tag.comp == CompData ? code.data_word(tag.index) : code.word(tag.index);
+  endfunction
+
+  function automatic void serve(longint this_cycle);
+    for (int unsigned engine = 0; engine < Engines; engine++) begin
+      // credits back
+      if (word_credit_o[engine] === 1'b1) begin
+        credits[engine]++;
+        if (credits[engine] > LandingWords) fail($sformatf("engine %0d returned a credit it did not hold", engine));
+      end
+
+      // one returned word a clock, any of those due
+      word_valid_i[engine] = 1'b0;
+      word_i[engine] = '0;
+      begin
+        int due[$];
+        foreach (flight[engine][index]) if (flight[engine][index].due <= this_cycle) due.push_back(index);
+        if (due.size() > 0) begin
+          int pick = gold_mode ? due[0] : due[$urandom%due.size()];
+          word_valid_i[engine] = 1'b1;
+          word_i[engine] = flight[engine][pick].word;
+          outstanding[engine].delete(tag_key(flight[engine][pick].word.tag));
+          flight[engine].delete(pick);
+          words_served++;
+        end
+      end
+
+      // start one word with a credit
+      if (waiting[engine].size() > 0 && credits[engine] > 0) begin
+        flight_t item;
+        bit known;
+        item.word.tag = waiting[engine].pop_front();
+        item.word.chips = served_chips(item.word.tag, engine, known);
+        if (!known) begin
+          fail($sformatf("engine %0d requested a word under stamp %0d, never issued", engine,
+                         item.word.tag.stamp));
+          outstanding[engine].delete(tag_key(item.word.tag));
+        end else begin
+          credits[engine]--;
+          if (gold_mode) begin
+            generator_free[engine] = (generator_free[engine] > this_cycle ? generator_free[engine] : this_cycle) + CodeWordW / 2;
+            item.due = generator_free[engine];
+          end else begin
+            item.due = this_cycle + latency_low + $urandom % (latency_high - latency_low + 1);
+          end
+          flight[engine].push_back(item);
+        end
+      end else if (credits[engine] > 0 && stale_percent > 0 && $urandom % 1000 < stale_percent) begin
+        // a word no channel can take, so it must be dropped with its credit returned
+        flight_t item;
+        int unsigned slot = $urandom % SlotsPerSample;
+        item.word.tag.slot = SlotW'(slot);
+        item.word.tag.comp = svr_comp_e'($urandom % 2);
+        item.word.tag.index = CodeWordIdxW'($urandom % 4);
+        item.word.tag.bank = svr_bank_e'($urandom % 2);
+        item.word.tag.stamp = issued_stamp[SlotsPerSample*engine+slot] ^ 8'h80;
+        item.word.chips = $urandom;
+        item.due = this_cycle + 1;
+        credits[engine]--;
+        flight[engine].push_back(item);
+        stale_sent++;
+      end
+
+      // request handshake at the next edge
+      word_req_ready_i[engine] = $urandom % 100 < ready_percent;
+      if (word_req_valid_o[engine] === 1'b1 && word_req_ready_i[engine]) begin
+        svr_word_tag_t tag = word_req_o[engine];
+        int unsigned channel = SlotsPerSample * engine + tag.slot;
+        requests_seen++;
+        a_tag_once :
+        assert (!outstanding[engine].exists(tag_key(tag)))
+        else $error("engine %0d requested slot %0d comp %0d word %0d bank %0d stamp %0d twice", engine,
+                    tag.slot, tag.comp, tag.index, tag.bank, tag.stamp);
+        if (lose_index[channel] == int'(tag.index) && tag.comp == CompPilot && tag.bank == BankCurrent) begin
+          model[channel].lose(0, tag.index);
+          lose_index[channel] = -1;
+          words_lost++;
+        end else begin
+          outstanding[engine][tag_key(tag)] = 1'b1;
+          waiting[engine].push_back(tag);
+        end
+      end
+
+      // armed notices
+      armed_valid_i[engine] = 1'b0;
+      armed_i[engine] = '0;
+      if (notices[engine].size() > 0 && notices[engine][0].due <= this_cycle) begin
+        armed_valid_i[engine] = 1'b1;
+        armed_i[engine] = notices[engine].pop_front().notice;
+      end
+    end
   endfunction
 
   // MODEL UPDATE AND EVENT CHECK FOR THE SLOT CLOCK TWO CYCLES BACK
@@ -346,12 +484,12 @@ module svr_corr_tb #(
       bit track_before = chan.mode == RefTrack;
       svr_eng_event_t seen = event_o[engine];
 
-      chan.step(sample, history[sample%HistoryDepth], chips_present(channel, sample), expected);
+      chan.step(sample, history[sample%HistoryDepth], expected);
       stepped[channel] = sample;
       if (chan.drops != drops_before) any_drop = 1'b1;
       if (chan.saturations != saturations_before) any_saturation = 1'b1;
       if (chan.commits != commits_before) commits_seen++;
-      if (track_before && !chips_present(channel, sample)) begin
+      if (track_before && chan.missed) begin
         any_miss = 1'b1;
         misses_expected++;
       end
@@ -569,9 +707,7 @@ module svr_corr_tb #(
     time_i.slot = SlotW'(slot);
     time_i.tic = tic_samples.exists(sample);
     if (slot == 0) make_samples(sample);
-    for (int unsigned engine = 0; engine < Engines; engine++) begin
-      window_i[engine] = make_window(SlotsPerSample * engine + slot, sample);
-    end
+    serve(this_cycle);
 
     // one command and one update among the channels of this slot, those aimed at
     // exactly this sample first
@@ -648,6 +784,9 @@ module svr_corr_tb #(
     if (command != null) begin
       if (cmd_ready_o !== 1'b1) fail("command not taken in its slot");
       cmd_taken[index] = command;
+      if (command.cmd.op == CmdStart || command.cmd.op == CmdArm) begin
+        issue_stamp(command.cmd.channel, command.code, this_cycle);
+      end
     end
     if (update != null) begin
       if (upd_ready_o !== 1'b1) fail("update not taken in its slot");
@@ -658,7 +797,13 @@ module svr_corr_tb #(
   task automatic drive_reset();
     time_i = '0;
     for (int band = 0; band < NumBands; band++) smp_i[band] = '0;
-    for (int engine = 0; engine < Engines; engine++) window_i[engine] = '0;
+    for (int engine = 0; engine < Engines; engine++) begin
+      word_req_ready_i[engine] = 1'b0;
+      word_valid_i[engine] = 1'b0;
+      word_i[engine] = '0;
+      armed_valid_i[engine] = 1'b0;
+      armed_i[engine] = '0;
+    end
     cmd_valid_i = 1'b0;
     cmd_i = '0;
     upd_valid_i = 1'b0;
@@ -671,6 +816,8 @@ module svr_corr_tb #(
 
   // CLOCK LOOP
   bit running = 1'b0;
+
+
 
   always @(negedge clk) begin
     if (!running) begin
@@ -994,17 +1141,164 @@ module svr_corr_tb #(
   endtask
 
   task automatic test_miss();
-    int unsigned channel = Channels - 1;
-    start_all(ModBpsk1, 1'b0);
-    drain(200);
-    absent_from[channel] = now_sample + 10;
-    absent_to[channel]   = now_sample + 29;
-    drain(600);
-    // the same slot of every engine without its window at once, so the count
-    // takes several misses in one clock
+    ref_code shared = new(200 + $urandom % 40, 1'b1);
+    svr_chan_words_t words = random_words(ModBpsk1);
+    longint at = now_sample + 90;
+    words.band = 1'b0;
+    words.code_inc = chip_rate(400, 600);
+    // slot 1 of every engine runs the same code from the same sample, so their
+    // lost words miss in the same clocks
+    for (int unsigned channel = 0; channel < Channels; channel++) begin
+      if (channel % SlotsPerSample == 1) begin
+        queue_start(channel, words, shared, 0, at, 5, 0, now_sample);
+      end else begin
+        ref_code code = new(200 + $urandom % 40, 1'($urandom));
+        queue_start(channel, random_words(ModBpsk1), code, 70, 0, $urandom % code.length, $urandom,
+                    now_sample);
+      end
+    end
+    wait_tracking();
+    drain(100);
+    lose_index[Channels-1] = 5;
+    drain(700);
     for (int unsigned engine = 0; engine < Engines; engine++) begin
-      absent_from[SlotsPerSample*engine+1] = now_sample + 10 + engine % 2;
-      absent_to[SlotsPerSample*engine+1]   = now_sample + 15;
+      lose_index[SlotsPerSample*engine+1] = 4;
+    end
+    drain(700);
+  endtask
+
+  // W1: arms while the old code's words are in flight on a slow port
+  task automatic rearm_rounds(int unsigned channel, int rounds);
+    for (int round = 0; round < rounds; round++) begin
+      int unsigned commits;
+      longint limit;
+      svr_chan_words_t words;
+      while (model[channel].armed || model[channel].mode != RefTrack) drain(1);
+      if (round % 3 == 0) begin
+        // arm as the earliest arm enters the last word but one, when the old word 0 is asked for
+        int unsigned last = model[channel].code.words();
+        int ahead = model[channel].samples_to_chip(last > 2 ? (last - 2) * CodeWordW - 1 : 0, 20_000);
+        if (ahead > 0) wait_sample(stepped[channel] + 1 + ahead);
+      end else begin
+        drain($urandom % 150);
+      end
+      if (model[channel].armed || model[channel].mode != RefTrack) continue;
+      words = random_words(random_modulation());
+      words.code_inc = chip_rate(200, 500);
+      commits = model[channel].commits;
+      queue_arm(channel, words, random_code(40, 240), now_sample);
+      if (round % 3 == 1) begin
+        // a re-arm inside the guard
+        drain(4 + $urandom % 30);
+        if (model[channel].armed) queue_arm(channel, words, random_code(40, 240), now_sample);
+      end
+      limit = now_sample + 5000;
+      while (model[channel].commits == commits && now_sample < limit) drain(1);
+    end
+  endtask
+
+  task automatic test_rearm();
+    latency_low = 8;
+    latency_high = 40;
+    ready_percent = 30;
+    stale_percent = 4;
+    for (int unsigned channel = 0; channel < Channels; channel++) begin
+      svr_chan_words_t words = random_words(ModBpsk1);
+      ref_code code = random_code(100, 240);
+      words.code_inc = chip_rate(200, 500);
+      queue_start(channel, words, code, 70, 0, $urandom % code.length, $urandom, 4 + channel % 7);
+    end
+    wait_tracking();
+    for (int unsigned channel = 0; channel < Channels; channel++) begin
+      automatic int unsigned thread_channel = channel;
+      fork
+        rearm_rounds(thread_channel, 9);
+      join_none
+    end
+    wait fork;
+    drain(600);
+  endtask
+
+  // W2: a lone start on an idle engine, then starts while words are in flight
+  task automatic test_landing();
+    ref_code code = new(100 + $urandom % 100, 1'b1);
+    ready_percent = 100;
+    latency_low = 1;
+    latency_high = 1;
+    queue_start(0, random_words(ModBpsk1), code, StartLead, 0, $urandom % code.length, $urandom, 2);
+    while (model[0].mode != RefTrack) drain(1);
+    drain(400);
+    latency_low = 10;
+    latency_high = 60;
+    for (int unsigned channel = 0; channel < Channels; channel++) begin
+      ref_code other = new(100 + $urandom % 140, 1'($urandom));
+      queue_start(channel, random_words(random_modulation()), other, StartLead + $urandom % 8, 0,
+                  $urandom % other.length, $urandom, now_sample + channel % 5);
+    end
+    wait_tracking();
+    drain(1500);
+  endtask
+
+  // W3: three Gold channels of one engine armed together at BPSK(10), each
+  // commit exactly G chips after its arm, and a start at the least lead
+  task automatic test_gold();
+    ref_code code = new(1023, 1'b1);
+    ref_code restart;
+    svr_chan_words_t words = random_words(ModBpsk10);
+    int unsigned commits[SlotsPerSample];
+    longint at;
+    gold_mode = 1'b1;
+    ready_percent = 100;
+    words.code_inc = chip_rate(312, 313);
+    words.band = 1'b0;
+    for (int unsigned channel = 0; channel < Channels; channel++) begin
+      if (channel < SlotsPerSample) queue_start(channel, words, code, 0, now_sample + 80, 1000, 0, now_sample);
+      else queue_random_start(channel, ModBpsk1, now_sample);
+    end
+    wait_tracking();
+    drain(200);
+    do begin
+      int ahead = model[0].samples_to_chip(code.length - CommitGuardChips, 20_000);
+      at = stepped[0] + 1 + ahead;
+      if (at < now_sample + 3) drain(20);
+    end while (at < now_sample + 3);
+    for (int unsigned channel = 0; channel < SlotsPerSample; channel++) begin
+      svr_chan_words_t next = random_words(ModBpsk10);
+      ref_code next_code = new(1023, 1'b1);
+      next.code_inc = chip_rate(312, 313);
+      commits[channel] = model[channel].commits;
+      queue_arm(channel, next, next_code, at);
+    end
+    wait_sample(at + 1);
+    wait_sample(next_epoch(0) + 2);
+    for (int unsigned channel = 0; channel < SlotsPerSample; channel++) begin
+      if (model[channel].commits != commits[channel] + 1) begin
+        fail($sformatf("channel %0d did not commit at the epoch %0d chips after its arm", channel,
+                       CommitGuardChips));
+      end
+    end
+    restart = new(1023, 1'b1);
+    queue_start(1, words, restart, StartLead, 0, 1022, 0, now_sample);
+    drain(3000);
+  endtask
+
+  // W4: armed notices well behind their commands
+  task automatic test_late();
+    notice_low = 60;
+    notice_high = 120;
+    start_all(ModBpsk1, 1'b1);
+    for (int unsigned channel = 0; channel < Channels; channel++) begin
+      automatic int unsigned thread_channel = channel;
+      fork
+        begin
+          drain(thread_channel % 17);
+          commit_rounds(thread_channel, 4);
+        end
+      join_none
+    end
+    wait fork;
+    for (int unsigned channel = 0; channel < Channels; channel += 2) begin
+      queue_random_start(channel, random_modulation(), now_sample);
     end
     drain(600);
   endtask
@@ -1049,8 +1343,8 @@ module svr_corr_tb #(
       model[channel] = new(channel);
       stepped[channel] = -1;
       withhold[channel] = 1'b0;
-      absent_from[channel] = -1;
-      absent_to[channel] = -2;
+      issued_stamp[channel] = '0;
+      lose_index[channel] = -1;
       timed_read[channel] = -1;
     end
     for (int index = 0; index < 4; index++) begin
@@ -1064,6 +1358,10 @@ module svr_corr_tb #(
       pulse_miss[index] = 1'b0;
     end
     foreach (blank_burst[band]) blank_burst[band] = 0;
+    for (int unsigned engine = 0; engine < Engines; engine++) begin
+      credits[engine] = LandingWords;
+      generator_free[engine] = 0;
+    end
 
     drive_reset();
     repeat (ResetCycles) @(negedge clk);
@@ -1083,6 +1381,10 @@ module svr_corr_tb #(
       "limits": test_limits();
       "miss": test_miss();
       "mixed": test_mixed();
+      "rearm": test_rearm();
+      "landing": test_landing();
+      "gold": test_gold();
+      "late": test_late();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 
@@ -1107,11 +1409,23 @@ module svr_corr_tb #(
     end
     if (test_name == "commit" && commits_seen == 0) fail("no commit took effect");
     if (test_name == "tic" && snaps_checked == 0) fail("no snapshot was read");
+    if (test_name == "miss" && (misses_expected == 0 || words_lost != Engines + 1)) begin
+      fail($sformatf("miss: %0d words lost, %0d misses", words_lost, misses_expected));
+    end
+    if (test_name != "miss" && misses_expected != 0) fail("a window miss outside the miss test");
+    if (test_name == "rearm" && (stale_sent == 0 || commits_seen == 0)) fail("rearm: nothing stale or no commit");
+    foreach (flight[engine]) begin
+      if (credits[engine] + flight[engine].size() != LandingWords) begin
+        fail($sformatf("engine %0d ends with %0d credits and %0d words in flight", engine,
+                       credits[engine], flight[engine].size()));
+      end
+    end
 
     $display(
-        "SUMMARY test %s engines %0d seed %0d: %0d events, %0d dumps, %0d snapshots, %0d responses (%0d stale), %0d commits, %0d drops, %0d saturations, %0d misses",
+        "SUMMARY test %s engines %0d seed %0d: %0d events, %0d dumps, %0d snapshots, %0d responses (%0d stale), %0d commits, %0d drops, %0d saturations, %0d misses, %0d words (%0d stale, %0d lost)",
         test_name, Engines, seed, events_checked, dumps_checked, snaps_checked, responses_checked,
-        stale_updates, commits_seen, drops_expected, saturations_seen, misses_expected);
+        stale_updates, commits_seen, drops_expected, saturations_seen, misses_expected,
+        words_served, stale_sent, words_lost);
     $display("EXPECT a_no_overrun %0d", drops_expected);
     $display("EXPECT a_window_word_present %0d", misses_expected);
     if (errors == 0) $display("RESULT PASS");

@@ -1,0 +1,411 @@
+// Chip window refill of one engine: word requests, armed notices and landing.
+module svr_corr_window
+  import svr_pkg::*;
+#(
+    parameter  type         window_t     = svr_chip_window_t,
+    parameter  type         word_tag_t   = svr_word_tag_t,
+    parameter  type         word_t       = svr_word_t,
+    parameter  type         code_armed_t = svr_code_armed_t,
+    localparam int unsigned Slots        = SlotsPerSample,
+    localparam int unsigned LengthW      = ChipW + 1
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // STAGE 1
+    input logic    [       SlotW-1:0] slot_s1_i,
+    /* verilator lint_off UNUSEDSIGNAL */  // stage 1 reads the ring and the stamps only
+    input window_t                    window_s1_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic    [     LengthW-1:0] length_s1_i,
+    input logic                       track_s1_i,
+    input logic    [CodeWordIdxW-1:0] lead_s1_i,    // word of the earliest arm
+
+    // STAGE 2
+    input  logic    [SlotW-1:0] slot_s2_i,
+    input  window_t             window_s2_i,
+    input  logic                switch_s2_i,  // the pending code becomes current after this sample
+    output window_t             window_o,
+
+    // CODE WORDS
+    output logic        word_req_valid_o,
+    input  logic        word_req_ready_i,
+    output word_tag_t   word_req_o,
+    input  logic        word_valid_i,
+    input  word_t       word_i,
+    output logic        word_credit_o,
+    input  logic        armed_valid_i,
+    input  code_armed_t armed_i
+);
+
+  localparam int unsigned WordsW = CodeWordIdxW + 1;
+  localparam int unsigned BitW = $clog2(CodeWordW);
+  localparam int unsigned Comps = 2;
+  localparam int unsigned Needed = 4;  // words the arms read or will read next
+  localparam int unsigned Wants = 6;
+
+  // LANDING BUFFER
+  word_t [LandingWords-1:0] landing_q;
+  logic  [LandingWords-1:0] landing_valid_q;
+  logic  [LandingWords-1:0] landing_fill;
+  logic  [LandingWords-1:0] landing_free;
+
+  always_comb begin
+    landing_fill = '0;
+    for (int unsigned entry = 0; entry < LandingWords; entry++) begin
+      if (word_valid_i && !landing_valid_q[entry] && landing_fill == '0) begin
+        landing_fill[entry] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned entry = 0; entry < LandingWords; entry++) begin
+      if (landing_fill[entry]) begin
+        landing_q[entry] <= word_i;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      landing_valid_q <= '0;
+      word_credit_o <= 1'b0;
+    end else begin
+      landing_valid_q <= (landing_valid_q & ~landing_free) | landing_fill;
+      word_credit_o <= |landing_free;
+    end
+  end
+
+  // ARMED NOTICES
+  // A notice waits in its slot's register for the channel's next stage-2
+  // clock. A newer notice of the same slot replaces it, because the words of
+  // the older one would be stale.
+  code_armed_t             notice_q      [Slots];
+  logic        [Slots-1:0] notice_valid_q;
+  logic                    notice_take;
+  /* verilator lint_off UNUSEDSIGNAL */  // the slot was decoded on arrival
+  code_armed_t             notice;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    notice_take = 1'b0;
+    notice = '0;
+    for (int unsigned slot = 0; slot < Slots; slot++) begin
+      if (slot_s2_i == SlotW'(slot)) begin
+        notice_take = notice_valid_q[slot];
+        notice = notice_q[slot];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned slot = 0; slot < Slots; slot++) begin
+      if (armed_valid_i && armed_i.slot == SlotW'(slot)) begin
+        notice_q[slot] <= armed_i;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      notice_valid_q <= '0;
+    end else begin
+      for (int unsigned slot = 0; slot < Slots; slot++) begin
+        if (armed_valid_i && armed_i.slot == SlotW'(slot)) begin
+          notice_valid_q[slot] <= 1'b1;
+        end else if (notice_take && slot_s2_i == SlotW'(slot)) begin
+          notice_valid_q[slot] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // STAGE 1 LANDING CHOICE
+  logic [LandingWords-1:0] pick_s1;
+  word_t                   landed_s1;
+  logic [ WordsW-1:0]      words_s1;
+  logic                    to_first_s1;
+  logic                    to_ring_s1;
+  logic [WinWords-1:0]     victim_s1;
+
+  always_comb begin
+    pick_s1   = '0;
+    landed_s1 = '0;
+    for (int unsigned entry = 0; entry < LandingWords; entry++) begin
+      if (landing_valid_q[entry] && landing_q[entry].tag.slot == slot_s1_i && pick_s1 == '0) begin
+        pick_s1[entry] = 1'b1;
+        landed_s1 = landing_q[entry];
+      end
+    end
+    words_s1 = WordsW'(length_s1_i[LengthW-1:BitW]) + WordsW'(|length_s1_i[BitW-1:0]);
+    to_first_s1 = |pick_s1 && landed_s1.tag.bank == BankPending && window_s1_i.next_known &&
+        landed_s1.tag.stamp == window_s1_i.next_stamp && landed_s1.tag.index < CodeWordIdxW'(2);
+    to_ring_s1 = |pick_s1 && !to_first_s1 && landed_s1.tag.stamp == window_s1_i.stamp &&
+        victim_s1 != '0;
+  end
+
+  // The landing word may replace any entry outside the four words around the
+  // earliest arm (one behind it to two ahead). An entry of the same word comes
+  // first, then an empty one. A word that finds no such entry came too late
+  // for its pass and is dropped.
+  logic [Needed-1:0][CodeWordIdxW-1:0] needed_s1;
+
+  always_comb begin
+    logic [WordsW-1:0] last;
+    logic [WordsW-1:0] next;
+    logic [WordsW-1:0] plus_two;
+    last = words_s1 - 1'b1;  // below 2^CodeWordIdxW for every legal length
+    next = WordsW'(lead_s1_i) + 1'b1;
+    plus_two = WordsW'(lead_s1_i) + WordsW'(2);
+    needed_s1[0] = lead_s1_i == '0 ? CodeWordIdxW'(last) : lead_s1_i - 1'b1;
+    needed_s1[1] = lead_s1_i;
+    needed_s1[2] = next >= words_s1 ? CodeWordIdxW'(next - words_s1) : CodeWordIdxW'(next);
+    if (words_s1 == WordsW'(1)) begin
+      needed_s1[3] = '0;
+    end else if (plus_two >= words_s1) begin
+      needed_s1[3] = CodeWordIdxW'(plus_two - words_s1);
+    end else begin
+      needed_s1[3] = CodeWordIdxW'(plus_two);
+    end
+  end
+
+  always_comb begin
+    logic [WinWords-1:0] same;
+    logic [WinWords-1:0] spare;
+    svr_ring_word_t [WinWords-1:0] ring;
+
+    ring = window_s1_i.ring[landed_s1.tag.comp];
+    for (int unsigned entry = 0; entry < WinWords; entry++) begin
+      logic kept;
+      kept = 1'b0;
+      for (int unsigned around = 0; around < Needed; around++) begin
+        kept = kept || ring[entry].index == needed_s1[around];
+      end
+      same[entry]  = ring[entry].valid && ring[entry].index == landed_s1.tag.index;
+      spare[entry] = !ring[entry].valid || !kept;
+    end
+    victim_s1 = '0;
+    for (int unsigned entry = 0; entry < WinWords; entry++) begin
+      if (same[entry] && victim_s1 == '0) victim_s1[entry] = 1'b1;
+    end
+    for (int unsigned entry = 0; entry < WinWords; entry++) begin
+      if (!ring[entry].valid && victim_s1 == '0) victim_s1[entry] = 1'b1;
+    end
+    for (int unsigned entry = 0; entry < WinWords; entry++) begin
+      if (spare[entry] && victim_s1 == '0) victim_s1[entry] = 1'b1;
+    end
+  end
+
+  // STAGE 1 REFILL CHECK
+  // Entering word k asks for word k+2 of the period, unless the ring holds it.
+  logic                                entering_s1;
+  logic [CodeWordIdxW-1:0]             ahead_s1;
+  logic [       Comps-1:0]             wanted_s1;
+
+  always_comb begin
+    entering_s1 = track_s1_i && (!window_s1_i.lead_valid || lead_s1_i != window_s1_i.lead);
+    ahead_s1 = needed_s1[3];
+    for (int unsigned comp = 0; comp < Comps; comp++) begin
+      logic held;
+      held = 1'b0;
+      for (int unsigned entry = 0; entry < WinWords; entry++) begin
+        held = held || (window_s1_i.ring[comp][entry].valid &&
+                        window_s1_i.ring[comp][entry].index == ahead_s1);
+      end
+      wanted_s1[comp] = entering_s1 && !held && (svr_comp_e'(comp) == CompPilot || !window_s1_i.single);
+    end
+  end
+
+  // STAGE 1 REGISTERS
+  logic [LandingWords-1:0] pick_s2_q;
+  word_t                   landed_s2_q;
+  logic                    to_first_s2_q;
+  logic                    to_ring_s2_q;
+  logic [    WinWords-1:0] victim_s2_q;
+  logic                    entering_s2_q;
+  logic [CodeWordIdxW-1:0] lead_s2_q;
+  logic [CodeWordIdxW-1:0] ahead_s2_q;
+  logic [       Comps-1:0] wanted_s2_q;
+
+  always_ff @(posedge clk) begin
+    landed_s2_q <= landed_s1;
+    victim_s2_q <= victim_s1;
+    lead_s2_q <= lead_s1_i;
+    ahead_s2_q <= ahead_s1;
+    wanted_s2_q <= wanted_s1;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pick_s2_q <= '0;
+      to_first_s2_q <= 1'b0;
+      to_ring_s2_q <= 1'b0;
+      entering_s2_q <= 1'b0;
+    end else begin
+      pick_s2_q <= pick_s1;
+      to_first_s2_q <= to_first_s1;
+      to_ring_s2_q <= to_ring_s1;
+      entering_s2_q <= entering_s1;
+    end
+  end
+
+  // Every picked word leaves the buffer, written or dropped as stale.
+  assign landing_free = pick_s2_q;
+
+  // STAGE 2 REQUEST
+  // One request per channel and sample leaves the window for the queue,
+  // the pending code's first words ahead of the current code's.
+  logic [Wants-1:0] want;
+  logic [Wants-1:0] pushed;
+  logic             push;
+  logic             queue_ready;
+  word_tag_t        request;
+
+  always_comb begin
+    logic [Wants-1:0] select;
+    want = {
+      window_s2_i.want_ahead[CompData],
+      window_s2_i.want_ahead[CompPilot],
+      window_s2_i.want_first[CompData],
+      window_s2_i.want_first[CompPilot]
+    };
+    select = '0;
+    for (int unsigned index = 0; index < Wants; index++) begin
+      if (want[index] && select == '0) select[index] = 1'b1;
+    end
+    push = |want;
+    pushed = queue_ready ? select : '0;
+
+    request.slot = slot_s2_i;
+    request.comp = select[2] || select[3] || select[5] ? CompData : CompPilot;
+    if (select[5:4] != '0) begin
+      request.index = window_s2_i.ahead;
+      request.bank  = BankCurrent;
+      request.stamp = window_s2_i.stamp;
+    end else begin
+      request.index = CodeWordIdxW'(select[1] || select[3]);
+      request.bank  = BankPending;
+      request.stamp = window_s2_i.next_stamp;
+    end
+  end
+
+  svr_fifo #(
+      .data_t     (word_tag_t),
+      .Depth      (WordQueueDepth),
+      .FallThrough(1'b0)
+  ) u_queue (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid_i (push),
+      .in_ready_o (queue_ready),
+      .in_data_i  (request),
+      .out_valid_o(word_req_valid_o),
+      .out_ready_i(word_req_ready_i),
+      .out_data_o (word_req_o),
+      /* verilator lint_off PINCONNECTEMPTY */  // the level is not used
+      .level_o    ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  // STAGE 2 WINDOW
+  logic [Comps-1:0][1:0] first_landed;
+  logic                  two_words;
+
+  always_comb begin
+    window_o = window_s2_i;
+
+    // landing
+    first_landed = '0;
+    if (to_first_s2_q) begin
+      first_landed[landed_s2_q.tag.comp][landed_s2_q.tag.index[0]] = 1'b1;
+    end
+    for (int unsigned comp = 0; comp < Comps; comp++) begin
+      for (int unsigned word = 0; word < 2; word++) begin
+        if (first_landed[comp][word]) begin
+          window_o.first[comp][word].valid = 1'b1;
+          window_o.first[comp][word].chips = landed_s2_q.chips;
+        end
+      end
+      for (int unsigned entry = 0; entry < WinWords; entry++) begin
+        if (to_ring_s2_q && !switch_s2_i && landed_s2_q.tag.comp == svr_comp_e'(comp) &&
+            victim_s2_q[entry]) begin
+          window_o.ring[comp][entry].valid = 1'b1;
+          window_o.ring[comp][entry].index = landed_s2_q.tag.index;
+          window_o.ring[comp][entry].chips = landed_s2_q.chips;
+        end
+      end
+    end
+
+    // commit or first epoch
+    if (switch_s2_i) begin
+      for (int unsigned comp = 0; comp < Comps; comp++) begin
+        for (int unsigned entry = 0; entry < WinWords; entry++) begin
+          if (entry < 2) begin
+            window_o.ring[comp][entry].valid = window_o.first[comp][entry].valid;
+            window_o.ring[comp][entry].index = CodeWordIdxW'(entry);
+            window_o.ring[comp][entry].chips = window_o.first[comp][entry].chips;
+          end else begin
+            window_o.ring[comp][entry].valid = 1'b0;
+          end
+        end
+        window_o.first[comp][0].valid = 1'b0;
+        window_o.first[comp][1].valid = 1'b0;
+      end
+      window_o.stamp = window_s2_i.next_stamp;
+      window_o.single = window_s2_i.next_single;
+      window_o.next_known = 1'b0;
+      window_o.lead_valid = 1'b0;
+    end else if (entering_s2_q) begin
+      window_o.lead_valid = 1'b1;
+      window_o.lead = lead_s2_q;
+    end
+
+    // requests
+    window_o.want_first = window_s2_i.want_first & ~pushed[3:0];
+    window_o.want_ahead = window_s2_i.want_ahead & ~pushed[5:4];
+    if (switch_s2_i) begin
+      window_o.want_ahead = '0;
+    end else if (entering_s2_q && wanted_s2_q != '0) begin
+      window_o.want_ahead = wanted_s2_q;
+      window_o.ahead = ahead_s2_q;
+    end
+
+    // notice
+    two_words = notice.length == '0 || notice.length > ChipW'(CodeWordW);
+    if (notice_take) begin
+      window_o.next_stamp = notice.stamp;
+      window_o.next_length = {notice.length == '0, notice.length};
+      window_o.next_single = notice.single;
+      window_o.next_known = 1'b1;
+      window_o.first = '0;
+      window_o.want_first[CompPilot] = {two_words, 1'b1};
+      window_o.want_first[CompData] = notice.single ? 2'b00 : {two_words, 1'b1};
+    end
+  end
+
+`ifndef SYNTHESIS
+  // ASSERTIONS
+  /* verilator lint_off SYNCASYNCNET */  // checks sample rst_n only to disable themselves
+  a_landing_room :
+  assert property (@(posedge clk) disable iff (!rst_n) word_valid_i |-> !(&landing_valid_q))
+  else $error("code word returned without a free landing entry");
+
+  a_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n) push |-> queue_ready)
+  else $error("word request waits for room in the queue");
+
+  a_request_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    word_req_valid_o && !word_req_ready_i |=> word_req_valid_o && $stable(
+      word_req_o
+  ))
+  else $error("word request withdrawn before it was taken");
+
+  a_notice_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) armed_valid_i |-> armed_i.slot < SlotW'(Slots))
+  else $error("armed notice for a slot outside the engine");
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule
