@@ -47,6 +47,10 @@ of stage 0. An earlier version of its second restructure reached -9.221 ns
 plain and -3.229 ns after repair. The later stage changes were timed on a
 4-engine build only before they were merged, and the 16-engine run above
 came out worse.
+The corr row predates the chip windows in the engines and the split of the
+slew clamp into stage-0 flags. ``make -C syn synth UNITS=corr`` has not
+been run on that RTL, so the unit has no figure against its budget of
+450,000 cells and non-negative repaired slack.
 
 =========  ===========  ===========  ===========  ===========  =========
 unit       before       before       after        after        meets

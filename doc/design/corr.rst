@@ -33,13 +33,48 @@ file                        contents
 ``svr_corr_wipe.sv``        16-phase carrier wipe-off
 ``svr_corr_accum.sv``       integration ring, saturating accumulate, dump
                             holding registers
+``svr_corr_window.sv``      armed notices, landing buffer and credits, ring
+                            entry choice, word requests and their queue
 ==========================  ==================================================
+
+Chip windows
+~~~~~~~~~~~~
+
+The chip window of a channel is a field of its state and travels around the
+ring with it, so the arms read it from the stage 1 register and no stage
+selects among channels. Per component it holds a ring of four words, each
+with its word index, and words 0 and 1 of the pending code. The stamps of
+the current and pending code, the pending length, the word of the earliest
+arm and the words still to be requested sit beside them.
+
+* Stage 1 picks the landing entry of the slot in flight, compares its stamp
+  and bank with the channel's and chooses the ring entry it may take. It
+  also finds whether the earliest arm has entered a new word and whether
+  the ring holds the word two ahead.
+* Stage 2 writes the landed word, frees its entry, swaps the pending words
+  into the ring at a commit or first epoch, takes the slot's armed notice
+  and pushes one request into the queue.
+
+We place a landing word by choice of entry rather than by word index,
+because a ring of four cannot hold the words on both sides of the period
+wrap when the word count is not a multiple of four. The entry may be any
+one outside the four words around the earliest arm (one behind it, two
+ahead). Keeping the three words behind the landing word instead failed in
+the ``rearm`` test, because a word that landed late evicted the next word
+after the refill check had found it in the ring.
+
+The requests of a channel leave one per sample (at most six wait, four
+pending and two current), so the queue takes one push per clock. Stale
+words keep their credit path, because the entry is freed whether the word
+is written or dropped.
 
 Pipeline
 ~~~~~~~~
 
-``T0`` is the slot clock of sample ``n``. The window presented in ``T0`` is
-registered at its end.
+``T0`` is the slot clock of sample ``n``. The slew clamp is decided in stage
+0 as two flags (remainder plus increment below zero, remainder above 1/16
+chip), so stage 1 adds a single operand to the fraction and selects the
+remainder and the merged slew by those flags.
 
 =====  ========  ===========================================================
 stage  clock     work
@@ -309,7 +344,10 @@ port                     dir  meaning
 ``upd_*``                --   loop updates, taken only in the slot clock
 ``upd_rsp_*``            out  one response per taken update, no backpressure
 ``event_o[Engines]``     out  what the channel two slot clocks back did
-``window_i[Engines]``    in   chip windows of the channel in this slot
+``word_req_*[Engines]``  --   word requests, head of each engine's queue
+``word_*[Engines]``      in   returned words, one per clock, no ready
+``word_credit_o``        out  one pulse per landing entry freed
+``armed_*[Engines]``     in   armed notices of starts and arms
 ``dump_rd_*``            --   dump read, data two clocks after the request
 ``snap_rd_*``            --   snapshot read, data two clocks after the request
 ``overrun_o``            out  pulse, a dump was dropped
@@ -328,11 +366,16 @@ Verification
 
 ``make -C dv/unit/corr test`` drives ``svr_corr`` directly. A sample-level
 reference model of one channel, written from the specification, runs beside
-every channel. A behavioral window source builds each window from the
-model's code phase: the words around the prompt, placed in the ring by word
-index, with the words behind chip 0 left out after a start or commit and
-nothing presented outside tracking. The bits past the end of a code are
-random. Every clock the testbench checks each engine's event (with its
+every channel. A behavioral word server stands in for ``svr_code``. It
+keeps its own table of the codes of every start and arm by stamp, sends the
+armed notice after a random delay (in order per engine), takes requests
+with random readiness, and returns words within the engine's credits after
+a random latency and in random order. In gold mode it serves one word at a
+time at 16 clocks a word, as a shared generator would. It can inject words
+under a stamp no channel holds and drop a chosen request, which the model
+then counts as a lost word. An assertion in the server (``a_tag_once``)
+checks that no tag is requested while it is outstanding. The bits past the
+end of a code are random. Every clock the testbench checks each engine's event (with its
 overrun and saturation flags), every update response, every dump read and
 every snapshot read (with its increments) bit for bit, and the three
 pulses. The run also checks that ``a_no_overrun`` and
@@ -364,9 +407,18 @@ test           contents
                the slot clock of an epoch to six clocks after it
 ``limits``     accumulator saturation with the sticky flag, and a whole
                integration blanked past the range of the count
-``miss``       twenty samples of one channel without its window, then the
-               same slot of every engine without its window at once
+``miss``       a lost word of one channel, then the same lost word in slot 1
+               of every engine, all running one code in step
 ``mixed``      random starts, stops, commits, slews, writes, updates and TICs
+``rearm``      arms as the old code's word 0 is requested on a slow port,
+               re-arms inside the guard, random arm phases, stale words
+``landing``    a lone start on an idle engine with words returned at once,
+               then starts on every channel while words are in flight
+``gold``       three channels of one engine at BPSK(10) armed in one sample,
+               each committing exactly G chips after its arm, under gold
+               service, and a start at the least lead
+``late``       armed notices 60 to 120 clocks behind their commands, with
+               commit rounds and starts
 =============  ==============================================================
 
 Every test runs with seeds 1, 2 and 3 on the 1-engine build (one band) and
@@ -374,32 +426,13 @@ the 2-engine build (two bands). The 16-engine build runs ``bpsk``, ``tic``,
 ``overrun``, ``miss`` and ``mixed`` with seed 1, because only the routing of
 commands, updates and reads over 16 engines, the channel map up to 47 and
 misses of many engines in one clock differ from the 2-engine build. The
-other six tests exercise one channel at a time and gain nothing from more
+other tests exercise one engine at a time and gain nothing from more
 engines. Each build is made once per run of the target.
 
-All 71 runs pass. The checked counts, summed over the runs of each test:
-
-=============  ====  =========  ======  =========  =======  =======  =====  ======
-test           runs  events     dumps   snapshots  updates  commits  drops  misses
-=============  ====  =========  ======  =========  =======  =======  =====  ======
-``bpsk``       7     458,278    1,884   0          420      0        0      0
-``start``      6     114,333    362     27         0        0        0      0
-``commit``     6     208,926    620     0          316      162      0      0
-``slew``       6     241,185    1,015   0          0        0        0      0
-``blank``      6     150,804    719     0          120      0        0      0
-``tic``        7     308,101    1,223   3,450      0        7        0      0
-``boc``        6     77,454     348     0          0        27       0      0
-``overrun``    7     423,838    1,163   0          0        0        556    0
-``limits``     6     3,713,697  9,207   0          0        0        0      0
-``miss``       7     168,733    587     0          0        0        0      279
-``mixed``      7     313,270    1,135   2,016      841      79       0      0
-=============  ====  =========  ======  =========  =======  =======  =====  ======
-
-``make -C dv/unit/corr test JOBS=2`` took 9 min 30 s of wall time on a
-shared machine with the 1- and 2-engine builds already made. The 66 runs
-on one and two engines took about 1 min, the five 16-engine runs 13 s and
-the 16-engine build (Verilator on one thread) about 8 min. The 1- and
-2-engine builds take about 1.5 min each.
+With the word server, the 1- and 2-engine runs of all fifteen tests were
+run once (90 runs). Six of them show window misses that the model does
+not predict and are listed as known issues. The checked counts of the
+earlier window source no longer apply and were not measured again.
 
 Codes of 16,384 chips are decoded but not simulated, because one period
 takes too long at test rates.

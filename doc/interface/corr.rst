@@ -36,10 +36,12 @@ in the same clock are applied in that order.
 Rules
 ~~~~~
 
-1. **Code length.** The engine takes ``length_next`` from the window presented
-   in the slot clock of the start sample and in that of a commit epoch. A
-   length field of 0 means 16,384 chips. ``START_CHIP`` must be below the
-   code length.
+1. **Code length.** The engine takes the length of the code from the armed
+   notice of the start or arm and uses it from the start sample or from the
+   sample after the commit epoch. A length field of 0 means 16,384 chips.
+   ``START_CHIP`` must be below the code length. The notice must reach the
+   engine before the start sample and before the commit epoch
+   (``a_start_after_notice``, ``a_commit_after_notice``).
 2. **Immediate writes.** ``IMM_CARR`` replaces the carrier increment and
    ``IMM_RATE`` the code increment, from the sample after the command is
    taken.
@@ -59,9 +61,8 @@ Rules
    the register is left empty.
 6. **Window miss.** An arm whose window word is missing gets a zero replica,
    and the channel sample is counted as a miss. A late arm blocked after a
-   start or commit is not a miss. A tracking channel needs its windows up
-   to and including the sample in whose slot clock the engine takes its
-   stop, so the window source must not release a channel before then.
+   start or commit is not a miss. The word stays missing until every arm
+   has passed it, and it is requested again on the next pass.
 7. **Pulses.** The overrun pulse marks a dropped dump and the saturation
    pulse the close of an integration with the saturation flag set, written
    or dropped. Engines that fire in the same clock give one pulse.
@@ -79,3 +80,52 @@ Rules
     phases, they are zero when ``running`` is clear.
 11. **Offsets.** Arm offsets above 4,096 (one chip) are handled the same way
     up to 8,191, as long as the window holds the words.
+
+Code words
+~~~~~~~~~~
+
+Each engine keeps the chip windows of its three channels and asks
+``svr_code`` for the words they lack. The ports are arrays over the engines.
+
+==========================  ===  ============================================
+port                        dir  meaning
+==========================  ===  ============================================
+``word_req_valid_o``        out  head of the engine's request queue
+``word_req_ready_i``        in   the request is taken
+``word_req_o``              out  slot, component, word index, bank and stamp
+``word_valid_i``            in   one returned word with its request's tag,
+                                 no ready
+``word_i``                  in   the word, bit ``k`` is chip ``32 index + k``
+``word_credit_o``           out  one pulse per landing entry freed
+``armed_valid_i``           in   notice of a start or arm, no ready
+``armed_i``                 in   slot, stamp, code length and the
+                                 single-component flag
+==========================  ===  ============================================
+
+The rules the engine keeps are these.
+
+* **Stamps.** A channel has a stamp for its current code and one for its
+  pending code. The pending stamp, length and single-component flag come
+  from the latest armed notice of the slot. A newer notice replaces an older
+  one that the engine has not yet taken. At the commit epoch, or at the
+  first epoch after a start, the pending code and its stamp become current.
+* **Requests.** On a notice the engine requests words 0 and 1 of each
+  component of the pending code (word 0 alone for a code of up to 32 chips,
+  the pilot alone for a single-component code) under the pending bank.
+  While tracking, when the earliest arm enters word ``k`` the engine requests
+  word ``k + 2`` modulo the code's word count under the current bank, unless
+  the window holds it. A channel sends at most one request per sample, the
+  pending code's words first. The queue holds 18 requests and a request
+  that finds it full waits in the window (``a_queue_room`` fires).
+* **Landing.** A returned word waits in a landing entry (two per engine)
+  until the channel's next stage-2 clock. It is written into the pending
+  words when its bank is pending, its stamp is the pending stamp and its
+  index is 0 or 1. Otherwise it is written into the current ring when its
+  stamp is the current stamp and a ring entry outside the four words around
+  the earliest arm is free. Every other word is dropped as stale. Either
+  way the entry is freed and ``word_credit_o`` pulses the clock after.
+  ``svr_code`` must hold a credit for every word it sends
+  (``a_landing_room``).
+* **Single-component codes.** The data arm reads the pilot ring.
+* **Order.** The engine never requests a tag that is still outstanding, so
+  requests and words of one engine can be served in any order.

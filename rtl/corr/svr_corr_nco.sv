@@ -30,30 +30,24 @@ module svr_corr_nco
     output logic [CarrCycleW-1:0] carr_cycles_o
 );
 
-  localparam int unsigned StepW = CodeFracW + 2;  // signed, -(2^32 - 1) to +2^28
   localparam int unsigned SumW = CodeFracW + 3;
   localparam int unsigned Candidates = 3;  // the prompt moves 0, 1 or 2 chips a sample
   localparam int unsigned MergeW = SlewW + 2;
   localparam logic signed [SlewW-1:0] SlewMax = {1'b0, {(SlewW - 1) {1'b1}}};
   localparam logic signed [SlewW-1:0] SlewMin = {1'b1, {(SlewW - 1) {1'b0}}};
 
-  // SLEW STEP
-  logic signed [  SlewW:0] remainder_wide;
-  logic signed [  SlewW:0] lowest_step;
-  logic signed [  SlewW:0] highest_step;
-  logic signed [StepW-1:0] step;
+  // SLEW CLAMP
+  // The clamp is decided here from two flags, so the next stage adds one
+  // operand to the fraction. Below the clamp the step cancels the increment
+  // and the fraction stays where it was.
+  logic signed [SlewW:0] remainder_plus_inc;
+  logic                  clamp_low;
+  logic                  clamp_high;
 
   always_comb begin
-    remainder_wide = (SlewW + 1)'(remainder_i);
-    lowest_step = -$signed({{(SlewW + 1 - CodeFracW) {1'b0}}, code_inc_i});
-    highest_step = $signed((SlewW + 1)'(MaxSlewStep));
-    if (remainder_wide < lowest_step) begin
-      step = StepW'(lowest_step);
-    end else if (remainder_wide > highest_step) begin
-      step = StepW'(highest_step);
-    end else begin
-      step = StepW'(remainder_wide);
-    end
+    remainder_plus_inc = (SlewW + 1)'(remainder_i) + (SlewW + 1)'({1'b0, code_inc_i});
+    clamp_low = remainder_plus_inc[SlewW];
+    clamp_high = remainder_i > $signed(SlewW'(MaxSlewStep));
   end
 
   // CHIP CANDIDATES
@@ -85,21 +79,29 @@ module svr_corr_nco
   end
 
   // STAGE 0 REGISTERS
-  logic signed [     StepW-1:0]              step_q;
-  logic        [   CodeFracW:0]              frac_sum_q;  // fraction plus increment
-  logic signed [     SlewW-1:0]              remainder_q;
-  logic signed [    MergeW-1:0]              merge_sum_q;  // remainder plus pending slew
-  logic        [Candidates-1:0][LengthW-1:0] candidate_q;
-  logic        [Candidates-1:0]              candidate_wraps_q;
-  logic        [CarrPhaseW-1:0]              carr_phase_q;
-  logic        [CarrCycleW-1:0]              carr_cycles_q;
+  logic                                      clamp_low_q;
+  logic                                      clamp_high_q;
+  logic        [     CodeFracW-1:0]          frac_q;
+  logic        [       CodeFracW:0]          frac_sum_q;  // fraction plus increment
+  logic signed [         SlewW-1:0]          remainder_q;
+  logic signed [           SlewW:0]          remainder_plus_inc_q;
+  logic signed [         SlewW-1:0]          pending_q;
+  logic signed [        MergeW-1:0]          merge_sum_q;  // remainder plus pending slew
+  logic        [    Candidates-1:0][LengthW-1:0] candidate_q;
+  logic        [    Candidates-1:0]          candidate_wraps_q;
+  logic        [    CarrPhaseW-1:0]          carr_phase_q;
+  logic        [    CarrCycleW-1:0]          carr_cycles_q;
   logic                                      carr_wrap_up_q;
   logic                                      carr_wrap_down_q;
 
   always_ff @(posedge clk) begin
-    step_q <= step;
+    clamp_low_q <= clamp_low;
+    clamp_high_q <= clamp_high;
+    frac_q <= frac_i;
     frac_sum_q <= {1'b0, frac_i} + {1'b0, code_inc_i};
     remainder_q <= remainder_i;
+    remainder_plus_inc_q <= remainder_plus_inc;
+    pending_q <= pending_i;
     merge_sum_q <= MergeW'(remainder_i) + MergeW'(pending_i);
     candidate_q <= candidate;
     candidate_wraps_q <= candidate_wraps;
@@ -111,10 +113,16 @@ module svr_corr_nco
 
   // CODE ADVANCE
   logic signed [SumW-1:0] code_sum;
+  logic signed [SumW-1:0] addend;
   logic        [     1:0] moved;
 
   always_comb begin
-    code_sum = $signed({2'b00, frac_sum_q}) + SumW'(step_q);
+    addend = clamp_high_q ? SumW'(MaxSlewStep) : SumW'(remainder_q);
+    if (clamp_low_q) begin
+      code_sum = SumW'({1'b0, frac_q});
+    end else begin
+      code_sum = $signed({2'b00, frac_sum_q}) + addend;
+    end
     moved = code_sum[CodeFracW+1:CodeFracW];
     chips_crossed_o = moved;
     crossed_o = moved != 2'd0;
@@ -127,16 +135,24 @@ module svr_corr_nco
         chip_o  = candidate_q[index][ChipW-1:0];
       end
     end
-    remainder_o = remainder_q - SlewW'(step_q);
   end
 
-  // SLEW MERGE
-  // The pending slew joins the remainder at an epoch. The sum is formed here
-  // for every sample, so the write-back only selects it.
+  // REMAINDER AND SLEW MERGE
+  // The pending slew joins the remainder at an epoch. Both are formed for
+  // every sample, so the write-back only selects.
   logic signed [MergeW-1:0] merged_wide;
 
   always_comb begin
-    merged_wide = merge_sum_q - MergeW'(step_q);
+    if (clamp_low_q) begin
+      remainder_o = remainder_plus_inc_q[SlewW-1:0];
+      merged_wide = MergeW'(remainder_plus_inc_q) + MergeW'(pending_q);
+    end else if (clamp_high_q) begin
+      remainder_o = remainder_q - SlewW'(MaxSlewStep);
+      merged_wide = merge_sum_q - MergeW'(MaxSlewStep);
+    end else begin
+      remainder_o = '0;
+      merged_wide = MergeW'(pending_q);
+    end
     if (merged_wide > MergeW'(SlewMax)) begin
       merged_o = SlewMax;
     end else if (merged_wide < MergeW'(SlewMin)) begin
@@ -160,13 +176,9 @@ module svr_corr_nco
 
 `ifndef SYNTHESIS
   // ASSERTIONS
-  a_step_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n) step_q <= $signed(
-      StepW'(MaxSlewStep)
-  ) && step_q > -$signed(
-      StepW'(64'd1 << CodeFracW)
-  ))
-  else $error("slew step outside its clamp");
+  a_clamp_one_side :
+  assert property (@(posedge clk) disable iff (!rst_n) !(clamp_low_q && clamp_high_q))
+  else $error("slew clamped at both ends");
 
   a_moves_at_most_two :
   assert property (@(posedge clk) disable iff (!rst_n) !code_sum[SumW-1] && moved != 2'd3)

@@ -152,13 +152,13 @@ module svr_corr_window
   logic [Needed-1:0][CodeWordIdxW-1:0] needed_s1;
 
   always_comb begin
-    logic [WordsW-1:0] last;
+    logic [CodeWordIdxW-1:0] last;
     logic [WordsW-1:0] next;
     logic [WordsW-1:0] plus_two;
-    last = words_s1 - 1'b1;  // below 2^CodeWordIdxW for every legal length
+    last = CodeWordIdxW'(words_s1 - 1'b1);
     next = WordsW'(lead_s1_i) + 1'b1;
     plus_two = WordsW'(lead_s1_i) + WordsW'(2);
-    needed_s1[0] = lead_s1_i == '0 ? CodeWordIdxW'(last) : lead_s1_i - 1'b1;
+    needed_s1[0] = lead_s1_i == '0 ? last : lead_s1_i - 1'b1;
     needed_s1[1] = lead_s1_i;
     needed_s1[2] = next >= words_s1 ? CodeWordIdxW'(next - words_s1) : CodeWordIdxW'(next);
     if (words_s1 == WordsW'(1)) begin
