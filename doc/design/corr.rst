@@ -64,7 +64,12 @@ the ``rearm`` test, because a word that landed late evicted the next word
 after the refill check had found it in the ring.
 
 The requests of a channel leave one per sample (at most six wait, four
-pending and two current), so the queue takes one push per clock. Stale
+pending and two current), so each queue takes one push per clock. We give
+the pending words their own queue of 12 and present its head first. With
+one queue, a start at the least lead can find its first words behind six
+current Gold words of 16 clocks each, which is about when its first epoch
+needs them (the ``gold`` test missed there with one queue). The presented request is registered, so a pending request
+never replaces a current one that is waiting for ready. Stale
 words keep their credit path, because the entry is freed whether the word
 is written or dropped.
 
@@ -375,7 +380,8 @@ time at 16 clocks a word, as a shared generator would. It can inject words
 under a stamp no channel holds and drop a chosen request, which the model
 then counts as a lost word. An assertion in the server (``a_tag_once``)
 checks that no tag is requested while it is outstanding. The bits past the
-end of a code are random. Every clock the testbench checks each engine's event (with its
+end of a code are random, and no code length is 1 modulo 32, which
+``svr_code`` refuses. Every clock the testbench checks each engine's event (with its
 overrun and saturation flags), every update response, every dump read and
 every snapshot read (with its increments) bit for bit, and the three
 pulses. The run also checks that ``a_no_overrun`` and

@@ -115,8 +115,11 @@ The rules the engine keeps are these.
   While tracking, when the earliest arm enters word ``k`` the engine requests
   word ``k + 2`` modulo the code's word count under the current bank, unless
   the window holds it. A channel sends at most one request per sample, the
-  pending code's words first. The queue holds 18 requests and a request
-  that finds it full waits in the window (``a_queue_room`` fires).
+  pending code's words first. Requests of pending words wait in a queue of
+  12 and those of current words in a queue of 6, and the engine presents a
+  pending request first whenever it has one, so the requests of one engine
+  need not leave in the order they were made. A request that finds its
+  queue full waits in the window (``a_queue_room`` fires).
 * **Landing.** A returned word waits in a landing entry (two per engine)
   until the channel's next stage-2 clock. It is written into the pending
   words when its bank is pending, its stamp is the pending stamp and its
@@ -128,4 +131,4 @@ The rules the engine keeps are these.
   (``a_landing_room``).
 * **Single-component codes.** The data arm reads the pilot ring.
 * **Order.** The engine never requests a tag that is still outstanding, so
-  requests and words of one engine can be served in any order.
+  the words of one engine can be returned in any order.

@@ -411,6 +411,7 @@ module svr_corr_engine
   logic  cmd_current;
   logic  upd_written;
   logic  clear_s2;
+  window_t window_next;  // window after the sample, its landing word and requests
 
   // SAMPLE, EPOCH AND COMMIT
   always_comb begin
@@ -544,8 +545,6 @@ module svr_corr_engine
   assign upd_written_o = upd_written;
 
   // CHIP WINDOW
-  window_t window_next;
-
   svr_corr_window #(
       .window_t    (window_t),
       .word_tag_t  (word_tag_t),

@@ -43,6 +43,7 @@ module svr_corr_window
   localparam int unsigned Comps = 2;
   localparam int unsigned Needed = 4;  // words the arms read or will read next
   localparam int unsigned Wants = 6;
+  localparam int unsigned PendingDepth = 4 * Slots;  // words 0 and 1 of both components
 
   // LANDING BUFFER
   word_t [LandingWords-1:0] landing_q;
@@ -254,16 +255,18 @@ module svr_corr_window
   assign landing_free = pick_s2_q;
 
   // STAGE 2 REQUEST
-  // One request per channel and sample leaves the window for the queue,
-  // the pending code's first words ahead of the current code's.
+  // One request per channel and sample leaves the window, the pending code's
+  // first words ahead of the current code's.
   logic [Wants-1:0] want;
+  logic [Wants-1:0] select;
   logic [Wants-1:0] pushed;
-  logic             push;
-  logic             queue_ready;
+  logic             push_pending;
+  logic             push_current;
+  logic             pending_ready;
+  logic             current_ready;
   word_tag_t        request;
 
   always_comb begin
-    logic [Wants-1:0] select;
     want = {
       window_s2_i.want_ahead[CompData],
       window_s2_i.want_ahead[CompPilot],
@@ -274,12 +277,13 @@ module svr_corr_window
     for (int unsigned index = 0; index < Wants; index++) begin
       if (want[index] && select == '0) select[index] = 1'b1;
     end
-    push = |want;
-    pushed = queue_ready ? select : '0;
+    push_pending = select[3:0] != '0;
+    push_current = select[5:4] != '0;
+    pushed = (push_pending && pending_ready) || (push_current && current_ready) ? select : '0;
 
     request.slot = slot_s2_i;
     request.comp = select[2] || select[3] || select[5] ? CompData : CompPilot;
-    if (select[5:4] != '0) begin
+    if (push_current) begin
       request.index = window_s2_i.ahead;
       request.bank  = BankCurrent;
       request.stamp = window_s2_i.stamp;
@@ -290,23 +294,73 @@ module svr_corr_window
     end
   end
 
+  // REQUEST QUEUES
+  // Pending-code words have their own queue and leave first, so a start at
+  // the least lead does not wait behind the current words of the other
+  // channels. The two queues together hold WordQueueDepth requests.
+  logic      pending_valid;
+  logic      pending_take;
+  word_tag_t pending_head;
+  logic      current_valid;
+  logic      current_take;
+  word_tag_t current_head;
+  logic      out_load;
+
   svr_fifo #(
       .data_t     (word_tag_t),
-      .Depth      (WordQueueDepth),
+      .Depth      (PendingDepth),
       .FallThrough(1'b0)
-  ) u_queue (
+  ) u_pending_queue (
       .clk        (clk),
       .rst_n      (rst_n),
-      .in_valid_i (push),
-      .in_ready_o (queue_ready),
+      .in_valid_i (push_pending),
+      .in_ready_o (pending_ready),
       .in_data_i  (request),
-      .out_valid_o(word_req_valid_o),
-      .out_ready_i(word_req_ready_i),
-      .out_data_o (word_req_o),
+      .out_valid_o(pending_valid),
+      .out_ready_i(pending_take),
+      .out_data_o (pending_head),
       /* verilator lint_off PINCONNECTEMPTY */  // the level is not used
       .level_o    ()
       /* verilator lint_on PINCONNECTEMPTY */
   );
+
+  svr_fifo #(
+      .data_t     (word_tag_t),
+      .Depth      (WordQueueDepth - PendingDepth),
+      .FallThrough(1'b0)
+  ) u_current_queue (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid_i (push_current),
+      .in_ready_o (current_ready),
+      .in_data_i  (request),
+      .out_valid_o(current_valid),
+      .out_ready_i(current_take),
+      .out_data_o (current_head),
+      /* verilator lint_off PINCONNECTEMPTY */  // the level is not used
+      .level_o    ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  // The head is registered, so a pending request that arrives behind a
+  // presented current one never replaces it before it is taken.
+  assign out_load = !word_req_valid_o || word_req_ready_i;
+  assign pending_take = out_load && pending_valid;
+  assign current_take = out_load && !pending_valid && current_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      word_req_valid_o <= 1'b0;
+    end else if (out_load) begin
+      word_req_valid_o <= pending_valid || current_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (out_load) begin
+      word_req_o <= pending_valid ? pending_head : current_head;
+    end
+  end
 
   // STAGE 2 WINDOW
   logic [Comps-1:0][1:0] first_landed;
@@ -392,7 +446,8 @@ module svr_corr_window
   else $error("code word returned without a free landing entry");
 
   a_queue_room :
-  assert property (@(posedge clk) disable iff (!rst_n) push |-> queue_ready)
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (push_pending |-> pending_ready) and (push_current |-> current_ready))
   else $error("word request waits for room in the queue");
 
   a_request_held :

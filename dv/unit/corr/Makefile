@@ -9,7 +9,7 @@ TESTS := bpsk start commit slew blank tic boc overrun limits miss mixed rearm la
 SEEDS := 1 2 3
 
 # Runs with window misses the model does not predict (see the known issues).
-KNOWN_FAIL := e1-gold-2 e1-tic-2 e2-commit-3 e2-gold-2 e2-limits-3 e2-miss-3
+KNOWN_FAIL :=
 
 # RUNS
 # Every test runs with three seeds on one engine (three channels, one band) and

@@ -162,8 +162,14 @@ module svr_corr_tb #(
   endfunction
 
   // STIMULUS HELPERS
+  // A length of 1 modulo 32 is refused by svr_code, so it is moved one chip up.
+  function automatic int unsigned code_length(int unsigned low, int unsigned high);
+    int unsigned length = low + $urandom % (high - low + 1);
+    return length % CodeWordW == 1 ? length + 1 : length;
+  endfunction
+
   function automatic ref_code random_code(int unsigned low, int unsigned high);
-    ref_code code = new(low + $urandom % (high - low + 1), 1'($urandom));
+    ref_code code = new(code_length(low, high), 1'($urandom));
     return code;
   endfunction
 
@@ -326,7 +332,6 @@ module svr_corr_tb #(
 
   ref_code issued[Channels][int unsigned];  // codes by stamp
   logic [StampW-1:0] issued_stamp[Channels];
-  svr_word_tag_t waiting[Engines][$];
   flight_t flight[Engines][$];
   notice_t notices[Engines][$];
   bit outstanding[Engines][int unsigned];
@@ -400,28 +405,8 @@ module svr_corr_tb #(
         end
       end
 
-      // start one word with a credit
-      if (waiting[engine].size() > 0 && credits[engine] > 0) begin
-        flight_t item;
-        bit known;
-        item.word.tag = waiting[engine].pop_front();
-        item.word.chips = served_chips(item.word.tag, engine, known);
-        if (!known) begin
-          fail($sformatf("engine %0d requested a word under stamp %0d, never issued", engine,
-                         item.word.tag.stamp));
-          outstanding[engine].delete(tag_key(item.word.tag));
-        end else begin
-          credits[engine]--;
-          if (gold_mode) begin
-            generator_free[engine] = (generator_free[engine] > this_cycle ? generator_free[engine] : this_cycle) + CodeWordW / 2;
-            item.due = generator_free[engine];
-          end else begin
-            item.due = this_cycle + latency_low + $urandom % (latency_high - latency_low + 1);
-          end
-          flight[engine].push_back(item);
-        end
-      end else if (credits[engine] > 0 && stale_percent > 0 && $urandom % 1000 < stale_percent) begin
-        // a word no channel can take, so it must be dropped with its credit returned
+      // a word no channel can take, so it must be dropped with its credit returned
+      if (credits[engine] > 0 && stale_percent > 0 && $urandom % 1000 < stale_percent) begin
         flight_t item;
         int unsigned slot = $urandom % SlotsPerSample;
         item.word.tag.slot = SlotW'(slot);
@@ -436,8 +421,10 @@ module svr_corr_tb #(
         stale_sent++;
       end
 
-      // request handshake at the next edge
-      word_req_ready_i[engine] = $urandom % 100 < ready_percent;
+      // A request is taken only with a credit in hand (and, in gold mode, with
+      // the generator free), as svr_code grants the port or starts a word.
+      word_req_ready_i[engine] = credits[engine] > 0 &&
+          (gold_mode ? generator_free[engine] <= this_cycle : $urandom % 100 < ready_percent);
       if (word_req_valid_o[engine] === 1'b1 && word_req_ready_i[engine]) begin
         svr_word_tag_t tag = word_req_o[engine];
         int unsigned channel = SlotsPerSample * engine + tag.slot;
@@ -451,8 +438,20 @@ module svr_corr_tb #(
           lose_index[channel] = -1;
           words_lost++;
         end else begin
+          flight_t item;
+          bit known;
+          item.word.tag = tag;
+          item.word.chips = served_chips(tag, engine, known);
+          if (!known) fail($sformatf("engine %0d requested a word under stamp %0d, never issued", engine, tag.stamp));
           outstanding[engine][tag_key(tag)] = 1'b1;
-          waiting[engine].push_back(tag);
+          credits[engine]--;
+          if (gold_mode) begin
+            generator_free[engine] = this_cycle + 1 + CodeWordW / 2;
+            item.due = generator_free[engine];
+          end else begin
+            item.due = this_cycle + 1 + latency_low + $urandom % (latency_high - latency_low + 1);
+          end
+          flight[engine].push_back(item);
         end
       end
 
@@ -1141,7 +1140,7 @@ module svr_corr_tb #(
   endtask
 
   task automatic test_miss();
-    ref_code shared = new(200 + $urandom % 40, 1'b1);
+    ref_code shared = new(code_length(200, 239), 1'b1);
     svr_chan_words_t words = random_words(ModBpsk1);
     longint at = now_sample + 90;
     words.band = 1'b0;
@@ -1152,7 +1151,7 @@ module svr_corr_tb #(
       if (channel % SlotsPerSample == 1) begin
         queue_start(channel, words, shared, 0, at, 5, 0, now_sample);
       end else begin
-        ref_code code = new(200 + $urandom % 40, 1'($urandom));
+        ref_code code = new(code_length(200, 239), 1'($urandom));
         queue_start(channel, random_words(ModBpsk1), code, 70, 0, $urandom % code.length, $urandom,
                     now_sample);
       end
@@ -1221,7 +1220,7 @@ module svr_corr_tb #(
 
   // W2: a lone start on an idle engine, then starts while words are in flight
   task automatic test_landing();
-    ref_code code = new(100 + $urandom % 100, 1'b1);
+    ref_code code = new(code_length(100, 199), 1'b1);
     ready_percent = 100;
     latency_low = 1;
     latency_high = 1;
@@ -1231,7 +1230,7 @@ module svr_corr_tb #(
     latency_low = 10;
     latency_high = 60;
     for (int unsigned channel = 0; channel < Channels; channel++) begin
-      ref_code other = new(100 + $urandom % 140, 1'($urandom));
+      ref_code other = new(code_length(100, 239), 1'($urandom));
       queue_start(channel, random_words(random_modulation()), other, StartLead + $urandom % 8, 0,
                   $urandom % other.length, $urandom, now_sample + channel % 5);
     end
