@@ -314,6 +314,55 @@ reset, which by specification drops unpublished records and clears
        starts in each clock from ``X - 8`` to ``X`` on a channel of each
        slot), and the top-level ``tic_start_split`` on the small and two
        builds
+   * - A returned word does not say whether it is for the current or the
+       pending code. Near its period end a channel requests the old code's
+       word 0 while a commit requests the new code's words 0 and 1, and the
+       old word lands in the pending bank with no miss.
+     - high
+     - Requests and words carry the bank and a stamp. The pending code has
+       its own stamp, taken from the armed notice of each start or arm, and
+       the engine writes a word only when bank and stamp match.
+     - correlator unit test ``rearm`` (arms as the old word 0 is requested
+       on a slow port, re-arms inside the guard, random arm phases, words
+       under stamps no channel holds), with ``a_tag_once`` in the bench
+   * - A start on an idle engine gets its four first words on four
+       consecutive clocks, but the engine writes one word per slot clock,
+       and a lost word is silent until it is read.
+     - high
+     - A landing buffer of two words per engine, and credit: ``svr_code``
+       sends a word only with a free entry, and the engine returns one
+       credit per entry it frees, written or dropped.
+     - correlator unit test ``landing`` (a lone start with words returned at
+       once, then starts while words are in flight), with ``a_landing_room``
+       and the miss count at zero
+   * - Three Gold channels of one engine armed together at BPSK(10) owe 12
+       pending and 6 current words, so a guard or queue sized from the
+       current words alone misses at the epoch or loses requests.
+     - high
+     - Pending-code requests have their own queue of 12, presented ahead
+       of the 6 current ones. The guard stays at 64 chips and the start lead
+       at 64 samples.
+     - correlator unit test ``gold`` (three channels armed in one sample,
+       each committing exactly G chips after its arm, and a start at the
+       least lead, under one-word-at-a-time Gold service), with
+       ``a_queue_room``. The 48-channel arm on the default build is not
+       written.
+   * - The engine can request a pending code's words before ``svr_code``
+       holds the assignment, and they are served from the previous one.
+     - high
+     - The engine requests pending words only after the armed notice that
+       ``svr_code`` sends once it holds the assignment, under that notice's
+       stamp. The notice may come late.
+     - correlator unit test ``late`` (notices 60 to 120 clocks behind their
+       commands), with ``a_start_after_notice`` and
+       ``a_commit_after_notice``
+   * - A stale request reaches a Gold stream after a commit and moves it one
+       word on.
+     - high
+     - On the engine side a stale word is dropped by stamp and its credit
+       returned. Discarding stale requests before a stream is ``svr_code``'s
+       part.
+     - correlator unit test ``rearm`` for the engine side only
 
 We did not get to these:
 

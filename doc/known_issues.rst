@@ -152,9 +152,9 @@ Verification
    * - A loop slew waits while ``svr_ctx`` prepares a host command, up to about 16 clocks plus the 9 clocks of the TIC hold, so a lone dump's update can pass 64 clocks when a host command meets it. Every other register access of the unit holds slews for its one decode clock.
      - ``svr_ctx``
      - Found by reading the change that holds starts and stops from ``X - 5``, not by a run. Only starts and stops need the engine output free, and only for the clocks before their issue, so the wait is longer and wider than the TIC hold needs. The top-level latency check would fail a run that makes it.
-   * - Six correlator unit runs show window misses that the model does not predict: ``gold`` seed 2 on one and two engines, ``tic`` seed 2 on one engine, and ``commit`` seed 3, ``limits`` seed 3 and ``miss`` seed 3 on two engines. The other runs pass with no miss.
-     - ``svr_corr_window``
-     - ``make -C dv/unit/corr test``, listed in ``KNOWN_FAIL`` there. Not yet traced. The runs use the refill of the chip windows in the engines and the stage-0 slew clamp flags, and the cause (a refill rule of the engine or a service the testbench cannot give in time) is not known.
+   * - The formal harness of ``svr_corr`` still drives the chip-window port that the engines no longer have, so ``formal/corr`` does not build.
+     - ``formal/corr``
+     - Not yet moved to the word ports and armed notices. Its properties were last proved on the window port.
    * - Built with coverage, the correlator unit test ``mixed`` fails on seed 1 with one and two engines. The assertion that no commit is armed while a start waits fires, then the start chip and prompt chip checks, and two dumps mismatch.
      - ``dv/unit/corr``
      - ``make -C dv/unit/corr test`` with ``--coverage-line --coverage-user`` added to the build. The plain build passes the same run. Verilator draws ``$urandom`` from one generator for all processes, so the instrumented build likely takes another order of draws and another stimulus, which may send an arm that ``svr_ctx`` never sends. The plain build passes seeds 1 to 60 of ``mixed`` and the instrumented build seeds 2 to 30. Holding back an arm while the channel has a command queued did not change the failing run, so the arm does not come from the queue, and a fault in the engine is not ruled out. The correlator unit bench is left out of coverage until this is found. The ``mixed`` test now arms a channel only when none of its commands waits in the queue or has been taken by the engine but not yet applied to the model. The instrumented build has not been run again since.

@@ -435,9 +435,22 @@ misses of many engines in one clock differ from the 2-engine build. The
 other tests exercise one engine at a time and gain nothing from more
 engines. Each build is made once per run of the target.
 
-With the word server, the 1- and 2-engine runs of all fifteen tests were
-run once (90 runs). Six of them show window misses that the model does
-not predict and are listed as known issues. The checked counts of the
+Results of ``make -C dv/unit/corr test JOBS=2`` with the word server, on
+the plain build (95 runs):
+
+=========================  ====  ======  ===============================
+server                     runs  passed  failed
+=========================  ====  ======  ===============================
+takes requests at random   95    93      ``gold`` seed 2, 1 and 2
+and queues them                          engines
+takes a request only with  3     3       ``gold`` seeds 1 to 3, 1 engine
+a credit                                 only
+=========================  ====  ======  ===============================
+
+The ``gold`` misses came from the server, which held requests it had no
+credit for in one list in arrival order, so the start's first words waited
+behind every current word. ``svr_code`` takes a request only when it can
+serve it, and the server now does the same. The checked counts of the
 earlier window source no longer apply and were not measured again.
 
 Codes of 16,384 chips are decoded but not simulated, because one period
