@@ -340,7 +340,8 @@ reset, which by specification drops unpublished records and clears
        current words alone misses at the epoch or loses requests.
      - high
      - Pending-code requests have their own queue of 12, presented ahead
-       of the 6 current ones. The guard stays at 64 chips and the start lead
+       of a queue of 12 current ones (the stale requests of a commit take
+       the other six). The guard stays at 64 chips and the start lead
        at 64 samples.
      - correlator unit test ``gold`` (three channels armed in one sample,
        each committing exactly G chips after its arm, and a start at the

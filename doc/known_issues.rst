@@ -155,9 +155,9 @@ Verification
    * - The formal harness of ``svr_corr`` still drives the chip-window port that the engines no longer have, so ``formal/corr`` does not build.
      - ``formal/corr``
      - Not yet moved to the word ports and armed notices. Its properties were last proved on the window port.
-   * - Built with coverage, the correlator unit test ``mixed`` fails on seed 1 with one and two engines. The assertion that no commit is armed while a start waits fires, then the start chip and prompt chip checks, and two dumps mismatch.
+   * - Built with coverage, the correlator unit test ``miss`` on seed 1 counts one window miss more than the model on one engine and two more on two engines. The plain build passes seeds 1 to 3.
      - ``dv/unit/corr``
-     - ``make -C dv/unit/corr test`` with ``--coverage-line --coverage-user`` added to the build. The plain build passes the same run. Verilator draws ``$urandom`` from one generator for all processes, so the instrumented build likely takes another order of draws and another stimulus, which may send an arm that ``svr_ctx`` never sends. The plain build passes seeds 1 to 60 of ``mixed`` and the instrumented build seeds 2 to 30. Holding back an arm while the channel has a command queued did not change the failing run, so the arm does not come from the queue, and a fault in the engine is not ruled out. The correlator unit bench is left out of coverage until this is found. The ``mixed`` test now arms a channel only when none of its commands waits in the queue or has been taken by the engine but not yet applied to the model. The instrumented build has not been run again since.
+     - ``make -C dv/unit/corr test``. Not yet traced. The extra misses come with the lost words of the test, so the model's rule for the end of a loss or the engine's refill after it is suspect.
    * - The context unit testbench's engine stub refuses commands at random, which ``svr_corr`` never does, so the assertion that no start or stop waits for an engine in a TIC sample is exercised only in the ``prompt`` mode of ``test_tic_start_split``.
      - ``dv/unit/ctx``
      - By reading the stub.

@@ -65,7 +65,12 @@ after the refill check had found it in the ring.
 
 The requests of a channel leave one per sample (at most six wait, four
 pending and two current), so each queue takes one push per clock. We give
-the pending words their own queue of 12 and present its head first. With
+the pending words their own queue of 12 and present its head first. The
+current queue also holds 12, two per channel and component, because at a
+commit the requests made at the old code's wrap are still queued when the
+new code's follow. With 6 it overflowed in the ``gold`` test. Together the
+queues hold 24 requests, not the 18 of ``WordQueueDepth``, which did not
+count those stale requests. With
 one queue, a start at the least lead can find its first words behind six
 current Gold words of 16 clocks each, which is about when its first epoch
 needs them (the ``gold`` test missed there with one queue). The presented request is registered, so a pending request
@@ -445,7 +450,16 @@ takes requests at random   95    93      ``gold`` seed 2, 1 and 2
 and queues them                          engines
 takes a request only with  3     3       ``gold`` seeds 1 to 3, 1 engine
 a credit                                 only
+the same, build with       95    89      ``miss`` seed 1 (one and two
+coverage                                 extra misses), ``gold`` seeds 2
+                                         and 3 (``a_queue_room``), 1 and
+                                         2 engines
 =========================  ====  ======  ===============================
+
+The ``gold`` failures of the coverage build came from a current-word queue
+of 6 and were fixed by the queue of 12 described above. ``mixed`` passes
+seeds 1 to 30 on one and two engines built with coverage, and seeds 1 to 30
+on one engine without. The bench is built with coverage again.
 
 The ``gold`` misses came from the server, which held requests it had no
 credit for in one list in arrival order, so the start's first words waited

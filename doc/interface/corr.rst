@@ -116,7 +116,7 @@ The rules the engine keeps are these.
   word ``k + 2`` modulo the code's word count under the current bank, unless
   the window holds it. A channel sends at most one request per sample, the
   pending code's words first. Requests of pending words wait in a queue of
-  12 and those of current words in a queue of 6, and the engine presents a
+  12 and those of current words in another of 12, and the engine presents a
   pending request first whenever it has one, so the requests of one engine
   need not leave in the order they were made. A request that finds its
   queue full waits in the window (``a_queue_room`` fires).

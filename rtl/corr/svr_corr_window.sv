@@ -44,6 +44,9 @@ module svr_corr_window
   localparam int unsigned Needed = 4;  // words the arms read or will read next
   localparam int unsigned Wants = 6;
   localparam int unsigned PendingDepth = 4 * Slots;  // words 0 and 1 of both components
+  // Two ahead requests per channel and component, because those made at the
+  // old code's wrap are still queued when the new code's follow at a commit.
+  localparam int unsigned CurrentDepth = 4 * Slots;
 
   // LANDING BUFFER
   word_t [LandingWords-1:0] landing_q;
@@ -297,7 +300,7 @@ module svr_corr_window
   // REQUEST QUEUES
   // Pending-code words have their own queue and leave first, so a start at
   // the least lead does not wait behind the current words of the other
-  // channels. The two queues together hold WordQueueDepth requests.
+  // channels.
   logic      pending_valid;
   logic      pending_take;
   word_tag_t pending_head;
@@ -326,7 +329,7 @@ module svr_corr_window
 
   svr_fifo #(
       .data_t     (word_tag_t),
-      .Depth      (WordQueueDepth - PendingDepth),
+      .Depth      (CurrentDepth),
       .FallThrough(1'b0)
   ) u_current_queue (
       .clk        (clk),
@@ -447,7 +450,7 @@ module svr_corr_window
 
   a_queue_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (push_pending |-> pending_ready) and (push_current |-> current_ready))
+    (!push_pending || pending_ready) && (!push_current || current_ready))
   else $error("word request waits for room in the queue");
 
   a_request_held :

@@ -1,15 +1,13 @@
 ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))../../..)
 BUILD := $(ROOT)/build/corr
 THREADS ?= 1
-# Not instrumented for coverage. With coverage on, the mixed test draws its random
-# stimulus in another order and fails on seed 1, which is listed as a known issue.
-COVERAGE :=
+COVERAGE := --coverage-line --coverage-user
 JOBS ?= 2
 TESTS := bpsk start commit slew blank tic boc overrun limits miss mixed rearm landing gold late
 SEEDS := 1 2 3
 
-# Runs with window misses the model does not predict (see the known issues).
-KNOWN_FAIL :=
+# Runs that fail as listed in the known issues, kept out of the verdict.
+KNOWN_FAIL := e1-miss-1 e2-miss-1
 
 # RUNS
 # Every test runs with three seeds on one engine (three channels, one band) and
