@@ -155,9 +155,6 @@ Verification
    * - The formal harness of ``svr_corr`` still drives the chip-window port that the engines no longer have, so ``formal/corr`` does not build.
      - ``formal/corr``
      - Not yet moved to the word ports and armed notices. Its properties were last proved on the window port.
-   * - Built with coverage, the correlator unit test ``miss`` on seed 1 counts one window miss more than the model on one engine and two more on two engines. The plain build passes seeds 1 to 3.
-     - ``dv/unit/corr``
-     - ``make -C dv/unit/corr test``. Not yet traced. The extra misses come with the lost words of the test, so the model's rule for the end of a loss or the engine's refill after it is suspect.
    * - The context unit testbench's engine stub refuses commands at random, which ``svr_corr`` never does, so the assertion that no start or stop waits for an engine in a TIC sample is exercised only in the ``prompt`` mode of ``test_tic_start_split``.
      - ``dv/unit/ctx``
      - By reading the stub.

@@ -457,7 +457,10 @@ coverage                                 extra misses), ``gold`` seeds 2
 =========================  ====  ======  ===============================
 
 The ``gold`` failures of the coverage build came from a current-word queue
-of 6 and were fixed by the queue of 12 described above. ``mixed`` passes
+of 6, and with the queue of 12 described above all 95 runs pass but
+``miss`` seed 1. That test ended while a lost word was still being read, so
+the last misses fired before the model had counted them. It now waits until
+every loss has passed, and seed 1 passes on one and two engines. ``mixed`` passes
 seeds 1 to 30 on one and two engines built with coverage, and seeds 1 to 30
 on one engine without. The bench is built with coverage again.
 

@@ -7,7 +7,7 @@ TESTS := bpsk start commit slew blank tic boc overrun limits miss mixed rearm la
 SEEDS := 1 2 3
 
 # Runs that fail as listed in the known issues, kept out of the verdict.
-KNOWN_FAIL := e1-miss-1 e2-miss-1
+KNOWN_FAIL :=
 
 # RUNS
 # Every test runs with three seeds on one engine (three channels, one band) and

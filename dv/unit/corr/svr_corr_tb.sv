@@ -1139,6 +1139,13 @@ module svr_corr_tb #(
     drain(200);
   endtask
 
+  function automatic bit losses_passed();
+    for (int unsigned channel = 0; channel < Channels; channel++) begin
+      if (lose_index[channel] >= 0 || model[channel].lost_word[0] >= 0) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
   task automatic test_miss();
     ref_code shared = new(code_length(200, 239), 1'b1);
     svr_chan_words_t words = random_words(ModBpsk1);
@@ -1164,6 +1171,9 @@ module svr_corr_tb #(
       lose_index[SlotsPerSample*engine+1] = 4;
     end
     drain(700);
+    // end only after every loss has passed, so no miss is left uncounted
+    while (!losses_passed()) drain(1);
+    drain(20);
   endtask
 
   // W1: arms while the old code's words are in flight on a slow port
