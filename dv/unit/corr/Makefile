@@ -1,12 +1,13 @@
 ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))../../..)
 BUILD := $(ROOT)/build/corr
 THREADS ?= 1
-# Not instrumented for coverage. With coverage on, the mixed test draws its random
-# stimulus in another order and fails on seed 1, which is listed as a known issue.
-COVERAGE :=
+COVERAGE := --coverage-line --coverage-user
 JOBS ?= 2
-TESTS := bpsk start commit slew blank tic boc overrun limits miss mixed
+TESTS := bpsk start commit slew blank tic boc overrun limits miss mixed rearm landing gold late
 SEEDS := 1 2 3
+
+# Runs that fail as listed in the known issues, kept out of the verdict.
+KNOWN_FAIL :=
 
 # RUNS
 # Every test runs with three seeds on one engine (three channels, one band) and
@@ -19,7 +20,7 @@ WIDE_TESTS := bpsk tic overrun miss mixed
 RUNS := $(foreach engines,1 2,$(foreach test,$(TESTS),$(foreach seed,$(SEEDS),e$(engines)-$(test)-$(seed)))) \
   $(foreach test,$(WIDE_TESTS),e16-$(test)-1)
 
-SOURCES := $(ROOT)/rtl/svr_pkg.sv $(addprefix $(ROOT)/rtl/corr/,$(shell cat $(ROOT)/rtl/corr/svr_corr.f)) \
+SOURCES := $(ROOT)/rtl/svr_pkg.sv $(ROOT)/rtl/common/svr_fifo.sv $(addprefix $(ROOT)/rtl/corr/,$(shell cat $(ROOT)/rtl/corr/svr_corr.f)) \
   $(addprefix $(ROOT)/,$(filter %.sv,$(shell cat $(ROOT)/dv/unit/corr/svr_corr_tb.f)))
 
 .PHONY: all test mutant-build mutant-test $(RUNS)
@@ -29,10 +30,11 @@ all: test
 test:
 	@rm -f $(BUILD)/results/*.result
 	@$(MAKE) --no-print-directory -k -j$(JOBS) $(RUNS) || true
-	@passed=0; failed=0; for run in $(RUNS); do \
+	@passed=0; failed=0; known=0; for run in $(RUNS); do \
 	  if grep -qs '^PASS' $(BUILD)/results/$$run.result; then passed=$$((passed + 1)); \
+	  elif echo " $(KNOWN_FAIL) " | grep -q " $$run "; then known=$$((known + 1)); echo "KNOWN FAIL $$run"; \
 	  else failed=$$((failed + 1)); echo "FAIL $$run (see $(BUILD)/results/$$run.log)"; fi; \
-	done; echo "corr: $$passed passed, $$failed failed"; [ $$failed -eq 0 ]
+	done; echo "corr: $$passed passed, $$known known failures, $$failed failed"; [ $$failed -eq 0 ]
 
 $(BUILD)/e%/svr_corr_tb: $(SOURCES)
 	@mkdir -p $(@D)
