@@ -70,8 +70,6 @@ module svr_top
   localparam int unsigned UnitLoop = 3;
   localparam int unsigned UnitLock = 4;
   localparam int unsigned UnitCode = 5;
-  localparam int unsigned SecLoop = 0;
-  localparam int unsigned SecLock = 1;
 
   // RESET
   logic rst_sync_n;
@@ -112,13 +110,13 @@ module svr_top
   svr_chcmd_t                            code_cmd;
 
   svr_eng_event_t                        engine_events    [Engines];
-  logic                                  word_req_valid   [Engines];
-  logic                                  word_req_ready   [Engines];
+  logic [Engines-1:0] word_req_valid;
+  logic [Engines-1:0] word_req_ready;
   svr_word_tag_t                         word_req         [Engines];
-  logic                                  word_valid       [Engines];
+  logic [Engines-1:0] word_valid;
   svr_word_t                             word             [Engines];
-  logic                                  word_credit      [Engines];
-  logic                                  armed_valid      [Engines];
+  logic [Engines-1:0] word_credit;
+  logic [Engines-1:0] armed_valid;
   svr_code_armed_t                       armed            [Engines];
 
   logic                                  upd_valid;
@@ -150,8 +148,8 @@ module svr_top
   svr_sync_t                             sync;
   logic         [MaxChannels-1:0][3:0]   lock_status;
 
-  svr_sec_req_t                          sec_req          [2];
-  svr_sec_rsp_t                          sec_rsp          [2];
+  svr_sec_req_t                          sec_req;
+  svr_sec_rsp_t                          sec_rsp;
   svr_sec_held_t                         sec_held;
 
   logic                                  rep_req_valid;
@@ -287,7 +285,6 @@ module svr_top
   ) u_code (
       .clk            (clk),
       .rst_n          (rst_sync_n),
-      .time_i         (time_now),
       .reg_req_valid_i(unit_req_valid[UnitCode]),
       .reg_req_ready_o(unit_req_ready[UnitCode]),
       .reg_req_i      (unit_req[UnitCode]),
@@ -314,7 +311,10 @@ module svr_top
       .rep_req_i      (rep_req),
       .rep_valid_o    (rep_valid),
       .rep_ready_i    (rep_ready),
-      .rep_o          (rep)
+      .rep_o          (rep),
+      /* verilator lint_off PINCONNECTEMPTY */  // the engines count and assert on a window miss
+      .gold_miss_o    ()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
   // CORRELATOR ENGINES
@@ -358,7 +358,6 @@ module svr_top
 
   // The loop makes no secondary lookup. Its port on the code unit is held
   // idle until the code unit drops it.
-  assign sec_req[SecLoop] = '0;
 
   // TRACKING LOOPS
   svr_loop #(
@@ -413,8 +412,8 @@ module svr_top
       .sync_ready_i   (sync_ready),
       .sync_o         (sync),
       .lock_status_o  (lock_status),
-      .sec_req_o      (sec_req[SecLock]),
-      .sec_rsp_i      (sec_rsp[SecLock]),
+      .sec_req_o      (sec_req),
+      .sec_rsp_i      (sec_rsp),
       .sec_held_o     (sec_held),
       .reg_req_valid_i(unit_req_valid[UnitLock]),
       .reg_req_ready_o(unit_req_ready[UnitLock]),

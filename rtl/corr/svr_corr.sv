@@ -39,13 +39,13 @@ module svr_corr
     output eng_event_t event_o [Cfg.Engines],
 
     // CODE WORDS, PER ENGINE
-    output logic        word_req_valid_o[Cfg.Engines],
-    input  logic        word_req_ready_i[Cfg.Engines],
+    output logic [Cfg.Engines-1:0] word_req_valid_o,
+    input  logic [Cfg.Engines-1:0] word_req_ready_i,
     output word_tag_t   word_req_o      [Cfg.Engines],
-    input  logic        word_valid_i    [Cfg.Engines],
+    input  logic [Cfg.Engines-1:0] word_valid_i,
     input  word_t       word_i          [Cfg.Engines],
-    output logic        word_credit_o   [Cfg.Engines],
-    input  logic        armed_valid_i   [Cfg.Engines],
+    output logic [Cfg.Engines-1:0] word_credit_o,
+    input  logic [Cfg.Engines-1:0] armed_valid_i,
     input  code_armed_t armed_i         [Cfg.Engines],
 
     // DUMP AND SNAPSHOT READS

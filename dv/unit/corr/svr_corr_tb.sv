@@ -55,13 +55,13 @@ module svr_corr_tb #(
   logic                          upd_rsp_valid_o;
   svr_upd_rsp_t                  upd_rsp_o;
   svr_eng_event_t                event_o           [ Engines];
-  logic                          word_req_valid_o  [ Engines];
-  logic                          word_req_ready_i  [ Engines];
+  logic [Engines-1:0] word_req_valid_o;
+  logic [Engines-1:0] word_req_ready_i;
   svr_word_tag_t                 word_req_o        [ Engines];
-  logic                          word_valid_i      [ Engines];
+  logic [Engines-1:0] word_valid_i;
   svr_word_t                     word_i            [ Engines];
-  logic                          word_credit_o     [ Engines];
-  logic                          armed_valid_i     [ Engines];
+  logic [Engines-1:0] word_credit_o;
+  logic [Engines-1:0] armed_valid_i;
   svr_code_armed_t               armed_i           [ Engines];
   logic                          dump_rd_valid_i;
   logic           [ChannelW-1:0] dump_rd_channel_i;
