@@ -25,30 +25,15 @@ module svr_code_sec
   localparam int unsigned Codes = 2 * CodeSlots;
   localparam int unsigned WordSelW = SecIdxW - WordBitW;
 
-  logic [SecLenW-1:0] length_q[Codes];
-
-  // LENGTHS
-  // Kept in flops so that both readers see them in the clock of the chip.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int code = 0; code < Codes; code++) begin
-        length_q[code] <= '0;
-      end
-    end else if (len_we_i) begin
-      length_q[len_index_i] <= len_i;
-    end
-  end
-
   // READERS
-  // The chip word is read in the request clock, and the bit and the length
-  // are picked one clock later from registered selects, so the request port
-  // never drives the 128-way length mux.
+  // The chip word and the length are read in the request clock from RAMs of
+  // the reader's own, and the bit is picked one clock later.
   for (genvar reader = 0; reader < Readers; reader++) begin : g_reader
     logic     [ CodeSlotW:0] code;
     logic     [SecWordW-1:0] raddr;
     logic     [RegDataW-1:0] rdata;
+    logic     [ SecLenW-1:0] length;
     logic     [WordBitW-1:0] bit_q;
-    logic     [ CodeSlotW:0] code_q;
     sec_rsp_t                rsp_q;
 
     assign code  = {sec_req_i[reader].slot, sec_req_i[reader].comp};
@@ -70,16 +55,30 @@ module svr_code_sec
         .rdata_o(rdata)
     );
 
+    svr_ram_2p #(
+        .Depth   (Codes),
+        .Width   (SecLenW),
+        .MaskGran(SecLenW)
+    ) u_lengths (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .we_i   (len_we_i),
+        .waddr_i(len_index_i),
+        .wmask_i('1),
+        .wdata_i(len_i),
+        .re_i   (1'b1),
+        .raddr_i(code),
+        .rdata_o(length)
+    );
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        bit_q  <= '0;
-        code_q <= '0;
-        rsp_q  <= '0;
+        bit_q <= '0;
+        rsp_q <= '0;
       end else begin
         bit_q        <= sec_req_i[reader].index[WordBitW-1:0];
-        code_q       <= code;
         rsp_q.chip   <= rdata[bit_q];
-        rsp_q.length <= length_q[code_q];
+        rsp_q.length <= length;
       end
     end
 
