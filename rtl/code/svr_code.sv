@@ -474,20 +474,22 @@ module svr_code
   end
 
   // LOOKUP
+  localparam int unsigned JobGroups = (Engines + (1 << JobFanoutW) - 1) >> JobFanoutW;
+
   logic                            mem_valid;
   logic                            mem_ready;
   svr_code_mem_req_t               mem_req;
   logic              [Engines-1:0] job_free;
   logic              [Engines-1:0] job_load;
-  svr_code_job_t                   job;
+  svr_code_job_t                   job       [JobGroups];
   logic              [Engines-1:0] ctx_write;
   logic              [Engines-1:0] ctx_entry;
-  logic              [  SlotW-1:0] ctx_slot  [Engines];
-  svr_comp_e                       ctx_comp  [Engines];
-  svr_code_ctx_t                   ctx       [Engines];
+  logic              [  SlotW-1:0] ctx_slot  [  Engines];
+  svr_comp_e                       ctx_comp  [  Engines];
+  svr_code_ctx_t                   ctx       [  Engines];
   logic              [Engines-1:0] ctx_grant;
   logic              [Engines-1:0] gen_miss;
-  svr_word_tag_t                   word_req  [Engines];
+  svr_word_tag_t                   word_req  [  Engines];
 
   always_comb begin
     for (int engine = 0; engine < Engines; engine++) begin
@@ -547,7 +549,7 @@ module svr_code
         .clk         (clk),
         .rst_n       (rst_n),
         .job_load_i  (job_load[engine]),
-        .job_i       (job),
+        .job_i       (job[engine>>JobFanoutW]),
         .job_free_o  (job_free[engine]),
         .ctx_write_o (ctx_write[engine]),
         .ctx_entry_o (ctx_entry[engine]),

@@ -5,7 +5,8 @@ module svr_code_lookup
 #(
     parameter int unsigned Engines = 16,
     parameter int unsigned MemQueueDepth = 8,
-    localparam int unsigned Channels = SlotsPerSample * Engines
+    localparam int unsigned Channels = SlotsPerSample * Engines,
+    localparam int unsigned JobGroups = (Engines + (1 << JobFanoutW) - 1) >> JobFanoutW
 ) (
     input logic clk,
     input logic rst_n,
@@ -31,7 +32,7 @@ module svr_code_lookup
 
     input  logic          [Engines-1:0] job_free_i,
     output logic          [Engines-1:0] job_load_o,
-    output svr_code_job_t               job_o,
+    output svr_code_job_t               job_o     [JobGroups],
 
     input  logic          [Engines-1:0] ctx_write_i,
     input  logic          [Engines-1:0] ctx_entry_i,
@@ -190,15 +191,11 @@ module svr_code_lookup
     end
   end
 
-  // The RAM's read data arrive late in the clock, so they go straight into
-  // registers.
+  // The RAMs' read data arrive late in the clock, so they are registered
+  // in every clock with no enable. Each read is used in the next clock only.
   always_ff @(posedge clk) begin
-    if (s2_q.valid || l2_read_q) begin
-      row_q <= row_rdata;
-    end
-    if (s2_q.valid) begin
-      ctx_row_q <= ctx_rdata;
-    end
+    row_q     <= row_rdata;
+    ctx_row_q <= ctx_rdata;
   end
 
   svr_ram_1p #(
@@ -335,7 +332,7 @@ module svr_code_lookup
   outcome_e                        d_outcome_q;
   logic              [Engines-1:0] d_hot_q;
   svr_code_mem_req_t               d_mem_q;
-  svr_code_job_t                   d_job_q;
+  svr_code_job_t                   d_job_q     [JobGroups];
   logic              [Engines-1:0] ready_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -344,7 +341,6 @@ module svr_code_lookup
       d_outcome_q <= OutDiscard;
       d_hot_q     <= '0;
       d_mem_q     <= '0;
-      d_job_q     <= '0;
       ready_q     <= '0;
     end else begin
       d_valid_q   <= s3_q.valid;
@@ -358,13 +354,30 @@ module svr_code_lookup
           tag: s3_q.tag,
           addr: comp.src.base + CodeMemAddrW'(s3_q.tag.index)
       };
-      d_job_q <= '{
-          tag: s3_q.tag,
-          entry: entry_sel,
-          desc: comp.gold,
-          last_chip: entry.length - 1'b1,
-          ctx: ctx_row_q[entry_sel]
-      };
+    end
+  end
+
+  // JOB COPIES
+  // Each group of four generators has its own copy of the job, loaded only
+  // for a lookup of one of its engines. The separate enables keep synthesis
+  // from merging the copies back into one register of fanout 16.
+  for (genvar group = 0; group < JobGroups; group++) begin : g_job
+    logic load;
+
+    assign load = s3_q.valid && 32'(s3_q.engine) >> JobFanoutW == group;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        d_job_q[group] <= '0;
+      end else if (load) begin
+        d_job_q[group] <= '{
+            tag: s3_q.tag,
+            entry: entry_sel,
+            desc: comp.gold,
+            last_chip: entry.length - 1'b1,
+            ctx: ctx_row_q[entry_sel]
+        };
+      end
     end
   end
 

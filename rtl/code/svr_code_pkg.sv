@@ -10,6 +10,7 @@ package svr_code_pkg;
   localparam int unsigned MinCodeChips = 128;
   localparam int unsigned StreamsPerEngine = SlotsPerSample * Comps * Entries;
   localparam int unsigned StreamW = 4;
+  localparam int unsigned JobFanoutW = 2;  // generators fed by one copy of the job, log2
 
   // TABLE MEMORY
   // Slot words sit at slot x 16 + word, the secondary chips from 1,024 on.
