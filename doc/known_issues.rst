@@ -22,7 +22,7 @@ Timing
      - -6.423 ns plain, -4.366 ns after repair (773,132 cells) on the final RTL, in the slew clamp of stage 0 (``chan_s0_q`` into ``u_nco.step_q``). The first version of the second restructure gave -9.221 ns plain and -3.229 ns after repair, the best figure. Before: -859.656 ns and -42.457 ns.
    * - The unit misses 98.208 MHz and its budget of 100,000 cells as a word server.
      - ``svr_code``
-     - -6.185 ns plain (916 failing endpoints), -0.863 ns after repair (544 failing endpoints), 188,599 cells of which 103,564 are buffers, from ``make -C syn synth UNITS=code``. The worst plain path is the secondary length mux of the read port. After repair the worst path runs from the code SRAM macro's late read data through the select of every engine's output register, so the read data need a register of their own first. The first word-server RTL gave -10.199 ns and -6.515 ns in 203,654 cells, in the write-buffer compare of the stream context RAM's wrapper. Before, with a chip window per channel: -6.689 ns and -1.700 ns in 793,399 cells.
+     - -10.786 ns plain (1,702 failing endpoints), -0.636 ns after repair (243 failing endpoints), 190,774 cells of which 104,481 are buffers, from ``make -C syn synth UNITS=code``. The worst plain path runs from the lookup's channel through the live-bit select and stamp compare into the unbuffered entry select (204 loads). After repair the worst path is a Gold generator's start, from its waiting job into the running state. The buffers sit one to a logic gate, so the cell count has to come down through less logic. Before the SRAM read register, the secondary length RAM and the job copies: -6.185 ns and -0.863 ns in 188,599 cells. The first word-server RTL gave -10.199 ns and -6.515 ns in 203,654 cells. Before, with a chip window per channel: -6.689 ns and -1.700 ns in 793,399 cells.
    * - The unit misses 98.208 MHz after two attempts.
      - ``svr_loop``
      - -11.528 ns plain (4,464 endpoints), -6.177 ns after repair (1,147 endpoints) on the RTL with the 50-clock pipeline, in the coherent sum RAM read into the sum and in the filter's gain multipliers. The earlier RTL gave -16.748 ns and -6.378 ns.

@@ -61,7 +61,7 @@ unit       before       before       after        after        meets
 ``lock``   -10.311      -7.777       -6.394       +0.143       repaired
 ``loop``   -20.860      -9.086       -11.528      -6.177       no
 ``corr``   -859.656     -42.457      -6.423       -4.366       no
-``code``   -6.689       -1.700       -6.185       -0.863       no
+``code``   -6.689       -1.700       -10.786      -0.636       no
 =========  ===========  ===========  ===========  ===========  =========
 
 The ``before`` rows of host, rsmp, ctx, acq, dfe, fft, lock and loop come
@@ -70,13 +70,20 @@ code, whose ``before`` rows are the earlier figures of the same scripts.
 
 The ``before`` row of code is the unit with a chip window per channel
 (793,399 cells), and the ``after`` row is ``make -C syn synth UNITS=code``
-on the word server with the in-use check's entry scan (188,599 cells, of
-which 103,564 are buffers that synthesis inserts for fanout). Its worst
-plain path is the secondary length mux of the read port. After repair it
-runs from the code SRAM macro's late read data through the select of each
-engine's output register. The first word-server RTL, which decoded every
-entry's slot for the in-use check, gave -10.199 ns and -6.515 ns in 203,654
-cells. The window unit had first given -778.290 ns and -29.949 ns.
+on the word server with the registered SRAM read data, the secondary
+lengths in RAM and four copies of the Gold job (190,774 cells, of which
+104,481 are ``sg13g2_buf_1``). Nearly every one of these buffers sits on the
+output of a single logic gate, so they grow with the logic and do not come
+from a few wide nets. The worst plain path runs from the lookup's step 3
+channel through the 48-way select of the live bits and the stamp compare
+into the entry select, whose 204 loads are not buffered before repair, and
+on into the memory address. After repair the worst path runs inside a Gold
+generator, from its waiting job into the start state of the running word.
+The same script gave -6.185 ns and -0.863 ns in 188,599 cells before these
+three changes, in the secondary length select and in the SRAM read data
+into every engine's output register. The first word-server RTL gave
+-10.199 ns and -6.515 ns in 203,654 cells, and the window unit had first
+given -778.290 ns and -29.949 ns.
 
 The ``after`` row of host is from the run of main at commit ``32ed358``
 that the whole block below is built from. The earlier run had given +1.350

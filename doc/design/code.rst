@@ -34,7 +34,8 @@ store                   size               notes
 code SRAM               16,384 x 32        ``svr_ram_1p``, whole-word writes
 slot table              1,536 x 32         ``svr_ram_1p`` with byte mask, also holds a
                                            readable copy of the secondary chips
-secondary chips         512 x 32           ``svr_ram_2p``
+secondary chips         512 x 32           ``svr_ram_2p``, one per reader
+secondary lengths       128 x 8            ``svr_ram_2p``, one per reader
 assignment rows         48 x 470           ``svr_ram_1p`` with bit mask, one row per
                                            channel: two entries of 231 bits and the
                                            latest stamp
@@ -44,6 +45,8 @@ channel entry state     15 bits/channel    current bit, two live bits and two sl
                                            in the channel's engine
 generator               about 510 flops    per engine: one waiting job, the running
                                            word and the last context written
+job copies              4 x 195 flops      one decided job per group of four
+                                           generators
 slot memory map         64 x 40 flops      last word, single flag and both sources of
                                            every slot, for the in-use check
 ======================  =================  ===========================================
@@ -87,7 +90,8 @@ pending-bank heads first. The pipeline is:
 2. assignment row and stream context row read;
 3. both read words registered, because the macros' data arrive late;
 4. stamp compare against the two live entries, the wait test against the
-   latest stamp, and the memory address or Gold job formed;
+   latest stamp, and the memory address or Gold job formed, the job into
+   the copy of the engine's group of four generators;
 5. ``word_req_ready_o`` for a served or dropped request, the read queued or
    the job loaded, and the credit handed back if nothing was served.
 
@@ -96,10 +100,18 @@ reads the request from the port at every step. A request that waits parks
 its engine for 15 clocks. The loader takes the assignment RAM in the clock
 after it asks, and no lookup starts in the clock it asks.
 
+The two read registers of step 3 load in every clock with no enable,
+because the data arrive late and a 470-bit enable would need a buffer tree
+of its own. A job copy loads for every lookup of its group, whatever the
+outcome, and the distinct enables keep synthesis from merging the four
+copies into one register that drives 16 generators.
+
 Memory reads enter an 8-deep queue in front of the code SRAM port. The port
 takes one access per clock, and a host access or replica read that has
-waited 16 clocks goes first. The word leaves the port with the macro's read
-data straight into the engine's output register.
+waited 16 clocks goes first. Every read of the macro is registered once,
+and an engine's word moves into its output register in the next clock.
+The replica stream and the host take their reads from the same register,
+which holds a read for one clock.
 
 Gold generators
 ~~~~~~~~~~~~~~~
@@ -117,7 +129,8 @@ the last write of its stream, since its lookup starts only once the job
 before it has left the waiting register.
 
 A finished word waits for a clock in which the code SRAM sends its engine
-no word, at most two clocks, because the engine holds two credits.
+no word, at most two clocks, because the engine holds two credits. The
+extra read register of the SRAM does not change this bound.
 
 Budget
 ~~~~~~
@@ -135,19 +148,25 @@ current words, 96 memory streams   0.375 word per clock on the SRAM
                                    port of 1
 current words, 6 Gold streams of   6 x 19 clocks every 256 clocks      114 of 256
 an engine
-start or arm, memory, one engine   4 words through lookup and port     about 40
+start or arm, memory, one engine   4 words through lookup and port     about 41
 start, three channels of one       12 words on one generator, word 0   230
 engine, Gold in both components    of every component first
 arm, three channels of one         12 pending and 6 current words on   342
 engine, Gold in both components    one generator
-arms of all 48 channels, memory    192 pending words, one lookup per   about 290
+arms of all 48 channels, memory    192 pending words, one lookup per   about 291
                                    clock, plus the current words
 =================================  ==================================  ===========
 
+The SRAM read register delays every memory word by one clock, which the
+memory rows of the table include. The refill lead of 272 clocks is still
+met with most of it to spare.
+
 The commit guard G is the time from arming to the earliest epoch that may
 commit. Its worst case is the three-channel Gold arm, 342 clocks or 43 chips
-at the fastest code, so ``CommitGuardChips`` = 64 (512 clocks) holds with a
-third to spare, and two chips per clock are enough. The start lead
+at the fastest code. Gold words do not pass through the SRAM read register,
+and the job copies add no clock, so this figure is unchanged.
+``CommitGuardChips`` = 64 (512 clocks) holds with a third to spare, and two
+chips per clock are enough. The start lead
 ``StartLead`` = 64 samples gives the first epoch 192 clocks after the start
 is taken, and the three-channel Gold start fits only because the third
 command is taken about 38 clocks after the first and an engine asks for
@@ -157,10 +176,13 @@ after the first epoch, 248 clocks later.
 Secondary and replica ports
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The secondary read port has its own RAM, so it is never delayed. The chip
-bit and the secondary length are selected one clock after the request by
-registered copies of its fields. Host reads of the secondary chips come from
-the copy in the slot-table RAM. The replica port takes one request at a time
+Each secondary reader has its own chip RAM and length RAM, so it is never
+delayed. Both RAMs are read in the request clock, and the chip bit is
+selected one clock later. The length RAM replaces a 128-way select of
+flops, which was the worst path before repair. A length that was never
+written reads as whatever the RAM holds, as every other slot-table word
+does. Host reads of the secondary chips come from the copy in the
+slot-table RAM. The replica port takes one request at a time
 and buffers eight beats. Memory codes are read at low priority on the SRAM
 port, and Gold codes come from the spare generator.
 
@@ -212,20 +234,23 @@ Timing and area
 ~~~~~~~~~~~~~~~
 
 The word server does not yet meet the clock or the cell budget (the
-figures are in the timing notes). More than half of its cells are buffers
-that synthesis put in for fanout. We see these next steps:
+figures are in the timing notes). The code SRAM read data, the secondary
+length and the job broadcast are no longer on the worst paths. Nearly every
+buffer that synthesis inserts sits on the output of one logic gate, so the
+cell count follows the amount of logic. We see these next steps:
 
-* register the code SRAM's read data once before they reach the output
-  registers of 16 engines, at one clock of latency;
-* select the secondary length from registered copies of the length of
-  each code group, as the chip is;
+* select the live bits of the channel in step 3 and register the stamp
+  match, so that the entry select of step 4 starts from a register and can
+  be buffered;
+* register the generator's start state one clock ahead, from the job as it
+  is loaded, because the start from the waiting job is the worst path after
+  repair;
 * give the stream contexts a one-port RAM written only in clocks the lookup
   leaves free, or register the read address compare of the two-port
   wrapper in front of the macros, which was the worst path of the first
   run;
-* count the generator's and the lookup's registers against the buffers,
-  because the job broadcast to 16 generators and the row register of 470
-  bits are the widest fanouts left.
+* find which units of logic carry the cells, since the netlist is
+  flattened and the count per module has not been taken.
 
 Verification
 ~~~~~~~~~~~~
@@ -300,16 +325,18 @@ case                   what it does
 
 A copy of the unit in which stale requests are served instead of dropped
 fails ``e2_w5_stale_gold`` (the old code's word 0 is served 96 clocks after
-its stamp went stale, and three misses are counted for one).
+its stamp went stale, and three misses are counted for one). That copy
+was run before the SRAM read register and the job copies were added, and
+not since.
 
 ====================  =======  =================================  =======  ==========================================
 run                   engines  codes and rates                    samples  result
 ====================  =======  =================================  =======  ==========================================
-``e4_mixed``          4        all slots, mixed rates             200,000  pass, 251 starts, 31 commits, 24,472 words
-``e1_mixed``          1        all slots, mixed rates             100,000  pass, 59 starts, 2,129 words
-``e4_memory``         4        memory, BPSK(10), full slew        100,000  pass, 134 starts, 27 commits
+``e4_mixed``          4        all slots, mixed rates             200,000  pass, 240 starts, 45 commits, 25,094 words
+``e1_mixed``          1        all slots, mixed rates             100,000  pass, 59 starts, 2,095 words
+``e4_memory``         4        memory, BPSK(10), full slew        100,000  pass, 139 starts, 22 commits
 ``e4_lfsr``           4        Gold, BPSK(10), full slew          100,000  pass, 125 starts, 25 commits
-``e16_long``          16       10,230 chips, BPSK(10), full slew  40,000   pass, 73 starts, 22,482 words
+``e16_long``          16       10,230 chips, BPSK(10), full slew  40,000   pass, 80 starts, 22,784 words
 ``e1_w2_credit``      1        slots 1 and 5                      20,000   pass
 ``e1_w3_gold_arm``    1        slot 5                             40,000   pass, 3 commits
 ``e1_w4_staging``     1        slots 1 and 2                      30,000   pass, 1 commit
@@ -319,7 +346,7 @@ run                   engines  codes and rates                    samples  resul
 
 No window miss, no stale word and no assertion occurred in these runs. The
 deepest request queue was 13 entries (``e1_w3_gold_arm``), and every engine
-held at most two words. The runs refused between 15 and 292 writes to codes
+held at most two words. The runs refused between 15 and 245 writes to codes
 in use. The codes are programmed before the channels start and take the
 first 16,500 samples of every run, so ``e16_long`` reaches no commit. The
 runs on the SRAM macro models (``MACROS=1``), the engines together with this

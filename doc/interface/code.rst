@@ -205,7 +205,7 @@ because the stamp it continues under no longer matches.
 Timing of the service
 ^^^^^^^^^^^^^^^^^^^^^
 
-A memory word is returned about 9 clocks after its request reaches the
+A memory word is returned about 10 clocks after its request reaches the
 head with a credit, when nothing else waits for the code SRAM. A Gold word
 takes about 24 clocks, and the generator can hold one more job while it
 runs. A start at the minimum lead (``StartLead`` = 64 samples) reaches its
