@@ -25,6 +25,7 @@ Timing
      - -6.689 ns plain (12,775 failing endpoints, 793,399 cells), -1.700 ns after repair (632 failing endpoints). The worst plain paths are the secondary length mux of a read port, whose select bits drive 256 loads, the generators' ``ctx_pend_q`` from ``loader_op_q`` through unbuffered nodes of 234 and 78 loads, and the generators' finished word. After repair, the paths run from a channel's commit flag (339 loads) through the generator's job abort (83 loads) into its finished word and ``ctx_pend_q``. The second restructure gave -18.638 ns and -7.973 ns. Before: -778.290 ns and -29.949 ns.
    * - The unit misses 98.208 MHz and its area guide after three attempts.
      - -6.185 ns plain (916 failing endpoints), -0.863 ns after repair (544 failing endpoints), 188,599 cells of which 103,564 are buffers, from ``make -C syn synth UNITS=code``. The worst plain path is the secondary length mux of the read port. After repair the worst path runs from the code SRAM macro's late read data through the select of every engine's output register, so the read data need a register of their own first. The first word-server RTL gave -10.199 ns and -6.515 ns in 203,654 cells, in the write-buffer compare of the stream context RAM's wrapper. Before, with a chip window per channel: -6.689 ns and -1.700 ns in 793,399 cells.
+     - -10.786 ns plain (1,702 failing endpoints), -0.636 ns after repair (243 failing endpoints), 190,774 cells of which 104,481 are buffers, from ``make -C syn synth UNITS=code``. The worst plain path runs from the lookup's channel through the live-bit select and stamp compare into the unbuffered entry select (204 loads). After repair the worst path is a Gold generator's start, from its waiting job into the running state. The buffers sit one to a logic gate, so the cell count has to come down through less logic. Before the SRAM read register, the secondary length RAM and the job copies: -6.185 ns and -0.863 ns in 188,599 cells. The first word-server RTL gave -10.199 ns and -6.515 ns in 203,654 cells. Before, with a chip window per channel: -6.689 ns and -1.700 ns in 793,399 cells.
    * - The unit misses 98.208 MHz after two attempts.
      - ``svr_loop``
      - -9.155 ns plain (4,107 endpoints), -5.146 ns after repair (1,435 endpoints), 301,989 cells against a guide of 150,000, on the RTL with the control state in RAM. After repair the worst paths are the first stage of the FLL gain multipliers, the FLL dot and cross sums into their shift, and the three-operand sums of the aiding operand. The RTL before gave -11.528 ns and -6.177 ns (323,701 cells).
