@@ -817,7 +817,11 @@ void Model::run_channel(Channel& channel, int64_t n, const BusSample& sample) {
 
   // 2. wipe and correlate
   const double prompt_chips = channel.chip + channel.frac / 4294967296.0;
-  if (channel.mode == Mode::Tracking) correlate(channel, sample);
+  if (channel.mode == Mode::Tracking) {
+    if (channel.blank_at_dump && sample.blank) corners[kBlankAcrossDump]++;
+    channel.blank_at_dump = false;
+    correlate(channel, sample);
+  }
 
   // 3. advance
   const int64_t step = std::clamp<int64_t>(channel.remainder, -int64_t(channel.words.code_inc), kMaxSlewStep);
@@ -855,6 +859,8 @@ void Model::run_channel(Channel& channel, int64_t n, const BusSample& sample) {
     return;
   }
   channel.behind = false;
+  if (step != 0 || channel.remainder != 0) corners[kSlewAcrossEpoch]++;
+  channel.blank_at_dump = sample.blank;
   channel.primary = (channel.primary + 1) % channel.modulus1;
   if (channel.primary == 0) channel.secondary = (channel.secondary + 1) % channel.modulus2;
   add_dump(channel, n, prompt_chips);
@@ -878,6 +884,7 @@ void Model::run_channel(Channel& channel, int64_t n, const BusSample& sample) {
   channel.epochs.push_back({n, commit});
   if (channel.epochs.size() > 8) channel.epochs.pop_front();
   if (commit) {
+    if (channel.pending != 0 || channel.remainder != 0) corners[kCommitOverSlew]++;
     channel.armed = false;
     channel.words = channel.commit_words;
     channel.loops = channel.commit_loops;

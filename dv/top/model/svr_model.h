@@ -149,6 +149,7 @@ struct Channel {
   int64_t pending = 0;
   uint16_t noise = 1;
   bool behind = false;  // after a dry-run or commit epoch, until the next epoch
+  bool blank_at_dump = false;  // the sample that closed the last integration was blanked
   int modulus1 = 1, modulus2 = 1;
   int primary = 0, secondary = 0;
 
@@ -307,6 +308,10 @@ class Model {
   int errors = 0;
   int records_checked = 0;
   int dumps_made = 0;
+
+  // Corner cases met so far, for the testbench's cover points. A reset keeps them.
+  enum Corner { kCommitOverSlew, kSlewAcrossEpoch, kBlankAcrossDump, kHandoffAfterPeriods, kCorners };
+  int64_t corners[kCorners] = {};
   int fail(const std::string& text);
 
  private:

@@ -77,6 +77,10 @@ int svr_model_gen(int channel) { return model->generation(channel); }
 
 int svr_model_slew_drops() { return int(model->slew_drops()); }
 
+long long svr_model_corner(int which) {
+  return model && which >= 0 && which < svr::Model::kCorners ? model->corners[which] : 0;
+}
+
 void svr_model_mask(int ring, int word, int bits) { model->mask_word(ring, word, uint32_t(bits)); }
 
 int svr_model_counter(int band, int which) { return int(model->dfe_counter(band, which)); }
@@ -132,6 +136,9 @@ int svr_search_check(const int* words, long long read_cycle, int* started) {
   const int differences = search->check(copy, read_at, gen_after, accepted, job, result);
   *started = accepted ? 1 : 0;
   if (accepted) {
+    const uint32_t coh_ms = job.regs.coh & 7;
+    const uint32_t blocks = std::max<uint32_t>((job.regs.coh >> 8) & 0xF, 1);
+    if (coh_ms * blocks > ((job.regs.code >> 20) & 7)) model->corners[svr::Model::kHandoffAfterPeriods]++;
     const uint32_t handoff = job.regs.handoff;
     const int64_t begun = result.ts - int64_t(job.regs.margin & 0xFFFF);
     // The handoff sample is not in the record. It comes before the record is read and at
