@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Line and branch coverage of rtl/ from merged Verilator coverage data, less the listed exclusions."""
+"""Line and branch coverage of rtl/ and the count of every cover point, from merged Verilator coverage data."""
 
 import argparse
 import csv
@@ -34,8 +34,9 @@ def read_exclusions(path):
 
 
 def read_points(path):
-    """Return the hits of every point, summed over the instances of its source line."""
+    """Return the hits of every point, summed over the instances of its source line, and of every cover point."""
     points = defaultdict(int)
+    covers = defaultdict(int)
     with open(path) as handle:
         for number, text in enumerate(handle, 1):
             if text.startswith("#") or not text.strip():
@@ -49,7 +50,9 @@ def read_points(path):
             key = (fields["t"], fields["f"], int(fields["l"]), fields.get("n", ""), fields.get("o", ""),
                    fields.get("S", fields["l"]))
             points[key] += int(match.group(2))
-    return points
+            if fields["t"] in ("user", "covergroup"):
+                covers[fields.get("h") or fields.get("o") or f"{fields['f']}:{fields['l']}"] += int(match.group(2))
+    return points, covers
 
 
 def percent(hit, total):
@@ -65,18 +68,15 @@ def main():
 
     if not Path(args.data).is_file():
         fail(f"no merged data at {args.data}")
-    points = read_points(args.data)
+    points, covers = read_points(args.data)
     exclusions = read_exclusions(args.exclusions)
 
     # LINES AND BRANCHES
     # Every bench compiles from the repository root, so RTL files are named rtl/...
     lines = defaultdict(int)
     branches = {}
-    covers = []
     excluded = set()
     for (kind, name, line, column, label, statements), count in points.items():
-        if kind == "user":
-            covers.append(count)
         if kind not in ("line", "branch") or not name.startswith("rtl/"):
             continue
         listed = lambda number: any(first <= number <= last for first, last in exclusions.get(name, []))
@@ -120,16 +120,22 @@ def main():
               f"{total[2]:7} of {total[3]:5} {percent(total[2], total[3])} {total[4]:15}")
 
     # COVER POINTS
-    if covers:
-        print(f"cover points: {sum(count > 0 for count in covers)} of {len(covers)} hit")
-    else:
-        print("cover points: none collected, because no bench has a cover property or covergroup")
+    # Covergroup bins and cover properties, each summed over the runs that were instrumented
+    print(f"{'cover point':60} {'hits':>10}")
+    for name, count in sorted(covers.items()):
+        print(f"{name:60} {count:10}")
+    missed = sorted(name for name, count in covers.items() if count == 0)
+    print(f"cover points: {len(covers) - len(missed)} of {len(covers)} hit")
 
     # TARGET
     line_rate = 100.0 * overall[0] / overall[1]
     branch_rate = 100.0 * overall[2] / overall[3] if overall[3] else 0.0
     verdict = "met" if min(line_rate, branch_rate) >= args.target else "MISSED"
     print(f"coverage target of {args.target:.0f} % {verdict}: lines {line_rate:.1f} %, branches {branch_rate:.1f} %")
+    if not covers:
+        fail("no cover point in the data, so the test plan's cover points were not collected")
+    if missed:
+        fail(f"{len(missed)} cover points never hit: {', '.join(missed)}")
 
 
 if __name__ == "__main__":

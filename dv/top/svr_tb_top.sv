@@ -49,6 +49,7 @@ module svr_tb_top #(
                                                 int lock_set, int stop);
   import "DPI-C" function void svr_model_update(longint cycle, int channel, int gen, int carr_inc, int code_inc);
   import "DPI-C" function void svr_model_command(longint cycle, int channel, int carrier);
+  import "DPI-C" function longint svr_model_corner(int which);
 
   // CLOCK AND RESETS
   logic clk = 1'b0;
@@ -288,22 +289,29 @@ module svr_tb_top #(
   longint dump_clock[Channels];
   bit dump_alone[Channels];
   longint last_entry = -QueueDrain - 1;
+  longint last_dump_entry = -QueueDrain - 1;
+  bit latency_reseeds_too = 1'b0;  // reseeds do not end a dump's time alone
 
   always @(posedge clk) begin
     if (rst_n !== 1'b1) begin
       foreach (dump_clock[c]) dump_clock[c] = -1;
     end else begin
       int entries;
+      int dumps;
       longint now;
       entries = 0;
       now = longint'(clocks);
       for (int e = 0; e < Engines; e++) if (u_dut.engine_events[e].valid && u_dut.engine_events[e].dump) entries++;
+      dumps = entries;
       if (u_dut.reseed_valid && u_dut.reseed_ready) entries++;
       for (int e = 0; e < Engines; e++)
         if (u_dut.engine_events[e].valid && u_dut.engine_events[e].dump) begin
           dump_clock[3*e+int'(u_dut.engine_events[e].slot)] = now;
-          dump_alone[3*e+int'(u_dut.engine_events[e].slot)] = entries == 1 && now - last_entry > QueueDrain;
+          dump_alone[3*e+int'(u_dut.engine_events[e].slot)] =
+              latency_reseeds_too ? dumps == 1 && now - last_dump_entry > QueueDrain :
+                                    entries == 1 && now - last_entry > QueueDrain;
         end
+      if (dumps != 0) last_dump_entry = now;
       if (u_dut.upd_valid && u_dut.upd_ready) begin
         int c;
         longint latency;
@@ -487,6 +495,7 @@ module svr_tb_top #(
       else if (!request.write && request.mask != 0 && (answer.data & request.mask) !== (request.expected & request.mask))
         fail($sformatf("read %05h = %08h, expected %08h under mask %08h", request.addr, answer.data,
                        request.expected, request.mask));
+      cover_access(request, answer);
       answer_box.put(answer);
     end
   end
@@ -624,6 +633,7 @@ module svr_tb_top #(
     rd(ring_reg(ring, 'h20), lost);
     rd(ring_reg(ring, 'h10), published);
     ring_read_at[ring] = period_now();
+    if (lost > lost_seen[ring]) cover_lost(ring);
     lost_seen[ring] = lost;
     wait_model();
     drain_expected();
@@ -685,6 +695,7 @@ module svr_tb_top #(
     real prompt;
     int stale;
     while (svr_model_next(ring, words, sample, channel, prompt, stale) != 0) begin
+      if (ring == 0 && words[0][21]) cover_error.sample(ErrSaturation);
       if (sb_on[ring]) begin
         bit [1023:0] data = '0;
         foreach (words[k]) data[32*k+:32] = words[k];
@@ -843,6 +854,7 @@ module svr_tb_top #(
     end \
   end
 
+`include "svr_tb_cover.svh"
 `include "svr_tb_tests.svh"
 `include "svr_tb_tests_track.svh"
 `include "svr_tb_tests_search.svh"
@@ -851,5 +863,6 @@ module svr_tb_top #(
 `include "svr_tb_tests_ctx.svh"
 `include "svr_tb_tests_targets.svh"
 `include "svr_tb_tests_boc.svh"
+`include "svr_tb_tests_corner.svh"
 
 endmodule
