@@ -19,6 +19,10 @@ wide_PARAMS := -GEngines=1 -GBands=1 -GFftLog2Max=15
 # target runs, which set the length of CI, keep the plain build and its speed.
 small_cov_PARAMS := $(small_PARAMS)
 small_cov_COVERAGE := --coverage-line --coverage-user
+# Cover points only, for those that need every channel of the default build or the
+# largest capture
+full_COVERAGE := --coverage-user
+wide_COVERAGE := --coverage-user
 
 # TEST LIST
 # build:test:seed
@@ -48,6 +52,9 @@ RUNS := $(TARGET_RUNS) \
   small:ctx_registers:51 small:ctx_tic_enable:52 small:ctx_start_arm:53 small:start_waiting:54 \
   small:tic_start_split:55 small:commit_reseed:56 small:ctx_reset_tic:57 small:ctx_tic_traffic:58 \
   small:handoff_commit:59 two:tic_start_split:55
+RUNS += small:latency_host_cmds:71 small:stale_jump:72 small:stale_slew:73 small:noise_no_lock:74 \
+  small:noise_no_lock:75 small:noise_no_lock:76 small:noise_no_lock:77 small:win_commit_inflight:78 \
+  small:win_gold_arm3:79 small:win_gold_commit:80 small:win_slot_rewrite:81 full:win_all_armed:82
 
 # Known failures, each with its reason. They are run and reported but do not fail the target.
 #   small:search_l1          the five-row Doppler of a 50 dB-Hz search is 508 Hz off, more than half a row
