@@ -49,7 +49,8 @@ function automatic chan_cfg_t bpsk10_config(int slot, int channel, int very = 20
 endfunction
 
 // HOST TRAFFIC AROUND A LONE DUMP
-// Channel 0 dumps alone every 410 samples with its loops closed. Every other dump meets
+// Channel 0 dumps alone every 410 samples with its loops closed, and lock set 1 makes it
+// jump at every live dump, so a loop slew is in flight after each dump. Every other dump meets
 // one host access or command, issued at an offset from the predicted dump clock, and the
 // k-th command of a kind gets offset 7k modulo 120, from 40 clocks before the dump to 79
 // after it, so the default 1,080 rounds give every kind every offset.
@@ -108,11 +109,13 @@ task automatic test_latency_host_cmds();
   load_random_code(63, 1000, 128);
   load_random_code(1, 0, 1023);
   write_loop_set(2, 410.0 / SampleRate, 200.0, 100.0, 50.0, BpskErrorLsb / 10.0, 0.0);
+  wr(LockSetBase + 20'h40, 1);
+  wr(LockSetBase + 20'h44, 32'h0000_0100);
   release_input();
   latency_reseeds_too = 1'b1;
 
   // Channels
-  start_fast_loops(1, loop_word(1'b1, 2, 0));
+  start_fast_loops(1, loop_word(1'b1, 2, 1));
   cfg = short_code_config(32'h0800_0000);
   cfg.slot = 1;
   cfg.modulation = 0;
@@ -152,7 +155,7 @@ task automatic test_latency_host_cmds();
 
     // Setup writes come right after the dump, far from the next one
     target = dump_seen_at[0] + period + offset;
-    if (kind == 0) write_start_sample(2, period_now() + 500, 33);
+    if (kind == 0) write_start_sample(2, period_now() + 640, 33);
     if (kind == 3) begin
       longint epoch;
       next_epoch(1, epoch, 0);
@@ -185,6 +188,7 @@ task automatic test_latency_host_cmds();
     $display("command kind %0d met the dump at %0d of %0d offsets", kind, count, OffsetSpan);
   end
   $display("%0d rounds, %0d skipped or moved", rounds, skips);
+  check_e1_slew_drops();
   if (latency_count < rounds / 2) fail($sformatf("only %0d loop updates in %0d rounds", latency_count, rounds));
   check_window_misses();
 endtask
@@ -251,9 +255,10 @@ endtask
 
 // One commit of channel 1 on the 16th live dump after a jump, the next that may jump.
 // The channel runs 512 samples per epoch without jumps in between, so the commit epoch
-// is predicted two epochs after the jump, once the jump's slew has moved the code.
-// Channel 0 is then moved to dump lead samples before that epoch, unless lead is
-// negative. The new generation's first live dump jumps again.
+// is predicted from the jump's own sample once its slew has moved the code. The jump is
+// found in the records some epochs later, and the model predicts no epoch that it has
+// already run past. Channel 0 is then moved to dump lead samples before that epoch,
+// unless lead is negative. The new generation's first live dump jumps again.
 task automatic stale_round(int lead, bit expect_stale, inout longint jump_epoch);
   longint epoch = jump_epoch;
   longint target, phase, retard, aligned;
@@ -261,8 +266,8 @@ task automatic stale_round(int lead, bit expect_stale, inout longint jump_epoch)
   int words[32];
   bit found;
   int stage_slot;
-  later_epoch(1, 2, epoch);
-  target = svr_model_next_epoch(1, epoch + 13 * 512 + 256);
+  wait_model();
+  target = svr_model_next_epoch(1, jump_epoch + 15 * 512 + 256);
 
   // Channel 0 dumps lead samples before the commit epoch
   if (lead >= 0) begin
@@ -353,7 +358,7 @@ task automatic test_noise_no_lock();
   longint start;
   chan_cfg_t cfg;
   void'($value$plusargs("dumps=%d", dumps_wanted));
-  clock_limit = 64'(dumps_wanted + 4) * 98208 + 400_000;
+  clock_limit = 64'(dumps_wanted + 30) * 98208 + 1_000_000;
   bring_up();
   ring_setup(0, 32'h1000_0000, 18);
   rf_band.seed = 64'(seed) * 7919 + 3;
