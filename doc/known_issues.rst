@@ -140,9 +140,9 @@ Verification
    * - No top-level test makes a stale dump in a state that would jump, or a loop slew that ``svr_ctx`` drops as stale.
      - top-level tests
      - ``bump_e1`` and the other E1 tests compare ``SLEW_DROPS`` with the model, which is 0 in those runs. We did not try to make one. On the small build a dump is issued about three clocks after its event, before the reseed of a start or stop can reach the loop queue, and a start timed into the 22 clocks between a dump and its slew would fall inside the register write's own window, which the model reports as ambiguous.
-   * - With the reset lock settings, a channel on noise can declare code lock at its eighth live dump about one time in four, and phase lock less often.
+   * - With the reset lock settings, a channel on noise can declare code lock at its eighth live dump, and phase lock less often.
      - ``svr_lock``
-     - Found by reasoning, not by a run. The first live dump seeds the filters, and with the power shift of 6 it still carries about 90 % of ``fp`` and ``fn`` at ``LOCK_MIN`` = 8, so the code detector compares two single noise powers against 2.5 (probability 1/3.5). With the phase shift of 4 the first dump keeps 64 % of ``fd`` and ``fw``. The E1 tests use shift 3 and ``LOCK_MIN`` 16.
+     - ``make test`` (``dv/top``), known failure ``small:noise_no_lock``. On seed 74 channel 0 declared phase and code lock and channel 2 code lock, both at their eighth live dump (``LOCK_MIN``). Seeds 75, 76 and 77 showed no lock in about 99 live dumps per channel, so 2 of 12 channels locked falsely. Every record agrees with the reference model, so the block follows the specified detector and the reset settings are the cause. The first live dump seeds the filters, and with the power shift of 6 it still carries about 90 % of ``fp`` and ``fn`` at ``LOCK_MIN`` = 8, so the code detector compares two single noise powers against 2.5. The E1 tests use shift 3 and ``LOCK_MIN`` 16. Seeds 76 and 77 were run with ``+dumps=95``, and seed 75 reached the test's own watchdog after its records to 100 ms had been checked, because the first form of the test set the watchdog too short.
    * - The code unit is not run on the macro models beyond ``e1_mixed``, or under a formal proof.
      - ``svr_code``
      - Not yet run.
@@ -170,9 +170,15 @@ Verification
    * - The host record-path proof is not decided.
      - ``svr_host``
      - ``prove`` with ``abc pdr`` left 37 of 75 assertions open after 30 minutes. ``bmc`` passes to depth 17 only.
-   * - The cover points of the test plan are not collected.
-     - ``dv``
-     - No bench has a cover property or covergroup, so the five corner cases of the requirements are aimed at by tests but not counted. ``make coverage`` reports no cover point.
+   * - The cover points of the test plan have not been counted by ``make coverage`` yet.
+     - ``dv/top``
+     - The covergroups are in the testbench and ``make coverage`` lists and checks them, but the ``small_cov``, ``full`` and ``wide`` builds were not rebuilt with them, so no run has produced their counts. ``scripts/coverage.py`` was run only on a hand-made data file.
+   * - The reference model takes every TIC as the first TIC plus a whole number of the current ``TIC_PERIOD``, so it does not follow a period written while the generator runs, which applies from the TIC after the next one.
+     - ``dv/top``
+     - Found by ``latency_host_cmds`` in its first form, which wrote periods of 4,096 to 4,192 samples and got 63 measurement records that the model did not predict. The test now writes only the period in force.
+   * - ``win_all_armed`` has not been run.
+     - ``dv/top``
+     - The ``full`` build was not made, because the shared machine (load average 35 to 65) took 40 minutes for one ``small`` build. The test is in the list of ``make test``.
    * - The slowdown of the instrumented top-level build was not measured.
      - ``dv/top``
      - The plain ``small`` build for the comparison was stopped because the shared machine ran out of memory. The target runs stay on the plain build, so the slowdown touches only the short runs.

@@ -67,6 +67,8 @@ RUNS += small:latency_host_cmds:71 small:stale_jump:72 small:stale_slew:73 small
 #   small:cn0_35             the C/N0 estimate at 35 dB-Hz reads up to 1.7 dB low, outside its 1 dB bound
 KNOWN_FAIL := small:search_l1 small:search_bin_offsets wide:search_periods two:notch_cw \
   small:noise_bpsk1_45 small:cn0_35
+#   small:noise_no_lock      at the reset lock settings a channel on noise can declare lock at its eighth dump
+KNOWN_FAIL += small:noise_no_lock
 
 RTL_LIST ?= -F rtl/svr.f
 SOURCES := $(shell cat $(ROOT)/dv/tb/svr_tb_bus.f $(ROOT)/dv/tb/svr_tb_rf.f) dv/top/svr_tb_top.sv
