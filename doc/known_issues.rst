@@ -137,9 +137,6 @@ Verification
    * - The main-peak half of the side-peak target is run 3 times, not 20.
      - targets
      - ``make test`` (``dv/top``), ``small:main_peak``: 3 runs of 200 ms without a false jump. The 20 runs of the requirement were not run, for the same cost.
-   * - No top-level test makes a stale dump in a state that would jump, or a loop slew that ``svr_ctx`` drops as stale.
-     - top-level tests
-     - ``bump_e1`` and the other E1 tests compare ``SLEW_DROPS`` with the model, which is 0 in those runs. We did not try to make one. On the small build a dump is issued about three clocks after its event, before the reseed of a start or stop can reach the loop queue, and a start timed into the 22 clocks between a dump and its slew would fall inside the register write's own window, which the model reports as ambiguous.
    * - With the reset lock settings, a channel on noise can declare code lock at its eighth live dump, and phase lock less often.
      - ``svr_lock``
      - ``make test`` (``dv/top``), known failure ``small:noise_no_lock``. On seed 74 channel 0 declared phase and code lock and channel 2 code lock, both at their eighth live dump (``LOCK_MIN``). Seeds 75, 76 and 77 showed no lock in about 99 live dumps per channel, so 2 of 12 channels locked falsely. Every record agrees with the reference model, so the block follows the specified detector and the reset settings are the cause. The first live dump seeds the filters, and with the power shift of 6 it still carries about 90 % of ``fp`` and ``fn`` at ``LOCK_MIN`` = 8, so the code detector compares two single noise powers against 2.5. The E1 tests use shift 3 and ``LOCK_MIN`` 16. Seeds 76 and 77 were run with ``+dumps=95``, and seed 75 reached the test's own watchdog after its records to 100 ms had been checked, because the first form of the test set the watchdog too short.
@@ -151,7 +148,7 @@ Verification
      - The unit testbench takes its expected values from its stub. The top level does not reach: a TIC that finds the collector busy (``test_tic_busy``), overruns and saturation (``test_flags``), sync messages (``test_sync_and_lock``), a late handoff (``test_handoff``), an old epoch or a commit epoch inside a start's write window (``test_start_fence``), loop slews queued behind a stop or in flight at a reset, and the ``SAMPLE_HI`` latch. The test plan maps every case.
    * - A loop slew waits while ``svr_ctx`` prepares a host command, up to about 16 clocks plus the 9 clocks of the TIC hold, so a lone dump's update can pass 64 clocks when a host command meets it. Every other register access of the unit holds slews for its one decode clock.
      - ``svr_ctx``
-     - Found by reading the change that holds starts and stops from ``X - 5``, not by a run. Only starts and stops need the engine output free, and only for the clocks before their issue, so the wait is longer and wider than the TIC hold needs. The top-level latency check would fail a run that makes it.
+     - Found by reading the change that holds starts and stops from ``X - 5``, not by a run. Only starts and stops need the engine output free, and only for the clocks before their issue, so the wait is longer and wider than the TIC hold needs. The top-level latency check would fail a run that makes it. ``latency_host_cmds`` (seed 71) has not made it: 1,080 host accesses and commands of nine kinds from 40 clocks before a lone dump to 79 after it, with a loop slew after every dump, gave a worst update of 58 clocks.
    * - Built with coverage, the correlator unit test ``mixed`` fails on seed 1 with one and two engines. The assertion that no commit is armed while a start waits fires, then the start chip and prompt chip checks, and two dumps mismatch.
      - ``dv/unit/corr``
      - ``make -C dv/unit/corr test`` with ``--coverage-line --coverage-user`` added to the build. The plain build passes the same run. Verilator draws ``$urandom`` from one generator for all processes, so the instrumented build likely takes another order of draws and another stimulus, which may send an arm that ``svr_ctx`` never sends. The plain build passes seeds 1 to 60 of ``mixed`` and the instrumented build seeds 2 to 30. Holding back an arm while the channel has a command queued did not change the failing run, so the arm does not come from the queue, and a fault in the engine is not ruled out. The correlator unit bench is left out of coverage until this is found.
