@@ -21,6 +21,10 @@ wide_PARAMS := -GEngines=1 -GBands=1 -GFftLog2Max=15
 # the long runs of PLAIN_RUNS use the plain build, because they set the length of CI.
 small_cov_PARAMS := $(small_PARAMS)
 small_cov_COVERAGE := --coverage-line --coverage-user
+# Cover points only, for those that need every channel of the default build or the
+# largest capture
+full_COVERAGE := --coverage-user
+wide_COVERAGE := --coverage-user
 
 # TEST LIST
 # build:test:seed
@@ -50,6 +54,9 @@ RUNS := $(TARGET_RUNS) \
   small:ctx_registers:51 small:ctx_tic_enable:52 small:ctx_start_arm:53 small:start_waiting:54 \
   small:tic_start_split:55 small:commit_reseed:56 small:ctx_reset_tic:57 small:ctx_tic_traffic:58 \
   small:handoff_commit:59 two:tic_start_split:55
+RUNS += small:latency_host_cmds:71 small:stale_jump:72 small:stale_slew:73 small:noise_no_lock:74 \
+  small:noise_no_lock:75 small:noise_no_lock:76 small:noise_no_lock:77 small:win_commit_inflight:78 \
+  small:win_gold_arm3:79 small:win_gold_commit:80 small:win_slot_rewrite:81 full:win_all_armed:82
 
 # Long runs of the small build, run on the plain build and so not counted in coverage
 PLAIN_RUNS := small:track_hw_e1:50 small:track_hw_e1:53 small:bump_e1:51 small:lock_e1:52 \
@@ -75,6 +82,8 @@ TARGET_FULL_TIMEOUT ?= 43200
 #   small:cn0_35             the C/N0 estimate at 35 dB-Hz reads up to 1.7 dB low, outside its 1 dB bound
 KNOWN_FAIL := wide:search_periods wide:search_bpsk10 two:notch_cw \
   small:noise_bpsk1_45 small:cn0_35
+#   small:noise_no_lock      at the reset lock settings a channel on noise can declare lock at its eighth dump
+KNOWN_FAIL += small:noise_no_lock
 
 RTL_LIST ?= -F rtl/svr.f
 SOURCES := $(shell cat $(ROOT)/dv/tb/svr_tb_bus.f $(ROOT)/dv/tb/svr_tb_rf.f) dv/top/svr_tb_top.sv
