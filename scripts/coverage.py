@@ -136,6 +136,8 @@ def main():
         fail("no cover point in the data, so the test plan's cover points were not collected")
     if missed:
         fail(f"{len(missed)} cover points never hit: {', '.join(missed)}")
+    if verdict != "met":
+        fail(f"lines or branches below the target of {args.target:.0f} %")
 
 
 if __name__ == "__main__":
