@@ -9,7 +9,7 @@ depth 12
 smtbmc bitwuzla
 
 [script]
-read_slang -DFORMAL --top svr_corr_formal rtl/svr_pkg.sv -F rtl/corr/svr_corr.f svr_corr_formal.sv
+read_slang -DFORMAL --top svr_corr_formal rtl/svr_pkg.sv rtl/common/svr_fifo.sv -F rtl/corr/svr_corr.f svr_corr_formal.sv
 prep -top svr_corr_formal
 
 [files]

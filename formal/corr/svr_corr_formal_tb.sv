@@ -12,7 +12,12 @@ module svr_corr_formal_tb;
   logic               upd_in;
   svr_upd_req_t       upd_data_in;
   svr_smp_t           smp_in;
-  svr_window_t        window_in;
+  logic               req_take_in;
+  logic               word_in;
+  logic               word_pick_in;
+  logic [CodeWordW-1:0] word_chips_in;
+  logic               armed_in;
+  svr_code_armed_t    armed_data_in;
   logic               tic_in;
   logic               dump_rd_in;
   logic [1:0]         dump_rd_channel_in;
@@ -48,8 +53,13 @@ module svr_corr_formal_tb;
     upd_data_in.channel          <= ChannelW'($urandom_range(0, 2));
     upd_data_in.gen              <= GenW'($urandom_range(0, 3));
     smp_in                       <= noise()[$bits(svr_smp_t)-1:0];
-    window_in                    <= noise()[$bits(svr_window_t)-1:0];
-    window_in.length_next        <= ChipW'($urandom_range(0, 48));
+    req_take_in                  <= $urandom_range(0, 3) != 0;
+    word_in                      <= $urandom_range(0, 3) != 0;
+    word_pick_in                 <= 1'($urandom);
+    word_chips_in                <= $urandom;
+    armed_in                     <= $urandom_range(0, 63) == 0;
+    armed_data_in                <= noise()[$bits(svr_code_armed_t)-1:0];
+    armed_data_in.length         <= ChipW'($urandom_range(0, 48));
     tic_in                       <= $urandom_range(0, 31) == 0;
     dump_rd_in                   <= 1'($urandom);
     dump_rd_channel_in           <= 2'($urandom);
@@ -65,7 +75,12 @@ module svr_corr_formal_tb;
       .upd_in            (upd_in),
       .upd_data_in       (upd_data_in),
       .smp_in            (smp_in),
-      .window_in         (window_in),
+      .req_take_in       (req_take_in),
+      .word_in           (word_in),
+      .word_pick_in      (word_pick_in),
+      .word_chips_in     (word_chips_in),
+      .armed_in          (armed_in),
+      .armed_data_in     (armed_data_in),
       .tic_in            (tic_in),
       .dump_rd_in        (dump_rd_in),
       .dump_rd_channel_in(dump_rd_channel_in),
