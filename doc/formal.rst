@@ -6,7 +6,7 @@ that the record path of the host neither loses nor duplicates a record,
 that the tracking loop serves every dump within its bound and in arrival
 order with exactly one update and one record, that no update is written for
 a stale generation, and that the correlator's code phase, slew, commit and
-generation rules hold. Every proof runs on the RTL of the product at a
+generation rules hold and its engine lands only the code words it may. Every proof runs on the RTL of the product at a
 reduced size, set by parameters, against an environment that is free except
 for the interface rules listed below.
 
@@ -27,7 +27,8 @@ file                                      contents
                                           master, free record streams, ring control
                                           and AXI slave
 ``formal/corr/svr_corr_formal.sv``        ``svr_corr`` at one engine, free commands,
-                                          updates, samples and code windows
+                                          updates and samples, a word server and
+                                          armed notices
 ``formal/loop/svr_loop_queue_formal.sv``  the loop's dump and reseed queue alone
 ``formal/loop/svr_loop_formal.sv``        ``svr_loop`` with a free correlator, context
                                           unit, lock unit and record writer
@@ -175,6 +176,12 @@ property                   meaning
 ``a_commit_armed``         a commit needs an arm since the last start, stop or commit
 ``a_gen_change``           the generation changes only at a start or stop (to the
                            command's value) or at a commit epoch (by one)
+``a_landing_room``         a code word is returned only while a landing entry is free
+``a_word_match``           a landed word is written into the pending words only with the
+                           pending bank and stamp and an index of 0 or 1, into the ring
+                           only with the current stamp, and only into its own channel
+``a_start_notice``         a start sample finds the armed notice of its code taken
+``a_commit_notice``        a commit epoch finds the armed notice of its code taken
 ``a_order``                a dump leaves as the oldest dump after the reseeds of its channel
                            that arrived before it, a reseed as the oldest reseed and never
                            ahead of an earlier dump of its channel
@@ -206,9 +213,11 @@ window) and ``a_record_time`` (209 clocks with spacing, 640 without).
 The record path has no table here, because its properties and invariants
 are the RTL's own assertions, listed above.
 
-The helpers ``a_chip_in_code``, ``a_guard_count`` and ``a_start_state`` of the
+The helpers ``a_chip_in_code``, ``a_guard_count``, ``a_start_state``,
+``a_credit_count``, ``a_notice_length`` and ``a_notice_state`` of the
 correlator harness and the ``h_*`` assertions of the queue harness restate
 state the RTL keeps (chip below the code length, the commit guard, the
+landing credits, the lengths of waiting and taken notices, the
 queue contents entry by entry, the reseeds that each dump waits for and the
 readiness of the two head stages), so that induction closes. They are proved
 like the others.
@@ -228,8 +237,9 @@ proof                       properties                  unit and size      engin
                             assertions with the         4 slots, 2 bursts  k-induction, k = 2
                             invariants
 ``svr_rec.cover``           record path reachability    as above           smtbmc yices           cover depth 24   PASS      12 s
-``svr_corr.prove``          phase, slew step, commit    ``svr_corr``,      smtbmc bitwuzla,       unbounded        PASS      133 s
-                            guard and arm, generation   1 engine           k-induction, k = 12
+``svr_corr.prove``          phase, slew step, commit    ``svr_corr``,      smtbmc bitwuzla,       unbounded        PASS      44 s
+                            guard and arm, generation,  1 engine           k-induction, k = 12
+                            landing and notices
 ``svr_loop_queue.prove``    order, spacing, busy,       queue, 3           smtbmc yices,          unbounded        FAIL      900 s
                             issue bound, room           channels, ring     k-induction, k = 4                      time-out
                                                         of 8
@@ -238,8 +248,12 @@ proof                       properties                  unit and size      engin
                             time, stale, record time    queue cut                                 up to depth 30)
 ==========================  ==========================  =================  =====================  ===============  ========  ======
 
-The whole run took 17 min 40 s of wall time. The failures are time-outs,
-none is a counterexample, and they stay failures until a run decides them.
+The correlator row is a later run of its result file alone
+(``make -C formal build/formal/results/svr_corr.prove.result``) after the
+engines gained the word path, at a load average near 11. The other rows are
+from the whole run, which took 17 min 40 s of wall time. The failures are
+time-outs, none is a counterexample, and they stay failures until a run
+decides them.
 The queue proof was stuck in its induction step here. Run again with
 ``PROOF_TIMEOUT=2700`` and one other proof beside it, it passed in 791 s.
 
@@ -292,9 +306,11 @@ The queue proof's induction step failed on missing helpers three times
 before it passed. Each counterexample was unreachable, and the helpers were
 added.
 
-The correlator proof was checked against a planted fault on a copy of the
-RTL (the upper slew clamp raised by one): its induction step fails on
-``a_slew_step``.
+The correlator proof was checked against planted faults on copies of the
+RTL. With the upper slew clamp raised by one, its induction step fails on
+``a_slew_step`` (run before the engines gained the word path). With the
+stamp check of a ring write removed from ``svr_corr_window``, the base case
+fails at step 11 on ``a_word_match``.
 
 ``make -C formal sva`` ran 100,000 clocks of random stimulus per harness
 with every twin, the queue contract and the unit's own assertions active,
@@ -306,7 +322,7 @@ run                                   traffic
 loop, 256-clock spacing               1,124 dumps, 737 updates, 1,124 records
 loop, no spacing                      5,418 dumps, 2,856 updates, 5,412 records
 queue                                 11,946 issues
-correlator                            550 epochs, 28 commits
+correlator                            614 epochs, 38 commits
 ====================================  =========================================
 
 The record path's assertions and invariants ran in ``make -C dv/unit/host
@@ -324,11 +340,19 @@ Correlator:
 * A start leads its handshake by at least 65 samples. The context unit
   refuses a start with less than 64 samples of lead, and a command may wait
   up to one sample period for its slot.
-* No commit is armed while a start waits for its sample, because the
-  context unit refuses it.
-* A code window never gives a length of 1, and the length offered while a
-  start waits exceeds the start chip. The specification allows codes of two
-  chips or more and requires the start chip to be inside the code.
+* No commit is armed from a start's handshake to its first epoch, because
+  the context unit refuses it. The engine needs this rule, since the first
+  epoch makes the pending code current and clears its notice, so an arm
+  taken before it would commit without a notice.
+* The word server takes requests at will while it holds fewer than two,
+  returns a word only for a request it holds and only while it holds a
+  landing credit, and returns the words it holds in any order. Its credits
+  start at 2 and come back with ``word_credit_o``.
+* Armed notices come at will for any slot, and every start and arm gets
+  one in the clock after its handshake.
+* A notice never gives a length of 1, and the length of a notice sent while
+  a start waits contains the start chip. The specification allows codes of
+  two chips or more and requires the start chip to be inside the code.
 
 Loop:
 
@@ -373,3 +397,12 @@ Not covered
   outside the proof.
 * The engine's accumulators, the window lookup and the arms are outside
   every property.
+* The unit's own assertions are not part of the correlator proof model.
+  Queue room (``a_queue_room``) cannot hold against a server that keeps
+  requests waiting, so it rests on the code unit's service rate and is
+  checked only in simulation.
+* The word contents are free, so the proof does not show that a landed word
+  carries the chips of its tag.
+* A start's or arm's own notice always comes in the clock after its
+  handshake, so a start or commit that finds its notice late is not
+  explored.
