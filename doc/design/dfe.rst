@@ -178,28 +178,28 @@ bus sample, gain code and slip pulse in every clock, and every register
 response, against a reference model written from the specification. Each
 test runs with its own seed.
 
-=============  ================================================================
-test           contents
-=============  ================================================================
-``regs``       reset values, byte strobes, SLVERR cases, ignored writes to
-               read-only registers, counter clears
-``retime``     every strobe phase on every band, phase changes between runs,
-               each output compared with its port sample four periods earlier
-``slips``      random missing samples and one or two extra strobes per period,
-               counts compared with the injected slips
-``dc``         offsets on both rails, estimate and residual mean
-``blank``      random pulses from the testbench and from the RF model, hold
-               across pulses, notches running, counts
-``quant``      random scale changes including 0, 1 and 1023, every code reached
-``quant_mean`` odd port codes at 2.0 and 1.5 LSB rms, output mean within
-               0.05 levels over 65,536 samples
-``agc``        closed loop with the RF model, stepping up and down, power
-               steps of +10 dB and back, manual override and release
-``notch``      CW tone at +3 dB J/N, convergence, suppression and frequency
-               estimate
-``notch_two``  two equal tones 20 dB over the noise, one rising at 250 kHz/s,
-               each notch settled on a tone of its own, suppression
-=============  ================================================================
+==============  ================================================================
+test            contents
+==============  ================================================================
+``regs``        reset values, byte strobes, SLVERR cases, ignored writes to
+                read-only registers, counter clears
+``retime``      every strobe phase on every band, phase changes between runs,
+                each output compared with its port sample four periods earlier
+``slips``       random missing samples and one or two extra strobes per period,
+                counts compared with the injected slips
+``dc``          offsets on both rails, estimate and residual mean
+``blank``       random pulses from the testbench and from the RF model, hold
+                across pulses, notches running, counts
+``quant``       random scale changes including 0, 1 and 1023, every code reached
+``quant_mean``  odd port codes at 2.0 and 1.5 LSB rms, output mean within
+                0.05 levels over 65,536 samples
+``agc``         closed loop with the RF model, stepping up and down, power
+                steps of +10 dB and back, manual override and release
+``notch``       CW tone at +3 dB J/N, convergence, suppression and frequency
+                estimate
+``notch_two``   two equal tones 20 dB over the noise, one rising at 250 kHz/s,
+                each notch settled on a tone of its own, suppression
+==============  ================================================================
 
 The notch test holds the gain at code 32, where the RF model gives 2 LSB rms
 of noise, and places a tone at a random frequency between 0.5 and 12 MHz
