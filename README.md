@@ -156,7 +156,7 @@ specification's (1 dB).
 | C/N0 from the noise arm at 45 dB-Hz | within 1 dB | BPSK(1) 0.77 to 1.70 dB low, missed (known failure), and SinBOC(1,1) 0.23 to 0.79 dB low | `make test` (`small:noise_bpsk1_45`, `small:noise_boc11_45`) |
 | top-level tests | | 82 passed, 0 failed, 6 known failures | `make test` (`dv/top`) |
 | coverage of `rtl/` | 90 % of lines and of branches | 98.5 % of lines, 95.6 % of branches (114 unit and top-level runs, see `dv/top/test_plan.rst`), measured before the long small runs moved to the plain build; cover points not collected | `make coverage` |
-| mutants | 30, at most 2 waived | 25 killed, 4 equivalent, 1 waived | `make mutants` |
+| mutants | 30, at most 2 waived | 24 killed, 4 equivalent, 2 waived. Only the code and corr rows were run on this tree, the others keep earlier verdicts (see `dv/mutants/results.rst`) | `make mutants` (code and corr rows: `scripts/mutants.py run --units code corr`) |
 | formal | | 3 passed, 2 failed: the loop queue and pipeline proofs ran past the 900 s time-out (the queue proof passes in 791 s with a longer time-out), see `doc/formal.rst` | `make formal` |
 | control outputs known after a reset from unknown state | every control output | `svr_rsmp`: all 4 from the second clock of reset to 256 clocks after it (`beat_o`, a payload, stays unknown). The small build was not run. | `make -C dv/gate reset TOP=svr_rsmp`, `make gate` |
 
