@@ -319,56 +319,6 @@ reset, which by specification drops unpublished records and clears
        starts in each clock from ``X - 8`` to ``X`` on a channel of each
        slot), and the top-level ``tic_start_split`` on the small and two
        builds
-   * - A returned word does not say whether it is for the current or the
-       pending code. Near its period end a channel requests the old code's
-       word 0 while a commit requests the new code's words 0 and 1, and the
-       old word lands in the pending bank with no miss.
-     - high
-     - Requests and words carry the bank and a stamp. The pending code has
-       its own stamp, taken from the armed notice of each start or arm, and
-       the engine writes a word only when bank and stamp match.
-     - correlator unit test ``rearm`` (arms as the old word 0 is requested
-       on a slow port, re-arms inside the guard, random arm phases, words
-       under stamps no channel holds), with ``a_tag_once`` in the bench
-   * - A start on an idle engine gets its four first words on four
-       consecutive clocks, but the engine writes one word per slot clock,
-       and a lost word is silent until it is read.
-     - high
-     - A landing buffer of two words per engine, and credit: ``svr_code``
-       sends a word only with a free entry, and the engine returns one
-       credit per entry it frees, written or dropped.
-     - correlator unit test ``landing`` (a lone start with words returned at
-       once, then starts while words are in flight), with ``a_landing_room``
-       and the miss count at zero
-   * - Three Gold channels of one engine armed together at BPSK(10) owe 12
-       pending and 6 current words, so a guard or queue sized from the
-       current words alone misses at the epoch or loses requests.
-     - high
-     - Pending-code requests have their own queue of 12, presented ahead
-       of a queue of 12 current ones (the stale requests of a commit take
-       the other six). The guard stays at 64 chips and the start lead
-       at 64 samples.
-     - correlator unit test ``gold`` (three channels armed in one sample,
-       each committing exactly G chips after its arm, and a start at the
-       least lead, under one-word-at-a-time Gold service), with
-       ``a_queue_room``. The 48-channel arm on the default build is not
-       written.
-   * - The engine can request a pending code's words before ``svr_code``
-       holds the assignment, and they are served from the previous one.
-     - high
-     - The engine requests pending words only after the armed notice that
-       ``svr_code`` sends once it holds the assignment, under that notice's
-       stamp. The notice may come late.
-     - correlator unit test ``late`` (notices 60 to 120 clocks behind their
-       commands), with ``a_start_after_notice`` and
-       ``a_commit_after_notice``
-   * - A stale request reaches a Gold stream after a commit and moves it one
-       word on.
-     - high
-     - On the engine side a stale word is dropped by stamp and its credit
-       returned. Discarding stale requests before a stream is ``svr_code``'s
-       part.
-     - correlator unit test ``rearm`` for the engine side only
 
 We did not get to these:
 
@@ -384,9 +334,9 @@ Review of the word path
 -----------------------
 
 The change that moves the chip windows into the correlator engines and makes
-``svr_code`` a word server was reviewed in the same way. These are the
-rows of the code unit. Each names the unit case that covers it, and the
-engine's side of each fault is checked by the correlator's own tests.
+``svr_code`` a word server was reviewed in the same way. Each fault has a
+fix on both sides of the word path, so each row names the cases of both
+unit benches and the top-level test that covers it.
 
 .. list-table::
    :header-rows: 1
@@ -399,49 +349,55 @@ engine's side of each fault is checked by the correlator's own tests.
    * - A returned word does not say whether it is for the current or the
        pending code. Near its period end a channel asks for the old code's
        word 0 while a commit to another slot asks for the new code's words
-       0 and 1, and the old word lands in the pending bank.
+       0 and 1, and the old word lands in the pending bank with no miss.
      - high
-     - Requests and words carry the bank and a stamp per start or arm. A
-       request is served against the live entry with its stamp, and its tag
-       comes back unchanged.
-     - code unit runs ``e4_mixed``, ``e1_mixed``, ``e4_memory``,
-       ``e4_lfsr`` and ``e16_long``: every word is checked against the code
-       of its stamp and against an outstanding request, with random commit
-       phases and re-arms
-   * - The landing register overflows without flow control when a start on
-       an idle engine gets its four words on four consecutive clocks, or a
-       Gold word meets a code SRAM word.
+     - Requests and words carry the bank and a stamp per start or arm.
+       ``svr_code`` serves a request against the entry with its stamp and
+       returns the tag unchanged. The engine writes a word only when bank
+       and stamp match its own.
+     - code unit runs ``e4_mixed``, ``e4_memory``, ``e4_lfsr`` (every word
+       checked against the code of its stamp), correlator unit test
+       ``rearm`` (arms as the old word 0 is requested on a slow port,
+       re-arms inside the guard, with ``a_tag_once``), top-level
+       ``win_commit_inflight``
+   * - A start on an idle engine gets its four first words on four
+       consecutive clocks, but the engine writes one word per slot clock,
+       and a Gold word can meet a code SRAM word.
      - high
      - Two landing entries per engine and credits. An engine is looked up
-       only while it holds a credit, and a finished Gold word waits for a
-       clock without a code SRAM word.
-     - code unit case ``e1_w2_credit`` (a start on an idle engine, then a
-       Gold start while the generator is busy), with assertions on the
-       credits and the engine model's landing count
+       only while it holds a credit, a finished Gold word waits for a clock
+       without a code SRAM word, and the engine returns one credit per
+       entry it frees, written or dropped.
+     - code unit case ``e1_w2_credit``, correlator unit test ``landing``
+       (with ``a_landing_room`` and the miss count at zero), top-level
+       ``start_live`` and ``second_start``
    * - The refill budget left out pending words, so a guard or queue sized
-       from the current words misses at the epoch.
+       from the current words misses at the epoch or loses requests.
      - high
      - The budget counts pending words. The worst arm (three Gold channels
-       of one engine) needs about 340 clocks against the 512 of the guard,
-       and an engine asks for word 0 of each component before word 1.
-     - code unit cases ``e1_w3_gold_arm`` (the three-channel Gold arm, the
-       first exactly the guard ahead of its epoch, after a Gold start at
-       the minimum lead) and ``e16_arm_all`` (all 48 channels re-armed), with
-       every arm read checked for a present word
-   * - ``svr_code`` served a request against whatever assignment it held
-       when its staging came late.
+       of one engine) needs about 342 clocks against the 512 of the guard.
+       Pending requests have their own queue of 12 in the engine, ahead of
+       a queue of 12 current ones. The guard stays at 64 chips and the
+       start lead at 64 samples.
+     - code unit cases ``e1_w3_gold_arm`` and ``e16_arm_all``, correlator
+       unit test ``gold`` (with ``a_queue_room``), top-level
+       ``win_gold_arm3`` and ``win_all_armed`` (default build)
+   * - The engine can request a pending code's words before ``svr_code``
+       holds the assignment, and they are served from the previous one.
      - high
-     - A start or arm copies the slot into the channel's pending entry with
-       a new stamp. A request under a newer stamp waits, and an older one
-       is dropped. Writes to slots in use stay refused.
-     - code unit case ``e1_w4_staging`` (a request under the next stamp
-       waits while the arm is held off, and is then served from the new
-       code, with slot and memory writes refused while the arm is pending)
+     - ``svr_code`` copies the slot into the channel's pending entry with a
+       new stamp and only then sends the armed notice, under whose stamp
+       the engine asks for the pending words. A request under a newer
+       stamp waits, and an older one is dropped. Writes to slots in use
+       stay refused.
+     - code unit case ``e1_w4_staging``, correlator unit test ``late``
+       (notices 60 to 120 clocks late, with ``a_start_after_notice`` and
+       ``a_commit_after_notice``), top-level ``win_slot_rewrite``
    * - A stale request advances a Gold stream, which cannot go back.
      - high
      - Stale requests are dropped before the generator. Each stream serves
-       word 0 or its next word, and any other word is a counted miss.
-     - code unit case ``e2_w5_stale_gold`` (old-code requests after a
-       Gold-to-Gold commit are never served, and a request for a word that
-       is not its stream's next is counted in ``gold_miss_o``), and an
-       assertion that every Gold word served is its stream's next
+       word 0 or its next word, and any other word is a counted miss. The
+       engine drops a stale word by its stamp and returns the credit.
+     - code unit case ``e2_w5_stale_gold`` (with an assertion that every
+       Gold word served is its stream's next), correlator unit test
+       ``rearm``, top-level ``win_gold_commit``
