@@ -12,9 +12,9 @@ search records into rings in system memory. It runs on one clock of
 
 ```
  band 0 ──┐                                          ┌──> AGC gain codes
- band 1 ──┴──> svr_dfe ──3-bit samples──┬────────────┴────────> svr_corr (16 engines, 48 channels)
-               (retime, DC, blanking,   │                        │  ^ chip windows
-                notches, AGC)           v                        │  │
+ band 1 ──┴──> svr_dfe ──3-bit samples──┬────────────┴────────> svr_corr (16 engines, 48 channels,
+               (retime, DC, blanking,   │                        │  ^        chip windows in the engines)
+                notches, AGC)           v                        │  │ tagged code words
                                   svr_rsmp (resample,            │ svr_code (code SRAM, Gold LFSRs,
                                    capture, playback)            │           secondary codes)
                                         │                        │
@@ -42,7 +42,9 @@ search records into rings in system memory. It runs on one clock of
   SinBOC(1,1) and CBOC(6,1,1/11) replicas, 26-bit saturating accumulators,
   continuous code slew and epoch-aligned commits.
 - A 512 kbit code memory and programmable Gold LFSR pairs, with no code
-  table built in, and a secondary-code RAM of up to 128 chips per code.
+  table built in, served as tagged 32-chip words to the chip windows that
+  each engine keeps with its channels' state, and a secondary-code RAM of
+  up to 128 chips per code.
 - Hardware loops: dot-product and EMLP DLL, Costas PLL through a pipelined
   CORDIC, FLL cross-product, FLL-assisted PLL and DLL filters with NCO
   write-back, and extended coherent integration after sync.
