@@ -49,24 +49,36 @@ plain and -3.229 ns after repair. The later stage changes were timed on a
 came out worse.
 The corr row predates the chip windows in the engines and the split of the
 slew clamp into stage-0 flags. ``make -C syn synth UNITS=corr`` has not
-been run on that RTL, so the unit has no figure against its budget of
+finished on that RTL, so the unit has no figure against its guide of
 450,000 cells and non-negative repaired slack.
 
-=========  ===========  ===========  ===========  ===========  =========
-unit       before       before       after        after        meets
-           plain        repaired     plain        repaired     clock
-=========  ===========  ===========  ===========  ===========  =========
-``host``   +1.354       +1.213       +0.906       +0.890       yes
-``rsmp``   +0.216       +0.216       +0.216       +0.216       yes
-``ctx``    -15.520      -0.021       +1.455       +1.455       yes
-``acq``    -6.747       -1.243       -5.569       +0.222       repaired
-``dfe``    -17.297      +0.472       -1.069       +0.025       repaired
-``fft``    -3.048       -1.622       +0.044       +0.117       yes
-``lock``   -10.311      -7.777       -6.394       +0.143       repaired
-``loop``   -20.860      -9.086       -9.155       -5.146       no
-``corr``   -859.656     -42.457      -6.423       -4.366       no
-``code``   -6.689       -1.700       -10.786      -0.636       no
-=========  ===========  ===========  ===========  ===========  =========
+Cells are the mapped standard cells of ``make -C syn synth UNITS=<unit>``,
+SRAM macros not counted, against the plan's guide for the default build.
+A dash marks a count that was not taken.
+
+=========  =========  =========  =========  =========  =========  =========  =========  =======
+unit       before     before     after      after      cells      cells      guide      meets
+           plain      repaired   plain      repaired   before     after                 clock
+=========  =========  =========  =========  =========  =========  =========  =========  =======
+``host``   +1.354     +1.213     +0.906     +0.890     --         --         25,000     yes
+``rsmp``   +0.216     +0.216     +0.216     +0.216     --         23,879     25,000     yes
+``ctx``    -15.520    -0.021     +1.044     +1.134     114,427    134,638    70,000     yes
+``acq``    -6.747     -1.243     -5.544     +0.208     87,824     87,664     90,000     repaired
+``dfe``    -17.297    +0.472     -1.475     +0.322     77,653     77,726     80,000     repaired
+``fft``    -3.048     -1.622     +0.044     +0.117     251,673    250,925    200,000    yes
+``lock``   -10.311    -7.777     -6.244     +0.032     154,543    165,824    100,000    repaired
+``loop``   -20.860    -9.086     -9.155     -5.146     323,701    301,989    150,000    no
+``corr``   -859.656   -42.457    -6.423     -4.366     773,132    --         450,000    no
+``code``   -6.689     -1.700     -10.786    -0.636     785,235    190,774    100,000    no
+=========  =========  =========  =========  =========  =========  =========  =========  =======
+
+The ``cells before`` column is the count of each unit in the last whole-block
+run (``make synth FULL=1`` at ``32ed358``), 2,613,384 cells in all. The
+units with an ``after`` count add up to 1,233,419 cells without host and
+corr, so the block's budget of 1,300,000 cells is not met with corr at its
+guide. The ``after`` rows of ctx, lock, acq and dfe are from the RTL of the
+slew hold of starts and stops, the zero-start lock filters, the half-bin
+revisit and the requantization error feedback.
 
 The ``before`` rows of host, rsmp, ctx, acq, dfe, fft, lock and loop come
 from one run of the unchanged tree. That run did not finish for corr and
