@@ -95,11 +95,20 @@ read port of ``svr_code``, then scores one rotation per clock, so a search of
 length ``L`` holds the engine for ``2L + 7`` clocks. The pipeline has
 priority on the state RAM (stage 0) and on the secondary port (stage 4), so
 a search also waits one clock for each entry that arrives while it starts or
-while the code loads, about ``L / 8 + 1`` clocks. Searches queue in
-round-robin order. A queue of 48 searches of 128 chips therefore ends within
-13,500 clocks, far inside the shortest epoch of a signal with a secondary
-code (1 ms, 98,208 clocks), and every result is ready for the channel's next
-live dump. An assertion checks it.
+while the code loads. Searches queue in round-robin order.
+
+With entries every 8 clocks, the densest stream, a search of 128 chips takes
+at most 283 clocks and a queue of 48 of them 13,505 clocks. A reseed of the
+channel does not stop its running search. The search is marked void and runs
+to its end without writing, so one void search can sit ahead of a full queue.
+That gives 49 searches, inside the 14,000 clocks of the specification and far
+inside the shortest epoch of a signal with a secondary code (1 ms, 98,208
+clocks).
+
+An assertion checks that every result is ready for the channel's next live
+dump. The pending flag it reads leaves out a void search, because the first
+live dumps of the new generation may reach stage 2 while that search still
+runs.
 
 Secondary slots held
 ~~~~~~~~~~~~~~~~~~~~

@@ -257,9 +257,21 @@ earliest, 104 ms on E1-C and 21 ms on the L5 pilot. A search of a channel
 that was reseeded while it ran is discarded.
 
 One engine runs the searches of all channels in round-robin order. A search
-is requested 5 clocks after the entry of its dump, and it ends within 13,500
-clocks of the request, so its result is always ready for the channel's next
-live dump. ``LOCK_SEARCH`` changes in the clock in which a search ends. That
+is requested 5 clocks after the entry of its dump. A search of length ``L``
+holds the engine for at most ``2L + 28`` clocks, including the clocks in
+which it yields to entries. A discarded search runs to its end without
+writing a result. A request therefore waits for at most one search of every
+other channel and one discarded search, and with 48 channels at ``L = 128``
+it ends within 14,000 clocks of the request.
+
+The next live dump of a channel in secondary mode must come after its
+search has ended. A channel dumps once per primary code period, which is at
+least 1 ms (98,208 clocks) for every signal with a secondary code, so this
+holds in operation. A discarded search is not waited for, and the first
+live dumps after a reseed can arrive at the entry spacing while it still
+runs.
+
+``LOCK_SEARCH`` changes in the clock in which a search ends. That
 clock depends on the other searches and entries, so only the result of a
 search is specified, and a read of ``LOCK_SEARCH`` returns the last search
 that ended before the read was taken.
@@ -389,5 +401,5 @@ Rules the unit relies on
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 Assertions check that two entries are at least 8 clocks apart, that a live
-dump never finds a search of its channel still queued or running, and that
-no slew or sync is dropped.
+dump finds no search of its channel's current generation queued or running,
+and that no slew or sync is dropped.

@@ -353,8 +353,10 @@ module svr_lock_search
   end
 
   assign result_o = result_q[ChanAddrW'(take_channel_i)];
+  // A discarded search may still run when the first dumps of the new
+  // generation arrive, so it does not count as pending.
   assign pending_o = request_q[ChanAddrW'(take_channel_i)] ||
-      (state_q != SearchIdle && job_q == ChanAddrW'(take_channel_i));
+      (state_q != SearchIdle && !void_q && job_q == ChanAddrW'(take_channel_i));
   assign report_o = report_q;
 
   // ASSERTIONS

@@ -887,10 +887,13 @@ module svr_lock_tb #(
   // generation, and its jump is never issued. The sync mode and secondary
   // code stay those of the reseed when the set changes under the channel.
   task automatic rule_test();
-    logic         [31:0] words        [8];
+    logic         [31:0] words         [8];
     tb_chan              ch;
     svr_lock_in_t        entry;
     int                  slews_before;
+    logic         [31:0] report_before;
+    logic         [31:0] report_after;
+    bit                  error;
     ch = chans[0];
     words = '{
         32'h0000_0011,
@@ -950,6 +953,25 @@ module svr_lock_tb #(
             model.channels[0].synced,
             model.channels[0].mode
             ));
+
+    // reseed while the search runs, then a live dump at the entry gap
+    reseed(ch, 1'b0);
+    for (int n = 0; n < SecLength - 1; n++) begin
+      send(make_dump(ch));
+      repeat (int'(min_interval)) @(posedge clk);
+    end
+    reg_access(1'b0, 20'h0_4F04, '0, 4'hF, report_before, error);
+    send(make_dump(ch));
+    reseed(ch, 1'b0);
+    send(make_dump(ch));
+    repeat (int'(min_interval)) @(posedge clk);
+    reg_access(1'b0, 20'h0_4F04, '0, 4'hF, report_after, error);
+    checks++;
+    if (error) fail("LOCK_SEARCH read after a discarded search");
+    verdict(
+        report_after == report_before, $sformatf(
+        "reseed during a search: LOCK_SEARCH %h before and %h after", report_before, report_after));
+    drain();
   endtask
 
   // NOISE AT THE RESET SETTINGS
@@ -1115,7 +1137,9 @@ module svr_lock_tb #(
       if (chans[c].set == 0 || chans[c].set == 3) sec_channels++;
     end
     // Every channel in secondary mode may queue a search behind all others
-    // before its next dump, which the unit requires to have finished.
+    // before its next dump, which the unit requires to have finished. A
+    // search of 25 chips holds the engine for at most 78 clocks, and the
+    // 300 spare clocks also cover one discarded search ahead of the queue.
     min_interval = 80 * sec_channels + 300;
 
     // reset, then a read in the first clock after it
