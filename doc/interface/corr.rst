@@ -110,8 +110,8 @@ The rules the engine keeps are these.
   one that the engine has not yet taken. At the commit epoch, or at the
   first epoch after a start, the pending code and its stamp become current.
 * **Requests.** On a notice the engine requests words 0 and 1 of each
-  component of the pending code (word 0 alone for a code of up to 32 chips,
-  the pilot alone for a single-component code) under the pending bank.
+  component of the pending code (the pilot alone for a single-component
+  code) under the pending bank.
   While tracking, when the earliest arm enters word ``k`` the engine requests
   word ``k + 2`` modulo the code's word count under the current bank, unless
   the window holds it. A channel sends at most one request per sample, the

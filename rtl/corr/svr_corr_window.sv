@@ -1,4 +1,4 @@
-// Chip window refill of one engine: word requests, armed notices and landing.
+// Chip window refill of one engine.
 module svr_corr_window
   import svr_pkg::*;
 #(
@@ -165,9 +165,7 @@ module svr_corr_window
     needed_s1[0] = lead_s1_i == '0 ? last : lead_s1_i - 1'b1;
     needed_s1[1] = lead_s1_i;
     needed_s1[2] = next >= words_s1 ? CodeWordIdxW'(next - words_s1) : CodeWordIdxW'(next);
-    if (words_s1 == WordsW'(1)) begin
-      needed_s1[3] = '0;
-    end else if (plus_two >= words_s1) begin
+    if (plus_two >= words_s1) begin
       needed_s1[3] = CodeWordIdxW'(plus_two - words_s1);
     end else begin
       needed_s1[3] = CodeWordIdxW'(plus_two);
@@ -367,7 +365,6 @@ module svr_corr_window
 
   // STAGE 2 WINDOW
   logic [Comps-1:0][1:0] first_landed;
-  logic                  two_words;
 
   always_comb begin
     window_o = window_s2_i;
@@ -429,15 +426,14 @@ module svr_corr_window
     end
 
     // notice
-    two_words = notice.length == '0 || notice.length > ChipW'(CodeWordW);
     if (notice_take) begin
       window_o.next_stamp = notice.stamp;
       window_o.next_length = {notice.length == '0, notice.length};
       window_o.next_single = notice.single;
       window_o.next_known = 1'b1;
       window_o.first = '0;
-      window_o.want_first[CompPilot] = {two_words, 1'b1};
-      window_o.want_first[CompData] = notice.single ? 2'b00 : {two_words, 1'b1};
+      window_o.want_first[CompPilot] = 2'b11;
+      window_o.want_first[CompData] = notice.single ? 2'b00 : 2'b11;
     end
   end
 
