@@ -376,8 +376,8 @@ unit benches and the top-level test that covers it.
      - high
      - The budget counts pending words. The worst arm (three Gold channels
        of one engine) needs about 342 clocks against the 512 of the guard.
-       Pending requests have their own queue of 12 in the engine, ahead of
-       a queue of 12 current ones. The guard stays at 64 chips and the
+       Pending words 0 and words 1 have their own queues of 6 in the
+       engine, ahead of a queue of 12 current ones. The guard stays at 64 chips and the
        start lead at 64 samples.
      - code unit cases ``e1_w3_gold_arm`` and ``e16_arm_all``, correlator
        unit test ``gold`` (with ``a_queue_room``), top-level

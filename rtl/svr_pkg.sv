@@ -274,7 +274,7 @@ package svr_pkg;
   // the stamp of the start or arm that loaded them.
   localparam int unsigned StampW = 8;
   localparam int unsigned LandingWords = 2;  // landing entries per engine
-  localparam int unsigned WordQueueDepth = 18;  // word requests per engine
+  localparam int unsigned WordQueueDepth = 24;  // per engine, 6 words 0, 6 words 1 and 12 current
 
   typedef enum logic [0:0] {
     BankCurrent = 1'b0,

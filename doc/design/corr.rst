@@ -59,24 +59,31 @@ We place a landing word by choice of entry rather than by word index,
 because a ring of four cannot hold the words on both sides of the period
 wrap when the word count is not a multiple of four. The entry may be any
 one outside the four words around the earliest arm (one behind it, two
-ahead). Keeping the three words behind the landing word instead failed in
-the ``rearm`` test, because a word that landed late evicted the next word
-after the refill check had found it in the ring.
+ahead). Protecting only the three words behind the landing word would let
+a word that lands late evict the next word after the refill check had
+already found it in the ring.
 
 The requests of a channel leave one per sample (at most six wait, four
-pending and two current), so each queue takes one push per clock. We give
-the pending words their own queue of 12 and present its head first. The
-current queue also holds 12, two per channel and component, because at a
-commit the requests made at the old code's wrap are still queued when the
-new code's follow. With 6 it overflowed in the ``gold`` test. Together the
-queues hold 24 requests, not the 18 of ``WordQueueDepth``, which did not
-count those stale requests. With
-one queue, a start at the least lead can find its first words behind six
-current Gold words of 16 clocks each, which is about when its first epoch
-needs them (the ``gold`` test missed there with one queue). The presented request is registered, so a pending request
-never replaces a current one that is waiting for ready. Stale
-words keep their credit path, because the entry is freed whether the word
-is written or dropped.
+pending and two current), so each queue takes one push per clock. We use
+three queues:
+
+* The word-0 queue holds 6 requests, word 0 of both components for each of
+  the three channels. The word-1 queue holds the 6 words 1 in the same way.
+* The current queue holds 12, two per channel and component, because at a
+  commit the requests made at the old code's wrap are still queued when the
+  new code's follow.
+
+``WordQueueDepth`` (24) is their sum. The word-0 head is presented first,
+then the word-1 head, then the current head. Three channels started
+together on Gold codes owe 12 words to a generator that takes 16 to 19
+clocks a word, which is more than the 192 clocks of the least lead, but
+only the six words 0 are read at the first epoch. Their notices can reach
+the engine several samples apart, so a single pending queue would let the
+first channel's words 1 overtake the last channel's words 0. The words 1
+are not read until 32 chips after the epoch. The presented request is
+registered, so a pending request never replaces a current one that is
+waiting for ready. Stale words keep their credit path, because the entry is
+freed whether the word is written or dropped.
 
 Pipeline
 ~~~~~~~~
@@ -381,7 +388,8 @@ keeps its own table of the codes of every start and arm by stamp, sends the
 armed notice after a random delay (in order per engine), takes requests
 with random readiness, and returns words within the engine's credits after
 a random latency and in random order. In gold mode it serves one word at a
-time at 16 clocks a word, as a shared generator would. It can inject words
+time at 17 clocks a word (16 to 19 in ``goldstart``), as a shared
+generator would. It can inject words
 under a stamp no channel holds and drop a chosen request, which the model
 then counts as a lost word. An assertion in the server (``a_tag_once``)
 checks that no tag is requested while it is outstanding. The bits past the
@@ -428,6 +436,9 @@ test           contents
 ``gold``       three channels of one engine at BPSK(10) armed in one sample,
                each committing exactly G chips after its arm, under gold
                service, and a start at the least lead
+``goldstart``  three channels of one engine started together on two-component
+               Gold-length codes at the least lead, four times, with the
+               generator at 16 to 19 clocks a word
 ``late``       armed notices 60 to 120 clocks behind their commands, with
                commit rounds and starts
 =============  ==============================================================

@@ -111,15 +111,16 @@ The rules the engine keeps are these.
   first epoch after a start, the pending code and its stamp become current.
 * **Requests.** On a notice the engine requests words 0 and 1 of each
   component of the pending code (the pilot alone for a single-component
-  code) under the pending bank.
-  While tracking, when the earliest arm enters word ``k`` the engine requests
-  word ``k + 2`` modulo the code's word count under the current bank, unless
-  the window holds it. A channel sends at most one request per sample, the
-  pending code's words first. Requests of pending words wait in a queue of
-  12 and those of current words in another of 12, and the engine presents a
-  pending request first whenever it has one, so the requests of one engine
-  need not leave in the order they were made. A request that finds its
-  queue full waits in the window (``a_queue_room`` fires).
+  code) under the pending bank. While tracking, when the earliest arm
+  enters word ``k`` the engine requests word ``k + 2`` modulo the code's
+  word count under the current bank, unless the window holds it. A channel
+  sends at most one request per sample. Requests wait in three queues, 6
+  for words 0 of pending codes, 6 for words 1 and 12 for current words
+  (``WordQueueDepth`` = 24 in all). The engine presents a word 0 whenever
+  it has one, then a word 1, then a current word, so every channel's words
+  0 leave ahead of any word 1 and the requests of one engine need not leave
+  in the order they were made. A request that finds its queue full waits in
+  the window (``a_queue_room`` fires).
 * **Landing.** A returned word waits in a landing entry (two per engine)
   until the channel's next stage-2 clock. It is written into the pending
   words when its bank is pending, its stamp is the pending stamp and its

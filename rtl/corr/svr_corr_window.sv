@@ -43,10 +43,10 @@ module svr_corr_window
   localparam int unsigned Comps = 2;
   localparam int unsigned Needed = 4;  // words the arms read or will read next
   localparam int unsigned Wants = 6;
-  localparam int unsigned PendingDepth = 4 * Slots;  // words 0 and 1 of both components
+  localparam int unsigned FirstDepth = WordQueueDepth / 4;  // one word of both components
   // Two ahead requests per channel and component, because those made at the
   // old code's wrap are still queued when the new code's follow at a commit.
-  localparam int unsigned CurrentDepth = 4 * Slots;
+  localparam int unsigned CurrentDepth = WordQueueDepth / 2;
 
   // LANDING BUFFER
   word_t [LandingWords-1:0] landing_q;
@@ -258,50 +258,64 @@ module svr_corr_window
   // STAGE 2 REQUEST
   // One request per channel and sample leaves the window, the pending code's
   // first words ahead of the current code's.
-  logic [Wants-1:0] want;
-  logic [Wants-1:0] select;
-  logic [Wants-1:0] pushed;
-  logic             push_pending;
-  logic             push_current;
-  logic             pending_ready;
-  logic             current_ready;
-  word_tag_t        request;
+  logic [Wants-1:0]      want;
+  logic [Wants-1:0]      select;
+  logic [Wants-1:0]      pushed;
+  logic [Comps-1:0][1:0] pushed_first;
+  logic                  push_word0;
+  logic                  push_word1;
+  logic                  push_current;
+  logic                  word0_ready;
+  logic                  word1_ready;
+  logic                  current_ready;
+  word_tag_t             request;
 
   always_comb begin
     want = {
       window_s2_i.want_ahead[CompData],
       window_s2_i.want_ahead[CompPilot],
-      window_s2_i.want_first[CompData],
-      window_s2_i.want_first[CompPilot]
+      window_s2_i.want_first[CompData][1],
+      window_s2_i.want_first[CompPilot][1],
+      window_s2_i.want_first[CompData][0],
+      window_s2_i.want_first[CompPilot][0]
     };
     select = '0;
     for (int unsigned index = 0; index < Wants; index++) begin
       if (want[index] && select == '0) select[index] = 1'b1;
     end
-    push_pending = select[3:0] != '0;
+    push_word0 = select[1:0] != '0;
+    push_word1 = select[3:2] != '0;
     push_current = select[5:4] != '0;
-    pushed = (push_pending && pending_ready) || (push_current && current_ready) ? select : '0;
+    pushed = (push_word0 && word0_ready) || (push_word1 && word1_ready) ||
+        (push_current && current_ready) ? select : '0;
+    pushed_first[CompPilot] = {pushed[2], pushed[0]};
+    pushed_first[CompData] = {pushed[3], pushed[1]};
 
     request.slot = slot_s2_i;
-    request.comp = select[2] || select[3] || select[5] ? CompData : CompPilot;
+    request.comp = select[1] || select[3] || select[5] ? CompData : CompPilot;
     if (push_current) begin
       request.index = window_s2_i.ahead;
       request.bank  = BankCurrent;
       request.stamp = window_s2_i.stamp;
     end else begin
-      request.index = CodeWordIdxW'(select[1] || select[3]);
+      request.index = CodeWordIdxW'(push_word1);
       request.bank  = BankPending;
       request.stamp = window_s2_i.next_stamp;
     end
   end
 
   // REQUEST QUEUES
-  // Pending-code words have their own queue and leave first, so a start at
-  // the least lead does not wait behind the current words of the other
-  // channels.
-  logic      pending_valid;
-  logic      pending_take;
-  word_tag_t pending_head;
+  // Words 0 of pending codes leave first, then words 1, then current words.
+  // Three Gold channels started at the least lead have their words 0 only
+  // just in time for the first epoch, and their notices can arrive several
+  // samples apart, so the order must hold across channels and not only
+  // within one.
+  logic      word0_valid;
+  logic      word0_take;
+  word_tag_t word0_head;
+  logic      word1_valid;
+  logic      word1_take;
+  word_tag_t word1_head;
   logic      current_valid;
   logic      current_take;
   word_tag_t current_head;
@@ -309,17 +323,35 @@ module svr_corr_window
 
   svr_fifo #(
       .data_t     (word_tag_t),
-      .Depth      (PendingDepth),
+      .Depth      (FirstDepth),
       .FallThrough(1'b0)
-  ) u_pending_queue (
+  ) u_word0_queue (
       .clk        (clk),
       .rst_n      (rst_n),
-      .in_valid_i (push_pending),
-      .in_ready_o (pending_ready),
+      .in_valid_i (push_word0),
+      .in_ready_o (word0_ready),
       .in_data_i  (request),
-      .out_valid_o(pending_valid),
-      .out_ready_i(pending_take),
-      .out_data_o (pending_head),
+      .out_valid_o(word0_valid),
+      .out_ready_i(word0_take),
+      .out_data_o (word0_head),
+      /* verilator lint_off PINCONNECTEMPTY */  // the level is not used
+      .level_o    ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  svr_fifo #(
+      .data_t     (word_tag_t),
+      .Depth      (FirstDepth),
+      .FallThrough(1'b0)
+  ) u_word1_queue (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid_i (push_word1),
+      .in_ready_o (word1_ready),
+      .in_data_i  (request),
+      .out_valid_o(word1_valid),
+      .out_ready_i(word1_take),
+      .out_data_o (word1_head),
       /* verilator lint_off PINCONNECTEMPTY */  // the level is not used
       .level_o    ()
       /* verilator lint_on PINCONNECTEMPTY */
@@ -346,20 +378,27 @@ module svr_corr_window
   // The head is registered, so a pending request that arrives behind a
   // presented current one never replaces it before it is taken.
   assign out_load = !word_req_valid_o || word_req_ready_i;
-  assign pending_take = out_load && pending_valid;
-  assign current_take = out_load && !pending_valid && current_valid;
+  assign word0_take = out_load && word0_valid;
+  assign word1_take = out_load && !word0_valid && word1_valid;
+  assign current_take = out_load && !word0_valid && !word1_valid && current_valid;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       word_req_valid_o <= 1'b0;
     end else if (out_load) begin
-      word_req_valid_o <= pending_valid || current_valid;
+      word_req_valid_o <= word0_valid || word1_valid || current_valid;
     end
   end
 
   always_ff @(posedge clk) begin
     if (out_load) begin
-      word_req_o <= pending_valid ? pending_head : current_head;
+      if (word0_valid) begin
+        word_req_o <= word0_head;
+      end else if (word1_valid) begin
+        word_req_o <= word1_head;
+      end else begin
+        word_req_o <= current_head;
+      end
     end
   end
 
@@ -416,7 +455,7 @@ module svr_corr_window
     end
 
     // requests
-    window_o.want_first = window_s2_i.want_first & ~pushed[3:0];
+    window_o.want_first = window_s2_i.want_first & ~pushed_first;
     window_o.want_ahead = window_s2_i.want_ahead & ~pushed[5:4];
     if (switch_s2_i) begin
       window_o.want_ahead = '0;
@@ -446,7 +485,7 @@ module svr_corr_window
 
   a_queue_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (!push_pending || pending_ready) && (!push_current || current_ready))
+    (!push_word0 || word0_ready) && (!push_word1 || word1_ready) && (!push_current || current_ready))
   else $error("word request waits for room in the queue");
 
   a_request_held :

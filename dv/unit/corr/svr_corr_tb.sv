@@ -338,6 +338,8 @@ module svr_corr_tb #(
   int unsigned credits[Engines];
   longint generator_free[Engines];
   bit gold_mode = 1'b0;
+  int unsigned gold_low = 1 + CodeWordW / 2;  // clocks per generated word
+  int unsigned gold_high = 1 + CodeWordW / 2;
   int unsigned ready_percent = 70;
   int unsigned latency_low = 2;
   int unsigned latency_high = 24;
@@ -446,7 +448,7 @@ module svr_corr_tb #(
           outstanding[engine][tag_key(tag)] = 1'b1;
           credits[engine]--;
           if (gold_mode) begin
-            generator_free[engine] = this_cycle + 1 + CodeWordW / 2;
+            generator_free[engine] = this_cycle + gold_low + $urandom % (gold_high - gold_low + 1);
             item.due = generator_free[engine];
           end else begin
             item.due = this_cycle + 1 + latency_low + $urandom % (latency_high - latency_low + 1);
@@ -1291,6 +1293,31 @@ module svr_corr_tb #(
     drain(3000);
   endtask
 
+  // Three Gold channels of one engine started together at the least lead, on
+  // a generator that takes 16 to 19 clocks a word. Only word 0 of both
+  // components reaches every channel before its first epoch when the engine
+  // asks for the words 0 ahead of the words 1.
+  task automatic test_goldstart();
+    svr_chan_words_t words = random_words(ModBpsk10);
+    gold_mode = 1'b1;
+    gold_low = 16;
+    gold_high = 19;
+    words.code_inc = chip_rate(312, 313);
+    words.band = 1'b0;
+    for (int unsigned channel = SlotsPerSample; channel < Channels; channel++) begin
+      queue_random_start(channel, ModBpsk1, now_sample);
+    end
+    for (int round = 0; round < 4; round++) begin
+      for (int unsigned channel = 0; channel < SlotsPerSample; channel++) begin
+        ref_code code = new(1023, 1'b1);
+        queue_start(channel, words, code, StartLead, 0, 1021 + $urandom % 2, 0, now_sample);
+      end
+      if (round == 0) wait_tracking();
+      drain(700 + $urandom % 200);
+    end
+    drain(4000);
+  endtask
+
   // W4: armed notices well behind their commands
   task automatic test_late();
     notice_low = 60;
@@ -1402,6 +1429,7 @@ module svr_corr_tb #(
       "rearm": test_rearm();
       "landing": test_landing();
       "gold": test_gold();
+      "goldstart": test_goldstart();
       "late": test_late();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
