@@ -55,6 +55,14 @@ arm and the words still to be requested sit beside them.
   into the ring at a commit or first epoch, takes the slot's armed notice
   and pushes one request into the queue.
 
+The refill check asks for word ``k + 2`` only when the earliest arm enters
+word ``k``, and it keeps no record of requests in flight. A word is still
+never asked for twice in one pass. A negative slew step is clamped at
+minus the code increment, so it stops the code but never moves it back,
+and the fastest code with the full slew step moves less than one chip per
+sample. ``a_lead_forward`` checks that the lead word stays or advances by
+one word while a channel tracks.
+
 We place a landing word by choice of entry rather than by word index,
 because a ring of four cannot hold the words on both sides of the period
 wrap when the word count is not a multiple of four. The entry may be any
@@ -439,6 +447,9 @@ test           contents
 ``goldstart``  three channels of one engine started together on two-component
                Gold-length codes at the least lead, four times, with the
                generator at 16 to 19 clocks a word
+``backslew``   negative slews of 1/16 to 4 chips at the epochs of BPSK(1)
+               channels on codes of 128 to 160 chips, with words returned
+               40 to 120 clocks after their request
 ``late``       armed notices 60 to 120 clocks behind their commands, with
                commit rounds and starts
 =============  ==============================================================

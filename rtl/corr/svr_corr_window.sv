@@ -478,7 +478,20 @@ module svr_corr_window
 
 `ifndef SYNTHESIS
   // ASSERTIONS
+  // The refill check asks for a word only on entering a new one and keeps no
+  // record of requests in flight. That is safe because a negative slew step
+  // is clamped at the code increment, so the lead never moves back a word,
+  // and the fastest code moves less than a chip per sample.
+  logic [CodeWordIdxW-1:0] lead_following;
+
+  assign lead_following = WordsW'(window_s1_i.lead) + 1'b1 >= words_s1 ? '0 : window_s1_i.lead + 1'b1;
+
   /* verilator lint_off SYNCASYNCNET */  // checks sample rst_n only to disable themselves
+  a_lead_forward :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    track_s1_i && window_s1_i.lead_valid |-> lead_s1_i == window_s1_i.lead || lead_s1_i == lead_following)
+  else $error("earliest arm moved back or skipped a word");
+
   a_landing_room :
   assert property (@(posedge clk) disable iff (!rst_n) word_valid_i |-> !(&landing_valid_q))
   else $error("code word returned without a free landing entry");

@@ -1318,6 +1318,38 @@ module svr_corr_tb #(
     drain(4000);
   endtask
 
+  // Negative slews on a slow code with slow words. The step of a negative
+  // slew is clamped at the code increment, so the earliest arm stops at a
+  // word boundary but never re-enters the word behind it.
+  task automatic backslew_rounds(int unsigned channel, int rounds);
+    for (int round = 0; round < rounds; round++) begin
+      longint epoch = next_epoch(channel);
+      longint amount = -(longint'($urandom % 64 + 1) <<< 28);
+      queue_slew(channel, amount, GenCurrent, epoch - 1 + $urandom % 3);
+      wait_sample(epoch + 2 + $urandom % 40);
+    end
+  endtask
+
+  task automatic test_backslew();
+    latency_low = 40;
+    latency_high = 120;
+    for (int unsigned channel = 0; channel < Channels; channel++) begin
+      svr_chan_words_t words = random_words(ModBpsk1);
+      ref_code code = random_code(128, 160);
+      words.code_inc = chip_rate(31, 32);
+      queue_start(channel, words, code, 70, 0, $urandom % code.length, $urandom, now_sample);
+    end
+    wait_tracking();
+    for (int unsigned channel = 0; channel < Channels; channel++) begin
+      automatic int unsigned thread_channel = channel;
+      fork
+        backslew_rounds(thread_channel, 4);
+      join_none
+    end
+    wait fork;
+    drain(600);
+  endtask
+
   // W4: armed notices well behind their commands
   task automatic test_late();
     notice_low = 60;
@@ -1430,6 +1462,7 @@ module svr_corr_tb #(
       "landing": test_landing();
       "gold": test_gold();
       "goldstart": test_goldstart();
+      "backslew": test_backslew();
       "late": test_late();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
