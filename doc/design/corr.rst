@@ -63,6 +63,12 @@ and the fastest code with the full slew step moves less than one chip per
 sample. ``a_lead_forward`` checks that the lead word stays or advances by
 one word while a channel tracks.
 
+A start or stop clears the pending notice of the channel, so a start whose
+own notice is late cannot switch to the notice of an earlier arm. This
+relies on the command order of ``svr_ctx``, which sends a start or stop to
+the engine before ``svr_code``. An arm goes to ``svr_code`` first, so its
+notice can arrive before the arm and is kept.
+
 We place a landing word by choice of entry rather than by word index,
 because a ring of four cannot hold the words on both sides of the period
 wrap when the word count is not a multiple of four. The entry may be any

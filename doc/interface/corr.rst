@@ -41,7 +41,9 @@ Rules
    sample after the commit epoch. A length field of 0 means 16,384 chips.
    ``START_CHIP`` must be below the code length. The notice must reach the
    engine before the start sample and before the commit epoch
-   (``a_start_after_notice``, ``a_commit_after_notice``).
+   (``a_start_after_notice``, ``a_commit_after_notice``). A start or stop
+   discards the channel's pending notice when the engine applies it, so the
+   notice of a start must arrive after the start has been taken.
 2. **Immediate writes.** ``IMM_CARR`` replaces the carrier increment and
    ``IMM_RATE`` the code increment, from the sample after the command is
    taken.

@@ -561,6 +561,7 @@ module svr_corr_engine
       .slot_s2_i       (time_s2_i.slot),
       .window_s2_i     (chan_s2_q.window),
       .switch_s2_i     (dry_epoch_s2_q || commit_s2_q),
+      .restart_s2_i    (clear_s2),
       .window_o        (window_next),
       .word_req_valid_o(word_req_valid_o),
       .word_req_ready_i(word_req_ready_i),

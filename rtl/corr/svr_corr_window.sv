@@ -24,7 +24,8 @@ module svr_corr_window
     // STAGE 2
     input  logic    [SlotW-1:0] slot_s2_i,
     input  window_t             window_s2_i,
-    input  logic                switch_s2_i,  // the pending code becomes current after this sample
+    input  logic                switch_s2_i,   // the pending code becomes current after this sample
+    input  logic                restart_s2_i,  // a start or stop command is applied in this sample
     output window_t             window_o,
 
     // CODE WORDS
@@ -465,6 +466,12 @@ module svr_corr_window
     end
 
     // notice
+    // A start or stop forgets the notice of an earlier arm. The notice of a
+    // start always follows the command, because svr_ctx sends a start to the
+    // engine before svr_code.
+    if (restart_s2_i) begin
+      window_o.next_known = 1'b0;
+    end
     if (notice_take) begin
       window_o.next_stamp = notice.stamp;
       window_o.next_length = {notice.length == '0, notice.length};
