@@ -401,9 +401,9 @@ every channel. A behavioral word server stands in for ``svr_code``. It
 keeps its own table of the codes of every start and arm by stamp, sends the
 armed notice after a random delay (in order per engine), takes requests
 with random readiness, and returns words within the engine's credits after
-a random latency and in random order. In gold mode it serves one word at a
-time at 17 clocks a word (16 to 19 in ``goldstart``), as a shared
-generator would. It can inject words
+a random latency and in random order. In gold mode it takes a request only
+when its generator is free and serves one word at a time at 17 clocks a
+word (16 to 19 in ``goldstart``), as a shared generator would. It can inject words
 under a stamp no channel holds and drop a chosen request, which the model
 then counts as a lost word. An assertion in the server (``a_tag_once``)
 checks that no tag is requested while it is outstanding. The bits past the
@@ -468,35 +468,15 @@ misses of many engines in one clock differ from the 2-engine build. The
 other tests exercise one engine at a time and gain nothing from more
 engines. Each build is made once per run of the target.
 
-Results of ``make -C dv/unit/corr test JOBS=2`` with the word server, on
-the plain build (95 runs):
+Results of ``make -C dv/unit/corr test JOBS=2``, built with coverage:
 
-=========================  ====  ======  ===============================
-server                     runs  passed  failed
-=========================  ====  ======  ===============================
-takes requests at random   95    93      ``gold`` seed 2, 1 and 2
-and queues them                          engines
-takes a request only with  3     3       ``gold`` seeds 1 to 3, 1 engine
-a credit                                 only
-the same, build with       95    89      ``miss`` seed 1 (one and two
-coverage                                 extra misses), ``gold`` seeds 2
-                                         and 3 (``a_queue_room``), 1 and
-                                         2 engines
-=========================  ====  ======  ===============================
-
-The ``gold`` failures of the coverage build came from a current-word queue
-of 6, and with the queue of 12 described above all 95 runs pass but
-``miss`` seed 1. That test ended while a lost word was still being read, so
-the last misses fired before the model had counted them. It now waits until
-every loss has passed, and seed 1 passes on one and two engines. ``mixed`` passes
-seeds 1 to 30 on one and two engines built with coverage, and seeds 1 to 30
-on one engine without. The bench is built with coverage again.
-
-The ``gold`` misses came from the server, which held requests it had no
-credit for in one list in arrival order, so the start's first words waited
-behind every current word. ``svr_code`` takes a request only when it can
-serve it, and the server now does the same. The checked counts of the
-earlier window source no longer apply and were not measured again.
+==========  ====================================  =====  ====  ======
+build       tests                                 seeds  runs  passed
+==========  ====================================  =====  ====  ======
+1 engine    all 17                                1-3    51    51
+2 engines   all 17                                1-3    51    51
+16 engines  ``bpsk tic overrun miss mixed``       1      5     5
+==========  ====================================  =====  ====  ======
 
 Codes of 16,384 chips are decoded but not simulated, because one period
 takes too long at test rates.

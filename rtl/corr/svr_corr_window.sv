@@ -44,7 +44,7 @@ module svr_corr_window
   localparam int unsigned Comps = 2;
   localparam int unsigned Needed = 4;  // words the arms read or will read next
   localparam int unsigned Wants = 6;
-  localparam int unsigned FirstDepth = WordQueueDepth / 4;  // one word of both components
+  localparam int unsigned FirstDepth = WordQueueDepth / 4;  // one word of each component per channel
   // Two ahead requests per channel and component, because those made at the
   // old code's wrap are still queued when the new code's follow at a commit.
   localparam int unsigned CurrentDepth = WordQueueDepth / 2;
