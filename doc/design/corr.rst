@@ -55,28 +55,49 @@ arm and the words still to be requested sit beside them.
   into the ring at a commit or first epoch, takes the slot's armed notice
   and pushes one request into the queue.
 
+The refill check asks for word ``k + 2`` only when the earliest arm enters
+word ``k``, and it keeps no record of requests in flight. A word is still
+never asked for twice in one pass. A negative slew step is clamped at
+minus the code increment, so it stops the code but never moves it back,
+and the fastest code with the full slew step moves less than one chip per
+sample. ``a_lead_forward`` checks that the lead word stays or advances by
+one word while a channel tracks.
+
+A start or stop clears the pending notice of the channel, so a start whose
+own notice is late cannot switch to the notice of an earlier arm. This
+relies on the command order of ``svr_ctx``, which sends a start or stop to
+the engine before ``svr_code``. An arm goes to ``svr_code`` first, so its
+notice can arrive before the arm and is kept.
+
 We place a landing word by choice of entry rather than by word index,
 because a ring of four cannot hold the words on both sides of the period
 wrap when the word count is not a multiple of four. The entry may be any
 one outside the four words around the earliest arm (one behind it, two
-ahead). Keeping the three words behind the landing word instead failed in
-the ``rearm`` test, because a word that landed late evicted the next word
-after the refill check had found it in the ring.
+ahead). Protecting only the three words behind the landing word would let
+a word that lands late evict the next word after the refill check had
+already found it in the ring.
 
 The requests of a channel leave one per sample (at most six wait, four
-pending and two current), so each queue takes one push per clock. We give
-the pending words their own queue of 12 and present its head first. The
-current queue also holds 12, two per channel and component, because at a
-commit the requests made at the old code's wrap are still queued when the
-new code's follow. With 6 it overflowed in the ``gold`` test. Together the
-queues hold 24 requests, not the 18 of ``WordQueueDepth``, which did not
-count those stale requests. With
-one queue, a start at the least lead can find its first words behind six
-current Gold words of 16 clocks each, which is about when its first epoch
-needs them (the ``gold`` test missed there with one queue). The presented request is registered, so a pending request
-never replaces a current one that is waiting for ready. Stale
-words keep their credit path, because the entry is freed whether the word
-is written or dropped.
+pending and two current), so each queue takes one push per clock. We use
+three queues:
+
+* The word-0 queue holds 6 requests, word 0 of both components for each of
+  the three channels. The word-1 queue holds the 6 words 1 in the same way.
+* The current queue holds 12, two per channel and component, because at a
+  commit the requests made at the old code's wrap are still queued when the
+  new code's follow.
+
+``WordQueueDepth`` (24) is their sum. The word-0 head is presented first,
+then the word-1 head, then the current head. Three channels started
+together on Gold codes owe 12 words to a generator that takes 16 to 19
+clocks a word, which is more than the 192 clocks of the least lead, but
+only the six words 0 are read at the first epoch. Their notices can reach
+the engine several samples apart, so a single pending queue would let the
+first channel's words 1 overtake the last channel's words 0. The words 1
+are not read until 32 chips after the epoch. The presented request is
+registered, so a pending request never replaces a current one that is
+waiting for ready. Stale words keep their credit path, because the entry is
+freed whether the word is written or dropped.
 
 Pipeline
 ~~~~~~~~
@@ -380,8 +401,9 @@ every channel. A behavioral word server stands in for ``svr_code``. It
 keeps its own table of the codes of every start and arm by stamp, sends the
 armed notice after a random delay (in order per engine), takes requests
 with random readiness, and returns words within the engine's credits after
-a random latency and in random order. In gold mode it serves one word at a
-time at 16 clocks a word, as a shared generator would. It can inject words
+a random latency and in random order. In gold mode it takes a request only
+when its generator is free and serves one word at a time at 17 clocks a
+word (16 to 19 in ``goldstart``), as a shared generator would. It can inject words
 under a stamp no channel holds and drop a chosen request, which the model
 then counts as a lost word. An assertion in the server (``a_tag_once``)
 checks that no tag is requested while it is outstanding. The bits past the
@@ -428,6 +450,12 @@ test           contents
 ``gold``       three channels of one engine at BPSK(10) armed in one sample,
                each committing exactly G chips after its arm, under gold
                service, and a start at the least lead
+``goldstart``  three channels of one engine started together on two-component
+               Gold-length codes at the least lead, four times, with the
+               generator at 16 to 19 clocks a word
+``backslew``   negative slews of 1/16 to 4 chips at the epochs of BPSK(1)
+               channels on codes of 128 to 160 chips, with words returned
+               40 to 120 clocks after their request
 ``late``       armed notices 60 to 120 clocks behind their commands, with
                commit rounds and starts
 =============  ==============================================================
@@ -440,35 +468,15 @@ misses of many engines in one clock differ from the 2-engine build. The
 other tests exercise one engine at a time and gain nothing from more
 engines. Each build is made once per run of the target.
 
-Results of ``make -C dv/unit/corr test JOBS=2`` with the word server, on
-the plain build (95 runs):
+Results of ``make -C dv/unit/corr test JOBS=2``, built with coverage:
 
-=========================  ====  ======  ===============================
-server                     runs  passed  failed
-=========================  ====  ======  ===============================
-takes requests at random   95    93      ``gold`` seed 2, 1 and 2
-and queues them                          engines
-takes a request only with  3     3       ``gold`` seeds 1 to 3, 1 engine
-a credit                                 only
-the same, build with       95    89      ``miss`` seed 1 (one and two
-coverage                                 extra misses), ``gold`` seeds 2
-                                         and 3 (``a_queue_room``), 1 and
-                                         2 engines
-=========================  ====  ======  ===============================
-
-The ``gold`` failures of the coverage build came from a current-word queue
-of 6, and with the queue of 12 described above all 95 runs pass but
-``miss`` seed 1. That test ended while a lost word was still being read, so
-the last misses fired before the model had counted them. It now waits until
-every loss has passed, and seed 1 passes on one and two engines. ``mixed`` passes
-seeds 1 to 30 on one and two engines built with coverage, and seeds 1 to 30
-on one engine without. The bench is built with coverage again.
-
-The ``gold`` misses came from the server, which held requests it had no
-credit for in one list in arrival order, so the start's first words waited
-behind every current word. ``svr_code`` takes a request only when it can
-serve it, and the server now does the same. The checked counts of the
-earlier window source no longer apply and were not measured again.
+==========  ====================================  =====  ====  ======
+build       tests                                 seeds  runs  passed
+==========  ====================================  =====  ====  ======
+1 engine    all 17                                1-3    51    51
+2 engines   all 17                                1-3    51    51
+16 engines  ``bpsk tic overrun miss mixed``       1      5     5
+==========  ====================================  =====  ====  ======
 
 Codes of 16,384 chips are decoded but not simulated, because one period
 takes too long at test rates.
