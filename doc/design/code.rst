@@ -62,20 +62,28 @@ Command loader
 A start or arm reads ``CODE`` and both SOURCE words, then the four generator
 words of each Gold component, on the slot-table port, where the loader goes
 before the replica stream and the host. Beside them it reads the channel's
-assignment row for the latest stamp. In its last clock it picks the entry
-that is not current, using the current bit after any committed event of the
-same clock, and writes that entry and the new latest stamp under a bit mask.
-The engine's armed notice and the channel's entry state are registered in
-the same clock. The RAM write lands one clock later, and an engine request
-made on the notice reaches the RAM two clocks after that. A start or arm
-takes 8 clocks with memory codes and 19 clocks with two Gold components.
+assignment row for the latest stamp. In its last clock it hands the new
+entry and the new latest stamp to the lookup. The RAM write lands one clock
+later, and the entry is chosen in that clock from the current bit after any
+committed event of the same clock, so the bit mask of the entry reaches the
+RAM without a register. The channel's entry state is updated and the
+engine's armed notice is asserted in the same clock. Choosing the entry one
+clock earlier is wrong: a commit of the pending arm arriving in between
+would make the rewritten entry current, and the engine's stamp would then be
+in neither entry. An engine request made on the notice reaches the RAM two
+clocks after the write. A start or arm takes 8 clocks with memory codes and
+19 clocks with two Gold components.
 
 Each engine keeps the entry state of its own three channels: the current
 bit, a live bit and the slot of each entry. The engine's committed event
 flips the current bit and clears the live bit of the entry it leaves, and
 the loader's strobe sets the live bit of the entry it wrote. These bits are
 read by the lookup through a 48-way select of two bits, and by the in-use
-scan one entry per clock.
+scan one entry per clock. The loader reads the current bit of its channel
+through another 48-way select, registered before the write clock. Both
+selects break the rule that per-channel state read one channel at a time
+lives in RAM or travels with its slot. Keeping the bits in the assignment
+row, or passing the engine's six bits with its request, has not been done.
 
 Lookup
 ~~~~~~
@@ -303,31 +311,39 @@ The random runs start the three channels of engine 0 on Gold pairs at the
 minimum lead on their last chip, and then arm, restart and stop random
 channels. The named cases are:
 
-=====================  ==========================================================
-case                   what it does
-=====================  ==========================================================
-``e1_w2_credit``       a start on an idle engine (four words back to back), then
-                       Gold starts of the other two channels while the generator
-                       is busy
-``e1_w3_gold_arm``     a Gold start of three channels at the minimum lead, then
-                       all three re-armed on consecutive commands, the first
-                       exactly the guard ahead of its epoch
-``e1_w4_staging``      a request under the next stamp is queued before the arm
-                       and held 60 clocks, the arm is held off 20 more clocks,
-                       and the request is then served from the new code, while
-                       writes to the slots and memory of both codes are refused
-``e2_w5_stale_gold``   after a Gold-to-Gold commit, requests of the old code
-                       for words 0 and 9 must never be served, and a request for
-                       a word that is not its stream's next must count one miss
-``e16_arm_all``        all 48 channels tracking at BPSK(10) with full slew, then
-                       re-armed on consecutive commands
-=====================  ==========================================================
+======================  ==========================================================
+case                    what it does
+======================  ==========================================================
+``e1_w2_credit``        a start on an idle engine (four words back to back), then
+                        Gold starts of the other two channels while the generator
+                        is busy
+``e1_w3_gold_arm``      a Gold start of three channels at the minimum lead, then
+                        all three re-armed on consecutive commands, the first
+                        exactly the guard ahead of its epoch
+``e1_w4_staging``       a request under the next stamp is queued before the arm
+                        and held 60 clocks, the arm is held off 20 more clocks,
+                        and the request is then served from the new code, while
+                        writes to the slots and memory of both codes are refused
+``e2_w5_stale_gold``    after a Gold-to-Gold commit, requests of the old code
+                        for words 0 and 9 must never be served, and a request for
+                        a word that is not its stream's next must count one miss
+``e1_w6_rearm_commit``  channel 0 has a memory-code arm pending and is re-armed
+                        on another memory code, while the engine model takes the
+                        re-arm 7 clocks late and commits the first arm at its
+                        epoch, which reaches the unit 0 to 8 clocks after the
+                        re-arm is taken (one trial per offset)
+``e16_arm_all``         all 48 channels tracking at BPSK(10) with full slew, then
+                        re-armed on consecutive commands
+======================  ==========================================================
 
 A copy of the unit in which stale requests are served instead of dropped
 fails ``e2_w5_stale_gold`` (the old code's word 0 is served 96 clocks after
 its stamp went stale, and three misses are counted for one). That copy
 was run before the SRAM read register and the job copies were added, and
 not since.
+The unit as it was before the entry was chosen in the write clock fails
+``e1_w6_rearm_commit`` at offset 8, where word 2 of the committed code is
+never served.
 
 ====================  =======  =================================  =======  ==========================================
 run                   engines  codes and rates                    samples  result

@@ -133,15 +133,16 @@ each start or arm carries the stamp of the one before plus one. Its value
 after reset is undefined.
 
 * A start or arm writes the entry that is not current, after any
-  ``committed`` event of the channel that has arrived by then. The entry is
-  live from that write. A start also releases the current entry, and an
-  arm replaces an earlier pending entry.
+  ``committed`` event of the channel that arrives up to and including the
+  clock of the write. The entry is live from that write. A start also
+  releases the current entry, and an arm replaces an earlier pending entry.
 * A ``committed`` event flips the current bit, so the pending entry becomes
   current with its stamp, and releases the entry it leaves.
 * A stop releases both entries.
-* ``armed_valid_o[e]`` is asserted for one clock in the clock after the
-  entry is written, with the stamp the engine must use for that code's
-  words. The engine always takes it.
+* ``armed_valid_o[e]`` is asserted for one clock, in the clock of the
+  write, with the stamp the engine must use for that code's words. The
+  engine always takes it. A ``committed`` event the engine presents after
+  that clock belongs to the new entry.
 
 Requests
 ^^^^^^^^

@@ -131,7 +131,7 @@ module svr_code
   logic                                row_read;
   logic                                row_write;
   logic                [ Channels-1:0] cur_next;
-  logic                                target;
+  logic                                loader_cur;
   svr_code_entry_t                     new_entry;
   svr_code_row_t                       row_wdata;
   svr_code_row_t                       row_wmask;
@@ -172,12 +172,15 @@ module svr_code
   end
 
   // ASSIGNMENT WRITE
-  // The entry that is not current after this clock's commit is written.
+  // The row RAM is written in the clock after row_write, together with the
+  // channel state. The entry is chosen in that clock from the current bit
+  // after its commits, because a commit arriving between the two clocks
+  // would otherwise make the rewritten entry current.
   always_comb begin
-    target = 1'b0;
+    loader_cur = 1'b0;
     for (int channel = 0; channel < Channels; channel++) begin
       if (loader_channel_q == ChannelW'(channel)) begin
-        target = !cur_next[channel];
+        loader_cur = cur_next[channel];
       end
     end
     new_stamp        = latest_q + 1'b1;
@@ -189,12 +192,13 @@ module svr_code
       new_entry.comp[comp].src  = src_q[comp];
       new_entry.comp[comp].gold = gold_q[comp];
     end
-    row_wdata               = '0;
-    row_wmask               = '0;
-    row_wdata.latest        = new_stamp;
-    row_wmask.latest        = '1;
-    row_wdata.entry[target] = new_entry;
-    row_wmask.entry[target] = '1;
+    row_wdata        = '0;
+    row_wmask        = '0;
+    row_wdata.latest = new_stamp;
+    row_wmask.latest = '1;
+    for (int index = 0; index < Entries; index++) begin
+      row_wdata.entry[index] = new_entry;
+    end
   end
 
   assign row_read  = loader_q == LoaderHead && !row_asked_q;
@@ -305,8 +309,7 @@ module svr_code
     end
   end
 
-  // The row is asked for in the first clock of the head reads
-
+  // Row request flag
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       row_asked_q <= 1'b0;
@@ -320,9 +323,13 @@ module svr_code
   // COMMAND STROBES
   logic                 load_q;
   logic                 load_start_q;
-  logic                 load_target_q;
+  logic                 load_cur_q;  // current bit after the commits of the row write clock
   logic [ ChannelW-1:0] load_channel_q;
+  logic [  EngineW-1:0] load_engine_q;
+  logic [    SlotW-1:0] load_slot_q;
   logic [CodeSlotW-1:0] load_code_slot_q;
+  logic                 load_commit;
+  logic                 target;
   logic                 stop_q;
   logic [ ChannelW-1:0] stop_channel_q;
 
@@ -330,20 +337,36 @@ module svr_code
     if (!rst_n) begin
       load_q           <= 1'b0;
       load_start_q     <= 1'b0;
-      load_target_q    <= 1'b0;
+      load_cur_q       <= 1'b0;
       load_channel_q   <= '0;
+      load_engine_q    <= '0;
+      load_slot_q      <= '0;
       load_code_slot_q <= '0;
       stop_q           <= 1'b0;
       stop_channel_q   <= '0;
     end else begin
       load_q           <= row_write;
       load_start_q     <= loader_start_q;
-      load_target_q    <= target;
+      load_cur_q       <= loader_cur;
       load_channel_q   <= loader_channel_q;
+      load_engine_q    <= loader_engine_q;
+      load_slot_q      <= loader_slot_q;
       load_code_slot_q <= loader_code_slot_q;
       stop_q           <= loader_q == LoaderIdle && cmd_take && cmd_known && cmd_i.op == CmdStop;
       stop_channel_q   <= cmd_i.channel;
     end
+  end
+
+  // Target entry
+  always_comb begin
+    load_commit = 1'b0;
+    for (int engine = 0; engine < Engines; engine++) begin
+      if (load_engine_q == EngineW'(engine)) begin
+        load_commit = event_i[engine].valid && event_i[engine].committed
+            && event_i[engine].slot == load_slot_q;
+      end
+    end
+    target = !(load_cur_q ^ load_commit);
   end
 
   // ARMED NOTICES
@@ -423,10 +446,10 @@ module svr_code
             live_q[slot][cur_q[slot]] <= 1'b0;
           end
           if (load_hit[slot]) begin
-            live_q[slot][load_target_q] <= 1'b1;
-            entry_slot_q[slot][load_target_q] <= load_code_slot_q;
+            live_q[slot][target] <= 1'b1;
+            entry_slot_q[slot][target] <= load_code_slot_q;
             if (load_start_q) begin
-              live_q[slot][!load_target_q] <= 1'b0;
+              live_q[slot][!target] <= 1'b0;
             end
           end
           if (stop_hit[slot]) begin
@@ -510,6 +533,7 @@ module svr_code
       .live_i       (chan_live),
       .row_read_i   (row_read),
       .row_write_i  (row_write),
+      .row_target_i (target),
       .row_channel_i(loader_channel_q),
       .row_wdata_i  (row_wdata),
       .row_wmask_i  (row_wmask),

@@ -26,6 +26,8 @@ module svr_code_tb;
   localparam int unsigned GoldPairSlot = 5;  // Gold codes on both components
   localparam int unsigned GoldOtherSlot = 4;
   localparam int unsigned StaleGrace = 4;  // clocks a take may trail the death of its stamp
+  localparam int unsigned RearmLag = 7;  // must end before the unit's armed notice
+  localparam int unsigned RearmOffsets = 9;  // commit arrivals 0 to 8 clocks after the re-arm
   localparam int unsigned MaxLogged = 20;
   localparam int unsigned TagW = $bits(svr_word_tag_t);
 
@@ -453,12 +455,20 @@ module svr_code_tb;
     bit          at_end;   // start on the last chip, the first epoch in the next sample
   } order_t;
 
-  chan_t  chans                [Channels];
-  order_t orders               [       $];
-  order_t order_live;
-  bit     order_taken = 1'b0;
-  bit     checking = 1'b0;
-  bit     hold_commands = 1'b0;
+  chan_t           chans                [Channels];
+  order_t          orders               [       $];
+  order_t          order_live;
+  bit              order_taken = 1'b0;
+  bit              checking = 1'b0;
+  bit              hold_commands = 1'b0;
+
+  // Arm taken late by the engine model
+  int unsigned     arm_lag = 0;
+  bit              arm_lagging = 1'b0;
+  svr_chcmd_t      arm_lagged;
+  longint unsigned arm_lagged_due;
+  longint unsigned cmd_taken_at;
+  longint unsigned commit_at            [Channels];
 
   function automatic bit chan_rate_fast(int unsigned channel);
     return channel % 3 != 2;
@@ -564,6 +574,10 @@ module svr_code_tb;
     int unsigned channel = 3 * engine + 32'(notice.slot);
     int unsigned slot = cmd_slot[channel];
     armed_seen++;
+    if (arm_lagging && 32'(arm_lagged.channel) == channel) begin
+      fail($sformatf("channel %0d armed notice came before the engine model took the arm", channel
+           ));
+    end
     if (stamp_known[channel] && 32'(notice.stamp) != (stamp_last[channel] + 1) % 256) begin
       fail($sformatf("channel %0d stamp %0d after %0d", channel, notice.stamp, stamp_last[channel]
            ));
@@ -695,26 +709,26 @@ module svr_code_tb;
   endfunction
 
   // TRACKERS
-  function automatic void take_order();
+  function automatic void take_order(svr_chcmd_t taken);
     chan_t chan;
-    int unsigned channel = 32'(cmd.channel);
+    int unsigned channel = 32'(taken.channel);
     chan = chans[channel];
-    unique case (cmd.op)
+    unique case (taken.op)
       CmdStart: begin
         chan.mode          = ModeWait;
-        chan.pend          = 32'(cmd.words.code_slot);
+        chan.pend          = 32'(taken.words.code_slot);
         chan.has_pend      = 1'b1;
         chan.armed         = 1'b0;
-        chan.start_sample  = 64'(cmd.start_sample);
-        chan.chip          = 32'(cmd.start_chip);
-        chan.frac          = cmd.start_frac;
-        chan.rate          = cmd.words.code_inc;
+        chan.start_sample  = 64'(taken.start_sample);
+        chan.chip          = 32'(taken.start_chip);
+        chan.frac          = taken.start_frac;
+        chan.rate          = taken.words.code_inc;
         chan.slew          = order_live.slew;
         cmd_slot[channel]  = chan.pend;
         cmd_start[channel] = 1'b1;
       end
       CmdArm: begin
-        chan.pend          = 32'(cmd.words.code_slot);
+        chan.pend          = 32'(taken.words.code_slot);
         chan.has_pend      = 1'b1;
         chan.armed         = 1'b1;
         chan.guard         = 0;
@@ -779,6 +793,7 @@ module svr_code_tb;
           chan.chip      = 0;
           if (chan.mode == ModeDry || (chan.armed && chan.guard >= GuardChips)) begin
             happened.committed = 1'b1;
+            commit_at[channel] = cycle;
             if (chan.mode == ModeDry) begin
               starts_seen++;
             end else begin
@@ -881,8 +896,19 @@ module svr_code_tb;
       cycle++;
       credit = '0;
       if (cmd_valid && cmd_ready) begin
-        take_order();
+        cmd_taken_at = cycle;
+        if (cmd.op == CmdArm && arm_lag != 0) begin
+          arm_lagging    = 1'b1;
+          arm_lagged     = cmd;
+          arm_lagged_due = cycle + 64'(arm_lag);
+        end else begin
+          take_order(cmd);
+        end
         order_taken = 1'b1;
+      end
+      if (arm_lagging && cycle == arm_lagged_due) begin
+        take_order(arm_lagged);
+        arm_lagging = 1'b0;
       end
       for (int engine = 0; engine < engines_run; engine++) begin
         automatic int unsigned channel = 3 * engine + 32'(time_q.slot);
@@ -1250,6 +1276,95 @@ module svr_code_tb;
     repeat (400) @(negedge clk);
   endtask
 
+  // W6: channel 0 has a memory-code arm pending and is re-armed on another
+  // memory code. The engine model takes the re-arm late and commits the
+  // first arm at its epoch, timed to reach the unit 0 to 8 clocks after the
+  // re-arm is taken. The window checks then catch any word of the channel
+  // that is not served.
+  task automatic case_rearm_commit();
+    bit          covered             [RearmOffsets];
+    int unsigned left = RearmOffsets;
+    int unsigned trials = 0;
+
+    order_on(CmdStart, 0, 0, 1'b0);
+    wait_tracking(0);
+    foreach (covered[offset]) covered[offset] = 1'b0;
+
+    while (left != 0 && trials < 4 * RearmOffsets) begin
+      int unsigned     first_slot;
+      int unsigned     second_slot;
+      int unsigned     offset;
+      int unsigned     commits;
+      longint unsigned epoch_at;
+      longint unsigned take_at;
+      trials++;
+
+      // First arm, with its guard met before the epoch
+      wait_tracking(0);
+      second_slot = chans[0].cur;
+      first_slot  = (second_slot == 0) ? 7 : 0;
+      order_on(CmdArm, 0, first_slot, 1'b0);
+      while (!chans[0].has_pend) @(negedge clk);
+      while (chans[0].has_pend
+             && !(pend_bank[0].live && chans[0].guard >= GuardChips
+                  && chans[0].chip + 16 < code_length[chans[0].cur]))
+      @(negedge clk);
+      if (!chans[0].has_pend) continue;
+
+      // Clock of the epoch step
+      begin
+        chan_t ahead = chans[0];
+        epoch_at = cycle + ((time_q.slot == 2'd0) ? 1 : 4 - 64'(time_q.slot));
+        forever begin
+          logic [32:0] total;
+          total = {1'b0, ahead.frac} + {1'b0, ahead.rate} + (ahead.slew ? {1'b0, SlewStep} : '0);
+          ahead.frac = total[31:0];
+          if (total[32]) ahead.chip++;
+          if (ahead.chip == code_length[ahead.cur]) break;
+          epoch_at += 3;
+        end
+      end
+
+      // Re-arm taken so that the commit arrives the chosen offset later
+      offset = 0;
+      while (covered[offset]) offset++;
+      take_at = epoch_at + 2 - 64'(offset);
+      commits = commits_seen;
+      hold_commands = 1'b1;
+      while (cycle + 1 < take_at) @(negedge clk);
+      cmd = '0;
+      cmd.op = CmdArm;
+      cmd.channel = '0;
+      cmd.words.code_slot = CodeSlotW'(second_slot);
+      arm_lag = RearmLag;
+      cmd_valid = 1'b1;
+      while (cmd_valid) @(negedge clk);
+      arm_lag = 0;
+      hold_commands = 1'b0;
+
+      // Offset reached, from the clocks of the take and the commit
+      while (arm_lagging) @(negedge clk);
+      if (commits_seen != commits) begin
+        int reached = int'(commit_at[0] + 2 - cmd_taken_at);
+        if (reached >= 0 && reached < int'(RearmOffsets) && !covered[reached]) begin
+          covered[reached] = 1'b1;
+          left--;
+        end
+      end
+
+      // Both codes served past their first words
+      wait_tracking(0);
+      while (chans[0].chip < 200) @(negedge clk);
+    end
+
+    if (left != 0) begin
+      fail($sformatf(
+           "%0d of %0d commit offsets not reached in %0d trials", left, RearmOffsets, trials));
+    end
+    $display("svr_code_tb: commit offsets 0 to %0d reached in %0d trials", RearmOffsets - 1,
+             trials);
+  endtask
+
   // Every channel is re-armed on consecutive commands
   task automatic case_arm_all();
     for (int channel = 0; channel < Channels; channel++) wait_tracking(channel);
@@ -1372,12 +1487,13 @@ module svr_code_tb;
       end
       begin
         unique case (scenario)
-          "w2_credit":     case_credit();
-          "w3_gold_arm":   case_gold_arm();
-          "w4_staging":    case_staging();
-          "w5_stale_gold": case_stale_gold();
-          "arm_all":       case_arm_all();
-          default:         random_commands(all_fast, stop_run);
+          "w2_credit":       case_credit();
+          "w3_gold_arm":     case_gold_arm();
+          "w4_staging":      case_staging();
+          "w5_stale_gold":   case_stale_gold();
+          "w6_rearm_commit": case_rearm_commit();
+          "arm_all":         case_arm_all();
+          default:           random_commands(all_fast, stop_run);
         endcase
         if (!stop_run && scenario != "mixed") begin
           $display("svr_code_tb: case %s done at sample %0d", scenario, time_q.sample);
