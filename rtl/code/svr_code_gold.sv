@@ -228,6 +228,15 @@ module svr_code_gold
 
   assert property (@(posedge clk) disable iff (!rst_n) word_take_i |-> word_pending_q)
   else $error("Gold word taken that was not finished");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ctx_write_o && !ctx_grant_i |=> ctx_write_o && $stable(
+      {ctx_entry_o, ctx_slot_o, ctx_comp_o, ctx_o}
+  ))
+  else $error("context write-back dropped or changed before its grant");
+
+  assert property (@(posedge clk) disable iff (!rst_n) ctx_grant_i |-> ctx_write_o)
+  else $error("context write-back granted with no write pending");
   /* verilator lint_on SYNCASYNCNET */
 `endif
 
