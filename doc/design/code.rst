@@ -345,20 +345,21 @@ The unit as it was before the entry was chosen in the write clock fails
 ``e1_w6_rearm_commit`` at offset 8, where word 2 of the committed code is
 never served.
 
-====================  =======  =================================  =======  ==========================================
-run                   engines  codes and rates                    samples  result
-====================  =======  =================================  =======  ==========================================
-``e4_mixed``          4        all slots, mixed rates             200,000  pass, 240 starts, 45 commits, 25,094 words
-``e1_mixed``          1        all slots, mixed rates             100,000  pass, 59 starts, 2,095 words
-``e4_memory``         4        memory, BPSK(10), full slew        100,000  pass, 139 starts, 22 commits
-``e4_lfsr``           4        Gold, BPSK(10), full slew          100,000  pass, 125 starts, 25 commits
-``e16_long``          16       10,230 chips, BPSK(10), full slew  40,000   pass, 80 starts, 22,784 words
-``e1_w2_credit``      1        slots 1 and 5                      20,000   pass
-``e1_w3_gold_arm``    1        slot 5                             40,000   pass, 3 commits
-``e1_w4_staging``     1        slots 1 and 2                      30,000   pass, 1 commit
-``e2_w5_stale_gold``  2        slot 5                             40,000   pass, 1 commit, 1 Gold miss
-``e16_arm_all``       16       1,023 and 1,024 chips, BPSK(10)    40,000   pass, 48 starts, 45 commits
-====================  =======  =================================  =======  ==========================================
+======================  =======  =================================  =======  ==========================================
+run                     engines  codes and rates                    samples  result
+======================  =======  =================================  =======  ==========================================
+``e4_mixed``            4        all slots, mixed rates             200,000  pass, 240 starts, 45 commits, 25,094 words
+``e1_mixed``            1        all slots, mixed rates             100,000  pass, 59 starts, 2,095 words
+``e4_memory``           4        memory, BPSK(10), full slew        100,000  pass, 139 starts, 22 commits
+``e4_lfsr``             4        Gold, BPSK(10), full slew          100,000  pass, 125 starts, 25 commits
+``e16_long``            16       10,230 chips, BPSK(10), full slew  40,000   pass, 80 starts, 22,784 words
+``e1_w2_credit``        1        slots 1 and 5                      20,000   pass
+``e1_w3_gold_arm``      1        slot 5                             40,000   pass, 3 commits
+``e1_w4_staging``       1        slots 1 and 2                      30,000   pass, 1 commit
+``e2_w5_stale_gold``    2        slot 5                             40,000   pass, 1 commit, 1 Gold miss
+``e1_w6_rearm_commit``  1        slots 0 and 7                      40,000   pass, 18 commits, offsets 0 to 8
+``e16_arm_all``         16       1,023 and 1,024 chips, BPSK(10)    40,000   pass, 48 starts, 45 commits
+======================  =======  =================================  =======  ==========================================
 
 No window miss, no stale word and no assertion occurred in these runs. The
 deepest request queue was 13 entries (``e1_w3_gold_arm``), and every engine
