@@ -62,17 +62,24 @@ Command loader
 A start or arm reads ``CODE`` and both SOURCE words, then the four generator
 words of each Gold component, on the slot-table port, where the loader goes
 before the replica stream and the host. Beside them it reads the channel's
-assignment row for the latest stamp. In its last clock it hands the new
-entry and the new latest stamp to the lookup. The RAM write lands one clock
-later, and the entry is chosen in that clock from the current bit after any
-committed event of the same clock, so the bit mask of the entry reaches the
-RAM without a register. The channel's entry state is updated and the
-engine's armed notice is asserted in the same clock. Choosing the entry one
-clock earlier is wrong: a commit of the pending arm arriving in between
-would make the rewritten entry current, and the engine's stamp would then be
-in neither entry. An engine request made on the notice reaches the RAM two
-clocks after the write. A start or arm takes 8 clocks with memory codes and
-19 clocks with two Gold components.
+assignment row for the latest stamp. In the clock after its last one, the
+entry that is not current is chosen from the current bit after any committed
+event of that clock. In the same clock the channel's entry state is
+updated, the engine's armed notice is asserted and the new entry and latest
+stamp go to the lookup under a bit mask of that entry. The entry must not be
+chosen a clock earlier, because a commit of the pending arm arriving in
+between would make the rewritten entry current, and the engine's stamp would
+then be in neither entry.
+
+The RAM write lands one clock after the choice. The engine's event reaches
+the choice late in the clock, and the bit-mask pins of the SRAM macros need
+about 4 ns of setup, so the mask is registered first. A lookup whose row was
+read in the two clocks before the write is decided against the new live
+bits, so a request under the old stamp of the rewritten entry can still be
+served from the old code then. The engine drops such a word by its stamp.
+An engine request made on the notice reaches the RAM in the clock after the
+write. A start or arm takes 8 clocks with memory codes and 19 clocks with
+two Gold components.
 
 Each engine keeps the entry state of its own three channels: the current
 bit, a live bit and the slot of each entry. The engine's committed event
@@ -80,7 +87,7 @@ flips the current bit and clears the live bit of the entry it leaves, and
 the loader's strobe sets the live bit of the entry it wrote. These bits are
 read by the lookup through a 48-way select of two bits, and by the in-use
 scan one entry per clock. The loader reads the current bit of its channel
-through another 48-way select, registered before the write clock. Both
+through another 48-way select, registered before the clock of the choice. Both
 selects break the rule that per-channel state read one channel at a time
 lives in RAM or travels with its slot. Keeping the bits in the assignment
 row, or passing the engine's six bits with its request, has not been done.
@@ -350,9 +357,9 @@ run                     engines  codes and rates                    samples  res
 ======================  =======  =================================  =======  ==========================================
 ``e4_mixed``            4        all slots, mixed rates             200,000  pass, 240 starts, 45 commits, 25,094 words
 ``e1_mixed``            1        all slots, mixed rates             100,000  pass, 59 starts, 2,095 words
-``e4_memory``           4        memory, BPSK(10), full slew        100,000  pass, 139 starts, 22 commits
+``e4_memory``           4        memory, BPSK(10), full slew        100,000  pass, 144 starts, 25 commits
 ``e4_lfsr``             4        Gold, BPSK(10), full slew          100,000  pass, 125 starts, 25 commits
-``e16_long``            16       10,230 chips, BPSK(10), full slew  40,000   pass, 80 starts, 22,784 words
+``e16_long``            16       10,230 chips, BPSK(10), full slew  40,000   pass, 81 starts, 22,357 words
 ``e1_w2_credit``        1        slots 1 and 5                      20,000   pass
 ``e1_w3_gold_arm``      1        slot 5                             40,000   pass, 3 commits
 ``e1_w4_staging``       1        slots 1 and 2                      30,000   pass, 1 commit
@@ -363,7 +370,7 @@ run                     engines  codes and rates                    samples  res
 
 No window miss, no stale word and no assertion occurred in these runs. The
 deepest request queue was 13 entries (``e1_w3_gold_arm``), and every engine
-held at most two words. The runs refused between 15 and 245 writes to codes
+held at most two words. The runs refused between 14 and 245 writes to codes
 in use. The codes are programmed before the channels start and take the
 first 16,500 samples of every run, so ``e16_long`` reaches no commit. The
 runs on the SRAM macro models (``MACROS=1``), the engines together with this

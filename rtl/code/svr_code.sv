@@ -132,6 +132,7 @@ module svr_code
   logic                                row_write;
   logic                [ Channels-1:0] cur_next;
   logic                                loader_cur;
+  logic                                target;
   svr_code_entry_t                     new_entry;
   svr_code_row_t                       row_wdata;
   svr_code_row_t                       row_wmask;
@@ -172,10 +173,10 @@ module svr_code
   end
 
   // ASSIGNMENT WRITE
-  // The row RAM is written in the clock after row_write, together with the
-  // channel state. The entry is chosen in that clock from the current bit
-  // after its commits, because a commit arriving between the two clocks
-  // would otherwise make the rewritten entry current.
+  // The entry is chosen in the clock after row_write, in which the channel
+  // state is updated, from the current bit after that clock's commit. A
+  // commit arriving between the two clocks would otherwise make the
+  // rewritten entry current. The row RAM write follows one clock later.
   always_comb begin
     loader_cur = 1'b0;
     for (int channel = 0; channel < Channels; channel++) begin
@@ -192,13 +193,12 @@ module svr_code
       new_entry.comp[comp].src  = src_q[comp];
       new_entry.comp[comp].gold = gold_q[comp];
     end
-    row_wdata        = '0;
-    row_wmask        = '0;
-    row_wdata.latest = new_stamp;
-    row_wmask.latest = '1;
-    for (int index = 0; index < Entries; index++) begin
-      row_wdata.entry[index] = new_entry;
-    end
+    row_wdata               = '0;
+    row_wmask               = '0;
+    row_wdata.latest        = new_stamp;
+    row_wmask.latest        = '1;
+    row_wdata.entry[target] = new_entry;
+    row_wmask.entry[target] = '1;
   end
 
   assign row_read  = loader_q == LoaderHead && !row_asked_q;
@@ -329,7 +329,6 @@ module svr_code
   logic [    SlotW-1:0] load_slot_q;
   logic [CodeSlotW-1:0] load_code_slot_q;
   logic                 load_commit;
-  logic                 target;
   logic                 stop_q;
   logic [ ChannelW-1:0] stop_channel_q;
 
@@ -532,8 +531,7 @@ module svr_code
       .release_i    (gen_miss),
       .live_i       (chan_live),
       .row_read_i   (row_read),
-      .row_write_i  (row_write),
-      .row_target_i (target),
+      .row_write_i  (load_q),
       .row_channel_i(loader_channel_q),
       .row_wdata_i  (row_wdata),
       .row_wmask_i  (row_wmask),

@@ -20,7 +20,6 @@ module svr_code_lookup
 
     input  logic                         row_read_i,
     input  logic                         row_write_i,
-    input  logic                         row_target_i,   // entry written, a clock later
     input  logic          [ChannelW-1:0] row_channel_i,
     input  svr_code_row_t                row_wdata_i,
     input  svr_code_row_t                row_wmask_i,
@@ -156,7 +155,6 @@ module svr_code_lookup
   svr_code_row_t                          l1_wmask_q;
   logic                                   l2_read_q;
   logic                                   l3_read_q;
-  svr_code_row_t                          row_wmask;
   svr_code_row_t                          row_rdata;
   svr_code_row_t                          row_q;
   logic          [ Entries-1:0][CtxW-1:0] ctx_rdata;
@@ -200,12 +198,6 @@ module svr_code_lookup
     ctx_row_q <= ctx_rdata;
   end
 
-  // The entry to write is known only in the write clock
-  always_comb begin
-    row_wmask                     = l1_wmask_q;
-    row_wmask.entry[row_target_i] = '1;
-  end
-
   svr_ram_1p #(
       .Depth   (Channels),
       .Width   ($bits(svr_code_row_t)),
@@ -216,7 +208,7 @@ module svr_code_lookup
       .req_i  (s1_q.valid || l1_read_q || l1_write_q),
       .we_i   (l1_write_q),
       .addr_i (RowAddrW'((l1_read_q || l1_write_q) ? l1_channel_q : s1_q.channel)),
-      .wmask_i(row_wmask),
+      .wmask_i(l1_wmask_q),
       .wdata_i(l1_wdata_q),
       .rdata_o(row_rdata)
   );
