@@ -177,6 +177,8 @@ module svr_code
   // state is updated, from the current bit after that clock's commit. A
   // commit arriving between the two clocks would otherwise make the
   // rewritten entry current. The row RAM write follows one clock later.
+  // The row is formed from the loader's registers in the clock of the
+  // choice, which a command taken then changes only at its end.
   always_comb begin
     loader_cur = 1'b0;
     for (int channel = 0; channel < Channels; channel++) begin
@@ -369,8 +371,8 @@ module svr_code
   end
 
   // ARMED NOTICES
-  // Sent in the clock the assignment RAM is written, two clocks before an
-  // engine request can read it.
+  // Sent in the clock the entry is chosen, a clock before the assignment RAM
+  // is written and two before an engine request can read it.
   logic   [Engines-1:0] armed_valid_q;
   armed_t               armed_q       [Engines];
 
