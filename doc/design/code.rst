@@ -252,7 +252,13 @@ The word server does not yet meet the clock or the cell budget (the
 figures are in the timing notes). The code SRAM read data, the secondary
 length and the job broadcast are no longer on the worst paths. Nearly every
 buffer that synthesis inserts sits on the output of one logic gate, so the
-cell count follows the amount of logic. We see these next steps:
+cell count follows the amount of logic. With the loader's entry choice in
+the clock after its row write, ``make -C syn synth UNITS=code`` gives
+-7.525 ns plain and -0.583 ns after repair, with 190,458 cells. The worst
+path after repair is still the Gold generator's start from the waiting job.
+A version that fed the chosen entry straight into the RAM bit mask failed
+by 2.257 ns at the bit-mask pins of the row macros, so the mask is
+registered. We see these next steps:
 
 * select the live bits of the channel in step 3 and register the stamp
   match, so that the entry select of step 4 starts from a register and can
