@@ -62,20 +62,35 @@ Command loader
 A start or arm reads ``CODE`` and both SOURCE words, then the four generator
 words of each Gold component, on the slot-table port, where the loader goes
 before the replica stream and the host. Beside them it reads the channel's
-assignment row for the latest stamp. In its last clock it picks the entry
-that is not current, using the current bit after any committed event of the
-same clock, and writes that entry and the new latest stamp under a bit mask.
-The engine's armed notice and the channel's entry state are registered in
-the same clock. The RAM write lands one clock later, and an engine request
-made on the notice reaches the RAM two clocks after that. A start or arm
-takes 8 clocks with memory codes and 19 clocks with two Gold components.
+assignment row for the latest stamp. In the clock after its last one, the
+entry that is not current is chosen from the current bit after any committed
+event of that clock. In the same clock the channel's entry state is
+updated, the engine's armed notice is asserted and the new entry and latest
+stamp go to the lookup under a bit mask of that entry. The entry must not be
+chosen a clock earlier, because a commit of the pending arm arriving in
+between would make the rewritten entry current, and the engine's stamp would
+then be in neither entry.
+
+The RAM write lands one clock after the choice. The engine's event reaches
+the choice late in the clock, and the bit-mask pins of the SRAM macros need
+about 4 ns of setup, so the mask is registered first. A lookup whose row was
+read in the two clocks before the write is decided against the new live
+bits, so a request under the old stamp of the rewritten entry can still be
+served from the old code then. The engine drops such a word by its stamp.
+An engine request made on the notice reaches the RAM in the clock after the
+write. A start or arm takes 8 clocks with memory codes and 19 clocks with
+two Gold components.
 
 Each engine keeps the entry state of its own three channels: the current
 bit, a live bit and the slot of each entry. The engine's committed event
 flips the current bit and clears the live bit of the entry it leaves, and
 the loader's strobe sets the live bit of the entry it wrote. These bits are
 read by the lookup through a 48-way select of two bits, and by the in-use
-scan one entry per clock.
+scan one entry per clock. The loader reads the current bit of its channel
+through another 48-way select, registered before the clock of the choice. Both
+selects break the rule that per-channel state read one channel at a time
+lives in RAM or travels with its slot. Keeping the bits in the assignment
+row, or passing the engine's six bits with its request, has not been done.
 
 Lookup
 ~~~~~~
@@ -237,7 +252,13 @@ The word server does not yet meet the clock or the cell budget (the
 figures are in the timing notes). The code SRAM read data, the secondary
 length and the job broadcast are no longer on the worst paths. Nearly every
 buffer that synthesis inserts sits on the output of one logic gate, so the
-cell count follows the amount of logic. We see these next steps:
+cell count follows the amount of logic. With the loader's entry choice in
+the clock after its row write, ``make -C syn synth UNITS=code`` gives
+-7.525 ns plain and -0.583 ns after repair, with 190,458 cells. The worst
+path after repair is still the Gold generator's start from the waiting job.
+A version that fed the chosen entry straight into the RAM bit mask failed
+by 2.257 ns at the bit-mask pins of the row macros, so the mask is
+registered. We see these next steps:
 
 * select the live bits of the channel in step 3 and register the stamp
   match, so that the entry select of step 4 starts from a register and can
@@ -303,50 +324,59 @@ The random runs start the three channels of engine 0 on Gold pairs at the
 minimum lead on their last chip, and then arm, restart and stop random
 channels. The named cases are:
 
-=====================  ==========================================================
-case                   what it does
-=====================  ==========================================================
-``e1_w2_credit``       a start on an idle engine (four words back to back), then
-                       Gold starts of the other two channels while the generator
-                       is busy
-``e1_w3_gold_arm``     a Gold start of three channels at the minimum lead, then
-                       all three re-armed on consecutive commands, the first
-                       exactly the guard ahead of its epoch
-``e1_w4_staging``      a request under the next stamp is queued before the arm
-                       and held 60 clocks, the arm is held off 20 more clocks,
-                       and the request is then served from the new code, while
-                       writes to the slots and memory of both codes are refused
-``e2_w5_stale_gold``   after a Gold-to-Gold commit, requests of the old code
-                       for words 0 and 9 must never be served, and a request for
-                       a word that is not its stream's next must count one miss
-``e16_arm_all``        all 48 channels tracking at BPSK(10) with full slew, then
-                       re-armed on consecutive commands
-=====================  ==========================================================
+======================  ==========================================================
+case                    what it does
+======================  ==========================================================
+``e1_w2_credit``        a start on an idle engine (four words back to back), then
+                        Gold starts of the other two channels while the generator
+                        is busy
+``e1_w3_gold_arm``      a Gold start of three channels at the minimum lead, then
+                        all three re-armed on consecutive commands, the first
+                        exactly the guard ahead of its epoch
+``e1_w4_staging``       a request under the next stamp is queued before the arm
+                        and held 60 clocks, the arm is held off 20 more clocks,
+                        and the request is then served from the new code, while
+                        writes to the slots and memory of both codes are refused
+``e2_w5_stale_gold``    after a Gold-to-Gold commit, requests of the old code
+                        for words 0 and 9 must never be served, and a request for
+                        a word that is not its stream's next must count one miss
+``e1_w6_rearm_commit``  channel 0 has a memory-code arm pending and is re-armed
+                        on another memory code, while the engine model takes the
+                        re-arm 7 clocks late and commits the first arm at its
+                        epoch, which reaches the unit 0 to 8 clocks after the
+                        re-arm is taken (one trial per offset)
+``e16_arm_all``         all 48 channels tracking at BPSK(10) with full slew, then
+                        re-armed on consecutive commands
+======================  ==========================================================
 
 A copy of the unit in which stale requests are served instead of dropped
 fails ``e2_w5_stale_gold`` (the old code's word 0 is served 96 clocks after
 its stamp went stale, and three misses are counted for one). That copy
 was run before the SRAM read register and the job copies were added, and
 not since.
+The unit as it was before the entry was chosen in the write clock fails
+``e1_w6_rearm_commit`` at offset 8, where word 2 of the committed code is
+never served.
 
-====================  =======  =================================  =======  ==========================================
-run                   engines  codes and rates                    samples  result
-====================  =======  =================================  =======  ==========================================
-``e4_mixed``          4        all slots, mixed rates             200,000  pass, 240 starts, 45 commits, 25,094 words
-``e1_mixed``          1        all slots, mixed rates             100,000  pass, 59 starts, 2,095 words
-``e4_memory``         4        memory, BPSK(10), full slew        100,000  pass, 139 starts, 22 commits
-``e4_lfsr``           4        Gold, BPSK(10), full slew          100,000  pass, 125 starts, 25 commits
-``e16_long``          16       10,230 chips, BPSK(10), full slew  40,000   pass, 80 starts, 22,784 words
-``e1_w2_credit``      1        slots 1 and 5                      20,000   pass
-``e1_w3_gold_arm``    1        slot 5                             40,000   pass, 3 commits
-``e1_w4_staging``     1        slots 1 and 2                      30,000   pass, 1 commit
-``e2_w5_stale_gold``  2        slot 5                             40,000   pass, 1 commit, 1 Gold miss
-``e16_arm_all``       16       1,023 and 1,024 chips, BPSK(10)    40,000   pass, 48 starts, 45 commits
-====================  =======  =================================  =======  ==========================================
+======================  =======  =================================  =======  ==========================================
+run                     engines  codes and rates                    samples  result
+======================  =======  =================================  =======  ==========================================
+``e4_mixed``            4        all slots, mixed rates             200,000  pass, 240 starts, 45 commits, 25,094 words
+``e1_mixed``            1        all slots, mixed rates             100,000  pass, 59 starts, 2,095 words
+``e4_memory``           4        memory, BPSK(10), full slew        100,000  pass, 144 starts, 25 commits
+``e4_lfsr``             4        Gold, BPSK(10), full slew          100,000  pass, 125 starts, 25 commits
+``e16_long``            16       10,230 chips, BPSK(10), full slew  40,000   pass, 81 starts, 22,357 words
+``e1_w2_credit``        1        slots 1 and 5                      20,000   pass
+``e1_w3_gold_arm``      1        slot 5                             40,000   pass, 3 commits
+``e1_w4_staging``       1        slots 1 and 2                      30,000   pass, 1 commit
+``e2_w5_stale_gold``    2        slot 5                             40,000   pass, 1 commit, 1 Gold miss
+``e1_w6_rearm_commit``  1        slots 0 and 7                      40,000   pass, 18 commits, offsets 0 to 8
+``e16_arm_all``         16       1,023 and 1,024 chips, BPSK(10)    40,000   pass, 48 starts, 45 commits
+======================  =======  =================================  =======  ==========================================
 
 No window miss, no stale word and no assertion occurred in these runs. The
 deepest request queue was 13 entries (``e1_w3_gold_arm``), and every engine
-held at most two words. The runs refused between 15 and 245 writes to codes
+held at most two words. The runs refused between 14 and 245 writes to codes
 in use. The codes are programmed before the channels start and take the
 first 16,500 samples of every run, so ``e16_long`` reaches no commit. The
 runs on the SRAM macro models (``MACROS=1``), the engines together with this
