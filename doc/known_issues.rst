@@ -17,18 +17,18 @@ Timing
    * - Issue
      - Where
      - Reason or figure
-   * - The unit misses 98.208 MHz after two restructures.
+   * - The unit has no synthesis figure since its chip windows moved into the engines.
      - ``svr_corr``
-     - -6.423 ns plain, -4.366 ns after repair (773,132 cells) on the final RTL, in the slew clamp of stage 0 (``chan_s0_q`` into ``u_nco.step_q``). The first version of the second restructure gave -9.221 ns plain and -3.229 ns after repair, the best figure. Before: -859.656 ns and -42.457 ns.
-   * - The unit misses 98.208 MHz and its budget of 100,000 cells as a word server.
+     - ``make -C syn synth UNITS=corr`` was started on the engine-window RTL with the stage-0 clamp flags and had not finished technology mapping after more than an hour on the shared machine. Before the change: -6.423 ns plain and -4.366 ns after repair (773,132 cells), in the slew clamp of stage 0, against a guide of 450,000 cells. The per-field selects of stage 2 are not made.
+   * - The unit misses 98.208 MHz and its guide of 100,000 cells as a word server after two attempts.
      - ``svr_code``
-     - -6.689 ns plain (12,775 failing endpoints, 793,399 cells), -1.700 ns after repair (632 failing endpoints). The worst plain paths are the secondary length mux of a read port, whose select bits drive 256 loads, the generators' ``ctx_pend_q`` from ``loader_op_q`` through unbuffered nodes of 234 and 78 loads, and the generators' finished word. After repair, the paths run from a channel's commit flag (339 loads) through the generator's job abort (83 loads) into its finished word and ``ctx_pend_q``. The second restructure gave -18.638 ns and -7.973 ns. Before: -778.290 ns and -29.949 ns.
-   * - The unit misses 98.208 MHz and its area guide after three attempts.
-     - -6.185 ns plain (916 failing endpoints), -0.863 ns after repair (544 failing endpoints), 188,599 cells of which 103,564 are buffers, from ``make -C syn synth UNITS=code``. The worst plain path is the secondary length mux of the read port. After repair the worst path runs from the code SRAM macro's late read data through the select of every engine's output register, so the read data need a register of their own first. The first word-server RTL gave -10.199 ns and -6.515 ns in 203,654 cells, in the write-buffer compare of the stream context RAM's wrapper. Before, with a chip window per channel: -6.689 ns and -1.700 ns in 793,399 cells.
-     - -10.786 ns plain (1,702 failing endpoints), -0.636 ns after repair (243 failing endpoints), 190,774 cells of which 104,481 are buffers, from ``make -C syn synth UNITS=code``. The worst plain path runs from the lookup's channel through the live-bit select and stamp compare into the unbuffered entry select (204 loads). After repair the worst path is a Gold generator's start, from its waiting job into the running state. The buffers sit one to a logic gate, so the cell count has to come down through less logic. Before the SRAM read register, the secondary length RAM and the job copies: -6.185 ns and -0.863 ns in 188,599 cells. The first word-server RTL gave -10.199 ns and -6.515 ns in 203,654 cells. Before, with a chip window per channel: -6.689 ns and -1.700 ns in 793,399 cells.
-   * - The unit misses 98.208 MHz after two attempts.
+     - -10.786 ns plain (1,702 failing endpoints), -0.636 ns after repair (243 failing endpoints), 190,774 cells of which 104,481 are buffers, from ``make -C syn synth UNITS=code``. The worst plain path runs from the lookup's channel through the live-bit select and stamp compare into the unbuffered entry select (204 loads). After repair the worst path is a Gold generator's start, from its waiting job into the running state. The buffers sit one to a logic gate, so the cell count has to come down through less logic. The first word-server RTL gave -6.185 ns and -0.863 ns in 188,599 cells. With a chip window per channel the unit gave -6.689 ns and -1.700 ns in 793,399 cells.
+   * - The unit misses 98.208 MHz and its guide of 150,000 cells after two attempts.
      - ``svr_loop``
-     - -9.155 ns plain (4,107 endpoints), -5.146 ns after repair (1,435 endpoints), 301,989 cells against a guide of 150,000, on the RTL with the control state in RAM. After repair the worst paths are the first stage of the FLL gain multipliers, the FLL dot and cross sums into their shift, and the three-operand sums of the aiding operand. The RTL before gave -11.528 ns and -6.177 ns (323,701 cells).
+     - -9.155 ns plain (4,107 endpoints), -5.146 ns after repair (1,435 endpoints), 301,989 cells, on the RTL with the control state in RAM. After repair the worst paths are the first stage of the FLL gain multipliers, the FLL dot and cross sums into their shift, and the three-operand sums of the aiding operand, which need one more clock in the filter and so a change of the specified schedule. The last two changes (an error register per FLL gain multiplier and the product pairs summed inside ``svr_loop_dot``) were not synthesized. The RTL before gave -11.528 ns and -6.177 ns (323,701 cells).
+   * - The unit is over its cell guide.
+     - ``svr_ctx``, ``svr_lock``, ``svr_fft``
+     - ctx 134,638 cells against 70,000, lock 165,824 against 100,000 and fft 250,925 against 200,000 (``make -C syn synth UNITS=<unit>``). About 55 % of the ctx and lock cells are buffers, which were not traced.
    * - The unit meets 98.208 MHz with little margin.
      - ``svr_fft``
      - +0.044 ns plain, +0.117 ns after repair (250,925 cells), in the sum stage of a rotator product behind span 2^12. The registered -j flag of span 2^6 still drives 91 loads (+0.184 ns plain).
@@ -41,9 +41,9 @@ Timing
    * - The plain netlist misses 98.208 MHz. The repaired one meets it.
      - ``svr_dfe``
      - -1.475 ns plain (a multiplier operand register into the partial products), +0.322 ns after repair (77,726 cells).
-   * - The whole default build misses 98.208 MHz.
+   * - The whole default build misses 98.208 MHz and its budget of 1,300,000 cells.
      - ``svr_top``
-     - -18.638 ns plain (75,097 failing endpoints, 2,613,384 cells, 104 SRAM macros) from ``make synth FULL=1`` on main at ``32ed358``, in the code unit's own worst path. The worst path between units was -6.956 ns plain, from the host's register request ``u_host/unit_req_o[38]`` (175 loads) through the loop's register decode into its view RAM enables. Every unit now takes its request from a register slice, and the block has not been timed since. The run after ``repair_design`` had not finished after 80 minutes, so there is no repaired figure.
+     - ``make synth FULL=1`` was not run on this tree. Its last run (main at ``32ed358``, before the word server, the engine windows and the register slices) gave -18.638 ns plain, 75,097 failing endpoints, 2,613,384 cells and 104 SRAM macros, and its repaired run did not finish in 80 minutes. The worst path between units was then -6.956 ns plain, from the host's register request (175 loads) into the loop's view RAM enables. Every unit now takes its request from a register slice. The unit counts of this tree add up to 1,233,419 cells without host and corr.
    * - No unit of the layout build has been routed, so there is no routed net count, router DRC count or signoff slack at either corner.
      - ``svr_rsmp``, ``svr_host``
      - ``make pnr UNITS=rsmp`` and ``make pnr UNITS=host`` were stopped after 26 to 27 minutes of global routing, still in the router's pin access (11,522 pins and 1,000 of 1,822 unique instance patterns of host analysed), on a machine at a load of 17 to 34. The macro placer could not put the SRAM pins on the routing tracks (MPL-0002) and the router reports pins with no access on the grid (DRT-0418). After clock tree synthesis the flow gave +0.008 ns setup and +0.200 ns hold (rsmp, 28,866 cells) and +0.037 ns and +0.200 ns (host, 32,497 cells), worst of both corners on placement parasitics. The summary step of ``make pnr`` (``syn/pnr/report.tcl``) has therefore not run on a routed unit.

@@ -66,15 +66,15 @@ unit       before     before     after      after      cells      cells      gui
 ``acq``    -6.747     -1.243     -5.544     +0.208     87,824     87,664     90,000     repaired
 ``dfe``    -17.297    +0.472     -1.475     +0.322     77,653     77,726     80,000     repaired
 ``fft``    -3.048     -1.622     +0.044     +0.117     251,673    250,925    200,000    yes
-``lock``   -10.311    -7.777     -6.244     +0.032     154,543    165,824    100,000    repaired
+``lock``   -10.311    -7.777     -6.096     +0.197     154,543    166,123    100,000    repaired
 ``loop``   -20.860    -9.086     -9.155     -5.146     323,701    301,989    150,000    no
 ``corr``   -859.656   -42.457    -6.423     -4.366     773,132    --         450,000    no
-``code``   -6.689     -1.700     -10.786    -0.636     785,235    190,774    100,000    no
+``code``   -6.689     -1.700     -7.525     -0.583     785,235    190,458    100,000    no
 =========  =========  =========  =========  =========  =========  =========  =========  =======
 
 The ``cells before`` column is the count of each unit in the last whole-block
 run (``make synth FULL=1`` at ``32ed358``), 2,613,384 cells in all. The
-units with an ``after`` count add up to 1,233,419 cells without host and
+units with an ``after`` count add up to 1,233,402 cells without host and
 corr, so the block's budget of 1,300,000 cells is not met with corr at its
 guide. The ``after`` rows of ctx, lock, acq and dfe are from the RTL of the
 slew hold of starts and stops, the zero-start lock filters, the half-bin
@@ -85,21 +85,17 @@ from one run of the unchanged tree. That run did not finish for corr and
 code, whose ``before`` rows are the earlier figures of the same scripts.
 
 The ``before`` row of code is the unit with a chip window per channel
-(793,399 cells), and the ``after`` row is ``make -C syn synth UNITS=code``
-on the word server with the registered SRAM read data, the secondary
-lengths in RAM and four copies of the Gold job (190,774 cells, of which
-104,481 are ``sg13g2_buf_1``). Nearly every one of these buffers sits on the
+(793,399 cells in its own run), and the ``after`` row is ``make -C syn
+synth UNITS=code`` on the word server as it stands (190,458 cells). Its
+worst repaired path runs inside a Gold generator, from its waiting job into
+the start state of the running word. Nearly all of its buffers sit on the
 output of a single logic gate, so they grow with the logic and do not come
-from a few wide nets. The worst plain path runs from the lookup's step 3
-channel through the 48-way select of the live bits and the stamp compare
-into the entry select, whose 204 loads are not buffered before repair, and
-on into the memory address. After repair the worst path runs inside a Gold
-generator, from its waiting job into the start state of the running word.
-The same script gave -6.185 ns and -0.863 ns in 188,599 cells before these
-three changes, in the secondary length select and in the SRAM read data
-into every engine's output register. The first word-server RTL gave
--10.199 ns and -6.515 ns in 203,654 cells, and the window unit had first
-given -778.290 ns and -29.949 ns.
+from a few wide nets. The same script gave -10.786 ns plain and -0.636 ns
+after repair before the loader's entry choice moved to the clock of the row
+write, -6.185 ns and -0.863 ns before the SRAM read register, the secondary
+length RAM and the Gold job copies, and -10.199 ns and -6.515 ns on the
+first word-server RTL. The window unit had first given -778.290 ns and
+-29.949 ns.
 
 The ``after`` row of loop is from ``make -C syn synth UNITS=loop`` on the
 RTL with the loop's control state in RAM, the coherent sum read registered
