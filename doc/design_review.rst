@@ -163,7 +163,10 @@ We recomputed the budgets from the stated schedule as follows.
   after that dump's own event. This is within 512 clocks, but above the
   stated 499 (second row).
 * Secondary-code searches: 48 searches of 128 chips take
-  ``48 x (2 x 128 + 7 + 17) = 13,440`` clocks, inside the stated 13,500.
+  ``48 x (2 x 128 + 7 + 17) = 13,440`` clocks. A count of the search
+  engine's clocks later gave at most 283 clocks a search, and a discarded
+  search runs to its end, so 49 searches can be ahead of a request. The
+  specification now states 14,000 clocks.
 * Code SRAM and Gold generators: 0.375 word per clock of 1, and 0.75 chip per
   clock of 2. For a Gold start at the minimum lead, word 0 is written about
   114 clocks after the request (14 to apply, up to 22 held behind a code
@@ -401,3 +404,20 @@ unit benches and the top-level test that covers it.
      - code unit case ``e2_w5_stale_gold`` (with an assertion that every
        Gold word served is its stream's next), correlator unit test
        ``rearm``, top-level ``win_gold_commit``
+   * - A commit of the old arm that reaches ``svr_code`` in the clock after
+       a re-arm's row write lets the rewritten entry become current, so the
+       engine's current stamp exists nowhere and every later word of the
+       channel is discarded. Found by reading the RTL.
+     - high
+     - The loader chooses the entry to write in the clock in which the
+       current and live bits change, after that clock's commit.
+     - code unit case ``e1_w6_rearm_commit`` (the commit swept over 0 to 8
+       clocks after the re-arm is taken)
+   * - Words 1 of one channel queued ahead of words 0 of another let a Gold
+       start at the minimum lead miss its data word 0 at the first epoch.
+       Found by reading the RTL.
+     - high
+     - The engine has separate queues for words 0 and words 1 of pending
+       codes and presents every word 0 first.
+     - correlator unit test ``goldstart`` (three two-component channels of
+       one engine started together at the minimum lead)
