@@ -134,37 +134,24 @@ Verification
    * - On pure noise at the reset lock settings, the lock testbench sees more code lock declarations than the specification's Monte Carlo figure.
      - ``svr_lock``, ``dv/unit/lock``
      - Runs of the noise case outside ``make``, without coverage: 0, 1 and 1 code lock declarations in 603 starts of 100 dumps on 3 engines (seeds 1 to 3), 0 in 624 on 16 engines (seed 2), and no phase lock. At the specified 2 x 10^-5 per start, two declarations in 2,433 starts has a probability below 10^-3. The one on seed 2 is channel 1 at its 37th dump with ``fp`` 23,246,612 and ``fn`` 7,698,468 (ratio 3.02), and the unit matches the reference model there. The testbench's Gaussian noise has not been compared with the Monte Carlo's, so we do not know which of the two is off. The case allows two declarations and passes.
-   * - The code-noise figures are measured over 150 ms after settling with a DLL of B_L = 20 Hz. The requirement's 2 s of signal has not been run to the end on this tree, and the design review's B_L = 2 Hz over 5 s is not run at all.
+   * - The code-noise target has not been run over the requirement's 2 s of signal on this tree.
      - targets
-     - ``make test`` (``dv/top``), ``noise_*`` runs of 200 ms with three satellites each (0.45 channel-seconds per figure). The figures pass with their 95 % intervals in the logs. ``make targets`` runs 2 s after settling on the plain ``small`` build, about 50 minutes of one core per second of signal, outside CI.
-   * - The main-peak half of the side-peak target is run 3 times in CI, not 20, and the 20 runs of ``make targets`` have not been run to the end on this tree.
+     - ``make test`` (``dv/top``) runs ``noise_*`` over 150 ms after settling with a DLL of B_L = 20 Hz, three satellites each. The command lines of ``make targets`` were run outside ``make`` on the tree before the word server, the engine windows and the front-end and lock changes, and stopped at about 0.92 s of signal per channel (2.7 to 2.8 channel-seconds a figure): BPSK(1) 0.03570 chip at 40 dB-Hz (95 % 0.03266 to 0.03937, formula 0.03317, ratio 1.076) and 0.01998 chip at 45 dB-Hz (0.01829 to 0.02201, formula 0.01806, ratio 1.106), BOC(1,1) 0.01019 chip at 40 dB-Hz (0.00931 to 0.01124, formula 0.00957, ratio 1.064) and 0.00623 chip at 45 dB-Hz (0.00569 to 0.00687, formula 0.00521, ratio 1.194). All four are within 30 %, over less than half the required length. One second of signal costs about 50 minutes of one core on an idle machine. The design review's B_L = 2 Hz over 5 s is not run.
+   * - The main-peak half of the side-peak target has not been run 20 times on this tree.
      - targets
-     - ``make test`` (``dv/top``), ``small:main_peak``: 3 runs of 200 ms without a false jump. ``make targets`` runs ``main_peak`` with ``+target_trials=20`` outside CI.
-   * - With the reset lock settings, a channel on noise can declare code lock at its eighth live dump, and phase lock less often.
-     - ``svr_lock``
-     - ``make test`` (``dv/top``), known failure ``small:noise_no_lock``. On seed 74 channel 0 declared phase and code lock and channel 2 code lock, both at their eighth live dump (``LOCK_MIN``). Seeds 75, 76 and 77 showed no lock in about 99 live dumps per channel, so 2 of 12 channels locked falsely. Every record agrees with the reference model, so the block follows the specified detector and the reset settings are the cause. The first live dump seeds the filters, and with the power shift of 6 it still carries about 90 % of ``fp`` and ``fn`` at ``LOCK_MIN`` = 8, so the code detector compares two single noise powers against 2.5. The E1 tests use shift 3 and ``LOCK_MIN`` 16. Seeds 76 and 77 were run with ``+dumps=95``, and seed 75 reached the test's own watchdog after its records to 100 ms had been checked, because the first form of the test set the watchdog too short.
-   * - The code unit is not run on the macro models beyond ``e1_mixed``, or under a formal proof.
-   * - With the reset lock settings, a channel on noise can declare code lock at its eighth live dump about one time in four, and phase lock less often.
-     - ``svr_lock``
-     - Found by reasoning, not by a run. The first live dump seeds the filters, and with the power shift of 6 it still carries about 90 % of ``fp`` and ``fn`` at ``LOCK_MIN`` = 8, so the code detector compares two single noise powers against 2.5 (probability 1/3.5). With the phase shift of 4 the first dump keeps 64 % of ``fd`` and ``fw``. The E1 tests use shift 3 and ``LOCK_MIN`` 16.
+     - ``make test`` (``dv/top``), ``small:main_peak``: 3 runs of 200 ms without a false jump. The ``make targets`` command line (``+target_trials=20``) was run outside ``make`` on the tree before the word server and stopped after 12 complete runs of 200 ms, none with a jump, and three unfinished.
    * - The code unit is not run on the macro models since it became a word server, or under a formal proof.
      - ``svr_code``
      - Not yet run. ``make -C dv/unit/code test MACROS=1`` builds the same runs on the SRAM macro models.
-   * - ``svr_top`` does not build with the code unit, because it still wires the chip window ports that the unit no longer has.
-     - ``svr_top``, ``svr_corr``
-     - The engines' side of the word path (requests, landing buffers, windows in the engine state) is being built separately, and ``make lint``, ``make elab`` and the top-level tests need both. The code unit lints alone on the three builds.
-   * - A Gold start at the minimum lead on the three channels of one engine fits the lead only when the engine asks for word 0 of each component of a channel before its word 1.
+   * - The loader and the lookup of ``svr_code`` read a channel's current and live bits through 48-way selects of flops.
+     - ``svr_code``
+     - Found by reading the RTL. They are 3 bits a channel and are written by the engines' commit events. Keeping them in the assignment row RAM, or passing each engine's bits with its request, was not done. The plain worst path of the unit runs through the live-bit select.
+   * - A Gold start at the minimum lead on the three channels of one engine has about 18 clocks to spare.
      - ``svr_code``, ``svr_corr``
-     - The specification states the order. With it the third channel's data word 0 is ready about 18 clocks before its first epoch in the unit's worst case, and the unit testbench's engine model uses that order. A generator at four chips per clock would remove the rule.
+     - It fits only because the engine asks for every pending word 0 before any word 1, which the engine's separate queues for words 0 and 1 now enforce (correlator unit test ``goldstart``). A generator at four chips per clock would remove the rule.
    * - Parts of the context unit testbench's cases have no top-level counterpart checked by the reference model.
      - ``svr_ctx``
      - The unit testbench takes its expected values from its stub. The top level does not reach: a TIC that finds the collector busy (``test_tic_busy``), overruns and saturation (``test_flags``), sync messages (``test_sync_and_lock``), a late handoff (``test_handoff``), an old epoch or a commit epoch inside a start's write window (``test_start_fence``), loop slews queued behind a stop or in flight at a reset, and the ``SAMPLE_HI`` latch. The test plan maps every case.
-   * - Built with coverage, the correlator unit test ``mixed`` fails on seed 1 with one and two engines. The assertion that no commit is armed while a start waits fires, then the start chip and prompt chip checks, and two dumps mismatch.
-     - ``dv/unit/corr``
-     - ``make -C dv/unit/corr test`` with ``--coverage-line --coverage-user`` added to the build. The plain build passes the same run. Verilator draws ``$urandom`` from one generator for all processes, so the instrumented build likely takes another order of draws and another stimulus, which may send an arm that ``svr_ctx`` never sends. The plain build passes seeds 1 to 60 of ``mixed`` and the instrumented build seeds 2 to 30. Holding back an arm while the channel has a command queued did not change the failing run, so the arm does not come from the queue, and a fault in the engine is not ruled out. The correlator unit bench is left out of coverage until this is found.
-   * - A loop slew waits while ``svr_ctx`` prepares a host command, up to about 16 clocks plus the 9 clocks of the TIC hold, so a lone dump's update can pass 64 clocks when a host command meets it. Every other register access of the unit holds slews for its one decode clock.
-     - ``svr_ctx``
-     - Found by reading the change that holds starts and stops from ``X - 5``, not by a run. Only starts and stops need the engine output free, and only for the clocks before their issue, so the wait is longer and wider than the TIC hold needs. The top-level latency check would fail a run that makes it.
    * - The context unit testbench's engine stub refuses commands at random, which ``svr_corr`` never does, so the assertion that no start or stop waits for an engine in a TIC sample is exercised only in the ``prompt`` mode of ``test_tic_start_split``.
      - ``dv/unit/ctx``
      - By reading the stub.
@@ -180,22 +167,21 @@ Verification
    * - The record-path proof runs at 4 slots and 2 bursts in flight.
      - formal
      - The default build's 128 slots and 8 bursts rest on the argument in the formal proofs note and on the invariants, which every host simulation checks. The same proof at 8 slots and 4 bursts was not decided in 10 minutes.
-   * - The cover points of the test plan are not collected.
-   * - The cover points of the test plan have not been counted by ``make coverage`` yet.
-     - ``dv/top``
-     - The covergroups are in the testbench and ``make coverage`` lists and checks them, but the ``small_cov``, ``full`` and ``wide`` builds were not rebuilt with them, so no run has produced their counts. ``scripts/coverage.py`` was run only on a hand-made data file.
+   * - The correlator proof was not rerun after a start or stop began to clear the pending notice.
+     - formal
+     - ``svr_corr.prove`` passed (k-induction, k = 12, 44 s) on the word path before that change. Its harness sends a start's own notice in the clock after the start, which the change keeps legal.
+@@COVER@@
    * - The reference model takes every TIC as the first TIC plus a whole number of the current ``TIC_PERIOD``, so it does not follow a period written while the generator runs, which applies from the TIC after the next one.
      - ``dv/top``
      - Found by ``latency_host_cmds`` in its first form, which wrote periods of 4,096 to 4,192 samples and got 63 measurement records that the model did not predict. The test now writes only the period in force.
-   * - ``win_all_armed`` has not been run.
-     - ``dv/top``
-     - The ``full`` build was not made, because the shared machine (load average 35 to 65) took 40 minutes for one ``small`` build. The test is in the list of ``make test``.
+@@WINALL@@
    * - The slowdown of the instrumented top-level build was not measured.
      - ``dv/top``
      - The plain ``small`` build for the comparison was stopped because the shared machine ran out of memory. The target runs stay on the plain build, so the slowdown touches only the short runs.
    * - The equivalence argument of mutant 20 (the reset value of ``parity_q`` in ``svr_fft_stage``) was written on the stage before its first-sample gate was dropped, and has not been checked again.
      - ``dv/mutants``
      - The mutant survives in ``make mutants`` and counts as equivalent by its written argument. ``python3 scripts/mutants.py equiv --ids 20`` leaves 2 of 669 cells unproven, which the row itself says of the earlier stage, because the induction starts from matching registers.
-   * - ``.ci/run`` takes longer than the ten minutes aimed at, and its length after the changes listed here has not been measured as a whole.
-     - CI
-     - The last ``.ci/run`` in a clean clone took 94 minutes (5,655 s) on this 8-core machine with nothing else running: about 3 minutes of lint and elaboration, 41 of unit tests beside the six top-level builds (the ``ctx`` unit test alone took 1,777 s instrumented), 32 of top-level runs (the instrumented long runs of the small build took 750 to 900 s each, beside the seven target runs of 680 to 910 s), under a minute of coverage and about 23 of mutants (the ``ctx`` baseline took 573 s instrumented). Since then the eleven long runs of ``PLAIN_RUNS`` use the plain ``small`` build, the mutant copies are built without coverage, the ``ctx`` unit checks run side by side when make has free job slots and its generated code is split for the compile, and the ``full`` and ``small_cov`` builds start first. The whole ``.ci/run`` was not run again, because the shared machine stayed at a load of 18 to 65. At that load ``make mutants JOBS=4`` took 3,319 s (``ctx`` baseline 543 s, ``ctx`` mutants 855 to 1,628 s) and the plain ``small`` build 2,575 s. With the split code and one compile job, the ``ctx`` baseline took 675 s at a load of about 40. The top-level long runs on the plain build were not timed. The whole ``ctx`` unit test was stopped twice at that load with its first build unfinished, after 49 minutes as one generated file and after 30 minutes split.
+   * - Mutant 40 is waived by an argument, not a proof.
+     - ``dv/mutants``
+     - The fault swaps the two registers of each Gold pair as whole units, and the chip is the exclusive or of both outputs, so the words are unchanged. ``scripts/mutants.py equiv --ids 40`` cannot elaborate the unit, because it reads only the packages and the common library and not the other code modules, and a hand-made run with those modules stopped at its 900 s time-out before the proof.
+@@CI@@

@@ -162,29 +162,33 @@ specification's (1 dB).
 | formal | | 3 passed, 2 failed: the loop queue and pipeline proofs ran past the 900 s time-out (the queue proof passes in 791 s with a longer time-out), see `doc/formal.rst` | `make formal` |
 | control outputs known after a reset from unknown state | every control output | `svr_rsmp`: all 4 from the second clock of reset to 256 clocks after it (`beat_o`, a payload, stays unknown). The small build was not run. | `make -C dv/gate reset TOP=svr_rsmp`, `make gate` |
 
-Worst setup slack at the slow corner, per unit of the default build, from
-`make synth` (plain netlist, and after fanout repair without placement):
+Worst setup slack at the slow corner and mapped cells, per unit of the
+default build, from `make synth` (`make -C syn synth UNITS=<unit>`; plain
+netlist, and after fanout repair without placement). The guides are the
+plan's, for a block budget of 1,300,000 cells.
 
-| unit | plain (ns) | repaired (ns) |
-|---|---|---|
-| svr_host | +0.906 | +0.890 |
-| svr_ctx | +1.455 | +1.455 |
-| svr_rsmp | +0.216 | +0.216 |
-| svr_acq | -5.544 | +0.208 |
-| svr_dfe | -1.475 | +0.322 |
-| svr_fft | +0.044 | +0.117 |
-| svr_lock | -6.394 | +0.143 |
-| svr_loop | -9.155 | -5.146 |
-| svr_corr | -6.423 | -4.366 |
-| svr_code | -6.689 | -1.700 |
+| unit | plain (ns) | repaired (ns) | cells | guide |
+|---|---|---|---|---|
+| svr_host | +0.906 | +0.890 | not counted | 25,000 |
+| svr_ctx | +1.044 | +1.134 | 134,638 | 70,000 |
+| svr_rsmp | +0.216 | +0.216 | 23,879 | 25,000 |
+| svr_acq | -5.544 | +0.208 | 87,664 | 90,000 |
+| svr_dfe | -1.475 | +0.322 | 77,726 | 80,000 |
+| svr_fft | +0.044 | +0.117 | 250,925 | 200,000 |
+| svr_lock | -6.096 | +0.197 | 166,123 | 100,000 |
+| svr_loop | -9.155 | -5.146 | 301,989 | 150,000 |
+| svr_corr | not run on this RTL | | | 450,000 |
+| svr_code | -7.525 | -0.583 | 190,458 | 100,000 |
 
-The block does not yet close timing at 98.208 MHz. Three units (loop, corr
-and code) miss after two or more restructures each. The whole block, timed
-from the unit netlists by `make synth FULL=1` before the last code unit
-change, missed by 18.638 ns plain in the code unit, and its worst path
-between units was -6.956 ns plain. `make pnr`
-lays out the layout build unit by unit, and no unit has been routed yet. The
-details are in `doc/timing.rst` and `doc/known_issues.rst`.
+The block does not yet close timing at 98.208 MHz or fit its cell budget.
+Loop and code miss after two or more restructures each, and corr has no
+figure since its chip windows moved into the engines, because its
+synthesis did not finish. The units with a count add up to 1,233,402
+cells without host and corr. `make synth FULL=1` has not been run on this
+tree. Its last run, before the word server, missed by 18.638 ns plain in
+2,613,384 cells. `make pnr` lays out the layout build unit by unit, and no
+unit has been routed yet. The details are in `doc/timing.rst` and
+`doc/known_issues.rst`.
 
 ## Known issues
 
