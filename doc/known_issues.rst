@@ -128,18 +128,15 @@ Verification
    * - Issue
      - Where
      - Reason or figure
-   * - The C/N0 estimate misses its 1 dB bound at 35 and 45 dB-Hz on BPSK(1).
+   * - The C/N0 estimate misses its 1 dB bound on BPSK(1) at 35, 40 and 45 dB-Hz.
      - ``svr_lock``
-     - ``make test`` (``dv/top``), known failures ``small:cn0_35`` (0.87, 1.71 and 1.68 dB low at 35 dB-Hz) and ``small:noise_bpsk1_45`` (1.63, 0.77 and 1.70 dB low at 45 dB-Hz), means from 0.1 s after the start. At 40 dB-Hz six channels read 0.39 to 0.91 dB low, and SinBOC(1,1) at 45 dB-Hz 0.23 to 0.79 dB low, all within the bound. Every record agrees with the reference model, so the block follows the specified estimator. In 15 ms means the estimates of one channel wander by up to 1.9 dB over a run (45.1 to 43.2 dB-Hz on channel 0 at 45 dB-Hz), so the 150 ms of a run are short beside the 64-dump power filters. The cause of the loss beyond the expected few tenths of a dB is not known. These figures were taken with the filters seeded by the first live dump, before they started from zero, and the runs have not been repeated since. A bit-exact numeric study of the specified chain (not kept as a check: 4-bit port at 2 LSB rms, DC-free, requantization at the reset scale, 16-phase wipe-off, the noise arm with its PN, exact code and carrier, the filters and the table logarithm, 8 noise seeds of 250 dumps) puts the mean estimate from dump 100 at 0.14, 0.20 and 0.29 dB low at 35, 40 and 45 dB-Hz with a spread of 0.31 to 0.35 dB between seeds, and the seeded filters at 0.23, 0.15 and 0.19 dB low with 0.37 to 0.50 dB. The ratio of the mean powers is 0.12, 0.19 and 0.29 dB low, from the requantization and the signal that leaks into the noise arm (about 1/1023 of its power, 0.13 dB at 45 dB-Hz). The ratio of filtered powers, the table and the integer steps add less than 0.1 dB, and the spread comes from the noise arm's own power over 150 dumps. The remaining loss of the top-level runs therefore lies outside the estimator, in the tracking or in a front-end condition that the study leaves out (the port DC, the gain code in use). A prompt held 0.13 chip off the peak would cost 1.2 dB, and the code error means that ``target_check.py`` prints for each channel were not collected.
+     - ``make test`` (``dv/top``), known failures ``small:cn0_35`` (0.31, 0.63 and 1.12 dB low), ``small:noise_bpsk1_40`` (1.03, 0.52 and 0.27 dB low) and ``small:noise_bpsk1_45`` (1.28, 0.72 and 0.70 dB low), means from 0.1 s after the start over 100 to 150 dumps, with the lock filters starting from zero. SinBOC(1,1) reads 0.23 to 0.66 dB low at 40 and 45 dB-Hz, within the bound. Over 2 s on the tree before the zero-start filters (``make targets`` command lines), BPSK(1) read 1.21 to 1.33 dB low at 40 dB-Hz and 1.36 to 1.43 dB low at 45 dB-Hz, and SinBOC(1,1) 0.61 to 0.96 dB low. Every record agrees with the reference model, so the block follows the specified estimator. A bit-exact numeric study of the specified chain (not kept as a check: 4-bit port at 2 LSB rms, DC-free, requantization at the reset scale, 16-phase wipe-off, the noise arm with its PN, exact code and carrier, the filters and the table logarithm, 8 noise seeds of 250 dumps) puts the mean estimate at 0.14, 0.20 and 0.29 dB low at 35, 40 and 45 dB-Hz, from the requantization and the signal that leaks into the noise arm (about 1/1023 of its power). The remaining loss of about 1 dB on BPSK(1) therefore lies outside the estimator, in the tracking or in a front-end condition that the study leaves out. Its cause was not found.
    * - On pure noise at the reset lock settings, the lock testbench sees more code lock declarations than the specification's Monte Carlo figure.
      - ``svr_lock``, ``dv/unit/lock``
      - Runs of the noise case outside ``make``, without coverage: 0, 1 and 1 code lock declarations in 603 starts of 100 dumps on 3 engines (seeds 1 to 3), 0 in 624 on 16 engines (seed 2), and no phase lock. At the specified 2 x 10^-5 per start, two declarations in 2,433 starts has a probability below 10^-3. The one on seed 2 is channel 1 at its 37th dump with ``fp`` 23,246,612 and ``fn`` 7,698,468 (ratio 3.02), and the unit matches the reference model there. The testbench's Gaussian noise has not been compared with the Monte Carlo's, so we do not know which of the two is off. The case allows two declarations and passes.
-   * - The code-noise target has not been run over the requirement's 2 s of signal on this tree.
+   * - The full-length target runs have not been run on this tree.
      - targets
-     - ``make test`` (``dv/top``) runs ``noise_*`` over 150 ms after settling with a DLL of B_L = 20 Hz, three satellites each. The command lines of ``make targets`` were run outside ``make`` on the tree before the word server, the engine windows and the front-end and lock changes, and stopped at about 0.92 s of signal per channel (2.7 to 2.8 channel-seconds a figure): BPSK(1) 0.03570 chip at 40 dB-Hz (95 % 0.03266 to 0.03937, formula 0.03317, ratio 1.076) and 0.01998 chip at 45 dB-Hz (0.01829 to 0.02201, formula 0.01806, ratio 1.106), BOC(1,1) 0.01019 chip at 40 dB-Hz (0.00931 to 0.01124, formula 0.00957, ratio 1.064) and 0.00623 chip at 45 dB-Hz (0.00569 to 0.00687, formula 0.00521, ratio 1.194). All four are within 30 %, over less than half the required length. One second of signal costs about 50 minutes of one core on an idle machine. The design review's B_L = 2 Hz over 5 s is not run.
-   * - The main-peak half of the side-peak target has not been run 20 times on this tree.
-     - targets
-     - ``make test`` (``dv/top``), ``small:main_peak``: 3 runs of 200 ms without a false jump. The ``make targets`` command line (``+target_trials=20``) was run outside ``make`` on the tree before the word server and stopped after 12 complete runs of 200 ms, none with a jump, and three unfinished.
+     - The runs of ``make targets`` (the command lines of ``TARGET_FULL`` in ``dv/top/Makefile``, on the plain ``small`` build) were run on the tree before the word server, the engine windows, the register slices and the front-end and lock changes, and were not repeated after them. There they met the code-noise and main-peak targets (README, "Measured results"). Each code-noise run took about 3.4 hours of one core on a shared machine. ``make test`` runs the short forms on this tree. The design review's B_L = 2 Hz over 5 s is not run.
    * - The code unit is not run on the macro models since it became a word server, or under a formal proof.
      - ``svr_code``
      - Not yet run. ``make -C dv/unit/code test MACROS=1`` builds the same runs on the SRAM macro models.

@@ -133,33 +133,34 @@ layout build. The SRAM macros are the testbench models of `dv/macros`.
 ## Measured results
 
 Each figure names the target that measured it. Targets are the
-requirements' figures. The code-noise runs use a DLL of B_L = 20 Hz and
-150 ms of signal after settling on three satellites, with the dot-product
-formulas of "Galileo BOC(1,1) Prototype Receiver Development" (Expected
-Results, equations 10 and 11) at E-L spacings of 1 chip (BPSK(1)) and 1/4
-chip (BOC(1,1)). The requirement's 2 s of signal and 20 main-peak runs are
-run by `make targets`, about 50 minutes of one core per second of signal,
-and have not been run to the end on this tree. The C/N0 bound is the
+requirements' figures. The code-noise runs use a DLL of B_L = 20 Hz on
+three satellites, with the dot-product formulas of "Galileo BOC(1,1)
+Prototype Receiver Development" (Expected Results, equations 10 and 11) at
+E-L spacings of 1 chip (BPSK(1)) and 1/4 chip (BOC(1,1)), and give the 95 %
+interval of the measured sigma. `make test` runs them over 150 ms after
+settling. The runs of `make targets` (2 s after settling, 20 main-peak
+runs) were made on the tree before the word server, the engine windows,
+the register slices and the front-end and lock changes of this release,
+and have not been repeated on this tree. The C/N0 bound is the
 specification's (1 dB).
 
 | what | target | measured | by |
 |---|---|---|---|
-| loop update after a lone dump | 64 clocks | 54 clocks, 60 clocks behind another channel's reseed (unit), 55 clocks (block) | `make -C dv/unit/loop test`, `make test` (`dv/top`) |
-| last update of 48 dumps in one sample | 512 clocks | 429 clocks, 498 clocks with 8 reseeds waiting (unit), 427 clocks (block) | `make -C dv/unit/loop test`, `make test` (`full:loop_burst_full_ring`) |
-| E1 search, 4 ms, 81 rows, 32,768 points | 33 ms from the last captured sample | 31.03 ms to the record's write response (39.03 ms from the first captured sample) | `make test` (`wide:search_time_e1`) |
-| side peaks, SinBOC(1,1) at 40 dB-Hz | 19 of 20 per side reach the main peak in 100 ms | 20 of 20 per side, 10.0 to 14.0 ms (3 satellites, 40 restarts) | `make test` (`small:side_peaks`) |
-| no false jump from the main peak, 40 dB-Hz | 20 runs of 200 ms | 3 runs of 200 ms, no jump (20 not run to the end) | `make test` (`small:main_peak`), `make targets` |
-| code noise, BPSK(1) at 40 dB-Hz | within 30 % of 0.0332 chip | 0.0392 chip (+18 %) | `make test` (`small:noise_bpsk1_40`) |
-| code noise, BPSK(1) at 45 dB-Hz | within 30 % of 0.0181 chip | 0.0154 chip (-15 %) | `make test` (`small:noise_bpsk1_45`) |
-| code noise, BOC(1,1) at 40 dB-Hz | within 30 % of 0.00957 chip | 0.0103 chip (+8 %) | `make test` (`small:noise_boc11_40`) |
-| code noise, BOC(1,1) at 45 dB-Hz | within 30 % of 0.00521 chip | 0.00535 chip (+3 %) | `make test` (`small:noise_boc11_45`) |
-| C/N0 from the noise arm at 35 dB-Hz | within 1 dB | 0.87 to 1.71 dB low, missed (known failure) | `make test` (`small:cn0_35`) |
-| C/N0 from the noise arm at 40 dB-Hz | within 1 dB | 0.39 to 0.91 dB low (6 channels) | `make test` (`small:noise_bpsk1_40`, `small:noise_boc11_40`) |
-| C/N0 from the noise arm at 45 dB-Hz | within 1 dB | BPSK(1) 0.77 to 1.70 dB low, missed (known failure), and SinBOC(1,1) 0.23 to 0.79 dB low | `make test` (`small:noise_bpsk1_45`, `small:noise_boc11_45`) |
-| top-level tests | | 82 passed, 0 failed, 6 known failures | `make test` (`dv/top`) |
-| coverage of `rtl/` | 90 % of lines and of branches | 98.5 % of lines, 95.6 % of branches (114 unit and top-level runs, see `dv/top/test_plan.rst`), measured before the long small runs moved to the plain build; cover points not collected | `make coverage` |
-| mutants | 30, at most 2 waived | 24 killed, 4 equivalent, 2 waived. Only the code and corr rows were run on this tree, the others keep earlier verdicts (see `dv/mutants/results.rst`) | `make mutants` (code and corr rows: `scripts/mutants.py run --units code corr`) |
-| formal | | 3 passed, 2 failed: the loop queue and pipeline proofs ran past the 900 s time-out (the queue proof passes in 791 s with a longer time-out), see `doc/formal.rst` | `make formal` |
+| loop update after a lone dump | 64 clocks | 54 clocks, 60 behind another channel's reseed (unit), worst 58 with host accesses of nine kinds around the dump (block) | `make -C dv/unit/loop test`, `make test` (`small:latency_host_cmds`) |
+| last update of 48 dumps in one sample | 512 clocks | 429 clocks, 498 with 8 reseeds waiting (unit) | `make -C dv/unit/loop test`, `make test` (`full:loop_burst_full_ring`) |
+| E1 search, 4 ms, 81 rows, 32,768 points | 33 ms from the last captured sample | 31.03 ms to the record's write response | `make test` (`wide:search_time_e1`) |
+| side peaks, SinBOC(1,1) at 40 dB-Hz | 19 of 20 per side reach the main peak in 100 ms | 20 of 20 per side | `make test` (`small:side_peaks`, 40 trials) |
+| no false jump from the main peak, 40 dB-Hz | 20 runs of 200 ms | 21 runs, no jump (earlier tree), 3 runs, no jump (this tree) | `make targets`, `make test` (`small:main_peak`) |
+| code noise, BPSK(1) at 40 dB-Hz | within 30 % of 0.0332 chip | 0.03813 chip (0.03589 to 0.04067), +15 %, over 2.05 s (earlier tree), 0.03573 chip (0.02904 to 0.04645), +8 %, over 150 ms | `make targets`, `make test` (`small:noise_bpsk1_40`) |
+| code noise, BPSK(1) at 45 dB-Hz | within 30 % of 0.0181 chip | 0.02052 chip (0.01932 to 0.02189), +14 %, over 2.05 s (earlier tree), 0.01462 chip (0.01188 to 0.01901), -19 %, over 150 ms | `make targets`, `make test` (`small:noise_bpsk1_45`) |
+| code noise, BOC(1,1) at 40 dB-Hz | within 30 % of 0.00957 chip | 0.01097 chip (0.01033 to 0.01170), +15 %, over 2.05 s (earlier tree), 0.00937 chip (0.00761 to 0.01218), -2 %, over 150 ms | `make targets`, `make test` (`small:noise_boc11_40`) |
+| code noise, BOC(1,1) at 45 dB-Hz | within 30 % of 0.00521 chip | 0.00607 chip (0.00572 to 0.00648), +17 %, over 2.05 s (earlier tree), 0.00566 chip (0.00460 to 0.00736), +9 %, over 150 ms | `make targets`, `make test` (`small:noise_boc11_45`) |
+| C/N0 from the noise arm, BPSK(1) | within 1 dB | 0.31 to 1.12 dB low at 35 dB-Hz, 0.27 to 1.03 dB low at 40, 0.70 to 1.28 dB low at 45, missed (known failures) | `make test` (`small:cn0_35`, `small:noise_bpsk1_40`, `small:noise_bpsk1_45`) |
+| C/N0 from the noise arm, SinBOC(1,1) | within 1 dB | 0.23 to 0.52 dB low at 40 dB-Hz, 0.26 to 0.66 dB low at 45 | `make test` (`small:noise_boc11_40`, `small:noise_boc11_45`) |
+| top-level tests | | TOPLEVEL_PLACEHOLDER | `make test` (`dv/top`) |
+| coverage of `rtl/` | 90 % of lines and of branches, every cover point | COVERAGE_PLACEHOLDER | `make coverage` |
+| mutants | 30, at most 2 waived | MUTANTS_PLACEHOLDER | `make mutants` |
+| formal | | record path proved (k-induction at 4 slots), correlator proved on the word path, loop queue proved with a longer time-out, loop pipeline undecided, so `make formal` fails (see `doc/formal.rst`) | `make formal` |
 | control outputs known after a reset from unknown state | every control output | `svr_rsmp`: all 4 from the second clock of reset to 256 clocks after it (`beat_o`, a payload, stays unknown). The small build was not run. | `make -C dv/gate reset TOP=svr_rsmp`, `make gate` |
 
 Worst setup slack at the slow corner and mapped cells, per unit of the
