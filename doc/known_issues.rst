@@ -167,11 +167,12 @@ Verification
    * - The correlator proof was not rerun after a start or stop began to clear the pending notice.
      - formal
      - ``svr_corr.prove`` passed (k-induction, k = 12, 44 s) on the word path before that change. Its harness sends a start's own notice in the clock after the start, which the change keeps legal.
-@@COVER@@
+   * - The cover points of the test plan have not been counted on this tree.
+     - ``dv/top``
+     - The covergroups are in the testbench and ``make coverage`` lists and checks them.
    * - The reference model takes every TIC as the first TIC plus a whole number of the current ``TIC_PERIOD``, so it does not follow a period written while the generator runs, which applies from the TIC after the next one.
      - ``dv/top``
      - Found by ``latency_host_cmds`` in its first form, which wrote periods of 4,096 to 4,192 samples and got 63 measurement records that the model did not predict. The test now writes only the period in force.
-@@WINALL@@
    * - The slowdown of the instrumented top-level build was not measured.
      - ``dv/top``
      - The plain ``small`` build for the comparison was stopped because the shared machine ran out of memory. The target runs stay on the plain build, so the slowdown touches only the short runs.
@@ -181,4 +182,6 @@ Verification
    * - Mutant 40 is waived by an argument, not a proof.
      - ``dv/mutants``
      - The fault swaps the two registers of each Gold pair as whole units, and the chip is the exclusive or of both outputs, so the words are unchanged. ``scripts/mutants.py equiv --ids 40`` cannot elaborate the unit, because it reads only the packages and the common library and not the other code modules, and a hand-made run with those modules stopped at its 900 s time-out before the proof.
-@@CI@@
+   * - ``.ci/run`` takes longer than the ten minutes aimed at.
+     - CI
+     - The lint, elaboration and unit tests took 26 minutes beside the six top-level builds in the last clean-clone run, and the top-level runs over 30 minutes.
