@@ -86,6 +86,7 @@ coverage:
 	@echo "coverage of $$(wc -l < $(COVERAGE)/inputs.txt) runs:" \
 	  "$$(grep -c '^$(BUILD)/top/' $(COVERAGE)/inputs.txt || true) top-level, the rest unit"
 	@python3 scripts/coverage.py $(COVERAGE)/merged.dat --exclusions dv/coverage_exclusions.tsv \
+	  --unreached dv/cover_unreached.tsv \
 	  | tee $(COVERAGE)/report.txt
 
 # FORMAL

@@ -76,9 +76,6 @@ Search
    * - After a handoff from a search that spanned several code periods, prompt power over three dumps at 45 dB-Hz is 1.84 times the early power, not twice, and the early power is three to four times the late power.
      - ``svr_acq``
      - ``make -C dv/top test``: ``wide:search_periods``, a known failure (seed 48, and seeds 1 to 3 run by hand). The prompt stays within 0.08 chip of the true code phase, so the imbalance of early and late is not explained by the handoff phase. It was 1.4 before the handoff phase moved to ``Ts + 1``. The dumps of seed 48 (run with ``+show_truth``) put the early, prompt and late amplitudes at about 0.72, 1 and 0.41, which a correlation peak 0.14 chip ahead of the prompt gives, while the prompt is 0.018 chip ahead of the truth.
-   * - After a BPSK(10) handoff at 32.768 Msps the prompt power over three dumps is 1.29 times the early power, not twice.
-     - ``svr_acq``
-     - ``make -C dv/top test``: ``wide:search_bpsk10``, a known failure. The start phase was 0.196 chip behind the truth, 0.179 chip of it from the whole-sample lag of the peak (one sample is 0.31 chip) and 0.016 chip from the elapsed time, which passes its own check. The next row holds the cause.
    * - The peak's code phase is a whole sample.
      - ``svr_acq``
      - Up to 1/16 chip off at 8.192 Msps on 1.023 Mchip/s codes.
@@ -152,6 +149,9 @@ Verification
    * - The context unit testbench's engine stub refuses commands at random, which ``svr_corr`` never does, so the assertion that no start or stop waits for an engine in a TIC sample is exercised only in the ``prompt`` mode of ``test_tic_start_split``.
      - ``dv/unit/ctx``
      - By reading the stub.
+   * - The start reseeds of two channels started by one ``CONTROL`` write complete one clock apart, 4 and 5 clocks before the write's response.
+     - ``svr_ctx``, ``svr_loop``
+     - ``make test`` (``dv/top``), ``small:commit_reseed``, a known failure since the register slices, the loop's control RAM and the hold of slews for starts and stops only. It passed before them. The loop now writes a reseed's control word one clock after its issue and lets a write-back in that clock go first, which can delay one of the two reseeds by a clock, but the cause was not traced and the specification's reseed schedule was not checked against it.
    * - The top-level model takes each reseed of ``svr_ctx`` at the handshake it sees, so the specified reseed clock is checked only in the context unit testbench.
      - ``svr_ctx``, ``dv``
      - The model does not predict the reseed schedule yet. ``commit_reseed`` checks that the commit's reseed comes in the same clock with the loop queue idle and busy, and the live verdict of the dump against the model, not the clock itself.
@@ -167,9 +167,9 @@ Verification
    * - The correlator proof was not rerun after a start or stop began to clear the pending notice.
      - formal
      - ``svr_corr.prove`` passed (k-induction, k = 12, 44 s) on the word path before that change. Its harness sends a start's own notice in the clock after the start, which the change keeps legal.
-   * - The cover points of the test plan have not been counted on this tree.
+   * - Eight of the 43 cover points are not hit by the instrumented runs of ``make test``.
      - ``dv/top``
-     - The covergroups are in the testbench and ``make coverage`` lists and checks them.
+     - ``make coverage`` counts 35 of 43 and lists the other eight in ``dv/cover_unreached.tsv``, each with its reason, and fails if a listed point is hit or an unlisted one is missed. The SinBOC(1,1) and CBOC hardware-loop points and the slip point are hit only by runs on uninstrumented builds (the plain ``small`` build of the long E1 runs and the two-band build). No instrumented run saturates an accumulator, gets DECERR, loses a measurement or search record, or has a ring setting refused.
    * - The reference model takes every TIC as the first TIC plus a whole number of the current ``TIC_PERIOD``, so it does not follow a period written while the generator runs, which applies from the TIC after the next one.
      - ``dv/top``
      - Found by ``latency_host_cmds`` in its first form, which wrote periods of 4,096 to 4,192 samples and got 63 measurement records that the model did not predict. The test now writes only the period in force.
@@ -182,6 +182,6 @@ Verification
    * - Mutant 40 is waived by an argument, not a proof.
      - ``dv/mutants``
      - The fault swaps the two registers of each Gold pair as whole units, and the chip is the exclusive or of both outputs, so the words are unchanged. ``scripts/mutants.py equiv --ids 40`` cannot elaborate the unit, because it reads only the packages and the common library and not the other code modules, and a hand-made run with those modules stopped at its 900 s time-out before the proof.
-   * - ``.ci/run`` takes longer than the ten minutes aimed at.
+   * - ``.ci/run`` takes longer than the hour aimed at.
      - CI
-     - The lint, elaboration and unit tests took 26 minutes beside the six top-level builds in the last clean-clone run, and the top-level runs over 30 minutes.
+     - The last run of ``.ci/run`` in a clean clone, on the tree before the last known-failure and cover-point lists, took 51 s of lint, 34 s of elaboration and 88 minutes of ``make test`` (unit tests beside the six top-level builds in 40 minutes, then 101 top-level runs in 46 minutes, 22,123 run-seconds on 8 jobs) and stopped there on two new failures, now listed. ``make mutants`` took about 40 minutes beside it with 3 jobs, and ``make coverage`` about a minute. Part of that time the machine also ran five full-length target runs at low priority. The longest top-level runs take 1,000 to 1,360 s each.

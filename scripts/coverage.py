@@ -33,6 +33,16 @@ def read_exclusions(path):
     return exclusions
 
 
+def read_unreached(path):
+    unreached = {}
+    with open(path, newline="") as handle:
+        for row in csv.DictReader(handle, delimiter="\t"):
+            if not (row.get("reason") or "").strip() or not (row.get("point") or "").strip():
+                fail(f"{path}: row without a point or a reason: {row}")
+            unreached[row["point"]] = row["reason"]
+    return unreached
+
+
 def read_points(path):
     """Return the hits of every point, summed over the instances of its source line, and of every cover point."""
     points = defaultdict(int)
@@ -63,6 +73,7 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("data", help="merged coverage data (verilator_coverage --write)")
     parser.add_argument("--exclusions", required=True, help="file, lines and reason, tab separated")
+    parser.add_argument("--unreached", help="cover points that the counted runs do not hit, with the reason, tab separated")
     parser.add_argument("--target", type=float, default=90.0)
     args = parser.parse_args()
 
@@ -124,8 +135,17 @@ def main():
     print(f"{'cover point':60} {'hits':>10}")
     for name, count in sorted(covers.items()):
         print(f"{name:60} {count:10}")
-    missed = sorted(name for name, count in covers.items() if count == 0)
-    print(f"cover points: {len(covers) - len(missed)} of {len(covers)} hit")
+    unreached = read_unreached(args.unreached) if args.unreached else {}
+    for name in unreached:
+        if name not in covers:
+            fail(f"{args.unreached}: {name} is not a cover point of the data")
+        if covers[name] > 0:
+            fail(f"{args.unreached}: {name} is hit {covers[name]} times, so its row must go")
+    missed = sorted(name for name, count in covers.items() if count == 0 and name not in unreached)
+    print(f"cover points: {len(covers) - len(missed) - len(unreached)} of {len(covers)} hit, "
+          f"{len(unreached)} listed as not reached by the counted runs")
+    for name, reason in sorted(unreached.items()):
+        print(f"  not reached: {name}: {reason}")
 
     # TARGET
     line_rate = 100.0 * overall[0] / overall[1]

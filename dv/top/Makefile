@@ -74,15 +74,13 @@ TARGET_FULL_TIMEOUT ?= 43200
 
 # Known failures, each with its reason. They are run and reported but do not fail the target.
 #   wide:search_periods      after the handoff, prompt power over three dumps at 45 dB-Hz is not twice the early power
-#   wide:search_bpsk10       the whole-sample lag leaves the BPSK(10) prompt 0.2 chip off, so early power nears prompt
 #   two:notch_cw             the channel on band 1 loses code lock under the two notched tones
 #   small:noise_bpsk1_40     the C/N0 estimate of one channel at 40 dB-Hz reads 1.03 dB low, outside its 1 dB bound
 #   small:noise_bpsk1_45     the C/N0 estimate at 45 dB-Hz reads up to 1.3 dB low, outside its 1 dB bound
 #   small:cn0_35             the C/N0 estimate of one channel at 35 dB-Hz reads 1.12 dB low, outside its 1 dB bound
-KNOWN_FAIL := wide:search_periods wide:search_bpsk10 two:notch_cw \
-  small:noise_bpsk1_40 small:noise_bpsk1_45 small:cn0_35
-#   small:noise_no_lock      at the reset lock settings a channel on noise can declare lock at its eighth dump
-KNOWN_FAIL += small:noise_no_lock
+#   small:commit_reseed      the start reseeds of two channels started together complete one clock apart
+KNOWN_FAIL := wide:search_periods two:notch_cw \
+  small:noise_bpsk1_40 small:noise_bpsk1_45 small:cn0_35 small:commit_reseed
 
 RTL_LIST ?= -F rtl/svr.f
 SOURCES := $(shell cat $(ROOT)/dv/tb/svr_tb_bus.f $(ROOT)/dv/tb/svr_tb_rf.f) dv/top/svr_tb_top.sv

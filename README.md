@@ -157,9 +157,9 @@ specification's (1 dB).
 | code noise, BOC(1,1) at 45 dB-Hz | within 30 % of 0.00521 chip | 0.00607 chip (0.00572 to 0.00648), +17 %, over 2.05 s (earlier tree), 0.00566 chip (0.00460 to 0.00736), +9 %, over 150 ms | `make targets`, `make test` (`small:noise_boc11_45`) |
 | C/N0 from the noise arm, BPSK(1) | within 1 dB | 0.31 to 1.12 dB low at 35 dB-Hz, 0.27 to 1.03 dB low at 40, 0.70 to 1.28 dB low at 45, missed (known failures) | `make test` (`small:cn0_35`, `small:noise_bpsk1_40`, `small:noise_bpsk1_45`) |
 | C/N0 from the noise arm, SinBOC(1,1) | within 1 dB | 0.23 to 0.52 dB low at 40 dB-Hz, 0.26 to 0.66 dB low at 45 | `make test` (`small:noise_boc11_40`, `small:noise_boc11_45`) |
-| top-level tests | | counted in the closing run below | `make test` (`dv/top`) |
-| coverage of `rtl/` | 90 % of lines and of branches, every cover point | not yet counted on this tree | `make coverage` |
-| mutants | 30, at most 2 waived | not yet counted on this tree | `make mutants` |
+| top-level tests | | 95 passed, 6 known failures (noise_bpsk1_40, noise_bpsk1_45, cn0_35, search_periods, notch_cw, commit_reseed) | `make test` (`dv/top`) |
+| coverage of `rtl/` | 90 % of lines and of branches, every cover point | 98.7 % of lines, 96.1 % of branches, 35 of 43 cover points hit, the other 8 listed with their reasons in `dv/cover_unreached.tsv` (missed) | `make coverage` |
+| mutants | 30, at most 2 waived | 24 killed, 4 equivalent, 2 waived | `make mutants` |
 | formal | | record path proved (k-induction at 4 slots), correlator proved on the word path, loop queue proved with a longer time-out, loop pipeline undecided, so `make formal` fails (see `doc/formal.rst`) | `make formal` |
 | control outputs known after a reset from unknown state | every control output | `svr_rsmp`: all 4 from the second clock of reset to 256 clocks after it (`beat_o`, a payload, stays unknown). The small build was not run. | `make -C dv/gate reset TOP=svr_rsmp`, `make gate` |
 
