@@ -41,12 +41,20 @@ elab:
 	@echo "elab svr_top: no latch, combinational loop, undriven or multiply driven net"
 
 # TESTS
-# Five at a time, each with its own Verilator threads. The top-level builds
-# compile first, beside the unit tests. Unit benches compile their C++ at -O1,
-# because their runs are short and the compile takes most of their time.
+# The top-level builds and runs and the unit tests go side by side, each under its own make
+# -j, so each top-level run starts as soon as its build is done and the unit tests fill the
+# gaps. The two lists do not share a job server, because the unit tests would otherwise hold
+# the slots that the later top-level builds need. Each top-level build runs two compile jobs.
+# Unit benches compile their C++ at -O1, because their runs are short and the compile takes
+# most of their time.
+TOP_JOBS ?= 7
+UNIT_JOBS ?= 3
+
 test:
-	$(MAKE) --no-print-directory -j5 top-build test-units
-	$(MAKE) --no-print-directory test-top
+	@$(MAKE) --no-print-directory -j$(UNIT_JOBS) test-units > >(sed 's/^/[unit] /') 2>&1 & units=$$!; \
+	  top=0; $(MAKE) --no-print-directory -j$(TOP_JOBS) test-top || top=$$?; \
+	  unit=0; wait $$units || unit=$$?; \
+	  echo "top-level tests exit $$top, unit tests exit $$unit"; [ $$top = 0 ] && [ $$unit = 0 ]
 
 test-units: $(addprefix unit-,$(UNITS))
 
@@ -59,13 +67,13 @@ top-build:
 	$(MAKE) --no-print-directory -C dv/top build JOBS=2
 
 test-top:
-	$(MAKE) --no-print-directory -C dv/top test
+	$(MAKE) --no-print-directory -C dv/top test JOBS=2
 
 # TARGET RUNS
 # The requirements' lengths of the target runs, on the plain small build. They take
 # hours and are not part of CI, which runs the short forms in make test.
 targets:
-	$(MAKE) --no-print-directory -C dv/top targets RUN_JOBS=6
+	$(MAKE) --no-print-directory -j6 -C dv/top targets
 
 # GATE LEVEL
 gate:

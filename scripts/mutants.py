@@ -182,14 +182,27 @@ def copy_tree(work):
     shutil.copytree(ROOT, work, ignore=shutil.ignore_patterns("build", ".git", "__pycache__"))
 
 
+def compiler_cache(work):
+    # The copies of one unit differ in one line, so most generated C++ files are identical
+    # between them when Verilator leaves them ungrouped. ccache serves those from the
+    # baseline's build. Paths are taken relative to the copy, so that the copies of
+    # different rows share entries.
+    if not shutil.which("ccache"):
+        return {}
+    return {"OBJCACHE": "ccache", "CCACHE_DIR": str(work.parent / "ccache"), "CCACHE_BASEDIR": str(work),
+            "CCACHE_NOHASHDIR": "1", "CCACHE_SLOPPINESS": "pch_defines,time_macros,include_file_mtime,"
+            "include_file_ctime", "CCACHE_MAXSIZE": "20G"}
+
+
 def make(work, unit_dir, target, log, timeout, threads):
     # Mutant copies are built without coverage, which only slows their builds and runs
-    command = ["make", "--no-print-directory", "-C", unit_dir, target, f"THREADS={threads}", "COVERAGE="]
+    command = ["make", "--no-print-directory", "-C", unit_dir, target, f"THREADS={threads}", "COVERAGE=",
+               "VERILATOR_EXTRA=--output-groups 0 --output-split 5000"]
     with log.open("a") as handle:
         handle.write(f"$ {' '.join(command)}\n")
         handle.flush()
         process = subprocess.Popen(command, cwd=work, stdout=handle, stderr=subprocess.STDOUT,
-                                   start_new_session=True)
+                                   start_new_session=True, env={**os.environ, **compiler_cache(work)})
         try:
             return process.wait(timeout=timeout)
         except subprocess.TimeoutExpired:

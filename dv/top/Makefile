@@ -3,13 +3,12 @@ SHELL := bash
 ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))../..)
 BUILD := $(ROOT)/build/top
 JOBS ?= 8
-RUN_JOBS ?= $(JOBS)
 export TMPDIR := /tmp
 
 # BUILDS
-# name, engines, bands, log2 of the largest FFT. The largest builds come first,
-# because make starts them in this order when it has slots for several.
-BUILDS := full small_cov small two mid wide
+# name, engines, bands, log2 of the largest FFT. The build of the longest runs comes
+# first, because make starts them in this order when it has slots for several.
+BUILDS := small small_cov full two mid wide
 small_PARAMS := -GEngines=1 -GBands=1 -GFftLog2Max=13
 two_PARAMS := -GEngines=2 -GBands=2 -GFftLog2Max=13
 mid_PARAMS := -GEngines=4 -GBands=1 -GFftLog2Max=14
@@ -27,11 +26,13 @@ full_COVERAGE := --coverage-user
 wide_COVERAGE := --coverage-user
 
 # TEST LIST
-# build:test:seed
-# The longest runs come first, because xargs starts the list in order. The target runs
-# measure the requirements' targets and get their own time-out.
-TARGET_RUNS := small:noise_bpsk1_40:51 small:noise_bpsk1_45:52 small:noise_boc11_40:53 \
-  small:noise_boc11_45:54 small:side_peaks:55 small:main_peak:56 small:cn0_35:57
+# build:test:seed, and plusargs in a fourth field. The longest runs come first, because
+# make starts the list in order. The target runs measure the requirements' targets in a
+# short form and get their own time-out. The code-noise runs measure 120 ms after their
+# 50 ms of settling, and cn0_35 reads the C/N0 over 80 ms after its first 100 ms.
+TARGET_RUNS := small:side_peaks:55 small:main_peak:56 small:cn0_35:57:+target_run_ms=180 \
+  small:noise_bpsk1_40:51:+target_run_ms=170 small:noise_bpsk1_45:52:+target_run_ms=170 \
+  small:noise_boc11_40:53:+target_run_ms=170 small:noise_boc11_45:54:+target_run_ms=170
 TARGET_TIMEOUT ?= 5400
 RUNS := $(TARGET_RUNS) \
   small:track_hw_e1:50 small:track_hw_e1:53 small:bump_e1:51 small:lock_e1:52 \
@@ -96,48 +97,82 @@ VFLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style 
   --output-split 4000 --output-split-cfuncs 4000 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
   -Idv/top --top-module svr_tb_top
 
-.PHONY: test targets build clean
+.PHONY: test targets build clean clean-logs clean-targets FORCE
 
-# RUN LIST
-# $(1) list, $(2) log folder, $(3) and $(4) time-outs of other and target runs, $(5) the
-# small build of the short runs. A fourth field of an entry holds extra plusargs.
-define run_list
+# RUN RULES
+# An entry is build:test:seed, with extra plusargs in an optional fourth field (comma
+# separated). Each run is a target of its own, so it starts as soon as its build is done,
+# and make -j decides how many run at once. The longest runs are listed first, because
+# make starts ready targets in the order they are listed.
+comma := ,
+field = $(word $(2),$(subst :, ,$(1)))
+run_key = $(call field,$(1),1):$(call field,$(1),2):$(call field,$(1),3)
+run_id = $(call field,$(1),1)-$(call field,$(1),2)-$(call field,$(1),3)
+TARGET_KEYS := $(foreach r,$(TARGET_RUNS),$(call run_key,$(r)))
+
+# The short runs of the small build take the instrumented copy
+test_bin = $(if $(and $(filter small,$(call field,$(1),1)),$(filter-out $(PLAIN_RUNS) $(TARGET_KEYS),$(call run_key,$(1)))),small_cov,$(call field,$(1),1))
+test_limit = $(if $(filter $(TARGET_KEYS),$(call run_key,$(1))),$(TARGET_TIMEOUT),1800)
+
+# $(1) entry, $(2) log folder, $(3) build, $(4) time-out in seconds
+define run_rule
+$(2)/$(call run_id,$(1)).log: $(BUILD)/$(3)/svr_tb_top FORCE
 	@mkdir -p $(2)
-	@printf '%s\n' $(1) | xargs -P $(RUN_JOBS) -I{} bash -c 'r={}; IFS=: read b t s extra <<< "$$r"; r=$$b:$$t:$$s; \
-	  log=$(2)/$$b-$$t-$$s.log; start=$$(date +%s); \
-	  limit=$(3); bin=$$b; [ $$b != small ] || bin=$(5); \
-	  case " $(PLAIN_RUNS) " in *" $$r "*) bin=$$b;; esac; \
-	  case " $(TARGET_RUNS) " in *" $$r "*) limit=$(4); bin=$$b;; esac; \
-	  timeout $$limit $(BUILD)/$$bin/svr_tb_top +test=$$t +seed=$$s +verilator+seed+$$s +verilator+error+limit+100000 \
-	    +verilator+coverage+file+$(2)/$$b-$$t-$$s.dat \
-	    +search_dump=$(2)/$$b-$$t-$$s.search +search_check=$(ROOT)/dv/top/search_check.py \
-	    +target_dump=$(2)/$$b-$$t-$$s.target +target_check=$(ROOT)/dv/top/target_check.py $${extra//,/ } \
-	    > $$log 2>&1; echo $$? > $$log.rc; echo $$(( $$(date +%s) - start )) > $$log.seconds' || true
+	@start=$$$$(date +%s); status=0; \
+	  timeout $(4) $(BUILD)/$(3)/svr_tb_top +test=$(call field,$(1),2) +seed=$(call field,$(1),3) \
+	    +verilator+seed+$(call field,$(1),3) +verilator+error+limit+100000 \
+	    +verilator+coverage+file+$(2)/$(call run_id,$(1)).dat \
+	    +search_dump=$(2)/$(call run_id,$(1)).search +search_check=$(ROOT)/dv/top/search_check.py \
+	    +target_dump=$(2)/$(call run_id,$(1)).target +target_check=$(ROOT)/dv/top/target_check.py \
+	    $(subst $(comma), ,$(call field,$(1),4)) > $$@ 2>&1 || status=$$$$?; \
+	  echo $$$$status > $$@.rc; echo $$$$(( $$$$(date +%s) - start )) > $$@.seconds
+endef
+
+$(foreach r,$(RUNS),$(eval $(call run_rule,$(r),$(BUILD)/logs,$(call test_bin,$(r)),$(call test_limit,$(r)))))
+$(foreach r,$(TARGET_FULL),$(eval $(call run_rule,$(r),$(BUILD)/targets,small,$(TARGET_FULL_TIMEOUT))))
+
+# RESULTS
+# $(1) list, $(2) log folder. A run passes on its PASS line, exit 0 and no assertion or
+# error message. A missing log fails.
+define report
 	@pass=0; fail=0; known=0; known_names=""; \
 	for r in $(1); do \
 	  IFS=: read b t s extra <<< "$$r"; log=$(2)/$$b-$$t-$$s.log; \
 	  ok=1; reason=""; \
-	  grep -q "^TEST $$t PASS" $$log || { ok=0; reason=$$(grep -m1 "^TEST $$t FAIL" $$log || true); }; \
-	  [ "$$(cat $$log.rc 2>/dev/null)" = 0 ] || { ok=0; reason="$$reason exit $$(cat $$log.rc 2>/dev/null)"; }; \
-	  if grep -q "Assertion failed\|%Error" $$log; then ok=0; reason="$$reason $$(grep -m1 'Assertion failed\|%Error' $$log)"; fi; \
+	  grep -q "^TEST $$t PASS" $$log 2>/dev/null || { ok=0; reason=$$(grep -m1 "^TEST $$t FAIL" $$log 2>/dev/null || echo "no verdict"); }; \
+	  [ "$$(cat $$log.rc 2>/dev/null)" = 0 ] || { ok=0; reason="$$reason exit $$(cat $$log.rc 2>/dev/null || echo missing)"; }; \
+	  if grep -q "Assertion failed\|%Error" $$log 2>/dev/null; then ok=0; reason="$$reason $$(grep -m1 'Assertion failed\|%Error' $$log)"; fi; \
 	  if [ $$ok = 1 ]; then pass=$$((pass+1)); echo "PASS $$b $$t seed $$s"; \
 	  elif echo " $(KNOWN_FAIL) " | grep -q " $$b:$$t "; then known=$$((known+1)); known_names="$$known_names $$b:$$t"; \
 	    echo "KNOWN FAIL $$b $$t seed $$s: $$reason"; \
 	  else fail=$$((fail+1)); echo "FAIL $$b $$t seed $$s: $$reason (see $$log)"; fi; \
-	  grep -E '^(BPSK|BOC)\(|^side [-+]|main-peak trials' $$log | sed 's/^/    /' || true; \
+	  grep -E '^(BPSK|BOC)\(|^side [-+]|main-peak trials' $$log 2>/dev/null | sed 's/^/    /' || true; \
 	done; \
 	[ $$known = 0 ] || echo "known failures ($$known):$$known_names"; \
 	echo "longest runs (seconds):"; for r in $(1); do IFS=: read b t s extra <<< "$$r"; \
-	  echo "$$(cat $(2)/$$b-$$t-$$s.log.seconds 2>/dev/null || echo 0) $$b:$$t"; done | sort -rn | head -8; \
+	  echo "$$(cat $(2)/$$b-$$t-$$s.log.seconds 2>/dev/null || echo 0) $$b:$$t:$$s"; done | sort -rn | head -12; \
+	echo "$$(cat $(2)/*.seconds 2>/dev/null | awk '{ total += $$1 } END { print total + 0 }') run-seconds in all"; \
 	echo "$$pass passed, $$fail failed"; \
 	[ $$fail = 0 ]
 endef
 
-test: build
-	$(call run_list,$(RUNS),$(BUILD)/logs,1800,$(TARGET_TIMEOUT),small_cov)
+# Old logs go first, so that a run that did not happen cannot pass on an earlier log
+test: clean-logs
+	@$(MAKE) --no-print-directory $(addprefix $(BUILD)/,$(addsuffix /svr_tb_top,$(BUILDS))) \
+	  $(foreach r,$(RUNS),$(BUILD)/logs/$(call run_id,$(r)).log)
+	$(call report,$(RUNS),$(BUILD)/logs)
 
-targets: $(BUILD)/small/svr_tb_top
-	$(call run_list,$(TARGET_FULL),$(BUILD)/targets,$(TARGET_FULL_TIMEOUT),$(TARGET_FULL_TIMEOUT),small)
+targets: clean-targets
+	@$(MAKE) --no-print-directory $(foreach r,$(TARGET_FULL),$(BUILD)/targets/$(call run_id,$(r)).log)
+	$(call report,$(TARGET_FULL),$(BUILD)/targets)
+
+clean-logs:
+	rm -rf $(BUILD)/logs
+
+clean-targets:
+	rm -rf $(BUILD)/targets
+
+FORCE:
 
 build: $(addprefix $(BUILD)/,$(addsuffix /svr_tb_top,$(BUILDS)))
 

@@ -48,7 +48,7 @@ lint:
 
 $(BIN): $(addprefix $(ROOT)/,$(RTL) $(FFT) $(TB))
 	@mkdir -p $(OBJ)
-	cd $(ROOT) && verilator --binary -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" --timing --assert $(COVERAGE) -O2 -j $(THREADS) -Wno-fatal -Wno-lint -Wno-style \
+	cd $(ROOT) && verilator --binary -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" --timing --assert $(COVERAGE) -O2 -j $(THREADS) $(VERILATOR_EXTRA) -Wno-fatal -Wno-lint -Wno-style \
 	  -GLog2Max=$(LOG2MAX) $(RTL) $(FFT) $(TB) --top-module svr_acq_tb -Mdir $(OBJ) -o svr_acq_tb \
 	  > $(OBJ)/build.log 2>&1 || { tail -20 $(OBJ)/build.log; exit 1; }
 

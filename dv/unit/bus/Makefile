@@ -38,7 +38,7 @@ lint:
 
 $(BIN): $(addprefix $(ROOT)/,$(MODELS) $(SOURCES) dv/tb/svr_tb_bus.f)
 	mkdir -p $(BUILD)
-	cd $(ROOT) && verilator --binary -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" --assert -j $(THREADS) $(FLAGS) -Mdir $(BUILD)/obj -o svr_bus_tb \
+	cd $(ROOT) && verilator --binary -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" --assert -j $(THREADS) $(VERILATOR_EXTRA) $(FLAGS) -Mdir $(BUILD)/obj -o svr_bus_tb \
 	  > $(BUILD)/build.log 2>&1 || { tail -20 $(BUILD)/build.log; exit 1; }
 
 run: $(addprefix seed-,$(SEEDS))

@@ -56,7 +56,7 @@ lint:
 
 $(BUILD)/obj_$(VARIANT)_%/svr_code_tb: $(addprefix $(ROOT)/,$(RTL) $(TB))
 	@mkdir -p $(dir $@)
-	cd $(ROOT) && verilator --binary -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" --timing --assert $(COVERAGE) -O2 -j $(THREADS) -GEngines=$* $(DEFINES) $(RTL) $(TB) \
+	cd $(ROOT) && verilator --binary -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" --timing --assert $(COVERAGE) -O2 -j $(THREADS) $(VERILATOR_EXTRA) -GEngines=$* $(DEFINES) $(RTL) $(TB) \
 	  --top-module svr_code_tb -Mdir $(dir $@) -o svr_code_tb > $(dir $@)build.log 2>&1 \
 	  || { tail -20 $(dir $@)build.log; exit 1; }
 

@@ -22,7 +22,7 @@ test:
 
 $(BUILD)/%/Vsvr_common_tb: $(SOURCES)
 	@mkdir -p $(@D)
-	cd $(ROOT) && verilator --binary -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" --timing --assert $(COVERAGE) -j $(THREADS) --top-module svr_common_tb -Mdir $(@D) \
+	cd $(ROOT) && verilator --binary -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" --timing --assert $(COVERAGE) -j $(THREADS) $(VERILATOR_EXTRA) --top-module svr_common_tb -Mdir $(@D) \
 	  -F rtl/common/svr_common.f -F dv/unit/common/svr_common_tb.f $(DEFINES.$*) \
 	  > $(@D).log 2>&1 || { tail -20 $(@D).log; exit 1; }
 

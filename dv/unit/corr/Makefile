@@ -38,7 +38,7 @@ test:
 
 $(BUILD)/e%/svr_corr_tb: $(SOURCES)
 	@mkdir -p $(@D)
-	cd $(ROOT) && verilator --binary -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" --timing --assert $(COVERAGE) -Wno-fatal -Wno-lint -Wno-style -j $(THREADS) \
+	cd $(ROOT) && verilator --binary -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" --timing --assert $(COVERAGE) -Wno-fatal -Wno-lint -Wno-style -j $(THREADS) $(VERILATOR_EXTRA) \
 	  --top-module svr_corr_tb -GEngines=$* -f dv/unit/corr/svr_corr_tb.f -Mdir $(@D) -o svr_corr_tb \
 	  > $(@D)/build.log 2>&1 || { tail -20 $(@D)/build.log; exit 1; }
 

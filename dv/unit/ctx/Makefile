@@ -50,7 +50,7 @@ lint:
 # build compiles on a single core.
 $(BUILD)/obj_%/svr_ctx_tb: $(addprefix $(ROOT)/,$(RTL) $(TB))
 	@mkdir -p $(dir $@)
-	cd $(ROOT) && verilator --binary -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" --timing --assert $(COVERAGE) -O2 -j $(THREADS) -Wno-fatal -Wno-lint -Wno-style \
+	cd $(ROOT) && verilator --binary -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" --timing --assert $(COVERAGE) -O2 -j $(THREADS) $(VERILATOR_EXTRA) -Wno-fatal -Wno-lint -Wno-style \
 	  --output-split 4000 --output-split-cfuncs 4000 \
 	  -GEngines=$* $(RTL) $(TB) --top-module svr_ctx_tb -Mdir $(dir $@) -o svr_ctx_tb \
 	  > $(dir $@)build.log 2>&1 || { tail -20 $(dir $@)build.log; exit 1; }

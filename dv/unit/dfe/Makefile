@@ -10,7 +10,7 @@ RUNS := $(addprefix b2-,$(TESTS)) $(addprefix b1-,$(SMALL_TESTS))
 RTL := rtl/svr_pkg.sv $(addprefix rtl/dfe/,$(shell cat $(ROOT)/rtl/dfe/svr_dfe.f))
 TB := $(shell cat $(ROOT)/dv/tb/svr_tb_rf.f) dv/unit/dfe/svr_dfe_ref_pkg.sv dv/unit/dfe/svr_dfe_tb.sv
 DEPS := $(addprefix $(ROOT)/,$(RTL) $(TB) rtl/dfe/svr_dfe.f)
-SIM_FLAGS := --binary -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" --timing --assert $(COVERAGE) -O2 -j $(THREADS) -Wno-fatal --timescale 1ns/1ps --top-module svr_dfe_tb
+SIM_FLAGS := --binary -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" --timing --assert $(COVERAGE) -O2 -j $(THREADS) $(VERILATOR_EXTRA) -Wno-fatal --timescale 1ns/1ps --top-module svr_dfe_tb
 
 .PHONY: all test lint run run_small mutant-build mutant-test $(RUNS)
 

@@ -54,7 +54,7 @@ lint:
 
 $(BIN): $(addprefix $(ROOT)/,$(RTL) $(TB) rtl/fft/svr_fft.f)
 	@mkdir -p $(OBJ)
-	cd $(ROOT) && verilator --binary -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" --timing --assert $(COVERAGE) -O2 -j $(THREADS) -GLog2Max=$(LOG2MAX) \
+	cd $(ROOT) && verilator --binary -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" --timing --assert $(COVERAGE) -O2 -j $(THREADS) $(VERILATOR_EXTRA) -GLog2Max=$(LOG2MAX) \
 	  $(DEFINES) $(RTL) $(TB) --top-module svr_fft_tb -Mdir $(OBJ) -o svr_fft_tb \
 	  > $(OBJ)/build.log 2>&1 || { tail -20 $(OBJ)/build.log; exit 1; }
 

@@ -16,7 +16,7 @@ SOURCES := $(RTL) dv/unit/lock/svr_lock_ref_pkg.sv dv/unit/lock/svr_lock_tb.sv
 # The shared package holds parameters of every unit, so UNUSEDPARAM is
 # waived for it as a whole.
 LINT_FLAGS := --lint-only -Wall -Wno-UNUSEDPARAM
-SIM_FLAGS := --binary -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" --timing --assert $(COVERAGE) -O2 -j $(THREADS) -Wno-fatal --top-module svr_lock_tb
+SIM_FLAGS := --binary -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" --timing --assert $(COVERAGE) -O2 -j $(THREADS) $(VERILATOR_EXTRA) -Wno-fatal --top-module svr_lock_tb
 
 .PHONY: all test lint run mutant-build mutant-test $(RUNS)
 

@@ -40,7 +40,7 @@ elab:
 
 $(BIN): $(addprefix $(ROOT)/,$(RTL)) $(wildcard $(ROOT)/dv/unit/loop/*.sv) $(ROOT)/dv/unit/loop/svr_loop_tb.f
 	mkdir -p $(BUILD)
-	cd $(ROOT) && verilator --binary -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" --timing --assert $(COVERAGE) -j $(THREADS) -Wno-fatal -Wno-lint -Wno-style \
+	cd $(ROOT) && verilator --binary -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" --timing --assert $(COVERAGE) -j $(THREADS) $(VERILATOR_EXTRA) -Wno-fatal -Wno-lint -Wno-style \
 	  -f dv/unit/loop/svr_loop_tb.f --top-module svr_loop_tb -Mdir $(BUILD)/obj -o svr_loop_tb \
 	  > $(BUILD)/build.log 2>&1 || { tail -20 $(BUILD)/build.log; exit 1; }
 

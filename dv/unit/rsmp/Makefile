@@ -47,7 +47,7 @@ lint:
 
 $(BUILD)/obj_%/svr_rsmp_tb: $(DEPS)
 	@mkdir -p $(@D)
-	cd $(ROOT) && verilator --binary -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" --timing --assert $(COVERAGE) -O2 -j $(THREADS) \
+	cd $(ROOT) && verilator --binary -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" --timing --assert $(COVERAGE) -O2 -j $(THREADS) $(VERILATOR_EXTRA) \
 	  -GBands=$(word 1,$(subst _, ,$*)) -GLog2Max=$(word 2,$(subst _, ,$*)) \
 	  $(RTL) $(TB) --top-module svr_rsmp_tb -Mdir $(@D) -o svr_rsmp_tb \
 	  > $(@D)/build.log 2>&1 || { tail -30 $(@D)/build.log; exit 1; }
