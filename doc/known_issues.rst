@@ -184,4 +184,4 @@ Verification
      - The fault swaps the two registers of each Gold pair as whole units, and the chip is the exclusive or of both outputs, so the words are unchanged. ``scripts/mutants.py equiv --ids 40`` cannot elaborate the unit, because it reads only the packages and the common library and not the other code modules, and a hand-made run with those modules stopped at its 900 s time-out before the proof.
    * - ``.ci/run`` takes longer than the hour aimed at.
      - CI
-     - The last run of ``.ci/run`` in a clean clone, on the tree before the last known-failure and cover-point lists, took 51 s of lint, 34 s of elaboration and 88 minutes of ``make test`` (unit tests beside the six top-level builds in 40 minutes, then 101 top-level runs in 46 minutes, 22,123 run-seconds on 8 jobs) and stopped there on two new failures, now listed. ``make mutants`` took about 40 minutes beside it with 3 jobs, and ``make coverage`` about a minute. Part of that time the machine also ran five full-length target runs at low priority. The longest top-level runs take 1,000 to 1,360 s each.
+     - The last run of ``.ci/run`` in a clean clone took 79 minutes (4,749 s). In an earlier one, ``make test`` took 88 minutes (unit tests beside the six top-level builds in 40 minutes, then 101 top-level runs in 46 minutes, 22,123 run-seconds on 8 jobs) and ``make mutants`` about 40 minutes beside it. Since then each top-level run is a make target that starts when its own build is done, beside the unit tests, the code-noise and ``cn0_35`` short forms are 15 % and 28 % shorter, and the mutant copies compile through ccache. A clean-clone run of this scheme under ``nice -n 5`` passed lint (52 s) and elaboration (50 s), but its ``make test`` was ended from outside after 52 minutes at a load average of 50 to 57, before any top-level build had finished, so the time of the scheme is not known. The long tracking and sync runs (1,000 to 1,360 s each) still run at full length, because their lengths are set inside the tests.

@@ -103,10 +103,20 @@ We keep CI short by choosing, run by run, what is instrumented:
 - The long runs of the small build (`PLAIN_RUNS` in `dv/top/Makefile`) use
   the plain `small` build, as do the target runs and every run of the
   other builds. None of them is counted in coverage.
-- The target runs keep their short form in `make test` (200 ms code-noise
-  runs, 40 side-peak trials and 3 main-peak trials). `make targets` runs
-  the long forms (`TARGET_FULL` in `dv/top/Makefile`).
+- The target runs keep a short form in `make test`. The code-noise runs
+  last 170 ms (120 ms measured after 50 ms of settling), `cn0_35` lasts
+  180 ms, `side_peaks` runs its 40 trials and `main_peak` 3 trials.
+  `make targets` runs the long forms (`TARGET_FULL` in `dv/top/Makefile`).
 - The mutant copies are built without coverage.
+
+`make test` runs the top-level list and the unit tests side by side, each
+under its own make job server (`TOP_JOBS`, 7 slots, and `UNIT_JOBS`, 3).
+Every top-level run is a make target that waits only for its own build, and
+the list is ordered longest first, so the long runs start as soon as
+`small`, the first of the six builds, is done. `make -C dv/top test -j7
+JOBS=2` runs the top-level list alone. `make mutants` builds each copy with
+Verilator's output files ungrouped and compiles them through ccache, so a
+row recompiles only the files that its line changes.
 
 `make gate` checks that every control output of the small build is known
 after a reset from unknown state (`TOP=svr_<unit>` checks a unit netlist of
@@ -137,8 +147,8 @@ requirements' figures. The code-noise runs use a DLL of B_L = 20 Hz on
 three satellites, with the dot-product formulas of "Galileo BOC(1,1)
 Prototype Receiver Development" (Expected Results, equations 10 and 11) at
 E-L spacings of 1 chip (BPSK(1)) and 1/4 chip (BOC(1,1)), and give the 95 %
-interval of the measured sigma. `make test` runs them over 150 ms after
-settling. The runs of `make targets` (2 s after settling, 20 main-peak
+interval of the measured sigma. The `make test` figures below were
+measured over 150 ms after settling, and `make test` now measures 120 ms. The runs of `make targets` (2 s after settling, 20 main-peak
 runs) were made on the tree before the word server, the engine windows,
 the register slices and the front-end and lock changes of this release,
 and have not been repeated on this tree. The C/N0 bound is the
@@ -162,6 +172,14 @@ specification's (1 dB).
 | mutants | 30, at most 2 waived | 24 killed, 4 equivalent, 2 waived | `make mutants` |
 | formal | | record path proved (k-induction at 4 slots), correlator proved on the word path, loop queue proved with a longer time-out, loop pipeline undecided, so `make formal` fails (see `doc/formal.rst`) | `make formal` |
 | control outputs known after a reset from unknown state | every control output | `svr_rsmp`: all 4 from the second clock of reset to 256 clocks after it (`beat_o`, a payload, stays unknown). The small build was not run. | `make -C dv/gate reset TOP=svr_rsmp`, `make gate` |
+
+The last clean-clone run of `.ci/run` took 79 minutes (4,749 s), before the
+top-level runs became make targets of their own and before the mutant
+builds went through ccache. The time of the current scheme has not been
+measured in a clean clone, so the spare time against the hour of CI is not
+known yet. The top-level runs alone add up to about 22,000 run-seconds,
+which is 46 minutes on 8 cores before the builds, so the hour holds only on
+a machine that is not shared.
 
 Worst setup slack at the slow corner and mapped cells, per unit of the
 default build, from `make synth` (`make -C syn synth UNITS=<unit>`; plain
