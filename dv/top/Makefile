@@ -183,6 +183,12 @@ $(MODEL_LIB): $(MODEL_SOURCES) $(wildcard $(ROOT)/dv/top/model/*.h)
 	done
 	ar rcs $@ $(MODEL_NAMES:%=$(BUILD)/model/%.o)
 
+# At most three builds compile at once, because each compile job of the larger generated
+# files takes about 1.6 GB. The later builds wait for an earlier one.
+$(BUILD)/two/svr_tb_top: | $(BUILD)/small/svr_tb_top
+$(BUILD)/mid/svr_tb_top: | $(BUILD)/small_cov/svr_tb_top
+$(BUILD)/wide/svr_tb_top: | $(BUILD)/full/svr_tb_top
+
 $(BUILD)/%/svr_tb_top: $(DEPS)
 	@mkdir -p $(BUILD)/$*
 	@rm -f $@
