@@ -48,6 +48,9 @@ module svr_corr_window
   // Two ahead requests per channel and component, because those made at the
   // old code's wrap are still queued when the new code's follow at a commit.
   localparam int unsigned CurrentDepth = WordQueueDepth / 2;
+  localparam int unsigned Queues = 3;  // words 0, words 1 and current words, in order of priority
+  localparam int unsigned QueueWord1 = 1;
+  localparam int unsigned QueueCurrent = 2;
 
   // LANDING BUFFER
   word_t [LandingWords-1:0] landing_q;
@@ -259,17 +262,13 @@ module svr_corr_window
   // STAGE 2 REQUEST
   // One request per channel and sample leaves the window, the pending code's
   // first words ahead of the current code's.
-  logic [Wants-1:0]      want;
-  logic [Wants-1:0]      select;
-  logic [Wants-1:0]      pushed;
-  logic [Comps-1:0][1:0] pushed_first;
-  logic                  push_word0;
-  logic                  push_word1;
-  logic                  push_current;
-  logic                  word0_ready;
-  logic                  word1_ready;
-  logic                  current_ready;
-  word_tag_t             request;
+  logic      [ Wants-1:0]      want;
+  logic      [ Wants-1:0]      select;
+  logic      [ Wants-1:0]      pushed;
+  logic      [ Comps-1:0][1:0] pushed_first;
+  logic      [Queues-1:0]      queue_push;
+  logic      [Queues-1:0]      queue_ready;
+  word_tag_t                   request;
 
   always_comb begin
     want = {
@@ -284,22 +283,21 @@ module svr_corr_window
     for (int unsigned index = 0; index < Wants; index++) begin
       if (want[index] && select == '0) select[index] = 1'b1;
     end
-    push_word0 = select[1:0] != '0;
-    push_word1 = select[3:2] != '0;
-    push_current = select[5:4] != '0;
-    pushed = (push_word0 && word0_ready) || (push_word1 && word1_ready) ||
-        (push_current && current_ready) ? select : '0;
+    for (int unsigned queue = 0; queue < Queues; queue++) begin
+      queue_push[queue] = select[Comps*queue+:Comps] != '0;
+    end
+    pushed = (queue_push & queue_ready) != '0 ? select : '0;
     pushed_first[CompPilot] = {pushed[2], pushed[0]};
     pushed_first[CompData] = {pushed[3], pushed[1]};
 
     request.slot = slot_s2_i;
     request.comp = select[1] || select[3] || select[5] ? CompData : CompPilot;
-    if (push_current) begin
+    if (queue_push[QueueCurrent]) begin
       request.index = window_s2_i.ahead;
       request.bank  = BankCurrent;
       request.stamp = window_s2_i.stamp;
     end else begin
-      request.index = CodeWordIdxW'(push_word1);
+      request.index = CodeWordIdxW'(queue_push[QueueWord1]);
       request.bank  = BankPending;
       request.stamp = window_s2_i.next_stamp;
     end
@@ -311,95 +309,61 @@ module svr_corr_window
   // just in time for the first epoch, and their notices can arrive several
   // samples apart, so the order must hold across channels and not only
   // within one.
-  logic      word0_valid;
-  logic      word0_take;
-  word_tag_t word0_head;
-  logic      word1_valid;
-  logic      word1_take;
-  word_tag_t word1_head;
-  logic      current_valid;
-  logic      current_take;
-  word_tag_t current_head;
-  logic      out_load;
+  logic      [Queues-1:0] queue_valid;
+  logic      [Queues-1:0] queue_take;
+  word_tag_t              queue_head  [Queues];
+  word_tag_t              head;
+  logic                   out_load;
 
-  svr_fifo #(
-      .data_t     (word_tag_t),
-      .Depth      (FirstDepth),
-      .FallThrough(1'b0)
-  ) u_word0_queue (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .in_valid_i (push_word0),
-      .in_ready_o (word0_ready),
-      .in_data_i  (request),
-      .out_valid_o(word0_valid),
-      .out_ready_i(word0_take),
-      .out_data_o (word0_head),
-      /* verilator lint_off PINCONNECTEMPTY */  // the level is not used
-      .level_o    ()
-      /* verilator lint_on PINCONNECTEMPTY */
-  );
-
-  svr_fifo #(
-      .data_t     (word_tag_t),
-      .Depth      (FirstDepth),
-      .FallThrough(1'b0)
-  ) u_word1_queue (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .in_valid_i (push_word1),
-      .in_ready_o (word1_ready),
-      .in_data_i  (request),
-      .out_valid_o(word1_valid),
-      .out_ready_i(word1_take),
-      .out_data_o (word1_head),
-      /* verilator lint_off PINCONNECTEMPTY */  // the level is not used
-      .level_o    ()
-      /* verilator lint_on PINCONNECTEMPTY */
-  );
-
-  svr_fifo #(
-      .data_t     (word_tag_t),
-      .Depth      (CurrentDepth),
-      .FallThrough(1'b0)
-  ) u_current_queue (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .in_valid_i (push_current),
-      .in_ready_o (current_ready),
-      .in_data_i  (request),
-      .out_valid_o(current_valid),
-      .out_ready_i(current_take),
-      .out_data_o (current_head),
-      /* verilator lint_off PINCONNECTEMPTY */  // the level is not used
-      .level_o    ()
-      /* verilator lint_on PINCONNECTEMPTY */
-  );
+  for (genvar queue = 0; queue < Queues; queue++) begin : g_queue
+    svr_fifo #(
+        .data_t     (word_tag_t),
+        .Depth      (queue == QueueCurrent ? CurrentDepth : FirstDepth),
+        .FallThrough(1'b0)
+    ) u_queue (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .in_valid_i (queue_push[queue]),
+        .in_ready_o (queue_ready[queue]),
+        .in_data_i  (request),
+        .out_valid_o(queue_valid[queue]),
+        .out_ready_i(queue_take[queue]),
+        .out_data_o (queue_head[queue]),
+        /* verilator lint_off PINCONNECTEMPTY */  // the level is not used
+        .level_o    ()
+        /* verilator lint_on PINCONNECTEMPTY */
+    );
+  end
 
   // The head is registered, so a pending request that arrives behind a
   // presented current one never replaces it before it is taken.
   assign out_load = !word_req_valid_o || word_req_ready_i;
-  assign word0_take = out_load && word0_valid;
-  assign word1_take = out_load && !word0_valid && word1_valid;
-  assign current_take = out_load && !word0_valid && !word1_valid && current_valid;
+
+  always_comb begin
+    logic found;
+    found = 1'b0;
+    queue_take = '0;
+    head = '0;
+    for (int unsigned queue = 0; queue < Queues; queue++) begin
+      if (queue_valid[queue] && !found) begin
+        found = 1'b1;
+        queue_take[queue] = out_load;
+        head = queue_head[queue];
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       word_req_valid_o <= 1'b0;
     end else if (out_load) begin
-      word_req_valid_o <= word0_valid || word1_valid || current_valid;
+      word_req_valid_o <= queue_valid != '0;
     end
   end
 
   always_ff @(posedge clk) begin
     if (out_load) begin
-      if (word0_valid) begin
-        word_req_o <= word0_head;
-      end else if (word1_valid) begin
-        word_req_o <= word1_head;
-      end else begin
-        word_req_o <= current_head;
-      end
+      word_req_o <= head;
     end
   end
 
@@ -504,8 +468,7 @@ module svr_corr_window
   else $error("code word returned without a free landing entry");
 
   a_queue_room :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    (!push_word0 || word0_ready) && (!push_word1 || word1_ready) && (!push_current || current_ready))
+  assert property (@(posedge clk) disable iff (!rst_n) (queue_push & ~queue_ready) == '0)
   else $error("word request waits for room in the queue");
 
   a_request_held :

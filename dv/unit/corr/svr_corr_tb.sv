@@ -873,6 +873,12 @@ module svr_corr_tb #(
     wait_sample(now_sample + samples);
   endtask
 
+  // ROUNDS PER CHANNEL
+  typedef enum {
+    RoundsRearm,
+    RoundsBackslew
+  } rounds_e;
+
   // TESTS
   task automatic test_bpsk();
     start_all(ModBpsk1, 1'b0);
@@ -1213,21 +1219,7 @@ module svr_corr_tb #(
     latency_high = 40;
     ready_percent = 30;
     stale_percent = 4;
-    for (int unsigned channel = 0; channel < Channels; channel++) begin
-      svr_chan_words_t words = random_words(ModBpsk1);
-      ref_code code = random_code(100, 240);
-      words.code_inc = chip_rate(200, 500);
-      queue_start(channel, words, code, 70, 0, $urandom % code.length, $urandom, 4 + channel % 7);
-    end
-    wait_tracking();
-    for (int unsigned channel = 0; channel < Channels; channel++) begin
-      automatic int unsigned thread_channel = channel;
-      fork
-        rearm_rounds(thread_channel, 9);
-      join_none
-    end
-    wait fork;
-    drain(600);
+    rounds_on_every_channel(RoundsRearm, 9, 100, 240, 200, 500);
   endtask
 
   // W2: a lone start on an idle engine, then starts while words are in flight
@@ -1333,17 +1325,28 @@ module svr_corr_tb #(
   task automatic test_backslew();
     latency_low = 40;
     latency_high = 120;
+    rounds_on_every_channel(RoundsBackslew, 4, 128, 160, 31, 32);
+  endtask
+
+  // Every channel starts on a BPSK(1) code of the given length and chip rate,
+  // then runs its rounds in a thread of its own.
+  task automatic rounds_on_every_channel(rounds_e kind, int rounds, int unsigned shortest,
+                                         int unsigned longest, int unsigned milli_low,
+                                         int unsigned milli_high);
     for (int unsigned channel = 0; channel < Channels; channel++) begin
       svr_chan_words_t words = random_words(ModBpsk1);
-      ref_code code = random_code(128, 160);
-      words.code_inc = chip_rate(31, 32);
-      queue_start(channel, words, code, 70, 0, $urandom % code.length, $urandom, now_sample);
+      ref_code code = random_code(shortest, longest);
+      words.code_inc = chip_rate(milli_low, milli_high);
+      queue_start(channel, words, code, 70, 0, $urandom % code.length, $urandom,
+                  now_sample + 4 + channel % 7);
     end
     wait_tracking();
+
     for (int unsigned channel = 0; channel < Channels; channel++) begin
       automatic int unsigned thread_channel = channel;
       fork
-        backslew_rounds(thread_channel, 4);
+        if (kind == RoundsRearm) rearm_rounds(thread_channel, rounds);
+        else backslew_rounds(thread_channel, rounds);
       join_none
     end
     wait fork;
