@@ -49,8 +49,10 @@ plain and -3.229 ns after repair. The later stage changes were timed on a
 came out worse.
 The corr row predates the chip windows in the engines and the split of the
 slew clamp into stage-0 flags. ``make -C syn synth UNITS=corr`` has not
-finished on that RTL, so the unit has no figure against its guide of
-450,000 cells and non-negative repaired slack.
+finished on the window RTL, so the unit has no measured figure against its
+guide of 450,000 cells and non-negative repaired slack. The corr design
+note gives what was measured on one engine and why the 16-engine mapping
+takes so long.
 
 Cells are the mapped standard cells of ``make -C syn synth UNITS=<unit>``,
 SRAM macros not counted, against the plan's guide for the default build.

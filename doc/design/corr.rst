@@ -18,8 +18,10 @@ arrays: the dump holding registers and their valid flags, which the loop
 unit reads by channel, and the TIC snapshots, which the context unit reads
 by channel. Commands and loop updates are registered once in
 ``svr_corr`` and reach the engine in stage 1, where their generation
-compares and slew sum are formed. Stage 2 merges them into the write-back
-after the sample's own advance.
+compares and slew sum are formed. Stage 1 also decides the source of
+every field of the write-back (the sample's own advance, the staged set,
+the command or the update), because stage 2 holds the same channel one
+clock later. Stage 2 is then one select of registered values per field.
 
 ==========================  ==================================================
 file                        contents
@@ -87,8 +89,9 @@ three queues:
   commit the requests made at the old code's wrap are still queued when the
   new code's follow.
 
-``WordQueueDepth`` (24) is their sum. The word-0 head is presented first,
-then the word-1 head, then the current head. Three channels started
+``WordQueueDepth`` (24) is their sum. The three queues are one generate
+over the queue class, with the depth taken from the class, and one priority
+loop takes the first head in the order words 0, words 1, current words. Three channels started
 together on Gold codes owe 12 words to a generator that takes 16 to 19
 clocks a word, which is more than the 192 clocks of the least lead, but
 only the six words 0 are read at the first epoch. Their notices can reach
@@ -124,13 +127,13 @@ stage  clock     work
                  window, form subcarriers and replicas, select the signed
                  product of every arm, take the rail flags of the
                  integration, sum the pending slew and the command's slew,
-                 compare the command and update generations, register the
-                 event
+                 compare the command and update generations, choose the
+                 source of every write-back field, register the event
 2      T0+2      add the products into the integration from the ring with
-                 saturation, write or drop the dump, select the state after
-                 the sample, its epoch and commit, apply the command and the
-                 update and write the result into stage 0, take the TIC
-                 snapshot, and form the saturation flag of the event
+                 saturation, write or drop the dump, select every field of
+                 the state from its chosen source and write it into stage
+                 0, take the TIC snapshot, and form the saturation flag of
+                 the event
 =====  ========  ===========================================================
 
 Per channel the ring carries the mode (idle, waiting for the start sample,
@@ -363,6 +366,58 @@ engines, and 84 cells and -1.74 ns after the repair at 16). The 4-engine
 figures of the final version above are therefore optimistic by up to that
 amount. The final version had no 16-engine run.
 
+With the chip windows in the engines, two runs of ``make -C syn synth
+UNITS=corr`` were stopped in technology mapping after more than an hour.
+We read the engine in Yosys by hand up to ``synth -noabc`` and ``stat``,
+without ABC, to see its size and shape per module:
+
+=====================  =============  ==========
+module                 generic cells  flop bits
+=====================  =============  ==========
+``svr_corr_accum``     9,660          2,872
+``svr_corr_arms``      6,089          153
+``svr_corr_window``    3,709          808
+``svr_corr_nco``       3,440          355
+``svr_corr_wipe``      626            17
+whole engine           31,673         8,553
+=====================  =============  ==========
+
+The windows ride the state ring as fields of the channel word (1,062 bits
+per stage register), so no memory of windows was inferred as flops and no
+select over the slots was built. The largest flop groups are the three
+ring registers, the holding registers (3 x 669 bits) and the integration
+ring (3 x 382 bits), and no module holds an unexpected adder tree or wide
+mux.
+
+The mapping time comes from what ABC is given. ``syn/synth.tcl`` flattens
+the unit, so each ABC call gets all 16 engines as one network. In the
+current run, the ABC pass inside ``synth`` read 497,322 gates against
+30,404 for one engine, and it took 46 minutes on the shared machine
+before the mapping onto the cells with the speed script had started. One
+engine through the same scripts spends 77 s of CPU time in its two ABC
+calls.
+
+One engine through ``syn/synth.tcl`` and ``syn/sta.tcl`` (the pattern rule
+of ``syn/Makefile``, with ``svr_corr_engine`` as the top) gives these
+figures. The ports of the engine have the 3 ns unit budget here, although
+in ``svr_corr`` they face registers.
+
+=============================  =========  =========  =========  =======  ======
+build                          wns        reg2reg    repaired   cells    flops
+=============================  =========  =========  =========  =======  ======
+1 engine, windows in engines   +1.707     +3.986     +1.707     41,246   8,545
+=============================  =========  =========  =========  =======  ======
+
+The worst path runs from the command port into the 45-bit slew sum of
+stage 1, and the worst internal path from the arm lead word into the
+landing entry choice of the window. Sixteen such engines come to about
+660,000 cells before the routing, which is above the unit guide of
+450,000. This is an estimate from the 1-engine count, not a measured
+figure.
+
+After that run the write-back selects moved to stage 1 as described under
+Pipeline. That RTL has not been synthesized.
+
 Ports
 ~~~~~
 
@@ -468,7 +523,8 @@ misses of many engines in one clock differ from the 2-engine build. The
 other tests exercise one engine at a time and gain nothing from more
 engines. Each build is made once per run of the target.
 
-Results of ``make -C dv/unit/corr test JOBS=2``, built with coverage:
+Results of ``make -C dv/unit/corr test JOBS=2``, built with coverage, on
+the RTL before the write-back selects moved to stage 1:
 
 ==========  ====================================  =====  ====  ======
 build       tests                                 seeds  runs  passed
@@ -477,6 +533,11 @@ build       tests                                 seeds  runs  passed
 2 engines   all 17                                1-3    51    51
 16 engines  ``bpsk tic overrun miss mixed``       1      5     5
 ==========  ====================================  =====  ====  ======
+
+On the RTL with the write-back selects in stage 1, the 1-engine runs of
+every test except ``goldstart``, ``backslew`` and ``late`` had passed at
+seeds 1 to 3 when this was written, and no run had failed. The other runs
+of that target had not finished.
 
 Codes of 16,384 chips are decoded but not simulated, because one period
 takes too long at test rates.

@@ -310,13 +310,119 @@ module svr_corr_engine
     slewed_s1       = slew_add(chan_s1_q.pending, cmd_i.slew);
   end
 
+  // WRITE-BACK SELECTS
+  // Stage 2 holds the same channel state as stage 1 one clock later, so the
+  // source of every field of the write-back is chosen here and each field of
+  // stage 2 is a one-hot select of registered values. Narrow control fields
+  // are formed whole.
+  typedef struct packed {
+    logic restage;            // modulation, words and length from the staged set
+    logic start;              // phases from the start command
+    logic advance;            // phases from the NCO
+    logic guard_clear;
+    logic remainder_zero;
+    logic remainder_merged;
+    logic remainder_advance;
+    logic pending_zero;
+    logic pending_slew;       // the command's slew alone
+    logic pending_slewed;     // the pending slew plus the command's
+    logic carr_staged;
+    logic carr_cmd;
+    logic code_staged;
+    logic code_cmd;
+    logic upd;
+    logic words_cmd;          // staged set from a start or arm
+    logic start_cmd;          // start sample and phase from a start
+  } write_select_t;
+
+  write_select_t            select_s1;
+  mode_e                    sampled_mode_s1;
+  logic          [GenW-1:0] sampled_gen_s1;
+  mode_e                    mode_s1;
+  logic          [GenW-1:0] gen_s1;
+  logic                     armed_s1;
+  logic                     new_code_s1;
+
+  always_comb begin
+    logic cmd_start;
+    logic cmd_stop;
+    logic cmd_current;
+    logic clear_pending;
+    logic imm_carr;
+    logic imm_code;
+    logic cmd_slew;
+    logic upd_matches;
+
+    cmd_start = cmd_valid_i && cmd_i.op == CmdStart;
+    cmd_stop = cmd_valid_i && cmd_i.op == CmdStop;
+    cmd_current = commit_s1 ? cmd_gen_next_s1 : cmd_gen_same_s1;
+    clear_pending = epoch_s1 && !dry_epoch_s1;
+    imm_carr = cmd_valid_i && cmd_i.op == CmdImmCarr && cmd_current;
+    imm_code = cmd_valid_i && cmd_i.op == CmdImmCode && cmd_current;
+    cmd_slew = cmd_valid_i && cmd_i.op == CmdSlew && cmd_current;
+    if (cmd_restarts_s1) begin
+      upd_matches = upd_gen_cmd_s1;
+    end else begin
+      upd_matches = commit_s1 ? upd_gen_next_s1 : upd_gen_same_s1;
+    end
+
+    // sample, epoch and commit
+    sampled_mode_s1 = chan_s1_q.mode;
+    sampled_gen_s1 = chan_s1_q.gen;
+    armed_s1 = chan_s1_q.armed;
+    new_code_s1 = chan_s1_q.new_code;
+    if (start_s1_q) begin
+      sampled_mode_s1 = ModeDry;
+      armed_s1 = 1'b0;
+      new_code_s1 = 1'b0;
+    end else if (dry_epoch_s1) begin
+      sampled_mode_s1 = ModeTrack;
+      new_code_s1 = 1'b1;
+    end else if (commit_s1) begin
+      sampled_gen_s1 = chan_s1_q.gen + 1'b1;
+      armed_s1 = 1'b0;
+      new_code_s1 = 1'b1;
+    end else if (epoch_s1) begin
+      new_code_s1 = 1'b0;
+    end
+
+    // command
+    mode_s1 = sampled_mode_s1;
+    gen_s1  = sampled_gen_s1;
+    if (cmd_start || cmd_stop) begin
+      mode_s1 = cmd_start ? ModeWait : ModeIdle;
+      gen_s1 = cmd_i.gen;
+      armed_s1 = 1'b0;
+      new_code_s1 = 1'b0;
+    end else if (cmd_valid_i && cmd_i.op == CmdArm) begin
+      armed_s1 = 1'b1;
+    end
+
+    // field sources
+    select_s1 = '0;
+    select_s1.restage = start_s1_q || commit_s1;
+    select_s1.start = start_s1_q;
+    select_s1.advance = running_s1;
+    select_s1.guard_clear = cmd_valid_i && cmd_i.op == CmdArm;
+    select_s1.remainder_zero = cmd_restarts_s1 || start_s1_q || commit_s1;
+    select_s1.remainder_merged = !select_s1.remainder_zero && clear_pending;
+    select_s1.remainder_advance = !select_s1.remainder_zero && !clear_pending && running_s1;
+    select_s1.pending_slew = cmd_slew && clear_pending;
+    select_s1.pending_slewed = cmd_slew && !clear_pending;
+    select_s1.pending_zero = !cmd_slew && (cmd_restarts_s1 || clear_pending);
+    select_s1.upd = upd_valid_i && upd_matches;
+    select_s1.carr_cmd = !select_s1.upd && imm_carr;
+    select_s1.carr_staged = !select_s1.upd && !imm_carr && select_s1.restage;
+    select_s1.code_cmd = !select_s1.upd && imm_code;
+    select_s1.code_staged = !select_s1.upd && !imm_code && select_s1.restage;
+    select_s1.words_cmd = cmd_start || cmd_valid_i && cmd_i.op == CmdArm;
+    select_s1.start_cmd = cmd_start;
+  end
+
   // STAGE 1 REGISTERS
   eng_event_t                   event_q;
   logic                         miss_q;
   logic                         dump_saturated;
-  logic                         start_s2_q;
-  logic                         running_s2_q;
-  logic                         epoch_s2_q;
   logic                         dry_epoch_s2_q;
   logic                         commit_s2_q;
   logic        [     ChipW-1:0] chip_s2_q;
@@ -332,15 +438,16 @@ module svr_corr_engine
   chcmd_t                       cmd_s2_q;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                         cmd_restarts_s2_q;
-  logic                         cmd_gen_same_s2_q;
-  logic                         cmd_gen_next_s2_q;
   logic signed [     SlewW-1:0] slewed_s2_q;
-  logic                         upd_valid_s2_q;
-  logic                         upd_gen_same_s2_q;
-  logic                         upd_gen_next_s2_q;
-  logic                         upd_gen_cmd_s2_q;
   logic        [CarrPhaseW-1:0] upd_carr_inc_s2_q;
   logic        [ CodeFracW-1:0] upd_code_inc_s2_q;
+  write_select_t                select_s2_q;
+  mode_e                        mode_s2_q;
+  logic        [      GenW-1:0] gen_s2_q;
+  logic                         armed_s2_q;
+  logic                         new_code_s2_q;
+  logic                         snap_running_s2_q;  // running after the sample, before the command
+  logic        [      GenW-1:0] snap_gen_s2_q;
 
   always_ff @(posedge clk) begin
     chip_s2_q <= nco_chip;
@@ -352,37 +459,37 @@ module svr_corr_engine
     guard_s2_q <= guard_s1;
     noise_s2_q <= noise_s1;
     cmd_s2_q <= cmd_i;
-    cmd_gen_same_s2_q <= cmd_gen_same_s1;
-    cmd_gen_next_s2_q <= cmd_gen_next_s1;
     slewed_s2_q <= slewed_s1;
-    upd_gen_same_s2_q <= upd_gen_same_s1;
-    upd_gen_next_s2_q <= upd_gen_next_s1;
-    upd_gen_cmd_s2_q <= upd_gen_cmd_s1;
     upd_carr_inc_s2_q <= upd_i.carr_inc;
     upd_code_inc_s2_q <= upd_i.code_inc;
+    snap_gen_s2_q <= sampled_gen_s1;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      start_s2_q <= 1'b0;
-      running_s2_q <= 1'b0;
-      epoch_s2_q <= 1'b0;
       dry_epoch_s2_q <= 1'b0;
       commit_s2_q <= 1'b0;
       cmd_valid_s2_q <= 1'b0;
       cmd_restarts_s2_q <= 1'b0;
-      upd_valid_s2_q <= 1'b0;
+      select_s2_q <= '0;
+      mode_s2_q <= ModeIdle;
+      gen_s2_q <= '0;
+      armed_s2_q <= 1'b0;
+      new_code_s2_q <= 1'b0;
+      snap_running_s2_q <= 1'b0;
       event_q <= '0;
       miss_q <= 1'b0;
     end else begin
-      start_s2_q <= start_s1_q;
-      running_s2_q <= running_s1;
-      epoch_s2_q <= epoch_s1;
       dry_epoch_s2_q <= dry_epoch_s1;
       commit_s2_q <= commit_s1;
       cmd_valid_s2_q <= cmd_valid_i;
       cmd_restarts_s2_q <= cmd_restarts_s1;
-      upd_valid_s2_q <= upd_valid_i;
+      select_s2_q <= select_s1;
+      mode_s2_q <= mode_s1;
+      gen_s2_q <= gen_s1;
+      armed_s2_q <= armed_s1;
+      new_code_s2_q <= new_code_s1;
+      snap_running_s2_q <= start_s1_q || running_s1;
       event_q.valid <= running_s1 || start_s1_q;
       event_q.slot <= time_s1_i.slot;
       event_q.epoch <= epoch_s1;
@@ -405,144 +512,96 @@ module svr_corr_engine
   assign window_miss_o = miss_q;
 
   // STAGE 2
-  chan_t sampled_s2;  // state after the sample, its epoch and any commit
-  chan_t ordered_s2;  // after the command of the sample
-  logic  clear_pending_s2;  // the pending slew moved into the remainder or was dropped
-  logic  cmd_current;
-  logic  upd_written;
-  logic  clear_s2;
+  logic    clear_s2;  // a start or stop command is applied after the sample
   window_t window_next;  // window after the sample, its landing word and requests
 
-  // SAMPLE, EPOCH AND COMMIT
-  always_comb begin
-    sampled_s2 = chan_s2_q;
-    clear_pending_s2 = 1'b0;
-    if (start_s2_q) begin
-      sampled_s2.mode = ModeDry;
-      sampled_s2.armed = 1'b0;
-      sampled_s2.new_code = 1'b0;
-      sampled_s2.modulation = chan_s2_q.staged.modulation;
-      sampled_s2.sinboc = chan_s2_q.staged.sinboc_replica;
-      sampled_s2.band = chan_s2_q.staged.band;
-      sampled_s2.carr_inc = chan_s2_q.staged.carr_inc;
-      sampled_s2.code_inc = chan_s2_q.staged.code_inc;
-      sampled_s2.offsets = chan_s2_q.staged.offsets;
-      sampled_s2.carr_phase = '0;
-      sampled_s2.carr_cycles = '0;
-      sampled_s2.chip = chan_s2_q.start_chip;
-      sampled_s2.frac = chan_s2_q.start_frac;
-      sampled_s2.length = chan_s2_q.window.next_length;
-      sampled_s2.remainder = '0;
-      sampled_s2.noise = NoiseW'(Slots * EngineIndex + 1) + NoiseW'(time_s2_i.slot);
-    end else if (running_s2_q) begin
-      sampled_s2.carr_phase = carr_phase_s2_q;
-      sampled_s2.carr_cycles = carr_cycles_s2_q;
-      sampled_s2.chip = chip_s2_q;
-      sampled_s2.frac = frac_s2_q;
-      sampled_s2.remainder = remainder_s2_q;
-      sampled_s2.noise = noise_s2_q;
-      sampled_s2.guard = guard_s2_q;
-      if (epoch_s2_q) begin
-        sampled_s2.new_code = 1'b0;
-      end
-      if (dry_epoch_s2_q) begin
-        sampled_s2.mode = ModeTrack;
-        sampled_s2.new_code = 1'b1;
-      end else if (commit_s2_q) begin
-        sampled_s2.gen = chan_s2_q.gen + 1'b1;
-        sampled_s2.armed = 1'b0;
-        sampled_s2.new_code = 1'b1;
-        sampled_s2.modulation = chan_s2_q.staged.modulation;
-        sampled_s2.sinboc = chan_s2_q.staged.sinboc_replica;
-        sampled_s2.band = chan_s2_q.staged.band;
-        sampled_s2.carr_inc = chan_s2_q.staged.carr_inc;
-        sampled_s2.code_inc = chan_s2_q.staged.code_inc;
-        sampled_s2.offsets = chan_s2_q.staged.offsets;
-        sampled_s2.length = chan_s2_q.window.next_length;
-        sampled_s2.remainder = '0;
-        sampled_s2.pending = '0;
-        clear_pending_s2 = 1'b1;
-      end else if (epoch_s2_q) begin
-        sampled_s2.remainder = merged_s2_q;
-        sampled_s2.pending = '0;
-        clear_pending_s2 = 1'b1;
-      end
-    end
-  end
+  assign clear_s2 = cmd_restarts_s2_q;
 
-  // COMMAND
+  // WRITE-BACK
   always_comb begin
-    ordered_s2 = sampled_s2;
-    cmd_current = commit_s2_q ? cmd_gen_next_s2_q : cmd_gen_same_s2_q;
-    clear_s2 = 1'b0;
-    if (cmd_valid_s2_q) begin
-      unique case (cmd_s2_q.op)
-        CmdStart: begin
-          ordered_s2.mode = ModeWait;
-          ordered_s2.gen = cmd_s2_q.gen;
-          ordered_s2.armed = 1'b0;
-          ordered_s2.new_code = 1'b0;
-          ordered_s2.remainder = '0;
-          ordered_s2.pending = '0;
-          ordered_s2.staged = cmd_s2_q.words;
-          ordered_s2.start_sample = cmd_s2_q.start_sample;
-          ordered_s2.start_chip = cmd_s2_q.start_chip;
-          ordered_s2.start_frac = cmd_s2_q.start_frac;
-          clear_s2 = 1'b1;
-        end
-        CmdStop: begin
-          ordered_s2.mode = ModeIdle;
-          ordered_s2.gen = cmd_s2_q.gen;
-          ordered_s2.armed = 1'b0;
-          ordered_s2.new_code = 1'b0;
-          ordered_s2.remainder = '0;
-          ordered_s2.pending = '0;
-          clear_s2 = 1'b1;
-        end
-        CmdArm: begin
-          ordered_s2.armed  = 1'b1;
-          ordered_s2.guard  = '0;
-          ordered_s2.staged = cmd_s2_q.words;
-        end
-        CmdSlew: begin
-          if (cmd_current) begin
-            ordered_s2.pending = clear_pending_s2 ? cmd_s2_q.slew : slewed_s2_q;
-          end
-        end
-        CmdImmCarr: begin
-          if (cmd_current) begin
-            ordered_s2.carr_inc = cmd_s2_q.words.carr_inc;
-          end
-        end
-        CmdImmCode: begin
-          if (cmd_current) begin
-            ordered_s2.code_inc = cmd_s2_q.words.code_inc;
-          end
-        end
-        default: begin
-        end
-      endcase
-    end
-  end
-
-  // LOOP UPDATE
-  always_comb begin
-    logic gen_matches;
-    if (cmd_valid_s2_q && cmd_restarts_s2_q) begin
-      gen_matches = upd_gen_cmd_s2_q;
-    end else begin
-      gen_matches = commit_s2_q ? upd_gen_next_s2_q : upd_gen_same_s2_q;
-    end
-    upd_written = upd_valid_s2_q && gen_matches;
-    next_s2 = ordered_s2;
+    next_s2 = chan_s2_q;
+    next_s2.mode = mode_s2_q;
+    next_s2.gen = gen_s2_q;
+    next_s2.armed = armed_s2_q;
+    next_s2.new_code = new_code_s2_q;
     next_s2.window = window_next;
-    if (upd_written) begin
+
+    // staged set of a start or commit
+    if (select_s2_q.restage) begin
+      next_s2.modulation = chan_s2_q.staged.modulation;
+      next_s2.sinboc = chan_s2_q.staged.sinboc_replica;
+      next_s2.band = chan_s2_q.staged.band;
+      next_s2.offsets = chan_s2_q.staged.offsets;
+      next_s2.length = chan_s2_q.window.next_length;
+    end
+
+    // phases
+    if (select_s2_q.start) begin
+      next_s2.carr_phase = '0;
+      next_s2.carr_cycles = '0;
+      next_s2.chip = chan_s2_q.start_chip;
+      next_s2.frac = chan_s2_q.start_frac;
+      next_s2.noise = NoiseW'(Slots * EngineIndex + 1) + NoiseW'(time_s2_i.slot);
+    end else if (select_s2_q.advance) begin
+      next_s2.carr_phase = carr_phase_s2_q;
+      next_s2.carr_cycles = carr_cycles_s2_q;
+      next_s2.chip = chip_s2_q;
+      next_s2.frac = frac_s2_q;
+      next_s2.noise = noise_s2_q;
+    end
+
+    // guard
+    if (select_s2_q.guard_clear) begin
+      next_s2.guard = '0;
+    end else if (select_s2_q.advance) begin
+      next_s2.guard = guard_s2_q;
+    end
+
+    // slew
+    if (select_s2_q.remainder_zero) begin
+      next_s2.remainder = '0;
+    end else if (select_s2_q.remainder_merged) begin
+      next_s2.remainder = merged_s2_q;
+    end else if (select_s2_q.remainder_advance) begin
+      next_s2.remainder = remainder_s2_q;
+    end
+    if (select_s2_q.pending_zero) begin
+      next_s2.pending = '0;
+    end else if (select_s2_q.pending_slew) begin
+      next_s2.pending = cmd_s2_q.slew;
+    end else if (select_s2_q.pending_slewed) begin
+      next_s2.pending = slewed_s2_q;
+    end
+
+    // increments
+    if (select_s2_q.upd) begin
       next_s2.carr_inc = upd_carr_inc_s2_q;
       next_s2.code_inc = upd_code_inc_s2_q;
+    end else begin
+      if (select_s2_q.carr_cmd) begin
+        next_s2.carr_inc = cmd_s2_q.words.carr_inc;
+      end else if (select_s2_q.carr_staged) begin
+        next_s2.carr_inc = chan_s2_q.staged.carr_inc;
+      end
+      if (select_s2_q.code_cmd) begin
+        next_s2.code_inc = cmd_s2_q.words.code_inc;
+      end else if (select_s2_q.code_staged) begin
+        next_s2.code_inc = chan_s2_q.staged.code_inc;
+      end
+    end
+
+    // command words
+    if (select_s2_q.words_cmd) begin
+      next_s2.staged = cmd_s2_q.words;
+    end
+    if (select_s2_q.start_cmd) begin
+      next_s2.start_sample = cmd_s2_q.start_sample;
+      next_s2.start_chip   = cmd_s2_q.start_chip;
+      next_s2.start_frac   = cmd_s2_q.start_frac;
     end
   end
 
-  assign upd_written_o = upd_written;
+  assign upd_written_o = select_s2_q.upd;
 
   // CHIP WINDOW
   svr_corr_window #(
@@ -601,10 +660,9 @@ module svr_corr_engine
   );
 
   // SNAPSHOTS
-  snapshot_t snap_q       [Slots];
-  logic      snap_running;
-
-  assign snap_running = sampled_s2.mode == ModeDry || sampled_s2.mode == ModeTrack;
+  // A snapshot is the state after the sample and before the command, with
+  // the increments after both.
+  snapshot_t snap_q[Slots];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -612,14 +670,14 @@ module svr_corr_engine
         snap_q[slot] <= '0;
       end
     end else if (time_s2_i.tic) begin
-      snap_q[time_s2_i.slot].chip <= snap_running ? sampled_s2.chip : '0;
-      snap_q[time_s2_i.slot].frac <= snap_running ? sampled_s2.frac : '0;
-      snap_q[time_s2_i.slot].carr_phase <= snap_running ? sampled_s2.carr_phase : '0;
-      snap_q[time_s2_i.slot].carr_cycles <= snap_running ? sampled_s2.carr_cycles : '0;
-      snap_q[time_s2_i.slot].carr_inc <= snap_running ? next_s2.carr_inc : '0;
-      snap_q[time_s2_i.slot].code_inc <= snap_running ? next_s2.code_inc : '0;
-      snap_q[time_s2_i.slot].gen <= sampled_s2.gen;
-      snap_q[time_s2_i.slot].running <= snap_running;
+      snap_q[time_s2_i.slot].chip <= snap_running_s2_q ? next_s2.chip : '0;
+      snap_q[time_s2_i.slot].frac <= snap_running_s2_q ? next_s2.frac : '0;
+      snap_q[time_s2_i.slot].carr_phase <= snap_running_s2_q ? next_s2.carr_phase : '0;
+      snap_q[time_s2_i.slot].carr_cycles <= snap_running_s2_q ? next_s2.carr_cycles : '0;
+      snap_q[time_s2_i.slot].carr_inc <= snap_running_s2_q ? next_s2.carr_inc : '0;
+      snap_q[time_s2_i.slot].code_inc <= snap_running_s2_q ? next_s2.code_inc : '0;
+      snap_q[time_s2_i.slot].gen <= snap_gen_s2_q;
+      snap_q[time_s2_i.slot].running <= snap_running_s2_q;
     end
   end
 
