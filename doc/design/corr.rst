@@ -390,12 +390,12 @@ ring (3 x 382 bits), and no module holds an unexpected adder tree or wide
 mux.
 
 The mapping time comes from what ABC is given. ``syn/synth.tcl`` flattens
-the unit, so each ABC call gets all 16 engines as one network. In the
-current run, the ABC pass inside ``synth`` read 497,322 gates against
-30,404 for one engine, and it took 46 minutes on the shared machine
-before the mapping onto the cells with the speed script had started. One
-engine through the same scripts spends 77 s of CPU time in its two ABC
-calls.
+the unit, so each ABC call gets all 16 engines as one network. In a run of
+``make -C syn synth UNITS=corr`` on the window RTL, the ABC pass inside
+``synth`` read 497,322 gates (30,404 for one engine) and took 46 minutes
+on the shared machine. The mapping onto the cells with the speed script
+comes after it and is the heavier of the two. One engine through the same
+scripts spends 77 s of CPU time in its two ABC calls.
 
 One engine through ``syn/synth.tcl`` and ``syn/sta.tcl`` (the pattern rule
 of ``syn/Makefile``, with ``svr_corr_engine`` as the top) gives these
@@ -411,9 +411,9 @@ build                          wns        reg2reg    repaired   cells    flops
 The worst path runs from the command port into the 45-bit slew sum of
 stage 1, and the worst internal path from the arm lead word into the
 landing entry choice of the window. Sixteen such engines come to about
-660,000 cells before the routing, which is above the unit guide of
-450,000. This is an estimate from the 1-engine count, not a measured
-figure.
+660,000 cells without the command and read routing of ``svr_corr``, which
+is above the unit guide of 450,000. This is an estimate from the
+1-engine count, not a measured figure.
 
 After that run the write-back selects moved to stage 1 as described under
 Pipeline. That RTL has not been synthesized.
