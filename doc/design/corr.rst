@@ -524,7 +524,8 @@ other tests exercise one engine at a time and gain nothing from more
 engines. Each build is made once per run of the target.
 
 Results of ``make -C dv/unit/corr test JOBS=2``, built with coverage, on
-the RTL before the write-back selects moved to stage 1:
+the RTL as it stands (the RTL before the write-back selects moved to stage
+1 gave the same):
 
 ==========  ====================================  =====  ====  ======
 build       tests                                 seeds  runs  passed
@@ -533,11 +534,6 @@ build       tests                                 seeds  runs  passed
 2 engines   all 17                                1-3    51    51
 16 engines  ``bpsk tic overrun miss mixed``       1      5     5
 ==========  ====================================  =====  ====  ======
-
-On the RTL with the write-back selects in stage 1, the 1-engine runs of
-every test except ``goldstart``, ``backslew`` and ``late`` had passed at
-seeds 1 to 3 when this was written, and no run had failed. The other runs
-of that target had not finished.
 
 Codes of 16,384 chips are decoded but not simulated, because one period
 takes too long at test rates.
