@@ -63,6 +63,9 @@ $(BUILD)/%/netlist.v: $(RTL) $(SCRIPTS)
 	  || { echo "synth $*: yosys failed, see $(@D)/yosys.log"; tail -20 $(@D)/yosys.log; exit 1; }
 	@echo "synth $*: netlist written"
 
+# The correlator's engines are mapped one module at a time
+$(BUILD)/svr_corr/netlist.v: SYNTH_ENV = SYNTH_HIER=1
+
 # GATE-LEVEL NETLIST
 # The small build flattened, with its bus ports kept for the testbench
 GATE := $(BUILD)/svr_top_build

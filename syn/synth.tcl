@@ -26,7 +26,14 @@ hierarchy -check -top $top
 # GENERIC SYNTHESIS
 # Carries are built as Kogge-Stone trees and multipliers as Booth arrays,
 # because the default ripple carry costs several nanoseconds on wide adders.
-synth -top $top -flatten -booth -extra-map +/choices/kogge-stone.v
+# A unit of many large instances (SYNTH_HIER) is mapped module by module and flattened
+# after mapping, because ABC takes hours on the sixteen correlator engines as one network.
+set hier [info exists ::env(SYNTH_HIER)]
+if {$hier} {
+  synth -top $top -booth -extra-map +/choices/kogge-stone.v
+} else {
+  synth -top $top -flatten -booth -extra-map +/choices/kogge-stone.v
+}
 select -assert-none {t:$dlatch t:$adlatch t:$dlatchsr t:$_DLATCH_*}
 opt -purge
 
@@ -48,6 +55,10 @@ puts $handle "set_driving_cell sg13g2_buf_4"
 puts $handle "set_load 6.0"
 close $handle
 abc -script $::env(SYNTH_ABC_SCRIPT) -liberty $cells {*}$dont_use_args -constr $constraints -D $period_ps
+if {$hier} {
+  flatten
+  opt_clean -purge
+}
 
 # The unit netlists get single-bit ports to match the black boxes of synth_top.tcl.
 # The gate-level netlist keeps its buses, so that the testbench connects by name.
