@@ -67,11 +67,12 @@ Pipeline
 * The filters write the integrators in the write-back clock. Every term of
   the carrier sum that does not depend on the FLL (state, the three PLL
   products, the base for the aiding operand) is added while the FLL error is
-  still in the CORDIC. The new carrier word and the aiding operand are then
-  three-operand sums formed in the clock of the FLL products. All sums are
-  modulo 2^60, so the grouping does not change the words. The update
-  register is loaded from the code word's adder, so the update is offered in
-  the write-back clock, 50 clocks after the issue.
+  still in the CORDIC. The two FLL products are added in the clock they
+  arrive, and the new carrier word and the aiding operand are two-operand
+  sums in the next clock. All sums are modulo 2^60, so the grouping does not
+  change the words. The update register is loaded from the code word's
+  adder, so the update is offered in the write-back clock, 51 clocks after
+  the issue.
 * The update is held until the engine takes it in its channel's slot clock.
   The record waits for the engine's response, then eight beats are formed
   and written into the record buffer, one per clock.
@@ -92,12 +93,12 @@ bits are built in flops by the wrapper, the others from SRAM macros.
 ==================  ==============  ====================================  ===================================
 RAM                 words x bits    read                                  written
 ==================  ==============  ====================================  ===================================
-control word        48 x 43         ``i + 1``, or by the register port    write-back ``i + 50``, reseed issue
+control word        48 x 43         ``i + 1``, or by the register port    write-back ``i + 51``, reseed issue
 newest generation   48 x 8          by the register port                  reseed arrival
-filter state        48 x 212        ``i + 42``                            write-back ``i + 50``
+filter state        48 x 212        ``i + 42``                            write-back ``i + 51``
 coherent sums       96 x 192        ``i + 18``                            ``i + 22``
 previous prompt     96 x 36         ``i + 21``                            ``i + 23``
-loop view           48 x 160        by the register port                  ``i + 57``
+loop view           48 x 160        by the register port                  ``i + 58``
 ==================  ==============  ====================================  ===================================
 
 The control word holds the control state of the specification and the bank
@@ -138,7 +139,7 @@ Record buffer
 
 Records wait in a buffer of 32 records (a two-port RAM of 256 beats of 128
 bits). A slot is reserved at the issue of a dump, the eight beats are written
-in clocks ``i + 58`` to ``i + 65``, and the record is streamed in issue
+in clocks ``i + 59`` to ``i + 66``, and the record is streamed in issue
 order. The stream never holds up the pipeline. A dump that finds the buffer
 full loses its record, counts it in ``LOOP_DROPPED`` and reports it on
 ``rec_drop_o``.

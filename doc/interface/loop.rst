@@ -43,14 +43,14 @@ earlier. Then:
 
 * the oldest dump is issued when the reseeds it waits for have all been
   issued and no earlier dump of its channel is in flight. A dump is in
-  flight from the clock after its issue to its write-back clock ``i + 50``
+  flight from the clock after its issue to its write-back clock ``i + 51``
   inclusive;
 * otherwise the oldest reseed is issued, provided that no dump waited at the
   start of clock ``c``, or that the oldest dump entered in clock ``c - 3`` or
   earlier and waits for a reseed.
 
 A dump held back by an earlier dump of its channel holds back the reseeds as
-well. Two dumps of one channel less than 51 clocks apart cannot occur with
+well. Two dumps of one channel less than 52 clocks apart cannot occur with
 the code lengths of this specification, so this wait is never seen in
 operation. A dump is issued by reading its holding register in its issue
 clock ``i``, and the data and ``dump_info_i`` arrive in clock ``i + 2``. A
@@ -77,16 +77,16 @@ clock       step
 ``i + 39``  PLL error
 ``i + 43``  FLL error
 ``i + 44``  DLL error
-``i + 50``  every state write of the entry (write-back), update offered
+``i + 51``  every state write of the entry (write-back), update offered
             to the engine
-``i + 57``  loop view written, record beat 0 formed, then one beat a clock
+``i + 58``  loop view written, record beat 0 formed, then one beat a clock
             up to beat 7, each written to the buffer a clock after it is
             formed
-``i + 66``  record readable by the record stream
+``i + 67``  record readable by the record stream
 ==========  =============================================================
 
 The engine takes an update only in the slot clock of its channel, so the
-update is taken in clock ``i + 50``, ``i + 51`` or ``i + 52`` and its
+update is taken in clock ``i + 51``, ``i + 52`` or ``i + 53`` and its
 response, with the first sample run with the new words, arrives three clocks
 later. The record waits for that response.
 
@@ -99,15 +99,15 @@ alone announced in clock ``t`` is issued in ``t + 3`` into an idle queue, in
 ``t + 7`` at the latest when another entry was issued in ``t - 1``, and in
 ``t + 8`` at the latest when a reseed of another channel is issued in ``t``,
 the last clock in which a reseed can still go ahead of it. Its update is
-therefore taken by ``t + 60``.
+therefore taken by ``t + 61``.
 
 When all 48 channels dump in one sample period, the last dump has 47 dumps
 ahead of it. The first is issued by ``t + 8``, so the last is issued by
-``t + 8 + 47 x 8 = t + 384`` and its update is taken by ``t + 436``. Only
+``t + 8 + 47 x 8 = t + 384`` and its update is taken by ``t + 437``. Only
 the reseeds that were waiting when the dumps entered can go ahead of them,
 and only when a dump waits for one of its own channel. With 8 reseeds
 waiting and one issued in ``t``, the last dump has at most 55 entries ahead
-of it and its update is taken by ``8 + 55 x 8 + 52 = 500`` clocks after
+of it and its update is taken by ``8 + 55 x 8 + 53 = 501`` clocks after
 ``t``. Both requirements (64 clocks for a dump alone, 512 clocks for any
 dump) are concurrent assertions on every update.
 
@@ -137,7 +137,7 @@ while the new reseed waits and the first once that reseed is issued.
 A live dump counts, updates the previous prompt and the coherent block,
 writes the filter state and the view, and, in a channel in hardware mode that
 is not stopped, sends exactly one update. A reseed of the channel issued in
-clocks ``i + 1`` to ``i + 50`` comes later in service order, so it cancels
+clocks ``i + 1`` to ``i + 51`` comes later in service order, so it cancels
 every state write of the dump (count, control state, coherent sum, previous
 prompt, filter state). The update, the view and the record of the dump are
 not affected. A dump that is not live still gets its discriminators and its
@@ -332,7 +332,7 @@ offset      name                  fields
 
 ``0x88`` to ``0x94`` read zero until the channel's first written update, and
 ``0x98`` and ``0x9C`` until its first live dump. They are updated in clock
-``i + 57`` of the dump, the words and sample only when the engine answered
+``i + 58`` of the dump, the words and sample only when the engine answered
 the update with ``written`` set.
 
 Dump record, loop words

@@ -22,7 +22,7 @@ module svr_loop_filter
     input logic signed [CoefW-1:0] fll_k2_i,
     input logic signed [CoefW-1:0] dll_k1_i,     // with the DLL error
     input logic signed [CoefW-1:0] dll_k2_i,     // with the DLL error
-    input logic signed [CoefW-1:0] aid_coef_i,   // seven clocks after the start
+    input logic signed [CoefW-1:0] aid_coef_i,   // eight clocks after the start
 
     // STATE
     input logic                  read_i,
@@ -33,15 +33,15 @@ module svr_loop_filter
     input logic                  write_i,
     input logic [     ChanW-1:0] write_addr_i,
 
-    // RESULTS, ELEVEN CLOCKS AFTER THE START
-    output logic [CarrPhaseW-1:0] carr_word_o,       // from eight clocks after the start
-    output logic [ CodeFracW-1:0] code_word_next_o,  // ten clocks after the start
+    // RESULTS, TWELVE CLOCKS AFTER THE START
+    output logic [CarrPhaseW-1:0] carr_word_o,       // from nine clocks after the start
+    output logic [ CodeFracW-1:0] code_word_next_o,  // eleven clocks after the start
     output logic [ CodeFracW-1:0] code_word_o,
     output logic [          31:0] freq_o,            // carrier integrator at NCO scale
     output logic [          31:0] code_int_o         // code integrator at NCO scale
 );
 
-  localparam int unsigned Steps = StWrite - StPll;  // 11
+  localparam int unsigned Steps = StWrite - StPll;  // 12
   localparam int unsigned EffW = CoefW + ErrW;
 
   // LOCAL STAGES
@@ -191,9 +191,9 @@ module svr_loop_filter
   // INTEGRATORS
   // A channel whose filters were never seeded starts from the words the dump
   // ran with and a zero rate. Every term that does not depend on the FLL is
-  // summed before the FLL products arrive, so the new carrier word and the
-  // aiding operand (the word minus the base, at the word's scale) are formed
-  // in the clock of those products.
+  // summed before the FLL products arrive. The two FLL products are added in
+  // their own clock, so the new carrier word and the aiding operand (the word
+  // minus the base, at the word's scale) are two-operand sums a clock later.
   int_t                         rate_q;
   int_t                         freq_q;
   int_t                         code_q;
@@ -203,6 +203,7 @@ module svr_loop_filter
   int_t                         rate_pre_q;
   int_t                         carr_pre_q;
   int_t                         aid_pre_q;
+  int_t                         fll_sum_q;
   int_t                         rate_new_q;
   int_t                         freq_new_q;
   int_t                         code_pre_q;
@@ -240,17 +241,20 @@ module svr_loop_filter
       aid_pre_q  <= open_sum_q + pll_p3_q + pll_p1_q - {base_q, IntFracW'(0)};
     end
     if (step_q[7]) begin
-      freq_new_q  <= freq_pre_q + widen(fll_p1) + widen(fll_p2);
-      rate_new_q  <= rate_pre_q + widen(fll_p2);
-      carr_word_q <= CarrPhaseW'((carr_pre_q + widen(fll_p1) + widen(fll_p2)) >> IntFracW);
+      fll_sum_q  <= widen(fll_p1) + widen(fll_p2);
+      rate_new_q <= rate_pre_q + widen(fll_p2);
+    end
+    if (step_q[8]) begin
+      freq_new_q  <= freq_pre_q + fll_sum_q;
+      carr_word_q <= CarrPhaseW'((carr_pre_q + fll_sum_q) >> IntFracW);
       aid_a_q     <= aid_coef_i;
-      aid_b_q     <= CarrPhaseW'((aid_pre_q + widen(fll_p1) + widen(fll_p2)) >> IntFracW);
+      aid_b_q     <= CarrPhaseW'((aid_pre_q + fll_sum_q) >> IntFracW);
     end
     if (step_q[9]) begin
       code_pre_q <= code_q + dll_p1_q + widen(gain_prod);
       code_new_q <= code_q + widen(gain_prod);
     end
-    if (step_q[10]) begin
+    if (step_q[11]) begin
       code_word_q <= code_word_next;
     end
   end

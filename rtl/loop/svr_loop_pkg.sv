@@ -27,11 +27,11 @@ package svr_loop_pkg;
   localparam int unsigned StFll = StFllIn + CordicLatency;  // 43
   localparam int unsigned StDll = StFllIn + DivLatency;  // 44
   localparam int unsigned StFilterRead = StPll + 3;
-  localparam int unsigned StAid = StPll + 7;
-  localparam int unsigned StWrite = StPll + 11;  // 50, every state write, update offered
+  localparam int unsigned StAid = StPll + 8;
+  localparam int unsigned StWrite = StPll + 12;  // 51, every state write, update offered
   localparam int unsigned StView = StWrite + 7;  // update response in
   localparam int unsigned StRecord = StView;  // record beats 0 to 7 formed, one a clock
-  localparam int unsigned StLast = StRecord + DumpRecBeats;  // 65, last beat written
+  localparam int unsigned StLast = StRecord + DumpRecBeats;  // 66, last beat written
 
   // ARITHMETIC
   localparam int unsigned SumW = 32;  // coherent sums, saturating

@@ -9,8 +9,8 @@ module svr_loop_tb #(
   localparam svr_cfg_t Cfg = '{Engines, 1, 13, 20, 32, 64, 4};
   localparam int unsigned Channels = SlotsPerSample * Engines;
   localparam int unsigned IssueToSum = 20;  // the set in use is copied
-  localparam int unsigned IssueToWrite = 50;
-  localparam int unsigned IssueToLate = 57;
+  localparam int unsigned IssueToWrite = 51;
+  localparam int unsigned IssueToLate = 58;
   localparam int unsigned LoneBound = 64;
   localparam int unsigned BurstBound = 512;
   localparam longint Watchdog = 4_000_000;
