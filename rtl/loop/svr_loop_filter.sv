@@ -190,15 +190,21 @@ module svr_loop_filter
 
   // INTEGRATORS
   // A channel whose filters were never seeded starts from the words the dump
-  // ran with and a zero rate. Every term that does not depend on the FLL is
-  // summed before the FLL products arrive. The two FLL products are added in
-  // their own clock, so the new carrier word and the aiding operand (the word
-  // minus the base, at the word's scale) are two-operand sums a clock later.
+  // ran with and a zero rate. Every sum is split into two-operand adds, one
+  // per clock, because a 60-bit add takes most of a clock. The terms that do
+  // not depend on the FLL are summed before the FLL products arrive, and the
+  // two FLL products are added in their own clock. The new carrier word and
+  // the aiding operand (the word minus the base, at the word's scale) follow
+  // a clock later.
   int_t                         rate_q;
   int_t                         freq_q;
   int_t                         code_q;
   logic        [CarrPhaseW-1:0] base_q;
+  int_t                         state_sum_q;
+  int_t                         pll_base_q;
   int_t                         open_sum_q;
+  int_t                         pll_sum_q;
+  int_t                         pll_base_sum_q;
   int_t                         freq_pre_q;
   int_t                         rate_pre_q;
   int_t                         carr_pre_q;
@@ -232,15 +238,19 @@ module svr_loop_filter
       end
     end
     if (step_q[5]) begin
-      open_sum_q <= freq_q + rate_q + pll_p2_q;
+      state_sum_q <= freq_q + rate_q;
+      pll_base_q  <= pll_p1_q - {base_q, IntFracW'(0)};
     end
     if (step_q[6]) begin
-      freq_pre_q <= open_sum_q + pll_p3_q;
-      rate_pre_q <= rate_q + pll_p3_q;
-      carr_pre_q <= open_sum_q + pll_p3_q + pll_p1_q;
-      aid_pre_q  <= open_sum_q + pll_p3_q + pll_p1_q - {base_q, IntFracW'(0)};
+      open_sum_q     <= state_sum_q + pll_p2_q;
+      pll_sum_q      <= pll_p3_q + pll_p1_q;
+      pll_base_sum_q <= pll_p3_q + pll_base_q;
+      rate_pre_q     <= rate_q + pll_p3_q;
     end
     if (step_q[7]) begin
+      freq_pre_q <= open_sum_q + pll_p3_q;
+      carr_pre_q <= open_sum_q + pll_sum_q;
+      aid_pre_q  <= open_sum_q + pll_base_sum_q;
       fll_sum_q  <= widen(fll_p1) + widen(fll_p2);
       rate_new_q <= rate_pre_q + widen(fll_p2);
     end
@@ -251,8 +261,10 @@ module svr_loop_filter
       aid_b_q     <= CarrPhaseW'((aid_pre_q + fll_sum_q) >> IntFracW);
     end
     if (step_q[9]) begin
-      code_pre_q <= code_q + dll_p1_q + widen(gain_prod);
       code_new_q <= code_q + widen(gain_prod);
+    end
+    if (step_q[10]) begin
+      code_pre_q <= code_new_q + dll_p1_q;
     end
     if (step_q[11]) begin
       code_word_q <= code_word_next;
