@@ -25,7 +25,7 @@ Timing
      - -10.786 ns plain (1,702 failing endpoints), -0.636 ns after repair (243 failing endpoints), 190,774 cells of which 104,481 are buffers, from ``make -C syn synth UNITS=code``. The worst plain path runs from the lookup's channel through the live-bit select and stamp compare into the unbuffered entry select (204 loads). After repair the worst path is a Gold generator's start, from its waiting job into the running state. The buffers sit one to a logic gate, so the cell count has to come down through less logic. The first word-server RTL gave -6.185 ns and -0.863 ns in 188,599 cells. With a chip window per channel the unit gave -6.689 ns and -1.700 ns in 793,399 cells.
    * - The unit misses 98.208 MHz and its guide of 150,000 cells after two attempts.
      - ``svr_loop``
-     - -9.155 ns plain (4,107 endpoints), -5.146 ns after repair (1,435 endpoints), 301,989 cells, on the RTL with the control state in RAM. After repair the worst paths are the first stage of the FLL gain multipliers, the FLL dot and cross sums into their shift, and the three-operand sums of the aiding operand, which need one more clock in the filter and so a change of the specified schedule. The last two changes (an error register per FLL gain multiplier and the product pairs summed inside ``svr_loop_dot``) were not synthesized. The RTL before gave -11.528 ns and -6.177 ns (323,701 cells).
+     - -9.155 ns plain (4,107 endpoints), -5.146 ns after repair (1,435 endpoints), 301,989 cells, on the RTL with the control state in RAM. After repair the worst paths were the first stage of the FLL gain multipliers, the FLL dot and cross sums into their shift, and the three-operand sums of the aiding operand. Four changes have not been through synthesis: an error register per FLL gain multiplier, the product pairs summed inside ``svr_loop_dot``, the FLL products summed in a clock of their own (write-back now 51 clocks after the issue), and every filter sum split into two-operand adds. ``make -C syn synth UNITS=loop`` was started on the RTL with the first two and had not left technology mapping after more than 75 minutes on the shared machine. The RTL before gave -11.528 ns and -6.177 ns (323,701 cells).
    * - The unit is over its cell guide.
      - ``svr_ctx``, ``svr_lock``, ``svr_fft``
      - ctx 134,638 cells against 70,000, lock 165,824 against 100,000 and fft 250,925 against 200,000 (``make -C syn synth UNITS=<unit>``). About 55 % of the ctx and lock cells are buffers, which were not traced.
@@ -150,11 +150,11 @@ Verification
      - ``dv/unit/ctx``
      - By reading the stub.
    * - The start reseeds of two channels started by one ``CONTROL`` write complete one clock apart, 4 and 5 clocks before the write's response.
-     - ``svr_ctx``, ``svr_loop``
-     - ``make test`` (``dv/top``), ``small:commit_reseed``, a known failure since the register slices, the loop's control RAM and the hold of slews for starts and stops only. It passed before them. The loop now writes a reseed's control word one clock after its issue and lets a write-back in that clock go first, which can delay one of the two reseeds by a clock, but the cause was not traced and the specification's reseed schedule was not checked against it.
-   * - The top-level model takes each reseed of ``svr_ctx`` at the handshake it sees, so the specified reseed clock is checked only in the context unit testbench.
+     - ``dv/top``
+     - ``make test`` (``dv/top``), ``small:commit_reseed``. By reading the RTL, the reseed of a start completes in ``a + 3`` for a start applied in clock ``a``, as the context interface note specifies, while the ``CONTROL`` response waits until the engine has taken the start in its channel's slot clock and ``svr_code`` has taken it after that. Channels 0 and 1 sit in different slots, so their responses fall one clock apart relative to their reseeds. The specification bounds the reseed only from the response, so the old check was stricter than the specification. The test now times each start reseed from the clock in which ``svr_ctx`` takes the write (17 clocks), and ``start_reseed_clock`` checks that rule in all three slots. Neither test was run on this tree because the ``small`` build did not finish in the time available, so ``commit_reseed`` stays in ``KNOWN_FAIL``.
+   * - The top-level model takes each reseed of ``svr_ctx`` at the handshake it sees, so the specified clock of a commit's reseed is checked only in the context unit testbench.
      - ``svr_ctx``, ``dv``
-     - The model does not predict the reseed schedule yet. ``commit_reseed`` checks that the commit's reseed comes in the same clock with the loop queue idle and busy, and the live verdict of the dump against the model, not the clock itself.
+     - The model does not predict the reseed schedule yet. ``commit_reseed`` checks that the commit's reseed comes in the same clock with the loop queue idle and busy, and the live verdict of the dump against the model, not the clock itself. The clocks of start and stop reseeds are checked against the take of the ``CONTROL`` write by ``start_reseed_clock``.
    * - The loop pipeline proof is not decided, so ``make formal`` fails.
      - formal
      - On the loop with the 50-clock write-back, ``abc bmc3`` reached depth 30 of 67 in the 900 s of ``PROOF_TIMEOUT`` with no violation. ``abc pdr`` and ``smtbmc bitwuzla`` did not decide it either. It was not rerun after the loop gained its control RAM and the queue its ``issue_clear`` output, which the harness now cuts. The loop's bounds from the dump event are checked only by the Verilator twins.

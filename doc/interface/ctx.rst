@@ -223,7 +223,10 @@ message enters the output register goes out in that message, and one
 applied in that clock or later gets a message of its own. With ``reseed_ready_o`` high and
 no other request raised, the reseed of a commit epoch whose engine event is
 on ``event_i`` in clock ``t`` completes its handshake in clock ``t + 4``,
-and that of a start or stop applied in clock ``a`` in clock ``a + 3``. While
+and that of a start or stop applied in clock ``a`` in clock ``a + 3``. The ``CONTROL``
+response of a start or stop waits for the engine's slot clock, so its
+distance from the reseed handshake depends on the channel's slot and the
+clock of the request. While
 ``reseed_ready_o`` stays high, the handshake of a start or stop completes
 within 64 clocks after the end of the sample in which its ``CONTROL``
 response is sent, that of a handoff start within 64 clocks after the end of

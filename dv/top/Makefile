@@ -157,3 +157,4 @@ $(BUILD)/%/svr_tb_top: $(DEPS)
 
 clean:
 	rm -rf $(BUILD)
+RUNS += small:start_reseed_clock:84

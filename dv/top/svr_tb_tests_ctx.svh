@@ -6,6 +6,10 @@ localparam logic [19:0] SlewDrops = 20'h0_101C;
 localparam logic [19:0] Overruns = 20'h0_1028;
 localparam logic [31:0] QuarterRate = 32'h4000_0000;  // 0.25 chip per sample, 512 samples per 128 chips
 
+// Reseed handshakes after svr_ctx takes the request, loop port ready and no other request
+localparam int HostStartReseed = 14 + 3;
+localparam int StopReseed = 2 + 3;
+
 // Reseed handshakes and dump events as the interconnect shows them, in clocks of the watchdog count
 typedef struct {
   longint clock;
@@ -20,14 +24,29 @@ typedef struct {
   longint sample;
 } dump_seen_t;
 
+typedef struct {
+  longint clock;
+  int     channel;
+  int     bits;
+  int     slot;
+} control_seen_t;
+
 reseed_seen_t reseeds_seen[$];
 dump_seen_t dumps_seen[$];
+control_seen_t controls_seen[$];  // CONTROL writes as svr_ctx takes them
 
 always @(posedge clk) begin
   if (rst_n !== 1'b1) begin
     reseeds_seen.delete();
     dumps_seen.delete();
+    controls_seen.delete();
   end else begin
+    // svr_ctx takes its requests from the first register slice of svr_top
+    if (u_dut.unit_req_valid[0] && u_dut.unit_req_ready[0] && u_dut.unit_req[0].write &&
+        u_dut.unit_req[0].addr >= 20'h0_8000 && u_dut.unit_req[0].addr < 20'h0_8000 + 20'(Channels * 'h100) &&
+        u_dut.unit_req[0].addr[7:0] == 8'h28)
+      controls_seen.push_back('{clocks, int'((u_dut.unit_req[0].addr - 20'h0_8000) >> 8),
+                                int'(u_dut.unit_req[0].wdata[2:0]), int'(u_dut.time_now.slot)});
     if (u_dut.reseed_valid && u_dut.reseed_ready)
       reseeds_seen.push_back('{clocks, int'(u_dut.reseed.channel), int'(u_dut.reseed.gen), u_dut.reseed.stop});
     for (int e = 0; e < Engines; e++)
@@ -42,6 +61,17 @@ function automatic longint reseed_clock(int channel, int gen, bit stop = 1'b0);
     if (reseeds_seen[k].channel == channel && reseeds_seen[k].gen == (gen & 'hFF) && reseeds_seen[k].stop == stop)
       return reseeds_seen[k].clock;
   return -1;
+endfunction
+
+// The last CONTROL write of a channel with the given bits, as svr_ctx took it
+function automatic control_seen_t last_control(int channel, int bits);
+  for (int k = controls_seen.size() - 1; k >= 0; k--)
+    if (controls_seen[k].channel == channel && controls_seen[k].bits == bits) return controls_seen[k];
+  return '{-1, channel, bits, 0};
+endfunction
+
+function automatic longint control_clock(int channel, int bits);
+  return last_control(channel, bits).clock;
 endfunction
 
 function automatic longint dump_clock_of(int channel, longint sample);
@@ -432,7 +462,9 @@ endtask
 // the loop queue idle and once behind a dump of channel 0 issued one clock before the
 // commit's engine event. The model follows the reseed it sees, so the records and
 // SLEW_DROPS show the verdict, and the reseed must complete at the same clock from the
-// event both times.
+// event both times. The start reseeds are timed from the clock in which svr_ctx takes the
+// CONTROL write, because the response waits for the engine's slot clock and so moves with
+// the channel's slot.
 task automatic test_commit_reseed();
   chan_cfg_t cfg;
   longint first, epoch, commit_epoch, aligned;
@@ -460,18 +492,18 @@ task automatic test_commit_reseed();
   // Channel 0 dumps half a code period after channel 1
   first = period_now() + 600;
   for (int c = 1; c >= 0; c--) begin
-    longint answered;
     write_start_sample(c, first + 256 * (1 - c), 0);
     wr(chan_reg(c, 'h28), 1);
-    answered = clocks;
     current_gen(c, gen[c]);
-    start_offsets[c] = reseed_clock(c, gen[c]) - answered;
+    start_offsets[c] = reseed_clock(c, gen[c]) - control_clock(c, 1);
     set_cmd_gen(c, gen[c]);
   end
-  $display("start reseeds: %0d and %0d clocks from the CONTROL response", start_offsets[1], start_offsets[0]);
-  if (start_offsets[0] != start_offsets[1])
-    fail($sformatf("start reseeds of channels 0 and 1 complete %0d and %0d clocks after the CONTROL response",
-                   start_offsets[0], start_offsets[1]));
+  $display("start reseeds: %0d and %0d clocks after svr_ctx took the CONTROL write", start_offsets[1],
+           start_offsets[0]);
+  for (int c = 0; c < 2; c++)
+    if (start_offsets[c] != HostStartReseed)
+      fail($sformatf("start reseed of channel %0d completes %0d clocks after svr_ctx took the write, not %0d", c,
+                     start_offsets[c], HostStartReseed));
 
   next_epoch(1, epoch);
   for (int round = 0; round < 2; round++) begin
@@ -703,6 +735,63 @@ task automatic test_handoff_commit();
   final_ring(0);
 endtask
 
+// START AND STOP RESEED CLOCKS
+// The three channels of engine 0 are started and stopped with the write taken at every
+// phase of the sample period. The CONTROL response waits for the engine's slot clock, but
+// the reseed keeps its place from the take of the request.
+task automatic test_start_reseed_clock();
+  chan_cfg_t cfg;
+  int seen[3][3];
+  bring_up();
+  ring_setup(0, 32'h1000_0000, 16);
+  load_random_code(63, 1000, 128);
+  release_input();
+  cfg = short_code_config(QuarterRate);
+  for (int c = 0; c < 3; c++) stage_channel(c, cfg);
+  seen = '{default: 0};
+
+  for (int round = 0; round < 9; round++) begin
+    for (int c = 0; c < 3; c++) begin
+      control_seen_t take;
+      longint reseed;
+      longint answered;
+      int gen;
+      write_start_sample(c, period_now() + 4000, 0);
+      repeat ((round + c) % 3) @(posedge clk);
+      wr(chan_reg(c, 'h28), 1);
+      answered = clocks;
+      repeat (30) @(posedge clk);
+      current_gen(c, gen);
+      take = last_control(c, 1);
+      reseed = reseed_clock(c, gen);
+      if (take.clock < 0 || reseed < 0) fail($sformatf("channel %0d: start or its reseed not seen", c));
+      else if (reseed - take.clock != HostStartReseed)
+        fail($sformatf("channel %0d: start taken in slot %0d, reseed %0d clocks later, not %0d", c, take.slot,
+                       reseed - take.clock, HostStartReseed));
+      seen[c][take.slot]++;
+      $display("channel %0d start taken in slot %0d: reseed %0d clocks after the take, %0d from the response", c,
+               take.slot, reseed - take.clock, reseed - answered);
+
+      wr(chan_reg(c, 'h28), 4);
+      repeat (30) @(posedge clk);
+      current_gen(c, gen);
+      take = last_control(c, 4);
+      reseed = reseed_clock(c, gen, 1'b1);
+      if (take.clock < 0 || reseed < 0) fail($sformatf("channel %0d: stop or its reseed not seen", c));
+      else if (reseed - take.clock != StopReseed)
+        fail($sformatf("channel %0d: stop taken in slot %0d, reseed %0d clocks later, not %0d", c, take.slot,
+                       reseed - take.clock, StopReseed));
+    end
+  end
+
+  for (int c = 0; c < 3; c++)
+    for (int slot = 0; slot < 3; slot++)
+      if (seen[c][slot] == 0) fail($sformatf("channel %0d: no start taken in slot %0d", c, slot));
+  $display("start and stop reseeds of channels 0 to 2 taken in every slot: %p", seen);
+  run_and_check(20000, 10000);
+  final_ring(0);
+endtask
+
 `SVR_TEST(ctx_registers)
 `SVR_TEST(ctx_tic_enable)
 `SVR_TEST(ctx_start_arm)
@@ -712,3 +801,4 @@ endtask
 `SVR_TEST(ctx_reset_tic)
 `SVR_TEST(ctx_tic_traffic)
 `SVR_TEST(handoff_commit)
+`SVR_TEST(start_reseed_clock)
