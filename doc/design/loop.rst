@@ -205,14 +205,25 @@ the answer. After repair the 20 worst paths are:
 * the aiding operand and the carrier word (-3.826 ns), three-operand 60-bit
   sums with the FLL products.
 
-Two changes followed that run. The FLL multipliers take separate error
-registers, which synthesis keeps apart because one carries the
-missing-prompt zero in its error and the other in its gain. The FLL dot and
-cross products are summed inside the product pipeline, so the clock of the
-FLL shift holds only the OR of the magnitudes and the priority encoder.
-Neither change has been through synthesis yet. The aiding sums would need a
-further clock in the filter, which the lone-dump margin (4 clocks) allows
-but the specified schedule would have to follow.
+Four changes followed that run, and none has been through synthesis yet:
+
+* The FLL multipliers take separate error registers, which synthesis keeps
+  apart because one carries the missing-prompt zero in its error and the
+  other in its gain.
+* The FLL dot and cross products are summed inside the product pipeline, so
+  the clock of the FLL shift holds only the OR of the magnitudes and the
+  priority encoder.
+* The two FLL products are added in a clock of their own, which moves the
+  write-back from ``i + 50`` to ``i + 51``. The lone-dump bound keeps three
+  clocks of margin.
+* Every filter sum is a two-operand add in a clock of its own. The PLL
+  products, the state and the base are grouped over the clocks before the
+  FLL products arrive, and the code word's two gains are added a clock
+  apart.
+
+``make -C syn synth UNITS=loop`` was started on the RTL with the first two
+changes and had not left technology mapping after more than 75 minutes on
+the shared machine.
 
 Verification
 ~~~~~~~~~~~~
@@ -253,7 +264,7 @@ lone dump to update taken              60 clocks   64 clocks
 48 dumps, last update taken            429 clocks  512 clocks
 48 dumps with 8 reseeds waiting        498 clocks  512 clocks
 service interval                       8 clocks    at most 8 clocks
-issue to update offered                50 clocks   --
+issue to update offered                51 clocks   --
 =====================================  ==========  ==========================
 
 The lone-dump figure is the dump announced in the clock in which another
@@ -261,6 +272,11 @@ channel's reseed is issued, which then waits out the interval. A lone dump
 two clocks after a reseed entered took 54 clocks, and behind a dump issued
 four clocks before its event 57 clocks. A lone dump with nothing else
 queued took 54 clocks.
+
+These figures are from the 51-clock write-back. The 50-clock write-back
+gave the same figures in the same cases. The extra clock is absorbed by the
+wait for the channel's slot clock in each of them, and the specification's
+worst lone dump is ``t + 61``.
 
 The schedule did not change when the control state moved into RAM. The
 burst with reseeds waiting gave 489 clocks before that change and 498 clocks
