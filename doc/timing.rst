@@ -102,11 +102,15 @@ RTL with the loop's control state in RAM, the coherent sum read registered
 and the DLL gains on the PLL's multiplier (301,989 cells). The RTL before
 that change gave -11.528 ns plain and -6.177 ns after repair (323,701
 cells). The plan's guide of 150,000 cells is not met. The loop's design note
-names the remaining paths. Four loop changes made since then (the separate
+names the remaining paths. Of four loop changes made since then (the separate
 FLL error registers, the FLL product pairs summed in ``svr_loop_dot``, the
 FLL products summed in a clock of their own and the filter sums split into
-two-operand adds) have no synthesis figure. ``make -C syn synth UNITS=loop``
-on the first two had not finished technology mapping after 75 minutes.
+two-operand adds) have no synthesis figure for the last two. ``make -C syn synth UNITS=loop``
+on the RTL with the first two gave -9.608 ns plain (4,137 failing
+endpoints) in 301,947 cells. Its worst plain path is the open-block bit of
+the coherent sum (353 loads) into the 33-bit add of the sum, a fanout that
+repair buffers. Its repaired figure had not been produced when this was
+written.
 
 The ``after`` row of host is from the run of main at commit ``32ed358``
 that the whole block below is built from. The earlier run had given +1.350

@@ -180,6 +180,7 @@ RTL                                         plain        repaired     cells
 first pipeline                              -20.860 ns   -9.086 ns    --
 50-clock pipeline, control state in flops   -11.528 ns   -6.177 ns    323,701
 control state in RAM, sum read registered   -9.155 ns    -5.146 ns    301,989
+FLL error registers, pairs summed in dot     -9.608 ns    --           301,947
 ==========================================  ===========  ===========  =========
 
 Before the control RAM, the worst path before and after repair ran from the
@@ -205,7 +206,7 @@ the answer. After repair the 20 worst paths are:
 * the aiding operand and the carrier word (-3.826 ns), three-operand 60-bit
   sums with the FLL products.
 
-Four changes followed that run, and none has been through synthesis yet:
+Four changes followed that run:
 
 * The FLL multipliers take separate error registers, which synthesis keeps
   apart because one carries the missing-prompt zero in its error and the
@@ -221,9 +222,11 @@ Four changes followed that run, and none has been through synthesis yet:
   FLL products arrive, and the code word's two gains are added a clock
   apart.
 
-``make -C syn synth UNITS=loop`` was started on the RTL with the first two
-changes and had not left technology mapping after more than 75 minutes on
-the shared machine.
+The last row of the table is the RTL with the first two changes. Its worst
+plain path is the open-block bit of the coherent sum (353 loads) into the
+33-bit add of the sum, which repair buffers. Its repaired run had not
+finished when this was written, and the last two changes have not been
+through synthesis.
 
 Verification
 ~~~~~~~~~~~~
