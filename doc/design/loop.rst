@@ -180,7 +180,7 @@ RTL                                         plain        repaired     cells
 first pipeline                              -20.860 ns   -9.086 ns    --
 50-clock pipeline, control state in flops   -11.528 ns   -6.177 ns    323,701
 control state in RAM, sum read registered   -9.155 ns    -5.146 ns    301,989
-FLL error registers, pairs summed in dot     -9.608 ns    --           301,947
+FLL error registers, pairs summed in dot    -9.608 ns    --           301,947
 ==========================================  ===========  ===========  =========
 
 Before the control RAM, the worst path before and after repair ran from the
