@@ -25,7 +25,7 @@ Timing
      - -10.786 ns plain (1,702 failing endpoints), -0.636 ns after repair (243 failing endpoints), 190,774 cells of which 104,481 are buffers, from ``make -C syn synth UNITS=code``. The worst plain path runs from the lookup's channel through the live-bit select and stamp compare into the unbuffered entry select (204 loads). After repair the worst path is a Gold generator's start, from its waiting job into the running state. The buffers sit one to a logic gate, so the cell count has to come down through less logic. The first word-server RTL gave -6.185 ns and -0.863 ns in 188,599 cells. With a chip window per channel the unit gave -6.689 ns and -1.700 ns in 793,399 cells.
    * - The unit misses 98.208 MHz and its guide of 150,000 cells after two attempts.
      - ``svr_loop``
-     - -9.155 ns plain (4,107 endpoints), -5.146 ns after repair (1,435 endpoints), 301,989 cells, on the RTL with the control state in RAM. After repair the worst paths were the first stage of the FLL gain multipliers, the FLL dot and cross sums into their shift, and the three-operand sums of the aiding operand. Four changes followed that run: an error register per FLL gain multiplier, the product pairs summed inside ``svr_loop_dot``, the FLL products summed in a clock of their own (write-back now 51 clocks after the issue), and every filter sum split into two-operand adds. ``make -C syn synth UNITS=loop`` on the RTL with the first two gave -9.608 ns plain (4,137 failing endpoints) in 301,947 cells, worst through the open-block bit of the coherent sum (353 loads). Its repaired figure was not produced in the time available, and the last two changes have no figure. The RTL before gave -11.528 ns and -6.177 ns (323,701 cells).
+     - -9.155 ns plain (4,107 endpoints), -5.146 ns after repair (1,435 endpoints), 301,989 cells, on the RTL with the control state in RAM. After repair the worst paths were the first stage of the FLL gain multipliers, the FLL dot and cross sums into their shift, and the three-operand sums of the aiding operand. Four changes followed that run: an error register per FLL gain multiplier, the product pairs summed inside ``svr_loop_dot``, the FLL products summed in a clock of their own (write-back now 51 clocks after the issue), and every filter sum split into two-operand adds. ``make -C syn synth UNITS=loop`` on the RTL with the first two gave -9.608 ns plain (4,137 failing endpoints) and -4.339 ns after repair (1,503 failing endpoints) in 301,947 cells. After repair the worst paths are the first stage of the shared gain multiplier, the negate and add of the coherent sum, and the second stage of an FLL gain multiplier. The last two changes have no figure. The RTL before gave -11.528 ns and -6.177 ns (323,701 cells).
    * - The unit is over its cell guide.
      - ``svr_ctx``, ``svr_lock``, ``svr_fft``
      - ctx 134,638 cells against 70,000, lock 165,824 against 100,000 and fft 250,925 against 200,000 (``make -C syn synth UNITS=<unit>``). About 55 % of the ctx and lock cells are buffers, which were not traced.

@@ -107,10 +107,11 @@ FLL error registers, the FLL product pairs summed in ``svr_loop_dot``, the
 FLL products summed in a clock of their own and the filter sums split into
 two-operand adds) have no synthesis figure for the last two. ``make -C syn synth UNITS=loop``
 on the RTL with the first two gave -9.608 ns plain (4,137 failing
-endpoints) in 301,947 cells. Its worst plain path is the open-block bit of
-the coherent sum (353 loads) into the 33-bit add of the sum, a fanout that
-repair buffers. Its repaired figure had not been produced when this was
-written.
+endpoints) and -4.339 ns after repair (1,503 failing endpoints) in 301,947
+cells. Its worst plain path is the open-block bit of the coherent sum (353
+loads) into the 33-bit add of the sum. After repair the worst paths are the
+first stage of the shared gain multiplier, the negate and add of the
+coherent sum, and the second stage of an FLL gain multiplier.
 
 The ``after`` row of host is from the run of main at commit ``32ed358``
 that the whole block below is built from. The earlier run had given +1.350

@@ -180,7 +180,7 @@ RTL                                         plain        repaired     cells
 first pipeline                              -20.860 ns   -9.086 ns    --
 50-clock pipeline, control state in flops   -11.528 ns   -6.177 ns    323,701
 control state in RAM, sum read registered   -9.155 ns    -5.146 ns    301,989
-FLL error registers, pairs summed in dot    -9.608 ns    --           301,947
+FLL error registers, pairs summed in dot    -9.608 ns    -4.339 ns    301,947
 ==========================================  ===========  ===========  =========
 
 Before the control RAM, the worst path before and after repair ran from the
@@ -224,9 +224,12 @@ Four changes followed that run:
 
 The last row of the table is the RTL with the first two changes. Its worst
 plain path is the open-block bit of the coherent sum (353 loads) into the
-33-bit add of the sum, which repair buffers. Its repaired run had not
-finished when this was written, and the last two changes have not been
-through synthesis.
+33-bit add of the sum, which repair buffers. After repair 1,503 endpoints
+fail, and the worst paths are the first stage of the shared gain multiplier
+(-4.339 ns, from its error operand), the negate and add of the coherent sum
+(-3.921 ns) and the second stage of an FLL gain multiplier (-3.893 ns). The
+FLL shift and the aiding sums are no longer among them. The last two
+changes have not been through synthesis.
 
 Verification
 ~~~~~~~~~~~~
