@@ -67,11 +67,12 @@ Pipeline
 * The filters write the integrators in the write-back clock. Every term of
   the carrier sum that does not depend on the FLL (state, the three PLL
   products, the base for the aiding operand) is added while the FLL error is
-  still in the CORDIC. The new carrier word and the aiding operand are then
-  three-operand sums formed in the clock of the FLL products. All sums are
-  modulo 2^60, so the grouping does not change the words. The update
-  register is loaded from the code word's adder, so the update is offered in
-  the write-back clock, 50 clocks after the issue.
+  still in the CORDIC. The two FLL products are added in the clock they
+  arrive, and the new carrier word and the aiding operand are two-operand
+  sums in the next clock. All sums are modulo 2^60, so the grouping does not
+  change the words. The update register is loaded from the code word's
+  adder, so the update is offered in the write-back clock, 51 clocks after
+  the issue.
 * The update is held until the engine takes it in its channel's slot clock.
   The record waits for the engine's response, then eight beats are formed
   and written into the record buffer, one per clock.
@@ -92,12 +93,12 @@ bits are built in flops by the wrapper, the others from SRAM macros.
 ==================  ==============  ====================================  ===================================
 RAM                 words x bits    read                                  written
 ==================  ==============  ====================================  ===================================
-control word        48 x 43         ``i + 1``, or by the register port    write-back ``i + 50``, reseed issue
+control word        48 x 43         ``i + 1``, or by the register port    write-back ``i + 51``, reseed issue
 newest generation   48 x 8          by the register port                  reseed arrival
-filter state        48 x 212        ``i + 42``                            write-back ``i + 50``
+filter state        48 x 212        ``i + 42``                            write-back ``i + 51``
 coherent sums       96 x 192        ``i + 18``                            ``i + 22``
 previous prompt     96 x 36         ``i + 21``                            ``i + 23``
-loop view           48 x 160        by the register port                  ``i + 57``
+loop view           48 x 160        by the register port                  ``i + 58``
 ==================  ==============  ====================================  ===================================
 
 The control word holds the control state of the specification and the bank
@@ -138,7 +139,7 @@ Record buffer
 
 Records wait in a buffer of 32 records (a two-port RAM of 256 beats of 128
 bits). A slot is reserved at the issue of a dump, the eight beats are written
-in clocks ``i + 58`` to ``i + 65``, and the record is streamed in issue
+in clocks ``i + 59`` to ``i + 66``, and the record is streamed in issue
 order. The stream never holds up the pipeline. A dump that finds the buffer
 full loses its record, counts it in ``LOOP_DROPPED`` and reports it on
 ``rec_drop_o``.
@@ -179,6 +180,7 @@ RTL                                         plain        repaired     cells
 first pipeline                              -20.860 ns   -9.086 ns    --
 50-clock pipeline, control state in flops   -11.528 ns   -6.177 ns    323,701
 control state in RAM, sum read registered   -9.155 ns    -5.146 ns    301,989
+FLL error registers, pairs summed in dot    -9.608 ns    -4.339 ns    301,947
 ==========================================  ===========  ===========  =========
 
 Before the control RAM, the worst path before and after repair ran from the
@@ -204,14 +206,30 @@ the answer. After repair the 20 worst paths are:
 * the aiding operand and the carrier word (-3.826 ns), three-operand 60-bit
   sums with the FLL products.
 
-Two changes followed that run. The FLL multipliers take separate error
-registers, which synthesis keeps apart because one carries the
-missing-prompt zero in its error and the other in its gain. The FLL dot and
-cross products are summed inside the product pipeline, so the clock of the
-FLL shift holds only the OR of the magnitudes and the priority encoder.
-Neither change has been through synthesis yet. The aiding sums would need a
-further clock in the filter, which the lone-dump margin (4 clocks) allows
-but the specified schedule would have to follow.
+Four changes followed that run:
+
+* The FLL multipliers take separate error registers, which synthesis keeps
+  apart because one carries the missing-prompt zero in its error and the
+  other in its gain.
+* The FLL dot and cross products are summed inside the product pipeline, so
+  the clock of the FLL shift holds only the OR of the magnitudes and the
+  priority encoder.
+* The two FLL products are added in a clock of their own, which moves the
+  write-back from ``i + 50`` to ``i + 51``. The lone-dump bound keeps three
+  clocks of margin.
+* Every filter sum is a two-operand add in a clock of its own. The PLL
+  products, the state and the base are grouped over the clocks before the
+  FLL products arrive, and the code word's two gains are added a clock
+  apart.
+
+The last row of the table is the RTL with the first two changes. Its worst
+plain path is the open-block bit of the coherent sum (353 loads) into the
+33-bit add of the sum, which repair buffers. After repair 1,503 endpoints
+fail, and the worst paths are the first stage of the shared gain multiplier
+(-4.339 ns, from its error operand), the negate and add of the coherent sum
+(-3.921 ns) and the second stage of an FLL gain multiplier (-3.893 ns). The
+FLL shift and the aiding sums are no longer among them. The last two
+changes have not been through synthesis.
 
 Verification
 ~~~~~~~~~~~~
@@ -252,7 +270,7 @@ lone dump to update taken              60 clocks   64 clocks
 48 dumps, last update taken            429 clocks  512 clocks
 48 dumps with 8 reseeds waiting        498 clocks  512 clocks
 service interval                       8 clocks    at most 8 clocks
-issue to update offered                50 clocks   --
+issue to update offered                51 clocks   --
 =====================================  ==========  ==========================
 
 The lone-dump figure is the dump announced in the clock in which another
@@ -260,6 +278,11 @@ channel's reseed is issued, which then waits out the interval. A lone dump
 two clocks after a reseed entered took 54 clocks, and behind a dump issued
 four clocks before its event 57 clocks. A lone dump with nothing else
 queued took 54 clocks.
+
+These figures are from the 51-clock write-back. The 50-clock write-back
+gave the same figures in the same cases. The extra clock is absorbed by the
+wait for the channel's slot clock in each of them, and the specification's
+worst lone dump is ``t + 61``.
 
 The schedule did not change when the control state moved into RAM. The
 burst with reseeds waiting gave 489 clocks before that change and 498 clocks
