@@ -64,15 +64,21 @@ $(BUILD)/%/netlist.v: $(RTL) $(SCRIPTS)
 	@echo "synth $*: netlist written"
 
 # GATE-LEVEL NETLIST
-# The small build flattened, with its bus ports kept for the testbench
+# The small build with svr_top and each unit kept as a module of its own, so that
+# the top-level testbench finds the handshakes between the units
 GATE := $(BUILD)/svr_top_build
 
 gate-netlist: check-env $(GATE)/netlist.v
 	@printf '%9s %12s %8s %7s %12s\n' cells "area (um2)" flops macros "macro (um2)"
 	@python3 $(SYN)/area.py $(GATE) | awk -F'\t' '{printf "%9s %12s %8s %7s %12s\n", $$1, $$2, $$3, $$4, $$5}'
 
-$(GATE)/netlist.v: SYNTH_ENV = SYNTH_EXTRA=$(SYN)/svr_top_build.sv SYNTH_BUS_PORTS=1
-$(GATE)/netlist.v: svr_top_build.sv
+$(GATE)/netlist.v: $(RTL) synth_gate.tcl svr_top_build.sv
+	@mkdir -p $(@D)
+	@cd $(ROOT) && SYNTH_OUT=$@ SYNTH_DIR=$(@D) SYNTH_PERIOD_PS=$(PERIOD_PS) SYNTH_RTL_F=$(ROOT)/rtl/svr.f \
+	  SYNTH_EXTRA=$(SYN)/svr_top_build.sv SYNTH_ABC_SCRIPT=$(ABC_SCRIPT) \
+	  timeout 4h nice -n 5 yosys -q -l $(@D)/yosys.log -c $(SYN)/synth_gate.tcl > /dev/null \
+	  || { echo "synth svr_top_build: yosys failed, see $(@D)/yosys.log"; tail -20 $(@D)/yosys.log; exit 1; }
+	@echo "synth svr_top_build: netlist written"
 
 # TIMING
 $(BUILD)/%/summary.tsv: $(BUILD)/%/netlist.v sta.tcl svr.sdc

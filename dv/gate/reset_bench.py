@@ -9,16 +9,16 @@ RESET_CLOCKS = 16
 CHECK_CLOCKS = 256
 
 
-# Reads the port declarations of the first module of a netlist. Split ports keep
+# Reads the port declarations of the named module of a netlist. Split ports keep
 # their escaped names, so every bit is listed as it appears.
-def ports(path):
+def ports(path, top):
     module = None
     found = []
     with open(path) as netlist:
         for line in netlist:
             if module is None:
                 match = re.match(r"^module\s+(\w+)", line)
-                module = match.group(1) if match else None
+                module = match.group(1) if match and match.group(1) == top else None
                 continue
             if line.startswith("endmodule"):
                 break
@@ -28,7 +28,7 @@ def ports(path):
                 width = abs(int(high) - int(low)) + 1 if high is not None else 1
                 found.append((direction, name, width))
     if module is None or not found:
-        raise SystemExit(f"{path}: no module with ports")
+        raise SystemExit(f"{path}: no module {top} with ports")
     return module, found
 
 
@@ -91,11 +91,12 @@ def base(name):
     return re.sub(r"\[\d+\]$", "", name.lstrip("\\"))
 
 
-# netlist, bench, then the data outputs, which may stay unknown while their valid is low
+# netlist, bench, top module, then the data outputs, which may stay unknown while
+# their valid is low
 def main():
-    module, found = ports(sys.argv[1])
+    module, found = ports(sys.argv[1], sys.argv[3])
     with open(sys.argv[2], "w") as out:
-        out.write(bench(module, found, sys.argv[3:]))
+        out.write(bench(module, found, sys.argv[4:]))
 
 
 if __name__ == "__main__":
