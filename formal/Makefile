@@ -47,7 +47,7 @@ $(RESULTS)/%.result:
 	@name=$(firstword $(subst ., ,$*)); task=$(word 2,$(subst ., ,$*)); \
 	file=$(SBY_$(firstword $(subst ., ,$*))); \
 	work=$(BUILD)/$$name$${task:+/$$task}; \
-	mkdir -p $(BUILD)/$$name; \
+	mkdir -p $(BUILD)/$$name $(RESULTS); \
 	cd $(FORMAL)/$$(dirname $$file); \
 	mode=$$(sby --dumpcfg $$(basename $$file) $$task | awk '/^\[options\]/{o=1;next} /^\[/{o=0} o && $$1=="mode"{print $$2}'); \
 	depth=$$(sby --dumpcfg $$(basename $$file) $$task | awk '/^\[options\]/{o=1;next} /^\[/{o=0} o && $$1=="depth"{print $$2}'); \

@@ -321,6 +321,8 @@ module svr_loop_formal
   logic [GenW-1:0]     gen_issued_q[Channels];  // generation of the newest reseed issued
   logic [Channels-1:0] issue_clear_q;            // at the dump's issue, no reseed waited
   logic [GenW-1:0]     issue_gen_q [Channels];
+  logic [Channels-1:0] active_issued_q;          // newest reseed issued: hardware and not stopped
+  logic [Channels-1:0] issue_active_q;
 
   assign issue         = u_loop.issue;
   assign issue_reseed  = u_loop.issue_reseed;
@@ -333,6 +335,7 @@ module svr_loop_formal
       issued_once_q  <= 1'b0;
       seeds_taken_q  <= '0;
       seeds_issued_q <= '0;
+      active_issued_q <= '0;
       for (int unsigned channel = 0; channel < Channels; channel++) begin
         busy_count_q[channel] <= '0;
         pend_q[channel]       <= '0;
@@ -345,7 +348,10 @@ module svr_loop_formal
         arrive = seed_take && seed_channel == 2'(channel);
         leave  = issue && issue_reseed && issue_channel == 2'(channel);
         pend_q[channel] <= pend_q[channel] + 4'(arrive) - 4'(leave);
-        if (leave) gen_issued_q[channel] <= issue_data.gen;
+        if (leave) begin
+          gen_issued_q[channel]    <= issue_data.gen;
+          active_issued_q[channel] <= issue_data.hardware && !issue_data.stop;
+        end
       end
       if (issue) begin
         since_issue_q <= '0;
@@ -366,8 +372,9 @@ module svr_loop_formal
 
   always_ff @(posedge clk) begin
     if (issue && !issue_reseed && issue_channel < 2'(Channels)) begin
-      issue_clear_q[issue_channel] <= pend_q[issue_channel] == '0;
-      issue_gen_q[issue_channel]   <= gen_issued_q[issue_channel];
+      issue_clear_q[issue_channel]  <= pend_q[issue_channel] == '0;
+      issue_gen_q[issue_channel]    <= gen_issued_q[issue_channel];
+      issue_active_q[issue_channel] <= active_issued_q[issue_channel];
     end
   end
 
@@ -421,16 +428,6 @@ module svr_loop_formal
 
   assign seed_report    = lock_out_valid && lock_out.reseed;
 
-  // The lock port carries no hardware flag, so it is taken from the reseed
-  // at its issue and delayed to its lock port entry.
-  logic seed_hw_q[svr_loop_pkg::StLockOut];
-
-  always_ff @(posedge clk) begin
-    seed_hw_q[0] <= issue_data.hardware;
-    for (int unsigned stage = 1; stage < svr_loop_pkg::StLockOut; stage++) begin
-      seed_hw_q[stage] <= seed_hw_q[stage-1];
-    end
-  end
   assign dump_report    = lock_out_valid && !lock_out.reseed;
   assign report_channel = lock_out.channel[1:0];
   assign report_seq     = lock_out.sample[SeqW-1:0];
@@ -465,20 +462,6 @@ module svr_loop_formal
     if (record_first) record_channel_q <= record_channel;
   end
 
-  // Control fields of the newest reseed issued per channel, from the lock port
-  logic [Channels-1:0] hw_issued_q;
-  logic [Channels-1:0] stop_issued_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      hw_issued_q   <= '0;
-      stop_issued_q <= '1;
-    end else if (seed_report && report_channel < 2'(Channels)) begin
-      hw_issued_q[report_channel]   <= seed_hw_q[svr_loop_pkg::StLockOut-1];
-      stop_issued_q[report_channel] <= lock_out.stop;
-    end
-  end
-
   // DUMPS BY ARRIVAL
   // Each dump is noted under its channel and number with its arrival clock,
   // its generation and whether it found the queue empty.
@@ -503,8 +486,7 @@ module svr_loop_formal
   // entry to the end of its update window. The next dump of the channel is
   // served at least 51 clocks after it, so one per channel is enough.
   logic [Channels-1:0] serving_q;
-  logic [Channels-1:0] serve_hw_q;
-  logic [Channels-1:0] serve_stop_q;
+  logic [Channels-1:0] serve_active_q;
   logic [Channels-1:0] live_q;
   logic [SinceW-1:0]   since_q      [Channels];
   logic [SeqW-1:0]     serve_seq_q  [Channels];
@@ -548,8 +530,7 @@ module svr_loop_formal
     if (dump_report && report_channel < 2'(Channels)) begin
       since_q[report_channel]     <= SinceW'(1);
       serve_seq_q[report_channel] <= report_seq;
-      serve_hw_q[report_channel]  <= hw_issued_q[report_channel];
-      serve_stop_q[report_channel] <= stop_issued_q[report_channel];
+      serve_active_q[report_channel] <= issue_active_q[report_channel];
       note_report_q[report_channel][report_seq] <= cycle_q;
       live_q[report_channel]      <= live_expected;
       updates_q[report_channel]   <= '0;
@@ -572,7 +553,192 @@ module svr_loop_formal
     for (int unsigned channel = 0; channel < Channels; channel++) begin
       decide[channel] = serving_q[channel] && 32'(since_q[channel]) == LastAccept + 1;
       live[channel] = live_q[channel];
-      expect_update[channel] = live[channel] && serve_hw_q[channel] && !serve_stop_q[channel];
+      expect_update[channel] = live[channel] && serve_active_q[channel];
+    end
+  end
+
+  // INVARIANTS
+  // Induction starts from any state that meets the assertions, so what the
+  // pipeline carries past the induction depth is restated against the
+  // harness's records. These are the only lines that name registers inside
+  // the loop: the stage and entry registers, the control RAM and its
+  // waiting reseed word.
+  localparam int unsigned StDecide = svr_loop_pkg::StLockOut + LastAccept + 1;
+  localparam int unsigned SinceOffer = svr_loop_pkg::StWrite - svr_loop_pkg::StLockOut;
+
+  typedef logic [svr_loop_pkg::TagW-1:0] tag_t;
+
+  logic [StDecide:1]   stage_dump;
+  logic [StDecide:1]   stage_busy;  // a dump or a reseed issued that many clocks ago
+  logic [StDecide:1]   shadow_dump_q;
+  logic [StDecide:1]   shadow_busy_q;
+  tag_t                stage_tag   [1:StDecide];
+  logic [1:0]          stage_chan  [1:StDecide];
+  logic [2:0]          stage_before[1:StDecide];  // entries in the younger stages
+
+  // The reseed stages of the loop end at its lock port, so the harness keeps
+  // its own copy of the issue stream.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_dump_q <= '0;
+      shadow_busy_q <= '0;
+    end else begin
+      shadow_dump_q <= {shadow_dump_q[StDecide-1:1], issue && !issue_reseed};
+      shadow_busy_q <= {shadow_busy_q[StDecide-1:1], issue};
+    end
+  end
+
+  assign stage_busy = shadow_busy_q;
+  assign stage_dump = shadow_dump_q;
+
+  for (genvar stage = 1; stage <= StDecide; stage++) begin : g_stage
+    assign stage_tag[stage]  = u_loop.tag_at_q[stage];
+    assign stage_chan[stage] = 2'(u_loop.e_channel[u_loop.tag_at_q[stage]]);
+  end
+
+  always_comb begin
+    stage_before[1] = '0;
+    for (int unsigned stage = 2; stage <= StDecide; stage++) begin
+      stage_before[stage] = stage_before[stage-1] + 3'(stage_busy[stage-1]);
+    end
+  end
+
+  // Control word of each channel as the next read will see it
+  svr_loop_pkg::svr_loop_ctl_t ram_ctl[Channels];
+
+  always_comb begin
+    for (int unsigned channel = 0; channel < Channels; channel++) begin
+      svr_loop_pkg::svr_loop_state_t word;
+      word = u_loop.u_ctl.u_state_ram.g_flop.memory[channel];
+      ram_ctl[channel] = word.ctl;
+      if (!u_loop.u_ctl.state_known_q[channel]) ram_ctl[channel] = '0;
+      if (u_loop.u_ctl.seed_q && 32'(u_loop.u_ctl.seed_channel_q) == channel) begin
+        ram_ctl[channel] = u_loop.u_ctl.seed_state_q.ctl;
+      end
+    end
+  end
+
+  logic                 p_inv_stages;
+  logic [Channels-1:0]  p_inv_channels;
+
+  always_comb begin
+    p_inv_stages = 1'b1;
+
+    // Entries an interval apart, the newest one since_issue_q clocks old
+    for (int unsigned stage = 1; stage <= StDecide; stage++) begin
+      for (int unsigned later = stage + 1; later <= StDecide && later < stage + svr_loop_pkg::Interval; later++) begin
+        if (stage_busy[stage] && stage_busy[later]) p_inv_stages = 1'b0;
+      end
+      if (!issued_once_q && stage_busy[stage]) p_inv_stages = 1'b0;
+      if (issued_once_q && 32'(since_issue_q) < svr_loop_pkg::Interval - 1) begin
+        if (stage <= 32'(since_issue_q) && stage_busy[stage]) p_inv_stages = 1'b0;
+        if (stage == 32'(since_issue_q) + 1 && !stage_busy[stage]) p_inv_stages = 1'b0;
+      end else if (stage < svr_loop_pkg::Interval && stage_busy[stage]) begin
+        p_inv_stages = 1'b0;
+      end
+
+      // Stage registers of the loop against the copy
+      if (u_loop.dump_at_q[stage] != stage_dump[stage]) p_inv_stages = 1'b0;
+      if (stage <= svr_loop_pkg::StLockIn &&
+          u_loop.seed_at_q[stage] != (stage_busy[stage] && !stage_dump[stage])) begin
+        p_inv_stages = 1'b0;
+      end
+
+      // Tags in issue order
+      if (stage_busy[stage] && stage_tag[stage] != u_loop.next_tag_q - 1'b1 - tag_t'(stage_before[stage])) begin
+        p_inv_stages = 1'b0;
+      end
+
+      // Per dump: its channel, the busy count, the records kept at its issue
+      // and its control word
+      if (stage_dump[stage]) begin
+        automatic logic [1:0] channel = stage_chan[stage];
+        automatic tag_t tag = stage_tag[stage];
+        if (channel >= 2'(Channels)) p_inv_stages = 1'b0;
+        if (stage <= InFlight && 32'(busy_count_q[channel]) != InFlight + 1 - stage) p_inv_stages = 1'b0;
+        if (stage >= svr_loop_pkg::StLockOut) begin
+          if (u_loop.e_ctl[tag].gen != issue_gen_q[channel] ||
+              (u_loop.e_ctl[tag].hardware && !u_loop.e_ctl[tag].stopped) != issue_active_q[channel] ||
+              u_loop.e_clear[tag] != issue_clear_q[channel]) begin
+            p_inv_stages = 1'b0;
+          end
+          if (stage <= svr_loop_pkg::StWrite && !u_loop.e_seeded[tag] &&
+              (issue_gen_q[channel] != gen_issued_q[channel] ||
+               issue_active_q[channel] != active_issued_q[channel])) begin
+            p_inv_stages = 1'b0;
+          end
+        end
+        if (stage > svr_loop_pkg::StLockOut) begin
+          if (!serving_q[channel] || 32'(since_q[channel]) != stage - svr_loop_pkg::StLockOut ||
+              serve_seq_q[channel] != served_q[channel] - 1'b1 ||
+              live_q[channel] != u_loop.e_live[tag] ||
+              serve_active_q[channel] != issue_active_q[channel] ||
+              u_loop.e_gen[tag] != note_gen_q[channel][serve_seq_q[channel]]) begin
+            p_inv_stages = 1'b0;
+          end
+        end
+      end
+    end
+
+    // Pending update
+    if (upd_valid) begin
+      automatic logic [1:0] channel = upd.channel[1:0];
+      if (upd.channel >= ChannelW'(Channels) || !serving_q[channel] ||
+          32'(since_q[channel]) < SinceOffer || 32'(since_q[channel]) > LastAccept ||
+          upd.gen != note_gen_q[channel][serve_seq_q[channel]]) begin
+        p_inv_stages = 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned channel = 0; channel < Channels; channel++) begin
+      logic [1:0] early;
+      logic       offered;
+      p_inv_channels[channel] = 1'b1;
+
+      // Control RAM against the newest reseed issued
+      if (ram_ctl[channel].gen != gen_issued_q[channel] ||
+          (ram_ctl[channel].hardware && !ram_ctl[channel].stopped) != active_issued_q[channel]) begin
+        p_inv_channels[channel] = 1'b0;
+      end
+
+      // Dumps by number: held, in the first stages, served
+      early = '0;
+      for (int unsigned stage = 1; stage <= svr_loop_pkg::StLockOut; stage++) begin
+        early = early + 2'(stage_dump[stage] && stage_chan[stage] == 2'(channel));
+      end
+      if (arrived_q[channel] != served_q[channel] + SeqW'(held_q[channel]) + SeqW'(early)) begin
+        p_inv_channels[channel] = 1'b0;
+      end
+      if (held_q[channel] && held_gen_q[channel] != note_gen_q[channel][arrived_q[channel]-1'b1]) begin
+        p_inv_channels[channel] = 1'b0;
+      end
+
+      // Busy count and served dumps against the stages
+      if (busy_count_q[channel] != '0 &&
+          (32'(busy_count_q[channel]) > InFlight ||
+           !stage_dump[InFlight+1-32'(busy_count_q[channel])] ||
+           stage_chan[InFlight+1-32'(busy_count_q[channel])] != 2'(channel))) begin
+        p_inv_channels[channel] = 1'b0;
+      end
+      if (serving_q[channel] && since_q[channel] != '0 && 32'(since_q[channel]) <= LastAccept + 1 &&
+          (!stage_dump[32'(since_q[channel])+svr_loop_pkg::StLockOut] ||
+           stage_chan[32'(since_q[channel])+svr_loop_pkg::StLockOut] != 2'(channel))) begin
+        p_inv_channels[channel] = 1'b0;
+      end
+
+      // Updates of the served dump
+      offered = upd_valid && upd.channel == ChannelW'(channel);
+      if (serving_q[channel] && since_q[channel] != '0 && 32'(since_q[channel]) <= LastAccept + 1) begin
+        if (32'(since_q[channel]) < SinceOffer && (updates_q[channel] != '0 || offered)) begin
+          p_inv_channels[channel] = 1'b0;
+        end
+        if (32'(since_q[channel]) >= SinceOffer &&
+            updates_q[channel] + 2'(offered) != 2'(expect_update[channel])) begin
+          p_inv_channels[channel] = 1'b0;
+        end
+      end
     end
   end
 
@@ -638,14 +804,20 @@ module svr_loop_formal
   // The pipeline proof cuts the queue. The bounds from the event then
   // follow from the queue proof's issue bound and the fixed schedule, and
   // the record contents through the buffer RAM are left to simulation.
+  // The record task keeps the record buffer and checks only the record time.
   always_comb begin
     if (rst_n) begin
+`ifdef LOOP_RECORD
+      a_record_issue : assert (&p_record_issue);
+`else
       a_service_order : assert (p_service_order);
       a_live_verdict : assert (p_live_verdict);
       a_update_owner : assert (p_update_owner);
       a_update_time : assert (&p_update_time);
       a_no_stale : assert (&p_no_stale);
-      a_record_issue : assert (&p_record_issue);
+      h_stages : assert (p_inv_stages);
+      h_channels : assert (&p_inv_channels);
+`endif
     end
   end
 `else
@@ -660,6 +832,8 @@ module svr_loop_formal
   a_any_bound : assert property (@(posedge clk) disable iff (!rst_n) &p_any_bound);
   a_lone_bound : assert property (@(posedge clk) disable iff (!rst_n) &p_lone_bound);
   a_record_time : assert property (@(posedge clk) disable iff (!rst_n) &p_record_time);
+  h_stages : assert property (@(posedge clk) disable iff (!rst_n) p_inv_stages);
+  h_channels : assert property (@(posedge clk) disable iff (!rst_n) &p_inv_channels);
 `endif
 
 endmodule
