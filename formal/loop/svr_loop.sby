@@ -6,9 +6,9 @@ record
 pipe: mode prove
 pipe: depth 6
 record: mode bmc
+--pycode-begin--
 # Deep enough for a dump issued right after reset to close its update window
 # and form its record, read from the stage numbers of the loop package.
---pycode-begin--
 import re
 known = {}
 for path in ["../../rtl/svr_pkg.sv", "../../rtl/loop/svr_loop_pkg.sv"]:

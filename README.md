@@ -87,7 +87,7 @@ target.
 | `make mutants` | the mutant campaign of `dv/mutants/table.tsv` |
 | `make targets` | the target runs at the requirements' lengths, outside CI (hours) |
 | `make synth` | synthesis and static timing of every unit at the slow corner, with cells, standard-cell area, flops and SRAM macros per unit |
-| `make gate` | synthesis of the small build as one netlist and its reset check from unknown state in Icarus, outside CI |
+| `make gate` | synthesis of the small build with its unit boundaries kept, its reset check from unknown state in Icarus and top-level tests on it in Verilator, outside CI |
 | `make pnr` | layout of the layout build, unit by unit (`UNITS=<list>`, all by default), with the OpenROAD flow at the slow and fast corners |
 
 The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys,
@@ -108,15 +108,25 @@ We keep CI short by choosing, run by run, what is instrumented:
   the long forms (`TARGET_FULL` in `dv/top/Makefile`).
 - The mutant copies are built without coverage.
 
-`make gate` checks that every control output of the small build is known
-after a reset from unknown state (`TOP=svr_<unit>` checks a unit netlist of
-`make synth` instead). Payloads whose valid is low may stay unknown. It does
-not run a top-level test on the netlist, because the testbench feeds the
-reference model from handshakes inside `svr_top` that the flattened netlist
-no longer has. It does not check timing, because the kit's cell models are
-run without their specify blocks, and it runs neither the default nor the
-layout build. The SRAM macros are the testbench models of `dv/macros`.
-`doc/known_issues.rst` lists these gaps.
+`make gate` synthesizes the small build with `svr_top` and each unit kept as
+a module of its own (`make -C syn gate-netlist`), so the handshakes between
+the units that the top-level testbench reads keep their names. On that
+netlist it runs two checks:
+
+- the reset check, which starts the netlist from unknown state in Icarus
+  and requires every control output to be known after reset (payloads whose
+  valid is low may stay unknown, and `TOP=svr_<unit>` checks a unit netlist
+  of `make synth` instead),
+- the top-level tests of `GATE_TESTS` (`regs` and `track_bpsk1` by
+  default) in Verilator, with `dv/gate/svr_top_gate.sv` in place of
+  `svr_top` and the reference-model checks on.
+
+The netlist runs do not check timing, because the kit's cell models are
+run without their specify blocks. Verilator runs two-state, so unknown
+values are checked only by the reset check. The SRAM macros are the
+testbench models of `dv/macros`. The default and layout builds are not run
+at gate level. `doc/known_issues.rst` lists these gaps and the runs not yet
+made.
 
 ## Layout of the repository
 
