@@ -146,19 +146,68 @@ busy, and a dump that finds ``n`` entries waiting is issued within
 The pipeline proof cuts the queue's outputs and the unit's ``reseed_ready_o``
 and assumes a looser stream (spacing, a waiting dump of an idle channel, a
 waiting reseed). It states what follows the issue in clock ``i``: the lock
-port entry, one update by ``i + StWrite + 2`` when the dump is live,
-hardware, running and closes a block, none otherwise, and one record in
-issue order. The bounds from the dump event are the sums. With 3 channels a
-dump has at most 2 other dumps and 8 reseeds ahead of it, so it is issued by
-``t + 88``, and a dump into an empty queue is issued by ``t + 8``. At the
-50-clock write-back its update is then taken by ``t + 140`` and ``t + 60``,
-against the requirements of 512 and 64.
+port entry, and one update by ``i + StWrite + 2`` when the dump is live,
+hardware, running and closes a block, none otherwise. The bounds from the
+dump event are the sums. With 3 channels a dump has at most 2 other dumps
+and 8 reseeds ahead of it, so it is issued by ``t + 88``, and a dump into an
+empty queue is issued by ``t + 8``. At the 50-clock write-back its update is
+then taken by ``t + 140`` and ``t + 60``, against the requirements of 512
+and 64.
+
+The pipeline is proved by k-induction (``svr_loop.pipe``) on a reduced
+configuration of the same RTL:
+
+* one engine, so 3 channels, the smallest build,
+* the queue cut as above,
+* the discriminator, filter, record and register outputs cut to free
+  values, so the CORDIC, the divider, the multipliers, the filter state and
+  the record buffer leave the model,
+* the stage numbers of ``svr_loop_pkg`` unchanged, because the package has
+  no parameter for a shorter write-back.
+
+A dump stays in the pipeline for 65 clocks, far past any depth that
+induction reaches, so the state it carries is restated as invariants
+(``h_stages`` and ``h_channels``), proved with the properties:
+
+* the harness keeps its own copy of the issue stream, and the loop's
+  stage registers equal it,
+* issues are an interval apart and the newest is ``since_issue`` clocks
+  old, and the tags of the stages count down from the next tag in issue
+  order,
+* every dump in the stages has a channel of the build, its busy count is
+  ``StWrite + 1`` less its stage, and it is the dump the harness serves,
+  with the age, number, verdict, generation and control state noted at its
+  issue,
+* a dump not marked as reseeded carries the generation and mode of the
+  newest reseed issued, and the control RAM (or the reseed word waiting in
+  front of it) holds exactly those for every channel,
+* per channel, the dumps arrived equal those served, held and in the first
+  three stages, and a held dump carries the generation noted at its
+  arrival,
+* an offered update belongs to a served dump between its offer and the
+  last clock it can be taken, and the updates of a served dump plus the one
+  offered equal the one expected.
+
+Only this part of the harness names registers inside the loop. The
+properties read the ports and the cut queue.
+
+We take the proof to cover the default build because the stage schedule,
+the tag ring and the control word are the same RTL at every engine count.
+A channel's entries never depend on another channel's except through the
+shared stages and the interval between issues, which are proved here. More
+channels lengthen only the queue, and the queue proof covers that with the
+waiting entries as a parameter. This is an argument, not a proof of the
+default build.
+
+The record time (``a_record_issue``) needs the record buffer, which the
+induction does not carry. It stays a bounded check (``svr_loop.record``) of
+``StLast + 2`` clocks from reset, the clocks a dump issued right after reset
+needs to close its update window and form its record.
 
 Both harnesses take ``StLockOut``, ``StWrite`` and ``StLast`` from
 ``svr_loop_pkg``, and ``svr_loop.sby`` reads the same package to set the
-depth of the bounded run to ``StLast + 2``, the clocks a dump issued right
-after reset needs to close its update window and form its record. A longer
-pipeline therefore needs no edit to the proofs, only a longer run.
+depth of the record task. A longer pipeline therefore needs no edit to the
+proofs.
 
 Properties
 ----------
@@ -215,7 +264,8 @@ are the RTL's own assertions, listed above.
 
 The helpers ``a_chip_in_code``, ``a_guard_count``, ``a_start_state``,
 ``a_credit_count``, ``a_notice_length`` and ``a_notice_state`` of the
-correlator harness and the ``h_*`` assertions of the queue harness restate
+correlator harness, the ``h_*`` assertions of the queue harness and the
+two of the loop harness listed under Tracking loop restate
 state the RTL keeps (chip below the code length, the commit guard, the
 landing credits, the lengths of waiting and taken notices, the
 queue contents entry by entry, the reseeds that each dump waits for and the
@@ -226,9 +276,12 @@ like the others.
 Results
 -------
 
-All runs were measured by ``make formal JOBS=2`` on the build machine (8
-cores), so at most two proofs ran at once, while other jobs kept the load
-average near 45.
+The table gives the last run of each proof. The rows of this tree were
+run one result file at a time (``make -C formal
+build/formal/results/<proof>.result PROOF_TIMEOUT=3600``), three at once
+beside other jobs at a load average of 40 to 60 on the 8-core build
+machine. The times are those of ``sby`` alone. Under that load ``make``
+spent several minutes reading the ``.sby`` files before each proof started.
 
 ==========================  ==========================  =================  =====================  ===============  ========  ======
 proof                       properties                  unit and size      engine                 reach            result    time
@@ -237,42 +290,47 @@ proof                       properties                  unit and size      engin
                             assertions with the         4 slots, 2 bursts  k-induction, k = 2
                             invariants
 ``svr_rec.cover``           record path reachability    as above           smtbmc yices           cover depth 24   PASS      12 s
-``svr_corr.prove``          phase, slew step, commit    ``svr_corr``,      smtbmc bitwuzla,       unbounded        PASS      44 s
+``svr_corr.prove``          phase, slew step, commit    ``svr_corr``,      smtbmc bitwuzla,       unbounded        PASS      56 s
                             guard and arm, generation,  1 engine           k-induction, k = 12
                             landing and notices
-``svr_loop_queue.prove``    order, spacing, busy,       queue, 3           smtbmc yices,          unbounded        FAIL      900 s
-                            issue bound, room           channels, ring     k-induction, k = 4                      time-out
+``svr_loop_queue.prove``    order, spacing, busy,       queue, 3           smtbmc yices,          unbounded        PASS      237 s
+                            issue bound, room           channels, ring     k-induction, k = 4
                                                         of 8
-``svr_loop.pipe``           lock port order and         ``svr_loop``,      abc bmc3               depth 67         FAIL      901 s
-                            verdict, update owner and   3 channels,                               (no violation    time-out
-                            time, stale, record time    queue cut                                 up to depth 30)
+``svr_loop.pipe``           lock port order and         ``svr_loop``,      smtbmc yices,          unbounded        not yet   see below
+                            verdict, update owner and   3 channels, queue  k-induction, k = 6
+                            time, stale, with the       and datapath cut
+                            invariants
+``svr_loop.record``         record time                 ``svr_loop``,      abc bmc3               depth 67         not run
+                                                        3 channels, queue
+                                                        and datapath cut
 ==========================  ==========================  =================  =====================  ===============  ========  ======
 
-The correlator row is a later run of its result file alone
-(``make -C formal build/formal/results/svr_corr.prove.result``) after the
-engines gained the word path, at a load average near 11. The other rows are
-from the whole run, which took 17 min 40 s of wall time. The failures are
-time-outs, none is a counterexample, and they stay failures until a run
-decides them.
-The queue proof was stuck in its induction step here. Run again with
-``PROOF_TIMEOUT=2700`` and one other proof beside it, it passed in 791 s.
+The two record-path rows are from an earlier tree, in a whole run of
+``make formal JOBS=2`` at a load near 45. The record-path RTL has not
+changed since.
 
-The pipeline proof was rerun on the loop with the 50-clock write-back. Its
-harness first failed to elaborate (the live verdict was read before its
-declaration), and then gave a counterexample at step 6 on
-``a_live_verdict``. That trace was not reachable: the cut was placed on the
-harness's copy of ``reseed_ready``, so the unit counted a waiting reseed
-that the harness never saw. The cut is now on ``u_loop.reseed_ready_o``, and
-a run of ``smtbmc yices`` to depth 10 passed before the full run above.
-Other engines were tried on the same harness outside ``make formal``, and
-none decided it:
+The pipeline proof with its invariants had not finished when this was
+written. Its base case passed to depth 6 in about 14 minutes, and its
+induction step had solved steps 6 to 4 and was still in step 3 after 16
+minutes, with no counterexample. Until a run passes, ``svr_loop.pipe``
+fails ``make formal``, and a counterexample in the induction step is first
+to be read as a missing invariant.
 
-* ``abc pdr`` ran 28 minutes in seven passes and proved none of the six
-  properties, and on ``a_update_time`` alone it stalled at frame 51 after
-  18 minutes,
-* ``abc bmc3`` with only the five update and order properties reached depth
-  25 in 235 s,
-* ``smtbmc bitwuzla`` reached depth 16 in 156 s.
+The record time task was running when this was written and had reached
+depth 50 of 67 in about 8 minutes with no violation. Its earlier form, the
+whole pipeline with the record path and the register block as one bounded
+run, reached depth 30 of 67 in 900 s. With the record path cut, ``abc bmc3`` reached depth 57 in
+944 s on the same harness before the invariants were added, which shows
+that the record buffer is most of the bounded run's cost.
+
+Before the invariants, the pipeline with the record path cut did not
+converge under ``abc pdr``. It ran 11 minutes over all five properties, and
+about 18 minutes each on ``a_live_verdict`` and ``a_update_time`` alone,
+without proving one. Each invariant was first run as a concurrent assertion in the
+loop twin of ``make -C formal sva`` (100,000 clocks at 256-clock spacing,
+1,124 dumps and 741 updates), which caught one wrong form: counting the
+younger entries from the loop's own reseed stages, which end at the lock
+port. The harness therefore keeps its own copy of the issue stream.
 
 The record-path proof was checked against a planted fault on a copy of the
 RTL, as stated above. Before the invariants were complete, its induction
@@ -281,20 +339,9 @@ queue pointer of 3, ring counts past the buffer, an address register valid
 with an empty table, and a gap in the record numbers left by a flush), and
 each gave the invariant that excludes it.
 
-The queue proof was rerun alone after the queue gained its ``issue_clear_o``
-output, with its result file as the target of ``make -C formal``
-(``build/formal/results/svr_loop_queue.prove.result``), on the same shared
-machine at a load of about 60. Its row above is that run, made with
-``PROOF_TIMEOUT=2700``, because a first run with the default 900 s stopped
-in the induction step. The run before the change took 648 s. The other rows
-are from the whole run before both changes.
-
-The pipeline harness now cuts ``issue_clear`` as well and assumes it from
-its own reseed counts (``q_issue_clear``). The pipeline proof was not rerun
-after the loop unit changed. The concurrent twin of its harness
-(``svr_loop_formal_tb``, the first run of ``make -C formal sva``) passed
-100,000 clocks with 1,124 dumps, 741 updates and 1,124 records, built by
-hand with the command of that target.
+The queue proof, with its ``issue_clear_o`` output, passed in 237 s on
+this tree. Earlier runs on a loaded machine took 648 s to 967 s and needed a
+``PROOF_TIMEOUT`` above the default.
 
 Earlier runs of the loop, outside ``make formal``, gave the following. PDR
 on the whole unit, one property at a time, did not converge in 10 minutes
@@ -313,8 +360,11 @@ stamp check of a ring write removed from ``svr_corr_window``, the base case
 fails at step 11 on ``a_word_match``.
 
 ``make -C formal sva`` ran 100,000 clocks of random stimulus per harness
-with every twin, the queue contract and the unit's own assertions active,
-on this tree. All passed:
+with every twin, the queue contract and the unit's own assertions active.
+On this tree only the loop run at 256-clock spacing was repeated, with the
+invariants, by the command of that target (1,124 dumps, 741 updates and
+1,124 records, all passed). The other rows are from the tree before the
+invariants. All passed:
 
 ====================================  =========================================
 run                                   traffic
@@ -375,18 +425,21 @@ Loop:
   record and keeps it high inside one.
 * Register accesses, samples, times and all data fields are free.
 
-Abstractions. The outputs of the discriminators and of the loop filters are
-cut to free values, since no property reads the data they compute. In the
-pipeline proof the queue's outputs and the unit's ``reseed_ready_o`` are cut
-and constrained by the queue contract above.
+Abstractions. The outputs of the discriminators, the loop filters and the
+register block are cut to free values, since no property reads the data
+they compute. A free register block can also read the control RAM at any
+clock, which the RTL allows. In the pipeline tasks the queue's outputs and
+the unit's ``reseed_ready_o`` are cut and constrained by the queue contract
+above, and ``svr_loop.pipe`` cuts the record block's outputs as well.
 
 Not covered
 -----------
 
 * The loop's bounds from the dump event (64 clocks alone, 140 clocks with 3
-  channels, 512 required) rest on the queue and pipeline proofs, and the
-  pipeline proof is not decided. They are so far checked only by the
+  channels, 512 required) are the queue proof's issue bound plus the
+  pipeline proof's schedule. They are stated as one property only in the
   Verilator twins (``a_lone_bound``, ``a_any_bound``, ``a_service_time``).
+* The record time rests on a bounded run from reset, not on induction.
 * The loop's record contents through the record buffer RAM are checked only
   in simulation (``a_record_order``).
 * The dump spacing of the specification keeps a busy channel from blocking

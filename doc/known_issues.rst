@@ -158,18 +158,18 @@ Verification
    * - The top-level model takes each reseed of ``svr_ctx`` at the handshake it sees, so the specified reseed clock is checked only in the context unit testbench.
      - ``svr_ctx``, ``dv``
      - The model does not predict the reseed schedule yet. ``commit_reseed`` checks that the commit's reseed comes in the same clock with the loop queue idle and busy, and the live verdict of the dump against the model, not the clock itself.
-   * - The loop pipeline proof is not decided, so ``make formal`` fails.
+   * - The loop pipeline proof has not been decided with its invariants, so ``make formal`` fails.
      - formal
-     - On the loop with the 50-clock write-back, ``abc bmc3`` reached depth 30 of 67 in the 900 s of ``PROOF_TIMEOUT`` with no violation. ``abc pdr`` and ``smtbmc bitwuzla`` did not decide it either. It was not rerun after the loop gained its control RAM and the queue its ``issue_clear`` output, which the harness now cuts. The loop's bounds from the dump event are checked only by the Verilator twins.
-   * - The loop queue proof runs past the 900 s time-out of ``make formal`` on a loaded machine.
+     - ``svr_loop.pipe`` (k-induction, k = 6, record and datapath cut) passed its base case, and its induction step was still running after 16 minutes at a load of 40 to 60. Without the invariants, ``abc pdr`` proved none of the properties in 11 to 18 minutes. The invariants hold in the loop twin of ``make -C formal sva`` at 256-clock spacing. The run without spacing was not repeated with them.
+   * - The loop's record time is a bounded check from reset, and its run on this tree had not finished.
      - formal
-     - With ``PROOF_TIMEOUT=2700`` it passed in 791 s before the queue gained ``issue_clear_o`` and in 967 s after, each time beside other jobs on a machine at a load of 45 to 60.
+     - ``svr_loop.record`` runs ``abc bmc3`` to depth 67 (``StLast + 2``) with the record buffer in the model. It had reached depth 50 in about 8 minutes with no violation. Until it passes, ``make formal`` fails on it.
+   * - The loop queue proof can run past the 900 s time-out of ``make formal`` on a loaded machine.
+     - formal
+     - It passed in 237 s on this tree. Earlier runs took 648 s to 967 s beside other jobs at a load of 45 to 60.
    * - The record-path proof runs at 4 slots and 2 bursts in flight.
      - formal
      - The default build's 128 slots and 8 bursts rest on the argument in the formal proofs note and on the invariants, which every host simulation checks. The same proof at 8 slots and 4 bursts was not decided in 10 minutes.
-   * - The correlator proof was not rerun after a start or stop began to clear the pending notice.
-     - formal
-     - ``svr_corr.prove`` passed (k-induction, k = 12, 44 s) on the word path before that change. Its harness sends a start's own notice in the clock after the start, which the change keeps legal.
    * - Eight of the 43 cover points are not hit by the instrumented runs of ``make test``.
      - ``dv/top``
      - ``make coverage`` counts 35 of 43 and lists the other eight in ``dv/cover_unreached.tsv``, each with its reason, and fails if a listed point is hit or an unlisted one is missed. The SinBOC(1,1) and CBOC hardware-loop points and the slip point are hit only by runs on uninstrumented builds (the plain ``small`` build of the long E1 runs and the two-band build). No instrumented run saturates an accumulator, gets DECERR, loses a measurement or search record, or has a ring setting refused.
