@@ -311,13 +311,13 @@ changed since.
 
 The pipeline proof with its invariants had not finished when this was
 written. Its base case passed to depth 6 in about 14 minutes, and its
-induction step had solved steps 6 to 4 and was still in step 3 after 16
+induction step had passed steps 6 to 3 and was in step 2 after 24
 minutes, with no counterexample. Until a run passes, ``svr_loop.pipe``
 fails ``make formal``, and a counterexample in the induction step is first
 to be read as a missing invariant.
 
 The record time task was running when this was written and had reached
-depth 50 of 67 in about 8 minutes with no violation. Its earlier form, the
+depth 55 of 67 in about 16 minutes with no violation. Its earlier form, the
 whole pipeline with the record path and the register block as one bounded
 run, reached depth 30 of 67 in 900 s. With the record path cut, ``abc bmc3`` reached depth 57 in
 944 s on the same harness before the invariants were added, which shows

@@ -160,10 +160,10 @@ Verification
      - The model does not predict the reseed schedule yet. ``commit_reseed`` checks that the commit's reseed comes in the same clock with the loop queue idle and busy, and the live verdict of the dump against the model, not the clock itself.
    * - The loop pipeline proof has not been decided with its invariants, so ``make formal`` fails.
      - formal
-     - ``svr_loop.pipe`` (k-induction, k = 6, record and datapath cut) passed its base case, and its induction step was still running after 16 minutes at a load of 40 to 60. Without the invariants, ``abc pdr`` proved none of the properties in 11 to 18 minutes. The invariants hold in the loop twin of ``make -C formal sva`` at 256-clock spacing. The run without spacing was not repeated with them.
+     - ``svr_loop.pipe`` (k-induction, k = 6, record and datapath cut) passed its base case, and its induction step had passed steps 6 to 3 and was still running after 24 minutes at a load of 40 to 60. Without the invariants, ``abc pdr`` proved none of the properties in 11 to 18 minutes. The invariants hold in the loop twin of ``make -C formal sva`` at 256-clock spacing. The run without spacing was not repeated with them.
    * - The loop's record time is a bounded check from reset, and its run on this tree had not finished.
      - formal
-     - ``svr_loop.record`` runs ``abc bmc3`` to depth 67 (``StLast + 2``) with the record buffer in the model. It had reached depth 50 in about 8 minutes with no violation. Until it passes, ``make formal`` fails on it.
+     - ``svr_loop.record`` runs ``abc bmc3`` to depth 67 (``StLast + 2``) with the record buffer in the model. It had reached depth 55 in about 16 minutes with no violation. Until it passes, ``make formal`` fails on it.
    * - The loop queue proof can run past the 900 s time-out of ``make formal`` on a loaded machine.
      - formal
      - It passed in 237 s on this tree. Earlier runs took 648 s to 967 s beside other jobs at a load of 45 to 60.
