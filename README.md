@@ -172,7 +172,7 @@ specification's (1 dB).
 | mutants | 30, at most 2 waived | 24 killed, 4 equivalent, 2 waived | `make mutants` |
 | formal | | record path proved (k-induction at 4 slots), correlator proved on the word path (56 s), loop queue proved (237 s), loop pipeline and loop record time still running when last measured, so `make formal` fails (see `doc/formal.rst`) | `make formal` |
 | control outputs known after a reset from unknown state | every control output | `svr_rsmp`: all 4 from the second clock of reset to 256 clocks after it (`beat_o`, a payload, stays unknown). The small build was not run. | `make -C dv/gate reset TOP=svr_rsmp`, `make gate` |
-| top-level test on the synthesized netlist | one test passes | not run, because the synthesis of the small build with unit boundaries did not finish (see `doc/known_issues.rst`) | `make gate` |
+| top-level test on the synthesized netlist | one test passes | not run, because the synthesis of the small build with unit boundaries has not finished (see `doc/known_issues.rst`) | `make gate` |
 
 Worst setup slack at the slow corner and mapped cells, per unit of the
 default build, from `make synth` (`make -C syn synth UNITS=<unit>`; plain
