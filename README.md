@@ -87,7 +87,7 @@ target.
 | `make mutants` | the mutant campaign of `dv/mutants/table.tsv` |
 | `make targets` | the target runs at the requirements' lengths, outside CI (hours) |
 | `make synth` | synthesis and static timing of every unit at the slow corner, with cells, standard-cell area, flops and SRAM macros per unit |
-| `make gate` | synthesis of the small build as one netlist and its reset check from unknown state in Icarus, outside CI |
+| `make gate` | synthesis of the small build with its unit boundaries kept, its reset check from unknown state in Icarus and top-level tests on it in Verilator, outside CI |
 | `make pnr` | layout of the layout build, unit by unit (`UNITS=<list>`, all by default), with the OpenROAD flow at the slow and fast corners |
 
 The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys,
@@ -118,15 +118,25 @@ JOBS=2` runs the top-level list alone. `make mutants` builds each copy with
 Verilator's output files ungrouped and compiles them through ccache, so a
 row recompiles only the files that its line changes.
 
-`make gate` checks that every control output of the small build is known
-after a reset from unknown state (`TOP=svr_<unit>` checks a unit netlist of
-`make synth` instead). Payloads whose valid is low may stay unknown. It does
-not run a top-level test on the netlist, because the testbench feeds the
-reference model from handshakes inside `svr_top` that the flattened netlist
-no longer has. It does not check timing, because the kit's cell models are
-run without their specify blocks, and it runs neither the default nor the
-layout build. The SRAM macros are the testbench models of `dv/macros`.
-`doc/known_issues.rst` lists these gaps.
+`make gate` synthesizes the small build with `svr_top` and each unit kept as
+a module of its own (`make -C syn gate-netlist`), so the handshakes between
+the units that the top-level testbench reads keep their names. On that
+netlist it runs two checks:
+
+- the reset check, which starts the netlist from unknown state in Icarus
+  and requires every control output to be known after reset (payloads whose
+  valid is low may stay unknown, and `TOP=svr_<unit>` checks a unit netlist
+  of `make synth` instead),
+- the top-level tests of `GATE_TESTS` (`regs` and `track_bpsk1` by
+  default) in Verilator, with `dv/gate/svr_top_gate.sv` in place of
+  `svr_top` and the reference-model checks on.
+
+The netlist runs do not check timing, because the kit's cell models are
+run without their specify blocks. Verilator runs two-state, so unknown
+values are checked only by the reset check. The SRAM macros are the
+testbench models of `dv/macros`. The default and layout builds are not run
+at gate level. `doc/known_issues.rst` lists these gaps and the runs not yet
+made.
 
 ## Layout of the repository
 
@@ -170,8 +180,9 @@ specification's (1 dB).
 | top-level tests | | 95 passed, 6 known failures (noise_bpsk1_40, noise_bpsk1_45, cn0_35, search_periods, notch_cw, commit_reseed) | `make test` (`dv/top`) |
 | coverage of `rtl/` | 90 % of lines and of branches, every cover point | 98.7 % of lines, 96.1 % of branches, 35 of 43 cover points hit, the other 8 listed with their reasons in `dv/cover_unreached.tsv` (missed) | `make coverage` |
 | mutants | 30, at most 2 waived | 24 killed, 4 equivalent, 2 waived | `make mutants` |
-| formal | | record path proved (k-induction at 4 slots), correlator proved on the word path, loop queue proved with a longer time-out, loop pipeline undecided, so `make formal` fails (see `doc/formal.rst`) | `make formal` |
+| formal | | record path proved (k-induction at 4 slots), correlator proved on the word path (56 s), loop queue proved (237 s), loop pipeline and loop record time still running when last measured, so `make formal` fails (see `doc/formal.rst`) | `make formal` |
 | control outputs known after a reset from unknown state | every control output | `svr_rsmp`: all 4 from the second clock of reset to 256 clocks after it (`beat_o`, a payload, stays unknown). The small build was not run. | `make -C dv/gate reset TOP=svr_rsmp`, `make gate` |
+| top-level test on the synthesized netlist | one test passes | not run, because the synthesis of the small build with unit boundaries has not finished (see `doc/known_issues.rst`) | `make gate` |
 
 The last clean-clone run of `.ci/run` took 79 minutes (4,749 s), before the
 top-level runs became make targets of their own and before the mutant
