@@ -110,7 +110,7 @@ Front end
      - Reason or figure
    * - A channel on band 1 of the two-tone scene (gain code 11, both notches on their tones) loses code lock after about 17 ms of closed-loop tracking. The channel under the single notch of band 0 keeps lock, but its C/N0 estimate reads 7 to 9 dB below the 48 dB-Hz at the port.
      - ``svr_dfe``
-     - ``make -C dv/top test``: ``two:notch_cw``, a known failure. Every zero read and record matches the model, and every settling bound is met, so the loss lies in the front end's rules or the scene. The cause has not been measured. The figures were taken before a comment-only change to ``svr_dfe_notch``. At the notch's reset width the two notches take out part of the C/A main lobe, and at gain code 11 the noise at the port is 0.178 LSB rms, below the port's own rounding noise, so both are candidates.
+     - ``make -C dv/top test``: ``two:notch_cw``, a known failure. Every zero read and record matches the model, and every settling bound is met, so the loss lies in the front end's rules or the scene. The cause has not been measured. The figures were taken before a comment-only change to ``svr_dfe_notch``. A bit-exact numeric study of the front end (the reference model's DFE on a 48 dB-Hz C/A signal with the scene's tones, correlated with the exact code and carrier over 120 dumps, not a make target) puts the C/N0 on the bus 7.8 dB below the port on band 1 and 4.1 dB below on band 0 at the test's pole of 4. On band 1 a pole of 5, 6 and 7 gives losses of 7.0, 6.6 and 5.9 dB, and gain codes 13 and 15 at a pole of 4 give 6.8 and 6.9 dB, while code 17 clips the tones and loses 16.5 dB. The port's rounding noise (0.289 LSB rms against 0.178 LSB of noise) therefore costs most of the loss, about 5.6 dB by the ratio of the two noises, and the notch width about 2 dB. On band 0 a pole of 6 gives 2.9 dB, and the powers 4 samples early and late of the exact code differ by 23 % at a pole of 4 and by 7 % at 6, so the notches also move the DLL's null. The same study with the settling scenes of the specification met every settling and suppression bound at poles of 6 and 7, with the latest settling at samples 13,132, 10,627 and 26,916 for a pole of 6. Which of the two costs the lock has not been measured in the block, because the two-band build was not run with ``+notch_pole`` or ``+notch_pair_gain``.
    * - Two equal tones far apart take longer to settle than the two-tone bound of the "Settling" section, which holds for its own scene only.
      - ``svr_dfe``
      - In the bit-exact numeric model (one seed each, not in a test), tones at +5 and -3 MHz settled by sample 69,250 and tones at +300 and -100 kHz by 44,250, against 29,750 for the specified scene. The second notch first falls on the same tone as the first and is pushed off it only as the first notch takes the tone out.
@@ -127,7 +127,7 @@ Verification
      - Reason or figure
    * - The C/N0 estimate misses its 1 dB bound on BPSK(1) at 35, 40 and 45 dB-Hz.
      - ``svr_lock``
-     - ``make test`` (``dv/top``), known failures ``small:cn0_35`` (0.31, 0.63 and 1.12 dB low), ``small:noise_bpsk1_40`` (1.03, 0.52 and 0.27 dB low) and ``small:noise_bpsk1_45`` (1.28, 0.72 and 0.70 dB low), means from 0.1 s after the start over 100 to 150 dumps, with the lock filters starting from zero. SinBOC(1,1) reads 0.23 to 0.66 dB low at 40 and 45 dB-Hz, within the bound. Over 2 s on the tree before the zero-start filters (``make targets`` command lines), BPSK(1) read 1.21 to 1.33 dB low at 40 dB-Hz and 1.36 to 1.43 dB low at 45 dB-Hz, and SinBOC(1,1) 0.61 to 0.96 dB low. Every record agrees with the reference model, so the block follows the specified estimator. A bit-exact numeric study of the specified chain (not kept as a check: 4-bit port at 2 LSB rms, DC-free, requantization at the reset scale, 16-phase wipe-off, the noise arm with its PN, exact code and carrier, the filters and the table logarithm, 8 noise seeds of 250 dumps) puts the mean estimate at 0.14, 0.20 and 0.29 dB low at 35, 40 and 45 dB-Hz, from the requantization and the signal that leaks into the noise arm (about 1/1023 of its power). The remaining loss of about 1 dB on BPSK(1) therefore lies outside the estimator, in the tracking or in a front-end condition that the study leaves out. Its cause was not found.
+     - ``make test`` (``dv/top``), known failures ``small:cn0_35`` (0.31, 0.63 and 1.12 dB low), ``small:noise_bpsk1_40`` (1.03, 0.52 and 0.27 dB low) and ``small:noise_bpsk1_45`` (1.28, 0.72 and 0.70 dB low), means from 0.1 s after the start over 100 to 150 dumps, with the lock filters starting from zero. SinBOC(1,1) reads 0.23 to 0.66 dB low at 40 and 45 dB-Hz, within the bound. Over 2 s on the tree before the zero-start filters (``make targets`` command lines), BPSK(1) read 1.21 to 1.33 dB low at 40 dB-Hz and 1.36 to 1.43 dB low at 45 dB-Hz, and SinBOC(1,1) 0.61 to 0.96 dB low. Every record agrees with the reference model, so the block follows the specified estimator. A bit-exact numeric study of the specified chain (not kept as a check: 4-bit port at 2 LSB rms, DC-free, requantization at the reset scale, 16-phase wipe-off, the noise arm with its PN, exact code and carrier, the filters and the table logarithm, 8 noise seeds of 250 dumps) puts the mean estimate at 0.14, 0.20 and 0.29 dB low at 35, 40 and 45 dB-Hz, from the requantization and the signal that leaks into the noise arm (about 1/1023 of its power). The remaining loss of about 1 dB on BPSK(1) therefore lies outside the estimator, in the tracking or in a front-end condition that the study leaves out. A 40 ms run of ``noise_bpsk1_45`` (seed 52, ``+target_run_ms=40``, 30 dumps a channel after 8 ms) with a correlator added to the testbench for the run, which correlates the bus samples with the RF truth's code and carrier, gave these splits. The gain settled at code 33. The truth correlator's signal was 0.1 to 0.4 dB below the level that the scene's C/N0, the gain code and the requantization scale predict, and its C/N0 read 45.9, 44.9 and 44.1 dB-Hz. The block's prompt signal power was 0.2 to 0.3 dB below 64 times the truth correlator's, of which the 16-phase table accounts for 0.13 dB, with mean code errors of +0.004 to +0.016 chip (rms 0.011 to 0.017 chip) and the carrier within 5 to 13 degrees rms of the truth. The noise arm's power was +1.1, +1.2 and -0.8 dB from 63 times that of a truth correlator with independent random chips. Thirty dumps leave each noise power about 0.8 dB uncertain, so the split of the remaining loss between the noise arm and the prompt's own noise is not settled. A longer run is needed.
    * - On pure noise at the reset lock settings, the lock testbench sees more code lock declarations than the specification's Monte Carlo figure.
      - ``svr_lock``, ``dv/unit/lock``
      - Runs of the noise case outside ``make``, without coverage: 0, 1 and 1 code lock declarations in 603 starts of 100 dumps on 3 engines (seeds 1 to 3), 0 in 624 on 16 engines (seed 2), and no phase lock. At the specified 2 x 10^-5 per start, two declarations in 2,433 starts has a probability below 10^-3. The one on seed 2 is channel 1 at its 37th dump with ``fp`` 23,246,612 and ``fn`` 7,698,468 (ratio 3.02), and the unit matches the reference model there. The testbench's Gaussian noise has not been compared with the Monte Carlo's, so we do not know which of the two is off. The case allows two declarations and passes.

@@ -179,9 +179,13 @@ task automatic notch_scene(bit near_noise, bit notches_on);
   bit probed = 1'b0;
   bit tracked = 1'b0;
   longint ring_at = 0;
+  int pole = 4;
   clock_limit = 3 * NotchRun + 1_000_000;
   bring_up();
   odd_input = 1'b0;
+  // +notch_pole and +notch_pair_gain change the pole and the held gain of the two-tone band for
+  // measurements of the channel loss. The settling bounds hold only for the defaults.
+  void'($value$plusargs("notch_pole=%d", pole));
   if (!notches_on) truth_limit = 1.0e9;
   for (int b = 0; b < Bands; b++) begin
     rf_band = u_rf.band(b);
@@ -219,12 +223,16 @@ task automatic notch_scene(bit near_noise, bit notches_on);
   ring_setup(0, 32'h1000_0000, 16);
   load_satellite_code(sat[0], 0, 0);
   load_satellite_code(sat[1], 1, 40);
-  for (int b = 0; b < Bands; b++) manual_gain(b, near_noise ? 32 : tones[b] == 2 ? 11 : 16);
+  begin
+    int pair_gain = 11;
+    void'($value$plusargs("notch_pair_gain=%d", pair_gain));
+    for (int b = 0; b < Bands; b++) manual_gain(b, near_noise ? 32 : tones[b] == 2 ? pair_gain : 16);
+  end
   write_loop_set(1, 1.0e-3, 15.0, 0.0, 20.0);
   if (notches_on)
     for (int b = 0; b < Bands; b++)
       for (int k = 0; k < notches[b]; k++)
-        wr(dfe_reg(b, k == 0 ? 'h20 : 'h28), 32'h0004_0001 | 32'(step[b]) << 8);
+        wr(dfe_reg(b, k == 0 ? 'h20 : 'h28), 32'(pole) << 16 | 32'h1 | 32'(step[b]) << 8);
   release_input();
   released = period_now();
   foreach (last_miss[b, k, j]) last_miss[b][k][j] = 0;
