@@ -157,3 +157,6 @@ $(BUILD)/%/svr_tb_top: $(DEPS)
 
 clean:
 	rm -rf $(BUILD)
+
+RUNS += small:saturation:83 small:ring_decerr:84 small:meas_ring_full:85 small:search_ring_full:86 \
+  small:ring_settings:87 small:record_buffer_full:88 small:search_late_handoff:89 small:ring_exokay:90

@@ -867,5 +867,6 @@ module svr_tb_top #(
 `include "svr_tb_tests_targets.svh"
 `include "svr_tb_tests_boc.svh"
 `include "svr_tb_tests_corner.svh"
+`include "svr_tb_tests_errors.svh"
 
 endmodule

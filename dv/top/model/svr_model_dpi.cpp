@@ -168,4 +168,6 @@ int svr_search_reason() { return int(search->reason()); }
 int svr_search_accepted() { return search->accepted(); }
 
 int svr_search_dump(const char* path) { return search->dump(path) ? 1 : 0; }
+
+int svr_search_lost() { return search->lose_oldest(); }
 }

@@ -639,6 +639,13 @@ void SearchModel::run(const SearchJob& job, int64_t t_cap, int64_t ts, SearchRes
   r.code_inc = r.rate;
 }
 
+int SearchModel::lose_oldest() {
+  if (jobs_.empty()) return fail("search record counted lost with no search accepted");
+  jobs_.pop_front();
+  records_++;
+  return 0;
+}
+
 int SearchModel::check(const uint32_t words[16], int64_t read_at, int gen_after_start, bool& started,
                        SearchJob& job, SearchResult& r) {
   const int before = errors;
@@ -666,7 +673,10 @@ int SearchModel::check(const uint32_t words[16], int64_t read_at, int gen_after_
     fail("handoff time Ts " + std::to_string(ts) + " minus the margin is not between the end of the capture " +
          std::to_string(capture_end) + " and the record read at " + std::to_string(read_at));
 
-  const bool accepted = !abandoned && r.attempted;
+  // A margin under StartLead makes every start late, because svr_ctx takes the handoff no
+  // earlier than its now. The search then retries three times and gives up.
+  const bool late = !abandoned && r.attempted && int64_t(job.regs.margin & 0xFFFF) < kStartLead;
+  const bool accepted = !abandoned && r.attempted && !late;
   uint32_t expect[16] = {};
   expect[0] = 3u | uint32_t(job.tag) << 4;
   if (abandoned) {
@@ -674,9 +684,10 @@ int SearchModel::check(const uint32_t words[16], int64_t read_at, int gen_after_
   } else {
     expect[0] |= uint32_t(accepted ? gen_after_start & 0xFF : 0) << 12;
     expect[0] |= uint32_t(r.ratio_ok) << 20 | uint32_t(r.clean) << 21 | uint32_t(r.attempted) << 22 |
-                 uint32_t(accepted) << 23 | uint32_t(r.sat_signal) << 25 | uint32_t(r.sat_row) << 26 |
+                 uint32_t(accepted) << 23 | uint32_t(late) << 24 | uint32_t(r.sat_signal) << 25 |
+                 uint32_t(r.sat_row) << 26 |
                  uint32_t(r.sat_replica) << 27 | uint32_t(r.clipped) << 28;
-    expect[2] = (r.vp & 0xFFFFFF) | uint32_t(r.pp) << 24 | uint32_t(r.r_star) << 25;
+    expect[2] = (r.vp & 0xFFFFFF) | uint32_t(r.pp) << 24 | uint32_t(r.r_star) << 25 | uint32_t(late ? 3 : 0) << 30;
     expect[3] = uint32_t(r.tau & 0xFFFF) | uint32_t(r.dp & 0xFFFF) << 16;
     expect[4] = r.pk & 0xFFFFFF;
     expect[5] = r.runner & 0xFFFFFF;

@@ -81,6 +81,9 @@ class SearchModel {
   int check(const uint32_t words[16], int64_t read_at, int gen_after_start, bool& started, SearchJob& job,
             SearchResult& result);
 
+  // The oldest search's record was dropped by the record writer. It keeps its sequence number.
+  int lose_oldest();
+
   uint32_t refusals() const { return (refused_full_ << 16) | refused_legal_; }
   uint32_t reason() const { return reason_; }
   int accepted() const { return next_tag_; }
