@@ -152,6 +152,9 @@ Verification
    * - The start reseeds of two channels started by one ``CONTROL`` write complete one clock apart, 4 and 5 clocks before the write's response.
      - ``svr_ctx``, ``svr_loop``
      - ``make test`` (``dv/top``), ``small:commit_reseed``, a known failure since the register slices, the loop's control RAM and the hold of slews for starts and stops only. It passed before them. The loop now writes a reseed's control word one clock after its issue and lets a write-back in that clock go first, which can delay one of the two reseeds by a clock, but the cause was not traced and the specification's reseed schedule was not checked against it.
+   * - The top-level test ``ring_exokay`` has not run in its committed form.
+     - ``dv/top``
+     - Its one run (seed 90, plain small build) used a 32-entry dump ring, which filled while the test held its reads, so ``LOST`` read 4 and the test failed by its own fault. The ring now has 512 entries, and the build of that change did not finish in time for a run.
    * - The top-level model takes each reseed of ``svr_ctx`` at the handshake it sees, so the specified reseed clock is checked only in the context unit testbench.
      - ``svr_ctx``, ``dv``
      - The model does not predict the reseed schedule yet. ``commit_reseed`` checks that the commit's reseed comes in the same clock with the loop queue idle and busy, and the live verdict of the dump against the model, not the clock itself.

@@ -556,7 +556,7 @@ task automatic test_ring_exokay();
   int exokay = 0;
   int unsigned first_burst;
   bring_up();
-  ring_setup(0, 32'h1000_0000, 12);
+  ring_setup(0, 32'h1000_0000, 16);
   wr(IrqEnable, 32'h40);
   load_random_code(63, 1000, 128);
   release_input();
@@ -566,7 +566,7 @@ task automatic test_ring_exokay();
   // Every slot of the dump ring answers EXOKAY for a while
   rd(ring_reg(0, 'h10), index_before);
   first_burst = u_mem.store.log.size();
-  u_mem.fail_range(32'h1000_0000, 32'h1000_1000, 2'b01);
+  u_mem.fail_range(32'h1000_0000, 32'h1001_0000, 2'b01);
   wait_clocks(12000);
   u_mem.clear_failures();
   wait_clocks(2000);
