@@ -155,6 +155,9 @@ Verification
    * - The start reseeds of two channels started by one ``CONTROL`` write complete one clock apart, 4 and 5 clocks before the write's response.
      - ``dv/top``
      - ``make test`` (``dv/top``), ``small:commit_reseed``. By reading the RTL, the reseed of a start completes in ``a + 3`` for a start applied in clock ``a``, as the context interface note specifies, while the ``CONTROL`` response waits until the engine has taken the start in its channel's slot clock and ``svr_code`` has taken it after that. Channels 0 and 1 sit in different slots, so their responses fall one clock apart relative to their reseeds. The specification bounds the reseed only from the response, so the old check was stricter than the specification. The test now times each start reseed from the clock in which ``svr_ctx`` takes the write (17 clocks), and ``start_reseed_clock`` checks that rule in all three slots. Neither test was run on this tree because the ``small`` build did not finish in the time available, so ``commit_reseed`` stays in ``KNOWN_FAIL``.
+   * - The top-level test ``ring_exokay`` has not run in its committed form.
+     - ``dv/top``
+     - Its one run (seed 90, plain small build) used a 32-entry dump ring, which filled while the test held its reads, so ``LOST`` read 4 and the test failed by its own fault. The ring now has 512 entries, and the build of that change did not finish in time for a run.
    * - The top-level model takes each reseed of ``svr_ctx`` at the handshake it sees, so the specified clock of a commit's reseed is checked only in the context unit testbench.
      - ``svr_ctx``, ``dv``
      - The model does not predict the reseed schedule yet. ``commit_reseed`` checks that the commit's reseed comes in the same clock with the loop queue idle and busy, and the live verdict of the dump against the model, not the clock itself. The clocks of start and stop reseeds are checked against the take of the ``CONTROL`` write by ``start_reseed_clock``.
