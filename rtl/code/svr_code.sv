@@ -130,8 +130,7 @@ module svr_code
   logic                                reg_hold;
   logic                                row_read;
   logic                                row_write;
-  logic                [ Channels-1:0] cur_next;
-  logic                                loader_cur;
+  logic                [  Engines-1:0] load_cur;  // current bit of the loaded slot after this clock
   logic                                target;
   svr_code_entry_t                     new_entry;
   svr_code_row_t                       row_wdata;
@@ -140,6 +139,16 @@ module svr_code
   logic                                head_done;
   logic                [    ReadW-1:0] gold_begin;
   logic                [    ReadW-1:0] gold_end;
+
+  // Strobes of the clock after the row write or stop
+  logic                 load_q;
+  logic                 load_start_q;
+  logic [ ChannelW-1:0] load_channel_q;
+  logic [  EngineW-1:0] load_engine_q;
+  logic [    SlotW-1:0] load_slot_q;
+  logic [CodeSlotW-1:0] load_code_slot_q;
+  logic                 stop_q;
+  logic [ ChannelW-1:0] stop_channel_q;
 
   assign cmd_ready_o = alive_q && loader_q == LoaderIdle && !reg_hold;
   assign cmd_take    = cmd_valid_i && cmd_ready_o;
@@ -174,16 +183,17 @@ module svr_code
 
   // ASSIGNMENT WRITE
   // The entry is chosen in the clock after row_write, in which the channel
-  // state is updated, from the current bit after that clock's commit. A
-  // commit arriving between the two clocks would otherwise make the
-  // rewritten entry current. The row RAM write follows one clock later.
+  // state is updated, as the one that is not current after that clock's
+  // commit. A commit arriving between the two clocks would otherwise make
+  // the rewritten entry current. The row RAM write follows one clock later.
   // The row is formed from the loader's registers in the clock of the
-  // choice, which a command taken then changes only at its end.
+  // choice, which a command taken then changes only at its end. Both entry
+  // fields carry the new entry, so only the mask depends on the late choice.
   always_comb begin
-    loader_cur = 1'b0;
-    for (int channel = 0; channel < Channels; channel++) begin
-      if (loader_channel_q == ChannelW'(channel)) begin
-        loader_cur = cur_next[channel];
+    target = 1'b1;
+    for (int engine = 0; engine < Engines; engine++) begin
+      if (load_engine_q == EngineW'(engine)) begin
+        target = !load_cur[engine];
       end
     end
     new_stamp        = latest_q + 1'b1;
@@ -199,7 +209,7 @@ module svr_code
     row_wmask               = '0;
     row_wdata.latest        = new_stamp;
     row_wmask.latest        = '1;
-    row_wdata.entry[target] = new_entry;
+    row_wdata.entry         = {Entries{new_entry}};
     row_wmask.entry[target] = '1;
   end
 
@@ -323,22 +333,10 @@ module svr_code
   end
 
   // COMMAND STROBES
-  logic                 load_q;
-  logic                 load_start_q;
-  logic                 load_cur_q;  // current bit after the commits of the row write clock
-  logic [ ChannelW-1:0] load_channel_q;
-  logic [  EngineW-1:0] load_engine_q;
-  logic [    SlotW-1:0] load_slot_q;
-  logic [CodeSlotW-1:0] load_code_slot_q;
-  logic                 load_commit;
-  logic                 stop_q;
-  logic [ ChannelW-1:0] stop_channel_q;
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       load_q           <= 1'b0;
       load_start_q     <= 1'b0;
-      load_cur_q       <= 1'b0;
       load_channel_q   <= '0;
       load_engine_q    <= '0;
       load_slot_q      <= '0;
@@ -348,7 +346,6 @@ module svr_code
     end else begin
       load_q           <= row_write;
       load_start_q     <= loader_start_q;
-      load_cur_q       <= loader_cur;
       load_channel_q   <= loader_channel_q;
       load_engine_q    <= loader_engine_q;
       load_slot_q      <= loader_slot_q;
@@ -356,18 +353,6 @@ module svr_code
       stop_q           <= loader_q == LoaderIdle && cmd_take && cmd_known && cmd_i.op == CmdStop;
       stop_channel_q   <= cmd_i.channel;
     end
-  end
-
-  // Target entry
-  always_comb begin
-    load_commit = 1'b0;
-    for (int engine = 0; engine < Engines; engine++) begin
-      if (load_engine_q == EngineW'(engine)) begin
-        load_commit = event_i[engine].valid && event_i[engine].committed
-            && event_i[engine].slot == load_slot_q;
-      end
-    end
-    target = !(load_cur_q ^ load_commit);
   end
 
   // ARMED NOTICES
@@ -403,8 +388,10 @@ module svr_code
   // CHANNEL STATE
   // Which entry is current, which entries are live and the slots they name,
   // kept by each engine for its own three channels. A commit releases the
-  // entry it leaves, a start releases the current entry, a stop both.
-  logic [  Entries-1:0] chan_live       [Channels];
+  // entry it leaves, a start releases the current entry, a stop both. The
+  // lookup and the loader read these bits through a 3-way select inside the
+  // engine and then a select by engine.
+  logic [  Entries-1:0] head_live       [Engines];  // live bits after this clock, request head
   logic [          2:0] scan_step;
   logic [CodeSlotW-1:0] check_slot;
   logic [CodeSlots-1:0] covers;
@@ -416,6 +403,8 @@ module svr_code
     logic [Entries-1:0] live_q[SlotsPerSample];
     logic [CodeSlotW-1:0] entry_slot_q[SlotsPerSample][Entries];
     logic [SlotsPerSample-1:0] commit_now;
+    logic [SlotsPerSample-1:0] cur_next;
+    logic [Entries-1:0] live_next[SlotsPerSample];
     logic [SlotsPerSample-1:0] load_hit;
     logic [SlotsPerSample-1:0] stop_hit;
 
@@ -424,10 +413,35 @@ module svr_code
         localparam int unsigned Channel = SlotsPerSample * engine;
         commit_now[slot] = event_i[engine].valid && event_i[engine].committed
             && event_i[engine].slot == SlotW'(slot);
+        cur_next[slot] = cur_q[slot] ^ commit_now[slot];
         load_hit[slot] = load_q && load_channel_q == ChannelW'(Channel + slot);
         stop_hit[slot] = stop_q && stop_channel_q == ChannelW'(Channel + slot);
-        cur_next[Channel+slot] = cur_q[slot] ^ commit_now[slot];
-        chan_live[Channel+slot] = live_q[slot];
+
+        // The loaded entry is the one not current after this clock's commit
+        live_next[slot] = live_q[slot];
+        if (commit_now[slot]) begin
+          live_next[slot][cur_q[slot]] = 1'b0;
+        end
+        if (load_hit[slot]) begin
+          live_next[slot][!cur_next[slot]] = 1'b1;
+          if (load_start_q) begin
+            live_next[slot][cur_next[slot]] = 1'b0;
+          end
+        end
+        if (stop_hit[slot]) begin
+          live_next[slot] = '0;
+        end
+      end
+
+      load_cur[engine] = 1'b0;
+      head_live[engine] = '0;
+      for (int slot = 0; slot < SlotsPerSample; slot++) begin
+        if (load_slot_q == SlotW'(slot)) begin
+          load_cur[engine] = cur_next[slot];
+        end
+        if (word_req_i[engine].slot == SlotW'(slot)) begin
+          head_live[engine] = live_next[slot];
+        end
       end
     end
 
@@ -441,20 +455,11 @@ module svr_code
           end
         end
       end else begin
+        cur_q <= cur_next;
         for (int slot = 0; slot < SlotsPerSample; slot++) begin
-          if (commit_now[slot]) begin
-            cur_q[slot] <= !cur_q[slot];
-            live_q[slot][cur_q[slot]] <= 1'b0;
-          end
+          live_q[slot] <= live_next[slot];
           if (load_hit[slot]) begin
-            live_q[slot][target] <= 1'b1;
-            entry_slot_q[slot][target] <= load_code_slot_q;
-            if (load_start_q) begin
-              live_q[slot][!target] <= 1'b0;
-            end
-          end
-          if (stop_hit[slot]) begin
-            live_q[slot] <= '0;
+            entry_slot_q[slot][!cur_next[slot]] <= load_code_slot_q;
           end
         end
       end
@@ -531,7 +536,7 @@ module svr_code
       .req_i        (word_req),
       .credit_i     (word_credit_i),
       .release_i    (gen_miss),
-      .live_i       (chan_live),
+      .head_live_i  (head_live),
       .row_read_i   (row_read),
       .row_write_i  (load_q),
       .row_channel_i(loader_channel_q),

@@ -50,70 +50,62 @@ module svr_code_gold
   logic [StreamsPerEngine-1:0] known_q;  // streams whose context has been written
   logic miss_q;
 
-  // START
-  // The context read with the request is stale when the job before wrote the
-  // same stream, so that job's context is taken instead.
-  logic [StreamW-1:0] job_stream;
-  svr_code_ctx_t start_ctx;
-  logic start_known;
-  logic start_reseed;
-  logic start_follows;
-  logic start;
-  svr_code_lfsr_state_t start_state;
+  // STEPPING
+  svr_code_lfsr_pair_t pair;
+
+  assign pair = lfsr_two_chips(desc_q, last_chip_q, run_q, chips_q);
+
+  // START PLAN
+  // The start is decided a clock ahead into registers, from the waiting job
+  // and the context the word before left. A plan is good once the job and
+  // that context have both held for a clock, which costs a clock only when a
+  // job reaches an idle generator. The context read with the request is
+  // stale when the job before wrote the same stream, so that job's context
+  // is taken instead.
+  logic                 [StreamW-1:0] job_stream;
+  svr_code_ctx_t                      plan_ctx;
+  logic                               plan_reseed;
+  logic                               plan_follows;
+  svr_code_lfsr_state_t               plan_state;
+  logic                               plan_valid_q;
+  logic                               plan_go_q;  // reseed or the stream's next word
+  svr_code_lfsr_state_t               plan_state_q;
+  logic                               start;
 
   always_comb begin
     job_stream = stream_of(job_q.tag.slot, job_q.tag.comp, job_q.entry);
     if (ctx_forward_q && ctx_stream_q == job_stream) begin
-      start_ctx = ctx_q;
+      plan_ctx = ctx_q;
     end else begin
-      start_ctx = job_q.ctx;
+      plan_ctx = job_q.ctx;
     end
-    start_known = known_q[job_stream];
-    start_reseed = job_q.tag.index == '0;
-    start_follows = start_known && start_ctx.stamp == job_q.tag.stamp
-        && start_ctx.next == job_q.tag.index;
-    start = state_q == GenIdle && job_valid_q;
+    plan_reseed = job_q.tag.index == '0;
+    plan_follows = known_q[job_stream] && plan_ctx.stamp == job_q.tag.stamp
+        && plan_ctx.next == job_q.tag.index;
 
-    if (start_reseed) begin
-      start_state = lfsr_start(job_q.desc);
+    if (plan_reseed) begin
+      plan_state = lfsr_start(job_q.desc);
     end else begin
-      start_state.a       = start_ctx.a;
-      start_state.b       = start_ctx.b;
-      start_state.count_a = start_ctx.count_a;
-      start_state.count_b = start_ctx.count_b;
-      start_state.chip    = {job_q.tag.index, WordBitW'(0)};
+      plan_state.a       = plan_ctx.a;
+      plan_state.b       = plan_ctx.b;
+      plan_state.count_a = plan_ctx.count_a;
+      plan_state.count_b = plan_ctx.count_b;
+      plan_state.chip    = {job_q.tag.index, WordBitW'(0)};
     end
   end
 
+  assign start      = state_q == GenIdle && job_valid_q && plan_valid_q;
   assign job_free_o = !job_valid_q;
 
-  // STEPPING
-  // Two chips per clock. A word can end on the first of the two, and the
-  // second step is then dropped so that the saved state stays exact.
-  svr_code_lfsr_state_t                 step_one;
-  svr_code_lfsr_state_t                 step_two;
-  logic                                 chip_one;
-  logic                                 chip_two;
-  logic                                 end_one;
-  logic                                 end_two;
-  logic                 [CodeWordW-1:0] chips_next;
-  logic                                 word_done;
-  svr_code_lfsr_state_t                 end_state;
-
-  always_comb begin
-    step_one = lfsr_next(desc_q, last_chip_q, run_q);
-    step_two = lfsr_next(desc_q, last_chip_q, step_one);
-    chip_one = lfsr_chip(desc_q, run_q);
-    chip_two = lfsr_chip(desc_q, step_one);
-    end_one = &run_q.chip[WordBitW-1:0] || run_q.chip == last_chip_q;
-    end_two = &step_one.chip[WordBitW-1:0] || step_one.chip == last_chip_q;
-    word_done = end_one || end_two;
-    end_state = end_one ? step_one : step_two;
-
-    chips_next = chips_q;
-    chips_next[run_q.chip[WordBitW-1:0]] = chip_one;
-    if (!end_one) begin
-      chips_next[step_one.chip[WordBitW-1:0]] = chip_two;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      plan_valid_q <= 1'b0;
+      plan_go_q    <= 1'b0;
+      plan_state_q <= '0;
+    end else begin
+      plan_valid_q <= job_valid_q && !start && !(state_q == GenRun && pair.done);
+      plan_go_q    <= plan_reseed || plan_follows;
+      plan_state_q <= plan_state;
     end
   end
 
@@ -149,12 +141,12 @@ module svr_code_gold
       unique case (state_q)
         GenIdle: begin
           if (start) begin
-            if (start_reseed || start_follows) begin
+            if (plan_go_q) begin
               tag_q       <= job_q.tag;
               entry_q     <= job_q.entry;
               desc_q      <= job_q.desc;
               last_chip_q <= job_q.last_chip;
-              run_q       <= start_state;
+              run_q       <= plan_state_q;
               chips_q     <= '0;
               state_q     <= GenRun;
             end else begin
@@ -164,18 +156,18 @@ module svr_code_gold
         end
 
         GenRun: begin
-          run_q   <= end_state;
-          chips_q <= chips_next;
-          if (word_done) begin
+          run_q   <= pair.state;
+          chips_q <= pair.chips;
+          if (pair.done) begin
             word_pending_q <= 1'b1;
             ctx_pending_q <= 1'b1;
             ctx_q <= '{
                 stamp: tag_q.stamp,
-                next: word_of(end_state.chip),
-                a: end_state.a,
-                b: end_state.b,
-                count_a: end_state.count_a,
-                count_b: end_state.count_b
+                next: word_of(pair.state.chip),
+                a: pair.state.a,
+                b: pair.state.b,
+                count_a: pair.state.count_a,
+                count_b: pair.state.count_b
             };
             ctx_stream_q <= stream_of(tag_q.slot, tag_q.comp, entry_q);
             ctx_forward_q <= 1'b1;
@@ -218,8 +210,12 @@ module svr_code_gold
   else $error("Gold job loaded over a waiting one");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      start && !start_reseed && start_follows |-> start_ctx.next == job_q.tag.index)
-  else $error("Gold word served that is not its stream's next word");
+      start && plan_go_q |-> plan_reseed || plan_follows)
+  else $error("Gold start planned on a job or context that has since changed");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      start && plan_go_q |-> plan_state_q == plan_state)
+  else $error("Gold start state differs from the state planned a clock before");
 
   assert property (@(posedge clk) disable iff (!rst_n) state_q == GenRun |-> word_of(
       run_q.chip

@@ -16,7 +16,7 @@ module svr_code_lookup
     input  svr_word_tag_t               req_i      [ Engines],
     input  logic          [Engines-1:0] credit_i,
     input  logic          [Engines-1:0] release_i,              // credit of a Gold word not made
-    input  logic          [Entries-1:0] live_i     [Channels],
+    input  logic          [Entries-1:0] head_live_i[ Engines],  // request head, after this clock
 
     input  logic                         row_read_i,
     input  logic                         row_write_i,
@@ -45,7 +45,7 @@ module svr_code_lookup
   localparam int unsigned CreditW = $clog2(LandingWords + 1);
   localparam int unsigned ParkClocks = 15;
   localparam int unsigned ParkW = 4;
-  localparam int unsigned Stages = 4;  // lookups in flight that may queue a read
+  localparam int unsigned Stages = 5;  // lookups in flight that may queue a read
   localparam int unsigned QueueLevelW = $clog2(MemQueueDepth + 1);
   localparam int unsigned CtxW = $bits(svr_code_ctx_t);
   localparam int unsigned RowAddrW = $clog2(Channels);
@@ -64,6 +64,12 @@ module svr_code_lookup
     logic [ChannelW-1:0] channel;
     svr_word_tag_t       tag;
   } stage_t;
+
+  // The component and length of one entry as a request of that row uses them
+  typedef struct packed {
+    svr_code_comp_t   comp;
+    logic [ChipW-1:0] length;
+  } pick_t;
 
   function automatic logic [ChannelW-1:0] channel_of(logic [EngineW-1:0] engine,
                                                      logic [SlotW-1:0] slot);
@@ -99,7 +105,8 @@ module svr_code_lookup
   always_comb begin
     for (int engine = 0; engine < Engines; engine++) begin
       eligible[engine] = req_valid_i[engine] && avail_q[engine] != '0 && !busy_q[engine]
-          && park_q[engine] == '0 && job_free_i[engine] && queue_room && !loader_claim;
+          && park_q[engine] == '0 && job_free_i[engine] && !job_load_o[engine] && queue_room
+          && !loader_claim;
       pend_req[engine] = eligible[engine] && req_i[engine].bank == BankPending;
       other_req[engine] = eligible[engine] && req_i[engine].bank != BankPending;
     end
@@ -143,11 +150,15 @@ module svr_code_lookup
   end
 
   // LOOKUP PIPELINE
-  // s1 drives the RAMs, their data are registered at the end of s2, and s3
-  // decides. The decision acts from registers one clock later.
+  // s1 drives the assignment RAM, its data are registered at the end of s2,
+  // and s3 decides from the stamps. The decision acts from registers in d,
+  // where the entry is selected, and the read or job goes out in e. The
+  // context RAM is read in s2, so its data arrive registered in d.
   stage_t                                 s1_q;
   stage_t                                 s2_q;
+  /* verilator lint_off UNUSEDSIGNAL */  // the channel is not used after s2
   stage_t                                 s3_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                                   l1_read_q;
   logic                                   l1_write_q;
   logic          [ChannelW-1:0]           l1_channel_q;
@@ -159,12 +170,14 @@ module svr_code_lookup
   svr_code_row_t                          row_q;
   logic          [ Entries-1:0][CtxW-1:0] ctx_rdata;
   logic          [ Entries-1:0][CtxW-1:0] ctx_row_q;
+  logic          [ Entries-1:0]           s3_live_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       s1_q         <= '0;
       s2_q         <= '0;
       s3_q         <= '0;
+      s3_live_q    <= '0;
       l1_read_q    <= 1'b0;
       l1_write_q   <= 1'b0;
       l1_channel_q <= '0;
@@ -181,6 +194,11 @@ module svr_code_lookup
       };
       s2_q <= s1_q;
       s3_q <= s2_q;
+      for (int engine = 0; engine < Engines; engine++) begin
+        if (s2_q.engine == EngineW'(engine)) begin
+          s3_live_q <= head_live_i[engine];
+        end
+      end
       l1_read_q <= row_read_i;
       l1_write_q <= row_write_i;
       l1_channel_q <= row_channel_i;
@@ -282,45 +300,36 @@ module svr_code_lookup
       .waddr_i(ctx_waddr_q),
       .wmask_i(ctx_wmask_q),
       .wdata_i(ctx_wdata_q),
-      .re_i   (s1_q.valid),
-      .raddr_i(CtxAddrW'({s1_q.channel, s1_q.tag.comp})),
+      .re_i   (s2_q.valid),
+      .raddr_i(CtxAddrW'({s2_q.channel, s2_q.tag.comp})),
       .rdata_o(ctx_rdata)
   );
 
   // DECISION
   // A request is served against the live entry that carries its stamp. A
   // stamp newer than the channel's latest waits, anything else is stale.
-  logic            [Entries-1:0] live;
-  logic            [Entries-1:0] match;
-  logic                          entry_sel;
-  /* verilator lint_off UNUSEDSIGNAL */  // the stamp and slot were compared per entry
-  svr_code_entry_t               entry;
-  /* verilator lint_on UNUSEDSIGNAL */
-  svr_comp_e                     comp_sel;
-  svr_code_comp_t                comp;
-  logic            [ StampW-1:0] stamp_lead;
-  logic                          newer;
-  outcome_e                      outcome;
+  // The live bits are those of the decision clock, as the engines' commits
+  // of the clock before left them.
+  logic     [Entries-1:0] match;
+  logic     [Entries-1:0] entry_lfsr;
+  pick_t    [Entries-1:0] pick;
+  logic     [ StampW-1:0] stamp_lead;
+  logic                   newer;
+  outcome_e               outcome;
 
   always_comb begin
-    live = '0;
-    for (int channel = 0; channel < Channels; channel++) begin
-      if (s3_q.channel == ChannelW'(channel)) begin
-        live = live_i[channel];
-      end
-    end
     for (int index = 0; index < Entries; index++) begin
-      match[index] = live[index] && row_q.entry[index].stamp == s3_q.tag.stamp;
+      svr_comp_e comp_sel;
+      comp_sel = row_q.entry[index].single ? CompPilot : s3_q.tag.comp;
+      match[index] = s3_live_q[index] && row_q.entry[index].stamp == s3_q.tag.stamp;
+      pick[index] = '{comp: row_q.entry[index].comp[comp_sel], length: row_q.entry[index].length};
+      entry_lfsr[index] = pick[index].comp.src.lfsr;
     end
-    entry_sel  = match[1];
-    entry      = row_q.entry[entry_sel];
-    comp_sel   = entry.single ? CompPilot : s3_q.tag.comp;
-    comp       = entry.comp[comp_sel];
     stamp_lead = s3_q.tag.stamp - row_q.latest;
     newer      = stamp_lead != '0 && !stamp_lead[StampW-1];
 
     if (|match) begin
-      outcome = comp.src.lfsr ? OutGold : OutMemory;
+      outcome = entry_lfsr[match[1]] ? OutGold : OutMemory;
     end else if (newer) begin
       outcome = OutWait;
     end else begin
@@ -331,8 +340,11 @@ module svr_code_lookup
   logic                            d_valid_q;
   outcome_e                        d_outcome_q;
   logic              [Engines-1:0] d_hot_q;
-  svr_code_mem_req_t               d_mem_q;
-  svr_code_job_t                   d_job_q     [JobGroups];
+  logic              [EngineW-1:0] d_engine_q;
+  svr_word_tag_t                   d_tag_q;
+  pick_t             [Entries-1:0] d_pick_q;
+  logic                            d_sel_mem_q;  // entry of a memory read
+  logic                            d_sel_job_q;  // entry of a Gold job
   logic              [Engines-1:0] ready_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -340,7 +352,11 @@ module svr_code_lookup
       d_valid_q   <= 1'b0;
       d_outcome_q <= OutDiscard;
       d_hot_q     <= '0;
-      d_mem_q     <= '0;
+      d_engine_q  <= '0;
+      d_tag_q     <= '0;
+      d_pick_q    <= '0;
+      d_sel_mem_q <= 1'b0;
+      d_sel_job_q <= 1'b0;
       ready_q     <= '0;
     end else begin
       d_valid_q   <= s3_q.valid;
@@ -349,11 +365,44 @@ module svr_code_lookup
         d_hot_q[engine] <= s3_q.valid && s3_q.engine == EngineW'(engine);
         ready_q[engine] <= s3_q.valid && s3_q.engine == EngineW'(engine) && outcome != OutWait;
       end
-      d_mem_q <= '{
-          engine: s3_q.engine,
-          tag: s3_q.tag,
-          addr: comp.src.base + CodeMemAddrW'(s3_q.tag.index)
+      d_engine_q  <= s3_q.engine;
+      d_tag_q     <= s3_q.tag;
+      d_pick_q    <= pick;
+      d_sel_mem_q <= match[1] && outcome == OutMemory;
+      d_sel_job_q <= match[1] && outcome == OutGold;
+    end
+  end
+
+  // ENTRY SELECT
+  // The two selects are separate registers of different logic, so synthesis
+  // keeps them apart and each drives its own part of the fanout.
+  /* verilator lint_off UNUSEDSIGNAL */  // a read needs the base, a job the generator words
+  pick_t                           mem_pick;
+  pick_t                           job_pick;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                            e_push_q;
+  svr_code_mem_req_t               e_mem_q;
+  logic              [Engines-1:0] e_load_q;
+  svr_code_job_t                   job_q      [JobGroups];
+
+  assign mem_pick = d_pick_q[d_sel_mem_q];
+  assign job_pick = d_pick_q[d_sel_job_q];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      e_push_q <= 1'b0;
+      e_mem_q  <= '0;
+      e_load_q <= '0;
+    end else begin
+      e_push_q <= d_valid_q && d_outcome_q == OutMemory;
+      e_mem_q <= '{
+          engine: d_engine_q,
+          tag: d_tag_q,
+          addr: mem_pick.comp.src.base + CodeMemAddrW'(d_tag_q.index)
       };
+      for (int engine = 0; engine < Engines; engine++) begin
+        e_load_q[engine] <= d_hot_q[engine] && d_outcome_q == OutGold;
+      end
     end
   end
 
@@ -364,29 +413,29 @@ module svr_code_lookup
   for (genvar group = 0; group < JobGroups; group++) begin : g_job
     logic load;
 
-    assign load = s3_q.valid && 32'(s3_q.engine) >> JobFanoutW == group;
+    assign load = d_valid_q && 32'(d_engine_q) >> JobFanoutW == group;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        d_job_q[group] <= '0;
+        job_q[group] <= '0;
       end else if (load) begin
-        d_job_q[group] <= '{
-            tag: s3_q.tag,
-            entry: entry_sel,
-            desc: comp.gold,
-            last_chip: entry.length - 1'b1,
-            ctx: ctx_row_q[entry_sel]
+        job_q[group] <= '{
+            tag: d_tag_q,
+            entry: d_sel_job_q,
+            desc: job_pick.comp.gold,
+            last_chip: job_pick.length - 1'b1,
+            ctx: ctx_row_q[d_sel_job_q]
         };
       end
     end
   end
 
   assign req_ready_o = ready_q;
-  assign job_o       = d_job_q;
+  assign job_o       = job_q;
+  assign job_load_o  = e_load_q;
 
   always_comb begin
     for (int engine = 0; engine < Engines; engine++) begin
-      job_load_o[engine] = d_hot_q[engine] && d_outcome_q == OutGold;
       handed_back[engine] = d_hot_q[engine]
           && (d_outcome_q == OutWait || d_outcome_q == OutDiscard);
     end
@@ -401,9 +450,9 @@ module svr_code_lookup
   ) u_queue (
       .clk        (clk),
       .rst_n      (rst_n),
-      .in_valid_i (d_valid_q && d_outcome_q == OutMemory),
+      .in_valid_i (e_push_q),
       .in_ready_o (queue_in_ready),
-      .in_data_i  (d_mem_q),
+      .in_data_i  (e_mem_q),
       .out_valid_o(mem_valid_o),
       .out_ready_i(mem_ready_i),
       .out_data_o (mem_o),
@@ -464,8 +513,7 @@ module svr_code_lookup
     else $error("engine %0d changed or withdrew its request head before it was taken", engine);
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-      d_valid_q && d_outcome_q == OutMemory |-> queue_in_ready)
+  assert property (@(posedge clk) disable iff (!rst_n) e_push_q |-> queue_in_ready)
   else $error("code SRAM read queue overflow");
 
   assert property (@(posedge clk) disable iff (!rst_n) !(row_read_i && row_write_i))
@@ -473,9 +521,16 @@ module svr_code_lookup
 
   assert property (@(posedge clk) disable iff (!rst_n)
       s3_q.valid && |match |-> 32'(s3_q.tag.index) <= 32'(word_of(
-      entry.length - 1'b1
+      pick[match[1]].length - 1'b1
   )))
   else $error("word %0d requested beyond the code", s3_q.tag.index);
+
+  for (genvar engine = 0; engine < Engines; engine++) begin : g_live_checks
+    assert property (@(posedge clk) disable iff (!rst_n)
+        s2_q.valid && s2_q.engine == EngineW'(engine)
+        |-> req_valid_i[engine] && req_i[engine].slot == s2_q.tag.slot)
+    else $error("live bits of engine %0d taken from another channel than the one looked up", engine);
+  end
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

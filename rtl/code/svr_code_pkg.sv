@@ -61,6 +61,13 @@ package svr_code_pkg;
     logic [ChipW-1:0] chip;     // index of the chip this state produces
   } svr_code_lfsr_state_t;
 
+  // Two chips of a word and the state after them
+  typedef struct packed {
+    svr_code_lfsr_state_t state;
+    logic [CodeWordW-1:0] chips;
+    logic                 done;   // the word ended on one of the two chips
+  } svr_code_lfsr_pair_t;
+
   // ASSIGNMENTS
   typedef struct packed {
     logic                    lfsr;
@@ -195,6 +202,32 @@ package svr_code_pkg;
       end
     end
     return next;
+  endfunction
+
+  // A word can end on the first of the two chips. The second step is then
+  // dropped, so the state saved with the word stays exact.
+  function automatic svr_code_lfsr_pair_t lfsr_two_chips(
+      svr_code_lfsr_desc_t desc, logic [ChipW-1:0] last_chip, svr_code_lfsr_state_t state,
+      logic [CodeWordW-1:0] chips);
+    svr_code_lfsr_pair_t  pair;
+    svr_code_lfsr_state_t step_one;
+    svr_code_lfsr_state_t step_two;
+    logic                 end_one;
+    logic                 end_two;
+
+    step_one = lfsr_next(desc, last_chip, state);
+    step_two = lfsr_next(desc, last_chip, step_one);
+    end_one  = &state.chip[WordBitW-1:0] || state.chip == last_chip;
+    end_two  = &step_one.chip[WordBitW-1:0] || step_one.chip == last_chip;
+
+    pair.chips = chips;
+    pair.chips[state.chip[WordBitW-1:0]] = lfsr_chip(desc, state);
+    if (!end_one) begin
+      pair.chips[step_one.chip[WordBitW-1:0]] = lfsr_chip(desc, step_one);
+    end
+    pair.state = end_one ? step_one : step_two;
+    pair.done  = end_one || end_two;
+    return pair;
   endfunction
 
 endpackage

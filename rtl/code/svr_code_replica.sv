@@ -120,28 +120,10 @@ module svr_code_replica
   assign mem_addr_o = src_q[comp_q].base + CodeMemAddrW'(issue_word_q);
 
   // GENERATOR
-  svr_code_lfsr_state_t                 step_one;
-  svr_code_lfsr_state_t                 step_two;
-  logic                                 chip_one;
-  logic                                 chip_two;
-  logic                                 end_one;
-  logic                                 end_two;
-  logic                 [CodeWordW-1:0] word_next;
-  logic                                 lfsr_go;
+  svr_code_lfsr_pair_t pair;
+  logic                lfsr_go;
 
-  always_comb begin
-    step_one = lfsr_next(desc_q, last_chip_q, lfsr_q);
-    step_two = lfsr_next(desc_q, last_chip_q, step_one);
-    chip_one = lfsr_chip(desc_q, lfsr_q);
-    chip_two = lfsr_chip(desc_q, step_one);
-    end_one = &lfsr_q.chip[WordBitW-1:0] || lfsr_q.chip == last_chip_q;
-    end_two = &step_one.chip[WordBitW-1:0] || step_one.chip == last_chip_q;
-    word_next = word_q;
-    word_next[lfsr_q.chip[WordBitW-1:0]] = chip_one;
-    if (!end_one) begin
-      word_next[step_one.chip[WordBitW-1:0]] = chip_two;
-    end
-  end
+  assign pair = lfsr_two_chips(desc_q, last_chip_q, lfsr_q, word_q);
 
   assign lfsr_go = state_q == RepLfsr && fifo_ready;
 
@@ -149,8 +131,8 @@ module svr_code_replica
   always_comb begin
     push_beat = '0;
     if (state_q == RepLfsr) begin
-      push = lfsr_go && (end_one || end_two);
-      push_beat.chips = word_next;
+      push = lfsr_go && pair.done;
+      push_beat.chips = pair.chips;
       push_beat.last = word_of(lfsr_q.chip) == last_word;
     end else begin
       push = mem_rsp_valid_i;
@@ -285,9 +267,9 @@ module svr_code_replica
 
         RepLfsr: begin
           if (lfsr_go) begin
-            lfsr_q <= end_one ? step_one : step_two;
-            word_q <= word_next;
-            if (end_one || end_two) begin
+            lfsr_q <= pair.state;
+            word_q <= pair.chips;
+            if (pair.done) begin
               word_q <= '0;
               if (push_beat.last) begin
                 state_q <= RepIdle;

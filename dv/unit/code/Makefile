@@ -20,7 +20,7 @@ endif
 # Each run is engines, samples, seed and options. Only the runs whose point
 # is the load of all 48 channels use the 16-engine build.
 RUNS := e4_mixed e1_mixed e4_memory e4_lfsr e16_long e1_w2_credit e1_w3_gold_arm e1_w4_staging \
-  e2_w5_stale_gold e1_w6_rearm_commit e16_arm_all
+  e2_w5_stale_gold e1_w6_rearm_commit e1_w7_lookup_commit e1_w8_start_commit e16_arm_all
 e4_mixed_ARGS := 4 200000 1
 e1_mixed_ARGS := 1 100000 5
 e4_memory_ARGS := 4 100000 3 +all_fast +pool=memory
@@ -31,6 +31,8 @@ e1_w3_gold_arm_ARGS := 1 40000 8 +case=w3_gold_arm
 e1_w4_staging_ARGS := 1 30000 9 +case=w4_staging
 e2_w5_stale_gold_ARGS := 2 40000 10 +case=w5_stale_gold
 e1_w6_rearm_commit_ARGS := 1 40000 12 +case=w6_rearm_commit
+e1_w7_lookup_commit_ARGS := 1 50000 13 +case=w7_lookup_commit
+e1_w8_start_commit_ARGS := 1 50000 14 +case=w8_start_commit
 e16_arm_all_ARGS := 16 40000 11 +case=arm_all +all_fast +pool=short
 
 .PHONY: all lint test mutant-build mutant-test $(RUNS)

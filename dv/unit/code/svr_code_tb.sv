@@ -28,6 +28,10 @@ module svr_code_tb;
   localparam int unsigned StaleGrace = 4;  // clocks a take may trail the death of its stamp
   localparam int unsigned RearmLag = 7;  // must end before the unit's armed notice
   localparam int unsigned RearmOffsets = 9;  // commit arrivals 0 to 8 clocks after the re-arm
+  localparam int LookupFirst = -1;  // takes from 1 clock before to 3 after the unit's commit
+  localparam int unsigned LookupOffsets = 5;
+  localparam int unsigned LookupLatency = 6;  // clocks from a request into an idle engine to its take
+  localparam int unsigned LookupWord = 4;
   localparam int unsigned MaxLogged = 20;
   localparam int unsigned TagW = $bits(svr_word_tag_t);
 
@@ -461,6 +465,7 @@ module svr_code_tb;
   bit              order_taken = 1'b0;
   bit              checking = 1'b0;
   bit              hold_commands = 1'b0;
+  bit              skip_last_ask = 1'b0;  // no ask on the last chip before a commit
 
   // Arm taken late by the engine model
   int unsigned     arm_lag = 0;
@@ -854,8 +859,10 @@ module svr_code_tb;
     earliest = ((chan.chip + 1) % length) / 32;
     if (int'(earliest) != earliest_word[channel]) begin
       int unsigned ahead = (earliest + 2) % words;
+      bit ending = skip_last_ask && chan.armed && chan.guard >= GuardChips
+          && chan.chip + 1 == length;
       earliest_word[channel] = int'(earliest);
-      for (int comp = 0; comp < 2; comp++) begin
+      for (int comp = 0; comp < 2 && !ending; comp++) begin
         if (comp_used(
                 slot, comp
             ) && !cur_words[channel][comp].exists(
@@ -897,7 +904,7 @@ module svr_code_tb;
       credit = '0;
       if (cmd_valid && cmd_ready) begin
         cmd_taken_at = cycle;
-        if (cmd.op == CmdArm && arm_lag != 0) begin
+        if ((cmd.op == CmdArm || cmd.op == CmdStart) && arm_lag != 0) begin
           arm_lagging    = 1'b1;
           arm_lagged     = cmd;
           arm_lagged_due = cycle + 64'(arm_lag);
@@ -1276,13 +1283,45 @@ module svr_code_tb;
     repeat (400) @(negedge clk);
   endtask
 
-  // W6: channel 0 has a memory-code arm pending and is re-armed on another
-  // memory code. The engine model takes the re-arm late and commits the
-  // first arm at its epoch, timed to reach the unit 0 to 8 clocks after the
-  // re-arm is taken. The window checks then catch any word of the channel
-  // that is not served.
-  task automatic case_rearm_commit();
-    bit          covered             [RearmOffsets];
+  // Clock of the next epoch step of a channel that keeps its rate
+  function automatic longint unsigned predict_epoch(int unsigned channel);
+    chan_t ahead = chans[channel];
+    longint unsigned epoch_at;
+    int unsigned wait_slots = (channel % 3 + 3 - 32'(time_q.slot)) % 3 + 1;
+    epoch_at = cycle + 64'(wait_slots);
+    forever begin
+      logic [32:0] total;
+      total = {1'b0, ahead.frac} + {1'b0, ahead.rate} + (ahead.slew ? {1'b0, SlewStep} : '0);
+      ahead.frac = total[31:0];
+      if (total[32]) ahead.chip++;
+      if (ahead.chip == code_length[ahead.cur]) break;
+      epoch_at += 3;
+    end
+    return epoch_at;
+  endfunction
+
+  // Arms channel 0 on the other of slots 0 and 7 and waits until the arm
+  // can commit at the next epoch. Returns 0 when the epoch came first.
+  task automatic arm_before_epoch(output bit ready);
+    int unsigned first_slot;
+    wait_tracking(0);
+    first_slot = (chans[0].cur == 0) ? 7 : 0;
+    order_on(CmdArm, 0, first_slot, 1'b0);
+    while (!chans[0].has_pend) @(negedge clk);
+    while (chans[0].has_pend
+           && !(pend_bank[0].live && chans[0].guard >= GuardChips
+                && chans[0].chip + 16 < code_length[chans[0].cur]))
+    @(negedge clk);
+    ready = chans[0].has_pend;
+  endtask
+
+  // W6 and W8: channel 0 has a memory-code arm pending and is re-armed, or
+  // restarted, on another memory code. The engine model takes the command
+  // late and commits the first arm at its epoch, timed to reach the unit 0
+  // to 8 clocks after the command is taken. The window checks then catch
+  // any word of the channel that is not served.
+  task automatic case_rearm_commit(svr_cmd_op_e op);
+    bit          covered[RearmOffsets];
     int unsigned left = RearmOffsets;
     int unsigned trials = 0;
 
@@ -1291,51 +1330,36 @@ module svr_code_tb;
     foreach (covered[offset]) covered[offset] = 1'b0;
 
     while (left != 0 && trials < 4 * RearmOffsets) begin
-      int unsigned     first_slot;
       int unsigned     second_slot;
       int unsigned     offset;
       int unsigned     commits;
-      longint unsigned epoch_at;
       longint unsigned take_at;
+      bit              ready;
       trials++;
 
-      // First arm, with its guard met before the epoch
-      wait_tracking(0);
-      second_slot = chans[0].cur;
-      first_slot  = (second_slot == 0) ? 7 : 0;
-      order_on(CmdArm, 0, first_slot, 1'b0);
-      while (!chans[0].has_pend) @(negedge clk);
-      while (chans[0].has_pend
-             && !(pend_bank[0].live && chans[0].guard >= GuardChips
-                  && chans[0].chip + 16 < code_length[chans[0].cur]))
-      @(negedge clk);
-      if (!chans[0].has_pend) continue;
+      arm_before_epoch(ready);
+      if (!ready) continue;
+      second_slot = (cmd_slot[0] == 0) ? 7 : 0;
 
-      // Clock of the epoch step
-      begin
-        chan_t ahead = chans[0];
-        epoch_at = cycle + ((time_q.slot == 2'd0) ? 1 : 4 - 64'(time_q.slot));
-        forever begin
-          logic [32:0] total;
-          total = {1'b0, ahead.frac} + {1'b0, ahead.rate} + (ahead.slew ? {1'b0, SlewStep} : '0);
-          ahead.frac = total[31:0];
-          if (total[32]) ahead.chip++;
-          if (ahead.chip == code_length[ahead.cur]) break;
-          epoch_at += 3;
-        end
-      end
-
-      // Re-arm taken so that the commit arrives the chosen offset later
+      // Command taken so that the commit arrives the chosen offset later
       offset = 0;
       while (covered[offset]) offset++;
-      take_at = epoch_at + 2 - 64'(offset);
+      take_at = predict_epoch(0) + 2 - 64'(offset);
       commits = commits_seen;
       hold_commands = 1'b1;
       while (cycle + 1 < take_at) @(negedge clk);
       cmd = '0;
-      cmd.op = CmdArm;
+      cmd.op = op;
       cmd.channel = '0;
       cmd.words.code_slot = CodeSlotW'(second_slot);
+      if (op == CmdStart) begin
+        order_live = '{op: CmdStart, channel: 0, slot: second_slot, lead: StartLead, fast: 1'b1,
+                       slew: 1'b1, at_end: 1'b1};
+        cmd.words.code_inc = RateBpsk10;
+        cmd.start_sample = time_q.sample + 48'(StartLead);
+        cmd.start_chip = ChipW'(code_length[second_slot] - 1);
+        cmd.start_frac = '1;
+      end
       arm_lag = RearmLag;
       cmd_valid = 1'b1;
       while (cmd_valid) @(negedge clk);
@@ -1363,6 +1387,118 @@ module svr_code_tb;
     end
     $display("svr_code_tb: commit offsets 0 to %0d reached in %0d trials", RearmOffsets - 1,
              trials);
+  endtask
+
+  // W7: requests of channel 0 under its current and its pending stamp are
+  // taken from one clock before to three clocks after the unit sees the
+  // commit of the pending arm. The engine model leaves out the request it
+  // would make on the last chip of the old code, a word that is never read,
+  // so that nothing else is queued at the commit. A request under the pending stamp is always
+  // served. One under the old current stamp is served when it is taken at
+  // most one clock after the commit reached the unit, because its decision
+  // then read the live bits from before the commit, and is dropped when it
+  // is taken later. Each trial puts one of the two first, decided at the
+  // offset, and the other five clocks behind it.
+  task automatic case_lookup_commit();
+    bit          covered[2][LookupOffsets];  // by first request, old or pending stamp
+    int unsigned left = 2 * LookupOffsets;
+    int unsigned trials = 0;
+    int          shift = 0;  // learnt error of the aim
+
+    order_on(CmdStart, 0, 0, 1'b0);
+    wait_tracking(0);
+    foreach (covered[kind, offset]) covered[kind][offset] = 1'b0;
+    skip_last_ask = 1'b1;
+
+    while (left != 0 && trials < 4 * 2 * LookupOffsets) begin
+      int unsigned     kind;
+      int unsigned     offset;
+      int unsigned     stamps[2];
+      bit [TagW-1:0]   keys[2];
+      longint unsigned earlier[2];
+      longint unsigned inject_at;
+      int              aim;
+      bit              ready;
+      trials++;
+
+      arm_before_epoch(ready);
+      if (!ready) continue;
+
+      kind = 0;
+      offset = 0;
+      while (covered[kind][offset]) begin
+        offset++;
+        if (offset == LookupOffsets) begin
+          offset = 0;
+          kind++;
+        end
+      end
+
+      stamps[0] = cur_bank[0].stamp;
+      stamps[1] = pend_bank[0].stamp;
+      for (int index = 0; index < 2; index++) begin
+        svr_word_tag_t tag;
+        tag = '{
+            slot: '0,
+            comp: CompPilot,
+            index: CodeWordIdxW'(LookupWord),
+            bank: (index == 0) ? BankCurrent : BankPending,
+            stamp: StampW'(stamps[index])
+        };
+        keys[index] = tag;
+        earlier[index] = taken_at[0].exists(keys[index]) ? taken_at[0][keys[index]] : 0;
+      end
+
+      aim = int'(offset) + LookupFirst + shift - int'(LookupLatency);
+      inject_at = predict_epoch(0) + 2 + 64'(aim);
+      while (cycle < inject_at) @(negedge clk);
+      if (req_queue[0].size() != 0) continue;
+      inject(0, 0, LookupWord, (kind == 0) ? BankCurrent : BankPending, stamps[kind], 0);
+      inject(0, 0, LookupWord, (kind == 0) ? BankPending : BankCurrent, stamps[1-kind], 0);
+
+      // Both taken and given time to return
+      while (!(taken_at[0].exists(keys[0]) && taken_at[0][keys[0]] > earlier[0]
+               && taken_at[0].exists(keys[1]) && taken_at[0][keys[1]] > earlier[1]))
+      @(negedge clk);
+      repeat (80) @(negedge clk);
+
+      for (int index = 0; index < 2; index++) begin
+        int  reached = int'(taken_at[0][keys[index]]) - int'(commit_at[0] + 2);
+        bit  served = !outstanding[0].exists(keys[index]);
+        bit  expected = index == 1 || reached <= 1;
+        if (served != expected) begin
+          fail($sformatf(
+               "request under the %s stamp taken %0d clocks after the commit was %s",
+               (index == 0) ? "old" : "pending",
+               reached,
+               served ? "served" : "dropped"
+               ));
+        end
+        if (!served) outstanding[0].delete(keys[index]);
+        if (index == kind) shift += int'(offset) + LookupFirst - reached;
+        if (index == kind && reached >= LookupFirst
+            && reached < LookupFirst + int'(LookupOffsets)
+            && !covered[kind][reached-LookupFirst]) begin
+          covered[kind][reached-LookupFirst] = 1'b1;
+          left--;
+        end
+      end
+      wait_tracking(0);
+      while (chans[0].chip < 200) @(negedge clk);
+    end
+
+    if (left != 0) begin
+      fail($sformatf(
+           "%0d of %0d lookup offsets not reached in %0d trials", left, 2 * LookupOffsets, trials));
+      foreach (covered[kind, offset]) begin
+        if (!covered[kind][offset]) begin
+          $display("svr_code_tb: no %s request taken %0d clocks after the commit",
+                   (kind == 0) ? "old" : "pending", offset + LookupFirst);
+        end
+      end
+    end
+    $display("svr_code_tb: lookups from %0d to %0d clocks about the commit reached in %0d trials",
+             LookupFirst, LookupFirst + int'(LookupOffsets) - 1, trials);
   endtask
 
   // Every channel is re-armed on consecutive commands
@@ -1491,7 +1627,9 @@ module svr_code_tb;
           "w3_gold_arm":     case_gold_arm();
           "w4_staging":      case_staging();
           "w5_stale_gold":   case_stale_gold();
-          "w6_rearm_commit": case_rearm_commit();
+          "w6_rearm_commit": case_rearm_commit(CmdArm);
+          "w7_lookup_commit": case_lookup_commit();
+          "w8_start_commit": case_rearm_commit(CmdStart);
           "arm_all":         case_arm_all();
           default:           random_commands(all_fast, stop_run);
         endcase
