@@ -22,7 +22,7 @@ Timing
      - ``make -C syn synth UNITS=corr`` was started on the engine-window RTL with the stage-0 clamp flags and had not finished technology mapping after more than an hour on the shared machine. Before the change: -6.423 ns plain and -4.366 ns after repair (773,132 cells), in the slew clamp of stage 0, against a guide of 450,000 cells. The per-field selects of stage 2 are not made.
    * - The unit misses 98.208 MHz and its guide of 100,000 cells as a word server after two attempts.
      - ``svr_code``
-     - -10.786 ns plain (1,702 failing endpoints), -0.636 ns after repair (243 failing endpoints), 190,774 cells of which 104,481 are buffers, from ``make -C syn synth UNITS=code``. The worst plain path runs from the lookup's channel through the live-bit select and stamp compare into the unbuffered entry select (204 loads). After repair the worst path is a Gold generator's start, from its waiting job into the running state. The buffers sit one to a logic gate, so the cell count has to come down through less logic. The first word-server RTL gave -6.185 ns and -0.863 ns in 188,599 cells. With a chip window per channel the unit gave -6.689 ns and -1.700 ns in 793,399 cells.
+     - -7.525 ns plain (1,287 failing endpoints), -0.583 ns after repair, 190,458 cells, from ``make -C syn synth UNITS=code`` on the RTL before the entry select was registered. The registered entry select, the per-engine selects of the live and current bits and the planned Gold start have not been synthesized yet. The run before the loader's entry choice moved gave -10.786 ns plain (1,702 failing endpoints), -0.636 ns after repair (243 failing endpoints), 190,774 cells of which 104,481 are buffers. In both runs the worst plain path ran from the lookup's decision stage through the live-bit select and the stamp compare into the unbuffered entry select (204 loads in the earlier run), and after repair from a Gold generator's waiting job through its start into the running word. The buffers sit one to a logic gate, so the cell count has to come down through less logic. The first word-server RTL gave -6.185 ns and -0.863 ns in 188,599 cells. With a chip window per channel the unit gave -6.689 ns and -1.700 ns in 793,399 cells.
    * - The unit misses 98.208 MHz and its guide of 150,000 cells after two attempts.
      - ``svr_loop``
      - -9.155 ns plain (4,107 endpoints), -5.146 ns after repair (1,435 endpoints), 301,989 cells, on the RTL with the control state in RAM. After repair the worst paths are the first stage of the FLL gain multipliers, the FLL dot and cross sums into their shift, and the three-operand sums of the aiding operand, which need one more clock in the filter and so a change of the specified schedule. The last two changes (an error register per FLL gain multiplier and the product pairs summed inside ``svr_loop_dot``) were not synthesized. The RTL before gave -11.528 ns and -6.177 ns (323,701 cells).
@@ -137,12 +137,9 @@ Verification
    * - The code unit is not run on the macro models since it became a word server, or under a formal proof.
      - ``svr_code``
      - Not yet run. ``make -C dv/unit/code test MACROS=1`` builds the same runs on the SRAM macro models.
-   * - The loader and the lookup of ``svr_code`` read a channel's current and live bits through 48-way selects of flops.
-     - ``svr_code``
-     - Found by reading the RTL. They are 3 bits a channel and are written by the engines' commit events. Keeping them in the assignment row RAM, or passing each engine's bits with its request, was not done. The plain worst path of the unit runs through the live-bit select.
-   * - A Gold start at the minimum lead on the three channels of one engine has about 18 clocks to spare.
+   * - A Gold start at the minimum lead on the three channels of one engine has about 16 clocks to spare.
      - ``svr_code``, ``svr_corr``
-     - It fits only because the engine asks for every pending word 0 before any word 1, which the engine's separate queues for words 0 and 1 now enforce (correlator unit test ``goldstart``). A generator at four chips per clock would remove the rule.
+     - The margin was about 18 clocks before the lookup's job clock and the Gold start plan each added a clock to the first word of the burst. The 16 clocks are counted from the RTL and were not measured. It fits only because the engine asks for every pending word 0 before any word 1, which the engine's separate queues for words 0 and 1 now enforce (correlator unit test ``goldstart``). A generator at four chips per clock would remove the rule.
    * - Parts of the context unit testbench's cases have no top-level counterpart checked by the reference model.
      - ``svr_ctx``
      - The unit testbench takes its expected values from its stub. The top level does not reach: a TIC that finds the collector busy (``test_tic_busy``), overruns and saturation (``test_flags``), sync messages (``test_sync_and_lock``), a late handoff (``test_handoff``), an old epoch or a commit epoch inside a start's write window (``test_start_fence``), loop slews queued behind a stop or in flight at a reset, and the ``SAMPLE_HI`` latch. The test plan maps every case.

@@ -86,7 +86,13 @@ code, whose ``before`` rows are the earlier figures of the same scripts.
 
 The ``before`` row of code is the unit with a chip window per channel
 (793,399 cells in its own run), and the ``after`` row is ``make -C syn
-synth UNITS=code`` on the word server as it stands (190,458 cells). Its
+synth UNITS=code`` on the word server before its entry select was
+registered (190,458 cells, 1,287 failing endpoints plain, measured again
+with the same figures). That run's worst plain path ends in the lookup's
+memory address, through the live-bit select and the stamp compare. The
+registered entry select, the per-engine live and current bit selects and
+the planned Gold start have no figure yet, because their run of the same
+target had not finished when this was written. Its
 worst repaired path runs inside a Gold generator, from its waiting job into
 the start state of the running word. Nearly all of its buffers sit on the
 output of a single logic gate, so they grow with the logic and do not come

@@ -43,8 +43,9 @@ stream contexts         96 x 146           ``svr_ram_2p`` with a mask per entry,
                                            row per channel and component
 channel entry state     15 bits/channel    current bit, two live bits and two slots,
                                            in the channel's engine
-generator               about 510 flops    per engine: one waiting job, the running
-                                           word and the last context written
+generator               about 580 flops    per engine: one waiting job, its start
+                                           plan, the running word and the last
+                                           context written
 job copies              4 x 195 flops      one decided job per group of four
                                            generators
 slot memory map         64 x 40 flops      last word, single flag and both sources of
@@ -66,10 +67,11 @@ assignment row for the latest stamp. In the clock after its last one, the
 entry that is not current is chosen from the current bit after any committed
 event of that clock. In the same clock the channel's entry state is
 updated, the engine's armed notice is asserted and the new entry and latest
-stamp go to the lookup under a bit mask of that entry. The entry must not be
-chosen a clock earlier, because a commit of the pending arm arriving in
-between would make the rewritten entry current, and the engine's stamp would
-then be in neither entry.
+stamp go to the lookup under a bit mask of that entry. Both entry fields of
+the write data carry the new entry, so only the mask depends on the choice.
+The entry must not be chosen a clock earlier, because a commit of the
+pending arm arriving in between would make the rewritten entry current, and
+the engine's stamp would then be in neither entry.
 
 The RAM write lands one clock after the choice. The engine's event reaches
 the choice late in the clock, and the bit-mask pins of the SRAM macros need
@@ -81,16 +83,54 @@ An engine request made on the notice reaches the RAM in the clock after the
 write. A start or arm takes 8 clocks with memory codes and 19 clocks with
 two Gold components.
 
+Channel entry state
+~~~~~~~~~~~~~~~~~~~
+
 Each engine keeps the entry state of its own three channels: the current
 bit, a live bit and the slot of each entry. The engine's committed event
-flips the current bit and clears the live bit of the entry it leaves, and
-the loader's strobe sets the live bit of the entry it wrote. These bits are
-read by the lookup through a 48-way select of two bits, and by the in-use
-scan one entry per clock. The loader reads the current bit of its channel
-through another 48-way select, registered before the clock of the choice. Both
-selects break the rule that per-channel state read one channel at a time
-lives in RAM or travels with its slot. Keeping the bits in the assignment
-row, or passing the engine's six bits with its request, has not been done.
+flips the current bit and clears the live bit of the entry it leaves, the
+loader's strobe sets the live bit of the entry it wrote, and a start also
+clears the other entry. The next state of these bits is formed once per
+engine, from one decoded commit vector of three bits.
+
+Every read of the bits is a 3-way select inside the engine followed by a
+select by engine number:
+
+* The lookup takes the live bits of the engine's request head. The head
+  does not move while its lookup is in flight, so the engine selects by
+  the head's slot, and the lookup selects by the engine of step 3 and
+  registers the bits for step 4.
+* The loader takes the current bit after this clock's commit of the slot
+  it loads, in the clock of the choice, with no register in between.
+* The in-use scan reads one entry of every engine per clock.
+
+We did not move the bits into the assignment row RAM. A commit would then
+need a write of the row, which collides with the lookup's reads and the
+loader's read and write of the same row, and the bit would have to be
+merged into a row that a start may be rewriting.
+
+The hazards against the engines' commits are these:
+
+* A commit in the clock before a lookup's decision is seen by the
+  decision, because the live bits are selected from the next state in
+  step 3. A commit in the decision clock is not seen, so a request under
+  the stamp the commit retires can still be served when it is accepted at
+  most one clock after the commit reached the unit. The engine drops that
+  word by its stamp. A request under the committed pending stamp is served
+  in every case, because the commit never clears the entry it makes
+  current. Unit case ``e1_w7_lookup_commit`` takes requests under both
+  stamps from one clock before to three clocks after the unit sees the
+  commit and checks each outcome.
+* A commit in the clock of a start's or arm's entry choice flips the
+  current bit that the choice reads, so the new entry goes into the entry
+  the commit leaves, and a start then clears the entry that just became
+  current. A commit in the clock before the choice has already moved the
+  current bit. A commit after the choice finds the new entry pending. The
+  row RAM write lands a clock after the choice and carries only the
+  chosen entry and the latest stamp, so it cannot undo a commit. Unit cases
+  ``e1_w6_rearm_commit`` (arm) and ``e1_w8_start_commit`` (start) have the
+  engine model take the command 7 clocks late and commit the channel's
+  pending arm 0 to 8 clocks after the unit takes the command.
 
 Lookup
 ~~~~~~
@@ -102,24 +142,32 @@ round-robin arbiters over the engines pick one request per clock, the one of
 pending-bank heads first. The pipeline is:
 
 1. grant, credit taken, channel number formed;
-2. assignment row and stream context row read;
-3. both read words registered, because the macros' data arrive late;
-4. stamp compare against the two live entries, the wait test against the
-   latest stamp, and the memory address or Gold job formed, the job into
-   the copy of the engine's group of four generators;
-5. ``word_req_ready_o`` for a served or dropped request, the read queued or
-   the job loaded, and the credit handed back if nothing was served.
+2. assignment row read;
+3. row registered, because the macros' data arrive late, the stream
+   context row read, and the head's live bits selected;
+4. stamp compare against the two live entries and the wait test against
+   the latest stamp, with the component of each entry picked;
+5. ``word_req_ready_o`` for a served or dropped request, the credit handed
+   back if nothing was served, and the entry selected from registers into
+   the memory address or into the Gold job of the engine's group of four
+   generators;
+6. the read queued or the job loaded.
 
 The head of an engine's queue stays where it is until step 5, so the lookup
-reads the request from the port at every step. A request that waits parks
-its engine for 15 clocks. The loader takes the assignment RAM in the clock
-after it asks, and no lookup starts in the clock it asks.
+reads the request from the port until then. An engine's next lookup can
+start in step 6 of the one before, unless that one loads a Gold job. A
+request that waits parks its engine for 15 clocks. The loader takes the
+assignment RAM in the clock after it asks, and no lookup starts in the
+clock it asks.
 
-The two read registers of step 3 load in every clock with no enable,
-because the data arrive late and a 470-bit enable would need a buffer tree
-of its own. A job copy loads for every lookup of its group, whatever the
-outcome, and the distinct enables keep synthesis from merging the four
-copies into one register that drives 16 generators.
+The decision registers the stamp match, so the entry select of step 5
+starts from a register. It is kept as two registers, one for the memory
+address and one for the job, which differ in logic and so are not merged.
+The row register of step 3 and the context register of step 4 load in
+every clock with no enable, because the data arrive late and a wide enable
+would need a buffer tree of its own. A job copy loads for every lookup of
+its group, whatever the outcome, and the distinct enables keep synthesis
+from merging the four copies into one register that drives 16 generators.
 
 Memory reads enter an 8-deep queue in front of the code SRAM port. The port
 takes one access per clock, and a host access or replica read that has
@@ -132,11 +180,16 @@ Gold generators
 ~~~~~~~~~~~~~~~
 
 A generator holds one waiting job and runs one word at a time at two chips
-per clock, 16 clocks for a whole word and 19 with its start and finish. At
-its start the job is checked against the stream context read with the
-request: word 0 starts from the initial states, the stream's next word
-continues from the context, and any other word is a miss, which gives the
-credit back. The generator writes the context back through a round-robin
+per clock, 16 clocks for a whole word and 19 with its start and finish. The
+start is planned a clock ahead: the job is checked against the stream
+context read with the request, and the start state is registered. Word 0
+starts from the initial states, the stream's next word continues from the
+context, and any other word is a miss, which gives the credit back. A plan
+is good once the job and the generator's last context have held for a
+clock. That costs a clock only for a job that finds the generator idle,
+because a job waiting behind a running word is planned during the word's
+finish. The replica stream steps its generator with the same two-chip
+function. The generator writes the context back through a round-robin
 port of the context RAM and keeps a copy of the last context it wrote. A
 job for the same stream as the word before takes that copy, because the
 job's own read can be older than the write. Every other job was read after
@@ -172,14 +225,16 @@ arms of all 48 channels, memory    192 pending words, one lookup per   about 291
                                    clock, plus the current words
 =================================  ==================================  ===========
 
-The SRAM read register delays every memory word by one clock, which the
-memory rows of the table include. The refill lead of 272 clocks is still
-met with most of it to spare.
+The SRAM read register and step 6 of the lookup delay every memory word by
+two clocks, which the memory rows of the table do not yet include. The
+refill lead of 272 clocks is still met with most of it to spare.
 
 The commit guard G is the time from arming to the earliest epoch that may
 commit. Its worst case is the three-channel Gold arm, 342 clocks or 43 chips
-at the fastest code. Gold words do not pass through the SRAM read register,
-and the job copies add no clock, so this figure is unchanged.
+at the fastest code. Gold words do not pass through the SRAM read register.
+The job's own clock in step 6 and the start plan add at most two clocks to
+a Gold word that finds its generator idle, which the figure does not yet
+include.
 ``CommitGuardChips`` = 64 (512 clocks) holds with a third to spare, and two
 chips per clock are enough. The start lead
 ``StartLead`` = 64 samples gives the first epoch 192 clocks after the start
@@ -252,20 +307,28 @@ The word server does not yet meet the clock or the cell budget (the
 figures are in the timing notes). The code SRAM read data, the secondary
 length and the job broadcast are no longer on the worst paths. Nearly every
 buffer that synthesis inserts sits on the output of one logic gate, so the
-cell count follows the amount of logic. With the loader's entry choice in
-the clock after its row write, ``make -C syn synth UNITS=code`` gives
--7.525 ns plain and -0.583 ns after repair, with 190,458 cells. The worst
-path after repair is still the Gold generator's start from the waiting job.
-A version that fed the chosen entry straight into the RAM bit mask failed
-by 2.257 ns at the bit-mask pins of the row macros, so the mask is
-registered. We see these next steps:
+cell count follows the amount of logic. A version that fed the chosen entry
+straight into the RAM bit mask failed by 2.257 ns at the bit-mask pins of
+the row macros, so the mask is registered.
 
-* select the live bits of the channel in step 3 and register the stamp
-  match, so that the entry select of step 4 starts from a register and can
-  be buffered;
-* register the generator's start state one clock ahead, from the job as it
-  is loaded, because the start from the waiting job is the worst path after
-  repair;
+``make -C syn synth UNITS=code`` on the RTL before the changes below gave
+-7.525 ns plain (1,287 failing endpoints) and -0.583 ns after repair, with
+190,458 cells. Its worst plain path ran from the decision stage's request
+through the live-bit select and the stamp compare into the unbuffered entry
+select and the memory address. After repair the worst path ran from a Gold
+generator's waiting job through the start decision into the running word.
+We then made these changes:
+
+* the live bits are selected in step 3 from per-engine vectors and
+  registered, the stamp match is registered, and the entry select of step
+  5 starts from two registers;
+* the generator plans its start a clock ahead into registers;
+* the loader's choice reads the current bit through the per-engine select,
+  and the write data no longer depend on the choice.
+
+The same target has not yet given a figure for this RTL. These steps are
+still open:
+
 * give the stream contexts a one-port RAM written only in clocks the lookup
   leaves free, or register the read address compare of the two-port
   wrapper in front of the macros, which was the worst path of the first
@@ -324,30 +387,38 @@ The random runs start the three channels of engine 0 on Gold pairs at the
 minimum lead on their last chip, and then arm, restart and stop random
 channels. The named cases are:
 
-======================  ==========================================================
-case                    what it does
-======================  ==========================================================
-``e1_w2_credit``        a start on an idle engine (four words back to back), then
-                        Gold starts of the other two channels while the generator
-                        is busy
-``e1_w3_gold_arm``      a Gold start of three channels at the minimum lead, then
-                        all three re-armed on consecutive commands, the first
-                        exactly the guard ahead of its epoch
-``e1_w4_staging``       a request under the next stamp is queued before the arm
-                        and held 60 clocks, the arm is held off 20 more clocks,
-                        and the request is then served from the new code, while
-                        writes to the slots and memory of both codes are refused
-``e2_w5_stale_gold``    after a Gold-to-Gold commit, requests of the old code
-                        for words 0 and 9 must never be served, and a request for
-                        a word that is not its stream's next must count one miss
-``e1_w6_rearm_commit``  channel 0 has a memory-code arm pending and is re-armed
-                        on another memory code, while the engine model takes the
-                        re-arm 7 clocks late and commits the first arm at its
-                        epoch, which reaches the unit 0 to 8 clocks after the
-                        re-arm is taken (one trial per offset)
-``e16_arm_all``         all 48 channels tracking at BPSK(10) with full slew, then
-                        re-armed on consecutive commands
-======================  ==========================================================
+=======================  ==========================================================
+case                     what it does
+=======================  ==========================================================
+``e1_w2_credit``         a start on an idle engine (four words back to back), then
+                         Gold starts of the other two channels while the generator
+                         is busy
+``e1_w3_gold_arm``       a Gold start of three channels at the minimum lead, then
+                         all three re-armed on consecutive commands, the first
+                         exactly the guard ahead of its epoch
+``e1_w4_staging``        a request under the next stamp is queued before the arm
+                         and held 60 clocks, the arm is held off 20 more clocks,
+                         and the request is then served from the new code, while
+                         writes to the slots and memory of both codes are refused
+``e2_w5_stale_gold``     after a Gold-to-Gold commit, requests of the old code
+                         for words 0 and 9 must never be served, and a request for
+                         a word that is not its stream's next must count one miss
+``e1_w6_rearm_commit``   channel 0 has a memory-code arm pending and is re-armed
+                         on another memory code, while the engine model takes the
+                         re-arm 7 clocks late and commits the first arm at its
+                         epoch, which reaches the unit 0 to 8 clocks after the
+                         re-arm is taken (one trial per offset)
+``e1_w7_lookup_commit``  requests of channel 0 under its current and its pending
+                         stamp are accepted from 1 clock before to 3 clocks after
+                         its commit reaches the unit, the first of each pair at
+                         the offset and the other 5 clocks behind it. A pending
+                         request must be served, and an old one served exactly
+                         when accepted at most 1 clock after the commit
+``e1_w8_start_commit``   as ``e1_w6_rearm_commit``, with a restart in place of
+                         the re-arm
+``e16_arm_all``          all 48 channels tracking at BPSK(10) with full slew, then
+                         re-armed on consecutive commands
+=======================  ==========================================================
 
 A copy of the unit in which stale requests are served instead of dropped
 fails ``e2_w5_stale_gold`` (the old code's word 0 is served 96 clocks after
@@ -358,21 +429,29 @@ The unit as it was before the entry was chosen in the write clock fails
 ``e1_w6_rearm_commit`` at offset 8, where word 2 of the committed code is
 never served.
 
-======================  =======  =================================  =======  ==========================================
-run                     engines  codes and rates                    samples  result
-======================  =======  =================================  =======  ==========================================
-``e4_mixed``            4        all slots, mixed rates             200,000  pass, 240 starts, 45 commits, 25,094 words
-``e1_mixed``            1        all slots, mixed rates             100,000  pass, 59 starts, 2,095 words
-``e4_memory``           4        memory, BPSK(10), full slew        100,000  pass, 144 starts, 25 commits
-``e4_lfsr``             4        Gold, BPSK(10), full slew          100,000  pass, 125 starts, 25 commits
-``e16_long``            16       10,230 chips, BPSK(10), full slew  40,000   pass, 81 starts, 22,357 words
-``e1_w2_credit``        1        slots 1 and 5                      20,000   pass
-``e1_w3_gold_arm``      1        slot 5                             40,000   pass, 3 commits
-``e1_w4_staging``       1        slots 1 and 2                      30,000   pass, 1 commit
-``e2_w5_stale_gold``    2        slot 5                             40,000   pass, 1 commit, 1 Gold miss
-``e1_w6_rearm_commit``  1        slots 0 and 7                      40,000   pass, 18 commits, offsets 0 to 8
-``e16_arm_all``         16       1,023 and 1,024 chips, BPSK(10)    40,000   pass, 48 starts, 45 commits
-======================  =======  =================================  =======  ==========================================
+=======================  =======  =================================  =======  ==========================================
+run                      engines  codes and rates                    samples  result
+=======================  =======  =================================  =======  ==========================================
+``e4_mixed``             4        all slots, mixed rates             200,000  pass, 249 starts, 29 commits, 23,575 words
+``e1_mixed``             1        all slots, mixed rates             100,000  pass, 59 starts, 2,095 words
+``e4_memory``            4        memory, BPSK(10), full slew        100,000  pass, 144 starts, 25 commits
+``e4_lfsr``              4        Gold, BPSK(10), full slew          100,000  pass, 125 starts, 25 commits
+``e16_long``             16       10,230 chips, BPSK(10), full slew  40,000   pass, 81 starts, 22,357 words
+``e1_w2_credit``         1        slots 1 and 5                      20,000   pass
+``e1_w3_gold_arm``       1        slot 5                             40,000   pass, 3 commits
+``e1_w4_staging``        1        slots 1 and 2                      30,000   pass, 1 commit
+``e2_w5_stale_gold``     2        slot 5                             40,000   pass, 1 commit, 1 Gold miss
+``e1_w6_rearm_commit``   1        slots 0 and 7                      40,000   pass, 18 commits, offsets 0 to 8
+``e1_w7_lookup_commit``  1        slots 0 and 7                      50,000   pass, 10 commits, offsets -1 to 3
+``e1_w8_start_commit``   1        slots 0 and 7                      50,000   pass, 10 commits, offsets 0 to 8
+``e16_arm_all``          16       1,023 and 1,024 chips, BPSK(10)    40,000   pass, 48 starts, 45 commits
+=======================  =======  =================================  =======  ==========================================
+
+The rows of ``e4_mixed``, ``e1_w7_lookup_commit`` and ``e1_w8_start_commit``
+are from the RTL with the registered entry select. ``e1_w7_lookup_commit``
+was run there with ``+samples=60000`` outside ``make`` and finished its
+trials by sample 46,059. The other rows are from the RTL before that change
+and have not been repeated on it yet.
 
 No window miss, no stale word and no assertion occurred in these runs. The
 deepest request queue was 13 entries (``e1_w3_gold_arm``), and every engine

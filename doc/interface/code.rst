@@ -206,10 +206,10 @@ because the stamp it continues under no longer matches.
 Timing of the service
 ^^^^^^^^^^^^^^^^^^^^^
 
-A memory word is returned about 10 clocks after its request reaches the
+A memory word is returned about 11 clocks after its request reaches the
 head with a credit, when nothing else waits for the code SRAM. A Gold word
-takes about 24 clocks, and the generator can hold one more job while it
-runs. A start at the minimum lead (``StartLead`` = 64 samples) reaches its
+takes about 26 clocks when its generator is idle, and the generator can
+hold one more job while it runs. A start at the minimum lead (``StartLead`` = 64 samples) reaches its
 first epoch 192 clocks after it is taken at the earliest, and the three
 channels of one engine started together on Gold codes in both components
 owe 12 words to one generator, about 230 clocks in all. An engine must
