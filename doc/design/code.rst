@@ -427,15 +427,18 @@ was run before the SRAM read register and the job copies were added, and
 not since.
 The unit as it was before the entry was chosen in the write clock fails
 ``e1_w6_rearm_commit`` at offset 8, where word 2 of the committed code is
-never served.
+never served. A copy whose lookup takes the live bits from their registers
+instead of their next state, so a clock late, fails
+``e1_w7_lookup_commit``: a request under the old stamp accepted 2 clocks
+after the commit is served.
 
 =======================  =======  =================================  =======  ==========================================
 run                      engines  codes and rates                    samples  result
 =======================  =======  =================================  =======  ==========================================
 ``e4_mixed``             4        all slots, mixed rates             200,000  pass, 249 starts, 29 commits, 23,575 words
-``e1_mixed``             1        all slots, mixed rates             100,000  pass, 59 starts, 2,095 words
-``e4_memory``            4        memory, BPSK(10), full slew        100,000  pass, 144 starts, 25 commits
-``e4_lfsr``              4        Gold, BPSK(10), full slew          100,000  pass, 125 starts, 25 commits
+``e1_mixed``             1        all slots, mixed rates             100,000  pass, 54 starts, 2,147 words
+``e4_memory``            4        memory, BPSK(10), full slew        100,000  pass, 130 starts, 33 commits
+``e4_lfsr``              4        Gold, BPSK(10), full slew          100,000  pass, 143 starts, 19 commits
 ``e16_long``             16       10,230 chips, BPSK(10), full slew  40,000   pass, 81 starts, 22,357 words
 ``e1_w2_credit``         1        slots 1 and 5                      20,000   pass
 ``e1_w3_gold_arm``       1        slot 5                             40,000   pass, 3 commits
@@ -447,8 +450,9 @@ run                      engines  codes and rates                    samples  re
 ``e16_arm_all``          16       1,023 and 1,024 chips, BPSK(10)    40,000   pass, 48 starts, 45 commits
 =======================  =======  =================================  =======  ==========================================
 
-The rows of ``e4_mixed``, ``e1_w7_lookup_commit`` and ``e1_w8_start_commit``
-are from the RTL with the registered entry select. ``e1_w7_lookup_commit``
+The rows of ``e4_mixed``, ``e1_mixed``, ``e4_memory``, ``e4_lfsr``,
+``e1_w7_lookup_commit`` and ``e1_w8_start_commit`` are from the RTL with the
+registered entry select. ``e1_w7_lookup_commit``
 was run there with ``+samples=60000`` outside ``make`` and finished its
 trials by sample 46,059. The other rows are from the RTL before that change
 and have not been repeated on it yet.
