@@ -439,7 +439,7 @@ run                      engines  codes and rates                    samples  re
 ``e1_mixed``             1        all slots, mixed rates             100,000  pass, 54 starts, 2,147 words
 ``e4_memory``            4        memory, BPSK(10), full slew        100,000  pass, 130 starts, 33 commits
 ``e4_lfsr``              4        Gold, BPSK(10), full slew          100,000  pass, 143 starts, 19 commits
-``e16_long``             16       10,230 chips, BPSK(10), full slew  40,000   pass, 81 starts, 22,357 words
+``e16_long``             16       10,230 chips, BPSK(10), full slew  40,000   pass, 81 starts, 22,124 words
 ``e1_w2_credit``         1        slots 1 and 5                      20,000   pass
 ``e1_w3_gold_arm``       1        slot 5                             40,000   pass, 3 commits
 ``e1_w4_staging``        1        slots 1 and 2                      30,000   pass, 1 commit
@@ -450,16 +450,12 @@ run                      engines  codes and rates                    samples  re
 ``e16_arm_all``          16       1,023 and 1,024 chips, BPSK(10)    40,000   pass, 48 starts, 45 commits
 =======================  =======  =================================  =======  ==========================================
 
-The rows of ``e4_mixed``, ``e1_mixed``, ``e4_memory``, ``e4_lfsr``,
-``e1_w7_lookup_commit`` and ``e1_w8_start_commit`` are from the RTL with the
-registered entry select. ``e1_w7_lookup_commit``
-was run there with ``+samples=60000`` outside ``make`` and finished its
-trials by sample 46,059. The other rows are from the RTL before that change
-and have not been repeated on it yet.
+Every row is from the RTL with the registered entry select
+(``make -C dv/unit/code test``, 14 passed with the lint).
 
 No window miss, no stale word and no assertion occurred in these runs. The
 deepest request queue was 13 entries (``e1_w3_gold_arm``), and every engine
-held at most two words. The runs refused between 14 and 245 writes to codes
+held at most two words. The runs refused between 10 and 214 writes to codes
 in use. The codes are programmed before the channels start and take the
 first 16,500 samples of every run, so ``e16_long`` reaches no commit. The
 runs on the SRAM macro models (``MACROS=1``), the engines together with this
