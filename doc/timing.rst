@@ -69,7 +69,7 @@ unit       before     before     after      after      cells      cells      gui
 ``lock``   -10.311    -7.777     -6.096     +0.197     154,543    166,123    100,000    repaired
 ``loop``   -20.860    -9.086     -9.155     -5.146     323,701    301,989    150,000    no
 ``corr``   -859.656   -42.457    -6.423     -4.366     773,132    --         450,000    no
-``code``   -6.689     -1.700     -7.525     -0.583     785,235    190,458    100,000    no
+``code``   -6.689     -1.700     -7.579     -0.400     785,235    199,217    100,000    no
 =========  =========  =========  =========  =========  =========  =========  =========  =======
 
 The ``cells before`` column is the count of each unit in the last whole-block
@@ -86,13 +86,17 @@ code, whose ``before`` rows are the earlier figures of the same scripts.
 
 The ``before`` row of code is the unit with a chip window per channel
 (793,399 cells in its own run), and the ``after`` row is ``make -C syn
-synth UNITS=code`` on the word server before its entry select was
-registered (190,458 cells, 1,287 failing endpoints plain, measured again
-with the same figures). That run's worst plain path ends in the lookup's
-memory address, through the live-bit select and the stamp compare. The
-registered entry select, the per-engine live and current bit selects and
-the planned Gold start have no figure yet, because their run of the same
-target had not finished when this was written. Its
+synth UNITS=code`` on the word server with the registered entry select,
+the per-engine live and current bit selects and the planned Gold start
+(199,217 cells, 374 failing endpoints plain, -4.143 ns register to
+register). Its worst plain path runs from the secondary request port into
+the address of the secondary chip RAM macro, and the worst register path
+lies in the in-use guard's slot map. After repair the worst path runs from
+the code SRAM macro into the fetch word register. The RTL before these
+changes gave -7.525 ns plain (-7.367 ns register to register, 1,287 failing
+endpoints) and -0.583 ns after repair in 190,458 cells, with its worst paths
+in the lookup's entry select (plain) and a Gold generator's start
+(repaired). Its
 worst repaired path runs inside a Gold generator, from its waiting job into
 the start state of the running word. Nearly all of its buffers sit on the
 output of a single logic gate, so they grow with the logic and do not come

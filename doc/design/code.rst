@@ -326,8 +326,13 @@ We then made these changes:
 * the loader's choice reads the current bit through the per-engine select,
   and the write data no longer depend on the choice.
 
-The same target has not yet given a figure for this RTL. These steps are
-still open:
+The same target then gave -7.579 ns plain (374 failing endpoints, -4.143
+ns register to register) and -0.400 ns after repair, with 199,217 cells.
+The worst plain path now runs from the secondary request port into the
+chip RAM's address, the worst register path lies in the in-use guard's
+slot map, and after repair the worst path runs from the code SRAM macro
+into the fetch word register. The new registers cost about 1,100 flops and
+8,800 cells. These steps are still open:
 
 * give the stream contexts a one-port RAM written only in clocks the lookup
   leaves free, or register the read address compare of the two-port

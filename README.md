@@ -179,7 +179,7 @@ plan's, for a block budget of 1,300,000 cells.
 | svr_lock | -6.096 | +0.197 | 166,123 | 100,000 |
 | svr_loop | -9.155 | -5.146 | 301,989 | 150,000 |
 | svr_corr | not run on this RTL | | | 450,000 |
-| svr_code | -7.525 | -0.583 | 190,458 | 100,000 |
+| svr_code | -7.579 | -0.400 | 199,217 | 100,000 |
 
 The block does not yet close timing at 98.208 MHz or fit its cell budget.
 Loop and code miss after two or more restructures each, and corr has no
