@@ -27,6 +27,9 @@ A search runs through these phases:
 #. Doppler, verdict, handoff and record. Sequential square roots, a
    restoring divider and one shared two-stage multiplier form the estimate
    and the start words, and four record beats leave on the record port.
+   The row statistics also keep the values one sample either side of the
+   peak, and the handoff turns them into the lag fraction with a second
+   restoring divider before it forms the start phase.
 
 The noncoherent buffer is two one-port banks split by the lowest bit of the
 output position. A value is read three clocks before its sum is written, so
@@ -71,7 +74,8 @@ handoff forms every wide step, products and sums alike, as ``a x b + c`` in
 ``svr_acq_mac``. Its six 17 x 17 digit products run on one ``svr_mul`` with
 registered operands and are added column by column into a 37-bit
 accumulator, which gives one 16-bit digit of the 96-bit result per column.
-A step takes 17 clocks and a handoff eight steps, plus the remainder.
+A step takes 17 clocks and a handoff eight steps, plus the lag fraction
+(30 clocks at most) and the remainder.
 
 Timing
 ~~~~~~
@@ -222,7 +226,9 @@ last record beat taken by the record port.
 build and set         clocks      result
 ====================  ==========  ==================================================
 13, unit, seed 1      3,547,310   all checks pass, Doppler errors below 0.1 bin,
-                                  handoff phases within 0.07 chip
+                                  handoff phases within 0.036 chip with the lag
+                                  fraction (0.07 chip before it), clocks counted
+                                  before it
 15, default, seed 1   3,801,671   all checks pass, search time 3,015,172 clocks
                                   (30.70 ms), Doppler error 0.02 bin, run before
                                   the second aligned block and not repeated

@@ -149,7 +149,7 @@ endtask
 // the Doppler estimate. The code limit is one and a half resampled samples, the half sample of
 // the peak's grid and one sample that noise may move it by. The Doppler limit is half a row
 // unless a tighter one is given.
-// The error of the peak's lag on the grid is also taken out of the start phase error. What is
+// The error of the peak's lag and its fraction is also taken out of the start phase error. What is
 // left comes from the elapsed time and the code rate, and must stay within a quarter of an input
 // sample, so a start phase taken one sample off shows.
 task automatic check_handoff_truth(int words[16], svr_rf_sat sat, int band, int coh_ms, real doppler_limit = 0.0,
@@ -160,7 +160,8 @@ task automatic check_handoff_truth(int words[16], svr_rf_sat sat, int band, int 
   longint rf_index = ts + 1 - longint'(DfeLatency) + rf_offset[band];
   real code_error = wrap_chips(phase - sat.code_phase(rf_index), sat.code_length);
   real row = real'(1 << (13 + $clog2(period_ms) + rate));
-  real lag_phase = -real'(words[3][15:0]) * sat.code_length / row;
+  real lag = real'(words[3][15:0]) + real'(signed'(words[8][31:24])) / 128.0;
+  real lag_phase = -lag * sat.code_length / row;
   real lag_error = wrap_chips(lag_phase - sat.code_phase(t_cap - longint'(DfeLatency) + rf_offset[band]),
                               sat.code_length);
   real elapsed_error = wrap_chips(code_error - lag_error, sat.code_length);

@@ -448,15 +448,16 @@ module svr_acq
   );
 
   // HANDOFF
-  logic                  accepted;
-  logic                  late;
-  logic [    RetryW-1:0] retries;
-  logic [      GenW-1:0] gen;
-  logic [   SampleW-1:0] start_sample;
-  logic [     ChipW-1:0] start_chip;
-  logic [ CodeFracW-1:0] start_frac;
-  logic [CarrPhaseW-1:0] carr_inc;
-  logic [ CodeFracW-1:0] code_inc;
+  logic                         accepted;
+  logic                         late;
+  logic        [    RetryW-1:0] retries;
+  logic        [      GenW-1:0] gen;
+  logic        [   SampleW-1:0] start_sample;
+  logic        [     ChipW-1:0] start_chip;
+  logic        [ CodeFracW-1:0] start_frac;
+  logic        [CarrPhaseW-1:0] carr_inc;
+  logic        [ CodeFracW-1:0] code_inc;
+  logic signed [    LagFracW:0] lag_frac;
 
   svr_acq_handoff #(
       .time_t     (time_t),
@@ -474,6 +475,9 @@ module svr_acq
       .geom_i           (geom),
       .freq_i           (freq),
       .lag_i            (best_lag),
+      .peak_i           (stats.peak),
+      .below_i          (stats.below),
+      .above_i          (stats.above),
       .length_i         (code_length),
       .t_cap_i          (t_cap),
       .t_cap_frac_i     (t_cap_frac),
@@ -491,7 +495,8 @@ module svr_acq
       .start_chip_o     (start_chip),
       .start_frac_o     (start_frac),
       .carr_inc_o       (carr_inc),
-      .code_inc_o       (code_inc)
+      .code_inc_o       (code_inc),
+      .lag_frac_o       (lag_frac)
   );
 
   // FLAGS
@@ -552,6 +557,7 @@ module svr_acq
       .row_i         (keep ? row : '0),
       .retries_i     ((keep && attempted_q) ? retries : '0),
       .best_lag_i    (keep ? best_lag : '0),
+      .lag_frac_i    (keep ? lag_frac : '0),
       .best_dopp_i   (keep ? best_dopp : '0),
       .stats_i       (record_stats),
       .code_log2_i   (geom.code_log2),

@@ -23,6 +23,9 @@ module svr_acq_handoff
     /* verilator lint_on UNUSEDSIGNAL */
     input logic signed [   FreqW-1:0] freq_i,
     input logic        [    LagW-1:0] lag_i,
+    input logic        [  ValueW-1:0] peak_i,       // row value at the lag
+    input logic        [  ValueW-1:0] below_i,      // one sample below it
+    input logic        [  ValueW-1:0] above_i,      // one sample above it
     input logic        [CodeLenW-1:0] length_i,
     input logic        [ SampleW-1:0] t_cap_i,
     input logic        [        15:0] t_cap_frac_i,
@@ -33,16 +36,17 @@ module svr_acq_handoff
     input  logic       start_rsp_valid_i,
     input  start_rsp_t start_rsp_i,
 
-    output logic                  done_o,
-    output logic                  accepted_o,
-    output logic                  late_o,
-    output logic [    RetryW-1:0] retries_o,
-    output logic [      GenW-1:0] gen_o,
-    output logic [   SampleW-1:0] start_sample_o,
-    output logic [     ChipW-1:0] start_chip_o,
-    output logic [ CodeFracW-1:0] start_frac_o,
-    output logic [CarrPhaseW-1:0] carr_inc_o,
-    output logic [ CodeFracW-1:0] code_inc_o
+    output logic                         done_o,
+    output logic                         accepted_o,
+    output logic                         late_o,
+    output logic        [    RetryW-1:0] retries_o,
+    output logic        [      GenW-1:0] gen_o,
+    output logic        [   SampleW-1:0] start_sample_o,
+    output logic        [     ChipW-1:0] start_chip_o,
+    output logic        [ CodeFracW-1:0] start_frac_o,
+    output logic        [CarrPhaseW-1:0] carr_inc_o,
+    output logic        [ CodeFracW-1:0] code_inc_o,
+    output logic signed [    LagFracW:0] lag_frac_o
 );
 
   localparam int unsigned MacAW = 49;
@@ -51,12 +55,18 @@ module svr_acq_handoff
   localparam int unsigned ElapsedW = 48;  // 2^-16 sample
   localparam int unsigned PhaseW = 65;  // 2^-32 chip
   localparam int unsigned HighW = PhaseW - CodeFracW;
+  localparam int unsigned LagDivW = ValueW + LagFracW - 1;
+  localparam int unsigned FineLagW = LagW + LagFracW + 2;  // signed, 2^-7 sample
+  localparam logic signed [LagFracW:0] HalfSample = (LagFracW + 1)'(1 << (LagFracW - 1));
 
-  typedef enum logic [3:0] {
+  typedef enum logic [4:0] {
     HandIdle,
     HandCarr,
     HandBase,
     HandCode,
+    HandLag,
+    HandLagDivide,
+    HandLagWait,
     HandOffset,
     HandTime,
     HandSince,
@@ -80,6 +90,47 @@ module svr_acq_handoff
   logic        [   SampleW-1:0] start_sample_q;
   logic        [          31:0] since_q;  // samples from T_cap to the start
   logic        [  ElapsedW-1:0] elapsed_q;
+  logic        [    ValueW-1:0] lag_diff_q;  // |above - below|
+  logic        [    ValueW-1:0] lag_span_q;  // peak over the lower neighbour
+  logic                         lag_up_q;  // above over below
+  logic                         lag_flat_q;  // peak not above the lower neighbour
+
+  // CODE PHASE FRACTION
+  // The vertex of a triangle lies (above - below) / 2 (peak - lower) samples
+  // from the lag. Powers stand in for amplitudes, which costs under 0.01
+  // sample on a chip eight samples wide. A neighbour at or above the peak
+  // puts the vertex half a sample towards that neighbour.
+  logic        [    ValueW-1:0] lower;
+  logic                         lag_divide_start;
+  logic                         lag_divide_done;
+  /* verilator lint_off UNUSEDSIGNAL */  // the quotient stays below 2^6 and the remainder is not needed
+  logic        [   LagDivW-1:0] lag_quotient;
+  logic        [    ValueW-1:0] lag_remainder;
+  logic                         lag_divide_busy;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic signed [  FineLagW-1:0] fine_lag;
+
+  assign lower = (above_i > below_i) ? below_i : above_i;
+  assign lag_divide_start = state_q == HandLagDivide && lag_diff_q != '0
+      && !lag_flat_q && {lag_span_q, 1'b0} > {1'b0, lag_diff_q};
+
+  svr_acq_divide #(
+      .DW(LagDivW),
+      .VW(ValueW)
+  ) u_lag_divide (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .start_i    (lag_divide_start),
+      .dividend_i (LagDivW'(lag_diff_q) << (LagFracW - 2)),
+      .divisor_i  (lag_span_q),
+      .busy_o     (lag_divide_busy),
+      .done_o     (lag_divide_done),
+      .quotient_o (lag_quotient),
+      .remainder_o(lag_remainder)
+  );
+
+  assign fine_lag = (FineLagW'(1) <<< (32'(geom_i.code_log2) + LagFracW))
+      - (FineLagW'({1'b0, lag_i}) <<< LagFracW) - FineLagW'(lag_frac_o);
 
   // MULTIPLY-ADD
   // Every wide step is one a x b + c on the shared digit multiplier, with
@@ -87,25 +138,25 @@ module svr_acq_handoff
   //   carr     (f x 2^40 / 32,736 + 2^(19 + c)) >> (20 + c), f in 2^-12 bin
   //   carr_inc carr + carrier base
   //   rate     (carr x aid + base x 2^32) >> 32
-  //   offset   (2^n - tau) x L << (32 - n)
+  //   offset   (2^(n+7) - 2^7 tau - lag fraction) x L << (25 - n)
   //   start    now + margin
   //   since    start - T_cap
   //   elapsed  since x 2^16 + 2^16 - T_cap fraction
   //   phase    (elapsed x rate + offset x 2^16) >> 16
   // The elapsed time runs to Ts + 1, because a start loads its phase in Ts
   // and the channel correlates with it from the next sample.
-  logic signed [     MacAW-1:0] mac_a;
-  logic        [     MacBW-1:0] mac_b;
-  logic signed [     MacRW-1:0] mac_c;
-  logic                         mac_state;
-  logic                         mac_issued_q;
-  logic                         mac_start;
+  logic signed [MacAW-1:0] mac_a;
+  logic        [MacBW-1:0] mac_b;
+  logic signed [MacRW-1:0] mac_c;
+  logic                    mac_state;
+  logic                    mac_issued_q;
+  logic                    mac_start;
   /* verilator lint_off UNUSEDSIGNAL */  // each step keeps only the bits it needs
-  logic                         mac_busy;
-  logic        [     MacRW-1:0] mac_result;
+  logic                    mac_busy;
+  logic        [MacRW-1:0] mac_result;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                         mac_done;
-  logic        [           4:0] carr_shift;
+  logic                    mac_done;
+  logic        [      4:0] carr_shift;
 
   assign carr_shift = 5'd20 + 5'(search_i.coh_log2);
 
@@ -129,7 +180,7 @@ module svr_acq_handoff
         mac_c = MacRW'(search_i.rate_base) << 32;
       end
       HandOffset: begin
-        mac_a = $signed(MacAW'((LagW + 1)'(1 << geom_i.code_log2) - (LagW + 1)'(lag_i)));
+        mac_a = MacAW'(fine_lag);
         mac_b = MacBW'(length_i);
       end
       HandTime: begin
@@ -211,6 +262,11 @@ module svr_acq_handoff
       start_sample_q <= '0;
       since_q        <= '0;
       elapsed_q      <= '0;
+      lag_diff_q     <= '0;
+      lag_span_q     <= '0;
+      lag_up_q       <= 1'b0;
+      lag_flat_q     <= 1'b0;
+      lag_frac_o     <= '0;
       done_o         <= 1'b0;
       accepted_o     <= 1'b0;
       late_o         <= 1'b0;
@@ -256,12 +312,37 @@ module svr_acq_handoff
         HandCode: begin
           if (mac_done) begin
             rate_q  <= mac_result[32+:CodeFracW];
+            state_q <= HandLag;
+          end
+        end
+        HandLag: begin
+          lag_up_q   <= above_i > below_i;
+          lag_diff_q <= (above_i > below_i) ? above_i - below_i : below_i - above_i;
+          lag_span_q <= peak_i - lower;
+          lag_flat_q <= peak_i <= lower;
+          state_q    <= HandLagDivide;
+        end
+        HandLagDivide: begin
+          if (lag_divide_start) begin
+            state_q <= HandLagWait;
+          end else begin
+            if (lag_diff_q == '0) begin
+              lag_frac_o <= '0;
+            end else begin
+              lag_frac_o <= lag_up_q ? HalfSample : -HalfSample;
+            end
+            state_q <= HandOffset;
+          end
+        end
+        HandLagWait: begin
+          if (lag_divide_done) begin
+            lag_frac_o <= lag_up_q ? (LagFracW + 1)'(lag_quotient) : -(LagFracW + 1)'(lag_quotient);
             state_q <= HandOffset;
           end
         end
         HandOffset: begin
           if (mac_done) begin
-            offset_q <= PhaseW'(mac_result) << (CodeFracW - 32'(geom_i.code_log2));
+            offset_q <= PhaseW'(mac_result) << (CodeFracW - LagFracW - 32'(geom_i.code_log2));
             state_q  <= HandTime;
           end
         end
@@ -369,6 +450,9 @@ module svr_acq_handoff
   else $error("handoff start not within 2^32 samples after the capture");
   assert property (@(posedge clk) disable iff (!rst_n) start_i |-> length_i != '0)
   else $error("handoff without a code length");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lag_divide_done |-> lag_quotient < LagDivW'(HalfSample))
+  else $error("code phase fraction of half a sample or more from the divider");
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

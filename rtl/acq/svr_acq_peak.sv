@@ -121,6 +121,8 @@ module svr_acq_peak
   logic              is_left;
   logic              is_right;
   logic              is_peak;
+  logic              is_below;
+  logic              is_above;
   logic   [LagW-1:0] mirror;
 
   assign mirror   = (code_mask - offset_q + 1'b1) & code_mask;
@@ -128,6 +130,8 @@ module svr_acq_peak
   assign is_left  = mirror == side_i;
   assign is_right = offset_q == side_i;
   assign is_peak  = offset_q == '0;
+  assign is_below = mirror == LagW'(1);
+  assign is_above = offset_q == LagW'(1);
 
   typedef struct packed {
     logic              valid;
@@ -138,6 +142,8 @@ module svr_acq_peak
     logic              left;
     logic              right;
     logic              peak;
+    logic              below;
+    logic              above;
     logic [ValueW-1:0] value;
   } flagged_t;
 
@@ -156,6 +162,8 @@ module svr_acq_peak
           left: is_left,
           right: is_right,
           peak: is_peak,
+          below: is_below,
+          above: is_above,
           value: stat_value_q
       };
     end
@@ -183,6 +191,8 @@ module svr_acq_peak
           running_q.left   <= flagged_q.left ? flagged_q.value : '0;
           running_q.right  <= flagged_q.right ? flagged_q.value : '0;
           running_q.peak   <= flagged_q.peak ? flagged_q.value : '0;
+          running_q.below  <= flagged_q.below ? flagged_q.value : '0;
+          running_q.above  <= flagged_q.above ? flagged_q.value : '0;
         end else begin
           running_q.sum <= running_q.sum + SumW'(flagged_q.value);
           if (!flagged_q.zone && flagged_q.value > running_q.runner) begin
@@ -196,6 +206,12 @@ module svr_acq_peak
           end
           if (flagged_q.peak) begin
             running_q.peak <= flagged_q.value;
+          end
+          if (flagged_q.below) begin
+            running_q.below <= flagged_q.value;
+          end
+          if (flagged_q.above) begin
+            running_q.above <= flagged_q.value;
           end
         end
       end
@@ -226,7 +242,7 @@ module svr_acq_peak
   // ratio: 16 P >= ratio x U with P above zero, so an empty capture never
   // passes. clean: 256 max(left, right) < fraction x P. The chosen set is
   // decoded to one-hot first and selected a clock later, because the row
-  // comes straight from the interpolator and the select is 135 bits wide.
+  // comes straight from the interpolator and the select is 183 bits wide.
   logic        [FullStats:0] pick_q;
   stats_t                    chosen_q;
   stats_t                    picked;

@@ -19,6 +19,7 @@ package svr_acq_pkg;
   localparam int unsigned CodeLenW = ChipW + 1;  // 1 to 16,384 chips
   localparam int unsigned NcohW = 4;
   localparam int unsigned RetryW = 2;
+  localparam int unsigned LagFracW = 7;  // code phase fraction, 2^-7 sample
 
   // ARITHMETIC CONSTANTS
   localparam int unsigned RepShiftBpsk = 12;  // replica level of BPSK and SinBOC chips
@@ -114,6 +115,8 @@ package svr_acq_pkg;
     logic [SumW-1:0]   sum;
     logic [ValueW-1:0] left;
     logic [ValueW-1:0] right;
+    logic [ValueW-1:0] below;   // one sample below the centre
+    logic [ValueW-1:0] above;   // one sample above the centre
   } acq_stats_t;
 
   // RECORD FLAGS

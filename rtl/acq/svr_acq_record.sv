@@ -18,8 +18,11 @@ module svr_acq_record
     input logic        [           2:0] row_i,
     input logic        [    RetryW-1:0] retries_i,
     input logic        [      LagW-1:0] best_lag_i,
+    input logic signed [    LagFracW:0] lag_frac_i,
     input logic signed [     DoppW-1:0] best_dopp_i,
+    /* verilator lint_off UNUSEDSIGNAL */  // the peak's neighbours reach the record as the lag fraction
     input stats_t                       stats_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic        [     Log2W-1:0] code_log2_i,
     input logic        [           7:0] side_i,          // low bits of the side offset
     input logic signed [     FreqW-1:0] freq_i,
@@ -68,7 +71,7 @@ module svr_acq_record
         words_q[5]  <= 32'(stats_i.runner);
         words_q[6]  <= 32'(mean);
         words_q[7]  <= {side_i, stats_i.left};
-        words_q[8]  <= 32'(stats_i.right);
+        words_q[8]  <= {lag_frac_i, stats_i.right};
         words_q[9]  <= freq_i;
         words_q[10] <= start_sample_i[31:0];
         words_q[11] <= {2'd0, start_chip_i, start_sample_i[47:32]};

@@ -612,6 +612,16 @@ void SearchModel::run(const SearchJob& job, int64_t t_cap, int64_t ts, SearchRes
   r.mean = uint32_t(sum / uint64_t(row));
   r.left = r.row[size_t(positive_mod(centre - r.side, row))];
   r.right = r.row[size_t(positive_mod(centre + r.side, row))];
+  r.below = r.row[size_t(positive_mod(centre - 1, row))];
+  r.above = r.row[size_t(positive_mod(centre + 1, row))];
+
+  // Code phase fraction from the peak and its two neighbours
+  const int64_t lowest = std::min(r.below, r.above);
+  const int64_t diff = std::abs(int64_t(r.above) - int64_t(r.below));
+  const int64_t span = int64_t(r.pk) - lowest;
+  int64_t lag_frac = 0;
+  if (diff != 0) lag_frac = 2 * span <= diff ? 64 : (32 * diff) / span;
+  r.lag_frac = int(r.above > r.below ? lag_frac : -lag_frac);
 
   // Doppler from the two rows one bin apart that bracket the best row
   const int64_t lower = isqrt(r.a[r.r_star - 1]), upper = isqrt(r.a[r.r_star + 1]);
@@ -632,7 +642,7 @@ void SearchModel::run(const SearchJob& job, int64_t t_cap, int64_t ts, SearchRes
   r.rate = uint32_t(regs.rate + uint32_t((int64_t(r.carr) * int64_t(regs.aid)) >> 32));
   const int64_t elapsed = int64_t(uint32_t(ts + 1 - t_cap)) << 16;
   const __int128 x = (((__int128)elapsed * r.rate) >> 16) +
-                     (__int128)(row - r.tau) * length * (int64_t(1) << (32 - n));
+                     (__int128)(128 * (row - r.tau) - r.lag_frac) * length * (int64_t(1) << (25 - n));
   r.start_chip = int(int64_t(x >> 32) % length);
   r.start_frac = uint32_t(uint64_t(x));
   r.carr_inc = regs.carr + uint32_t(r.carr);
@@ -682,7 +692,7 @@ int SearchModel::check(const uint32_t words[16], int64_t read_at, int gen_after_
     expect[5] = r.runner & 0xFFFFFF;
     expect[6] = r.mean & 0xFFFFFF;
     expect[7] = (r.left & 0xFFFFFF) | uint32_t(r.side & 0xFF) << 24;
-    expect[8] = r.right & 0xFFFFFF;
+    expect[8] = (r.right & 0xFFFFFF) | uint32_t(r.lag_frac & 0xFF) << 24;
     expect[9] = uint32_t(r.f);
     expect[10] = uint32_t(ts);
     expect[11] = uint32_t(ts >> 32) & 0xFFFF;
@@ -696,7 +706,7 @@ int SearchModel::check(const uint32_t words[16], int64_t read_at, int gen_after_
   records_++;
 
   static const char* names[16] = {"header", "lost and sequence", "Vp, pp, r* and retries", "tau and dp",
-                                  "Pk", "U", "mean", "left and S", "right", "f", "Ts low",
+                                  "Pk", "U", "mean", "left and S", "right and lag fraction", "f", "Ts low",
                                   "Ts high and start chip", "start fraction", "carrier increment",
                                   "code increment", "T_cap"};
   for (int w = 0; w < 16; w++) {

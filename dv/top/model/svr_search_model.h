@@ -44,6 +44,8 @@ struct SearchResult {
   uint32_t a[5] = {};
   int r_star = 0;
   uint32_t pk = 0, runner = 0, mean = 0, left = 0, right = 0;
+  uint32_t below = 0, above = 0;  // values one sample either side of the centre
+  int lag_frac = 0;               // 2^-7 sample
   int32_t f = 0;
   bool ratio_ok = false, clean = false, attempted = false;
   bool sat_signal = false, sat_row = false, sat_replica = false, clipped = false;

@@ -235,6 +235,8 @@ class Search:
             "sum": int(by_lag.sum()),
             "left": int(by_lag[(centre - self.side) % n]),
             "right": int(by_lag[(centre + self.side) % n]),
+            "below": int(by_lag[(centre - 1) % n]),
+            "above": int(by_lag[(centre + 1) % n]),
         }
 
     def interpolate(self):
@@ -258,6 +260,7 @@ class Search:
         side = max(chosen["left"], chosen["right"])
         self.clean = 256 * side < case["fraction"] * chosen["peak"]
         self.attempt = case["handoff"] and self.ratio_pass and (self.clean or not case["require_clean"])
+        self.lag_frac = lag_fraction(chosen["peak"], chosen["below"], chosen["above"])
 
     def handoff_words(self, start_sample, t_cap, t_cap_frac):
         case = self.case
@@ -269,12 +272,22 @@ class Search:
         rate = (case["rate_base"] + code_dopp) % (1 << 32)
         elapsed = (((start_sample + 1 - t_cap) % (1 << 32)) << 16) - t_cap_frac
         term2 = (elapsed * rate) >> 16
-        offset = ((1 << self.n) - self.best_lag) * self.length << (32 - self.n)
+        offset = (((1 << self.n) - self.best_lag) * 128 - self.lag_frac) * self.length << (25 - self.n)
         phase = term2 + offset
         chip = (phase >> 32) % self.length
         frac = phase & 0xFFFF_FFFF
         carr = (case["carr_base"] + carr_dopp) % (1 << 32)
         return chip, frac, carr, rate
+
+
+def lag_fraction(peak, below, above):
+    # 2^-7 sample, from the peak and its two neighbours
+    diff = abs(above - below)
+    span = peak - min(below, above)
+    if diff == 0:
+        return 0
+    value = 64 if 2 * span <= diff else (32 * diff) // span
+    return value if above > below else -value
 
 
 # SIGNALS
@@ -750,7 +763,7 @@ def check_search(entry, record, record_cycle, run, log, rows, fails, run_dir):
         5: chosen["runner"],
         6: chosen["sum"] >> model.n,
         7: chosen["left"] | ((model.side & 0xFF) << 24),
-        8: chosen["right"],
+        8: chosen["right"] | ((model.lag_frac & 0xFF) << 24),
         9: model.freq & 0xFFFF_FFFF,
     }
     for word, value in words.items():
