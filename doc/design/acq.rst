@@ -106,6 +106,8 @@ second change               -5.569    +0.222     plain and repaired: the input F
                                                  each noncoherent macro into its bank register (+0.358)
 half-bin five rows          -5.544    +0.208     plain and repaired: the input FIFO's read slot into
                                                  its storage (87,664 cells)
+lag fraction                -5.782    +0.025     plain: the input FIFO's read slot into the frame
+                                                 guard's ``fed_q`` (94,426 cells)
 ==========================  ========  =========  ====================================================
 
 The changes that closed the unit:
