@@ -79,9 +79,6 @@ Search
    * - After a handoff from a search that spanned several code periods, prompt power over three dumps at 45 dB-Hz is 1.39 times the early power, not twice, and the early power is 3.8 times the late power.
      - ``svr_acq``
      - ``make -C dv/top test``: ``wide:search_periods``, a known failure, measured before the lag fraction was added to the handoff. Seeds 48, 1, 2 and 3 were run by hand with ``+show_truth``. The RF noise seed is a parameter of the build, so seeds 2 and 48 gave the same dumps and seed 1 nearly the same. Seed 3 started three samples later. The whole-sample lag left the prompt 0.081 chip behind the true code phase (0.050 chip in seed 3), which alone gives a prompt power 2.5 times the early power. The three dumps of seed 48 put the early and late amplitudes at 0.85 and 0.44 of the prompt. With the lag fraction (same four seeds, every record and dump matching the models) the prompt is 0.054 chip behind the truth (0.039 in seed 3) and the prompt power is 1.51 times the early power and 4.9 times the late power, where that phase error alone gives 2.9 and 4.5 for a triangle. So the early excess is not the handoff phase. It may be noise on the fixed RF seed or a correlation peak ahead of the truth. A plain start at the true phase on the same dumps has not been run.
-   * - The lag fraction of the handoff has not been run on the 1 ms top-level searches.
-     - ``svr_acq``
-     - ``make -C dv/unit/acq test`` passes with it (handoff phases within 0.036 chip) and ``wide:search_periods`` matches the models with it. ``search_l1``, ``search_handoff_live`` and the other search runs have not been run since.
    * - The aligned block of the revisit may hold a data bit edge.
      - ``svr_acq``
      - Codes shorter than the block (GPS C/A at 2 or 4 ms) start a block on a code epoch, not on a bit edge.
@@ -149,12 +146,6 @@ Verification
    * - The context unit testbench's engine stub refuses commands at random, which ``svr_corr`` never does, so the assertion that no start or stop waits for an engine in a TIC sample is exercised only in the ``prompt`` mode of ``test_tic_start_split``.
      - ``dv/unit/ctx``
      - By reading the stub.
-   * - The start reseeds of two channels started by one ``CONTROL`` write complete one clock apart, 4 and 5 clocks before the write's response.
-     - ``dv/top``
-     - ``make test`` (``dv/top``), ``small:commit_reseed``. By reading the RTL, the reseed of a start completes in ``a + 3`` for a start applied in clock ``a``, as the context interface note specifies, while the ``CONTROL`` response waits until the engine has taken the start in its channel's slot clock and ``svr_code`` has taken it after that. Channels 0 and 1 sit in different slots, so their responses fall one clock apart relative to their reseeds. The specification bounds the reseed only from the response, so the old check was stricter than the specification. The test now times each start reseed from the clock in which ``svr_ctx`` takes the write (17 clocks), and ``start_reseed_clock`` checks that rule in all three slots. Neither test was run on this tree because the ``small`` build did not finish in the time available, so ``commit_reseed`` stays in ``KNOWN_FAIL``.
-   * - The top-level test ``ring_exokay`` has not run in its committed form.
-     - ``dv/top``
-     - Its one run (seed 90, plain small build) used a 32-entry dump ring, which filled while the test held its reads, so ``LOST`` read 4 and the test failed by its own fault. The ring now has 512 entries, and the build of that change did not finish in time for a run.
    * - The top-level model takes each reseed of ``svr_ctx`` at the handshake it sees, so the specified clock of a commit's reseed is checked only in the context unit testbench.
      - ``svr_ctx``, ``dv``
      - The model does not predict the reseed schedule yet. ``commit_reseed`` checks that the commit's reseed comes in the same clock with the loop queue idle and busy, and the live verdict of the dump against the model, not the clock itself. The clocks of start and stop reseeds are checked against the take of the ``CONTROL`` write by ``start_reseed_clock``.

@@ -79,9 +79,8 @@ TARGET_FULL_TIMEOUT ?= 43200
 #   small:noise_bpsk1_40     the C/N0 estimate of one channel at 40 dB-Hz reads 1.03 dB low, outside its 1 dB bound
 #   small:noise_bpsk1_45     the C/N0 estimate at 45 dB-Hz reads up to 1.3 dB low, outside its 1 dB bound
 #   small:cn0_35             the C/N0 estimate of one channel at 35 dB-Hz reads 1.12 dB low, outside its 1 dB bound
-#   small:commit_reseed      the start reseeds of two channels started together complete one clock apart
 KNOWN_FAIL := wide:search_periods two:notch_cw \
-  small:noise_bpsk1_40 small:noise_bpsk1_45 small:cn0_35 small:commit_reseed
+  small:noise_bpsk1_40 small:noise_bpsk1_45 small:cn0_35
 
 RTL_LIST ?= -F rtl/svr.f
 SOURCES := $(shell cat $(ROOT)/dv/tb/svr_tb_bus.f $(ROOT)/dv/tb/svr_tb_rf.f) dv/top/svr_tb_top.sv
