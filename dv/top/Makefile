@@ -59,6 +59,11 @@ RUNS += small:latency_host_cmds:71 small:stale_jump:72 small:stale_slew:73 small
   small:noise_no_lock:75 small:noise_no_lock:76 small:noise_no_lock:77 small:win_commit_inflight:78 \
   small:win_gold_arm3:79 small:win_gold_commit:80 small:win_slot_rewrite:81 full:win_all_armed:82
 
+RUNS += small:start_reseed_clock:84 small:saturation:83 small:ring_decerr:84 small:meas_ring_full:85 \
+  small:search_ring_full:86 small:ring_settings:87 small:record_buffer_full:88 small:search_late_handoff:89 \
+  small:ring_exokay:90
+# Runs are added above this line, because the run rules below are made from the list as it stands there
+
 # Long runs of the small build, run on the plain build and so not counted in coverage
 PLAIN_RUNS := small:track_hw_e1:50 small:track_hw_e1:53 small:bump_e1:51 small:lock_e1:52 \
   small:track_hw_bpsk1:40 small:track_hw_bpsk1:43 small:sync_sec_e1:53 small:sec_held_write:65 \
@@ -197,7 +202,3 @@ $(BUILD)/%/svr_tb_top: $(DEPS)
 
 clean:
 	rm -rf $(BUILD)
-RUNS += small:start_reseed_clock:84
-
-RUNS += small:saturation:83 small:ring_decerr:84 small:meas_ring_full:85 small:search_ring_full:86 \
-  small:ring_settings:87 small:record_buffer_full:88 small:search_late_handoff:89 small:ring_exokay:90

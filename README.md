@@ -158,15 +158,18 @@ three satellites, with the dot-product formulas of "Galileo BOC(1,1)
 Prototype Receiver Development" (Expected Results, equations 10 and 11) at
 E-L spacings of 1 chip (BPSK(1)) and 1/4 chip (BOC(1,1)), and give the 95 %
 interval of the measured sigma. The `make test` figures below were
-measured over 150 ms after settling, and `make test` now measures 120 ms. The runs of `make targets` (2 s after settling, 20 main-peak
-runs) were made on the tree before the word server, the engine windows,
-the register slices and the front-end and lock changes of this release,
-and have not been repeated on this tree. The C/N0 bound is the
-specification's (1 dB).
+measured over 150 ms after settling, and `make test` now measures 120 ms.
+The runs of `make targets` (2 s after settling, 20 main-peak runs) that
+gave the figures below were made on the tree before the word server, the
+engine windows, the register slices and the front-end and lock changes. A
+second run of `make targets` on this tree ended without a result, all six
+runs stopping after about 45 minutes while the shared machine was out of
+memory, so the full-length figures of this tree are not known. The C/N0
+bound is the specification's (1 dB).
 
 | what | target | measured | by |
 |---|---|---|---|
-| loop update after a lone dump | 64 clocks | 54 clocks, 60 behind another channel's reseed (unit), worst 58 with host accesses of nine kinds around the dump (block) | `make -C dv/unit/loop test`, `make test` (`small:latency_host_cmds`) |
+| loop update after a lone dump | 64 clocks | 54 clocks, 60 behind another channel's reseed (unit), worst 61 with host accesses of nine kinds around the dump (block), with the write-back at `i + 51` | `make -C dv/unit/loop test`, `make test` (`small:latency_host_cmds`) |
 | last update of 48 dumps in one sample | 512 clocks | 429 clocks, 498 with 8 reseeds waiting (unit) | `make -C dv/unit/loop test`, `make test` (`full:loop_burst_full_ring`) |
 | E1 search, 4 ms, 81 rows, 32,768 points | 33 ms from the last captured sample | 31.03 ms to the record's write response | `make test` (`wide:search_time_e1`) |
 | side peaks, SinBOC(1,1) at 40 dB-Hz | 19 of 20 per side reach the main peak in 100 ms | 20 of 20 per side | `make test` (`small:side_peaks`, 40 trials) |
@@ -202,11 +205,11 @@ plan's, for a block budget of 1,300,000 cells.
 | svr_host | +0.906 | +0.890 | not counted | 25,000 |
 | svr_ctx | +1.044 | +1.134 | 134,638 | 70,000 |
 | svr_rsmp | +0.216 | +0.216 | 23,879 | 25,000 |
-| svr_acq | -5.544 | +0.208 | 87,664 | 90,000 |
+| svr_acq | -5.782 | +0.025 | 94,426 | 90,000 |
 | svr_dfe | -1.475 | +0.322 | 77,726 | 80,000 |
 | svr_fft | +0.044 | +0.117 | 250,925 | 200,000 |
 | svr_lock | -6.096 | +0.197 | 166,123 | 100,000 |
-| svr_loop | -9.155 | -5.146 | 301,989 | 150,000 |
+| svr_loop | -9.608 | -4.339 | 301,947 | 150,000 |
 | svr_corr | not run on this RTL | | | 450,000 |
 | svr_code | -7.579 | -0.400 | 199,217 | 100,000 |
 
