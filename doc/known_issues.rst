@@ -19,7 +19,7 @@ Timing
      - Reason or figure
    * - The unit has no synthesis figure since its chip windows moved into the engines.
      - ``svr_corr``
-     - ``make -C syn synth UNITS=corr`` was started on the engine-window RTL with the stage-0 clamp flags and had not finished technology mapping after more than an hour on the shared machine. Before the change: -6.423 ns plain and -4.366 ns after repair (773,132 cells), in the slew clamp of stage 0, against a guide of 450,000 cells. The per-field selects of stage 2 are not made.
+     - Two flat runs of ``make -C syn synth UNITS=corr`` on the engine-window RTL did not finish, because ABC took the sixteen engines as one network (the first mapping pass alone read 497,322 gates and took 46 minutes on the shared machine). One engine through the same scripts (top ``svr_corr_engine``) gives +1.707 ns plain and after repair, 41,246 cells and 8,545 flops, so sixteen engines come to about 660,000 cells, an estimate against a guide of 450,000. ``syn/synth.tcl`` now maps the correlator module by module and flattens it after mapping (``SYNTH_HIER``). The figure of that run is given in ``doc/timing.rst`` when it has finished. Before the windows moved: -6.423 ns plain and -4.366 ns after repair (773,132 cells).
    * - The unit misses 98.208 MHz and its guide of 100,000 cells as a word server after two attempts.
      - ``svr_code``
      - -7.579 ns plain (374 failing endpoints, -4.143 ns register to register), -0.400 ns after repair, 199,217 cells, from ``make -C syn synth UNITS=code`` with the registered entry select, the per-engine selects of the live and current bits and the planned Gold start. The worst plain path runs from the secondary request port into the secondary chip RAM's address, and after repair from the code SRAM macro into the fetch word register. Before these changes the unit gave -7.525 ns plain (1,287 failing endpoints) and -0.583 ns after repair in 190,458 cells. The run before the loader's entry choice moved gave -10.786 ns plain (1,702 failing endpoints), -0.636 ns after repair (243 failing endpoints), 190,774 cells of which 104,481 are buffers. In both earlier runs the worst plain path ran from the lookup's decision stage through the live-bit select and the stamp compare into the unbuffered entry select (204 loads in the earlier run), and after repair from a Gold generator's waiting job through its start into the running word. The buffers sit one to a logic gate, so the cell count has to come down through less logic. The first word-server RTL gave -6.185 ns and -0.863 ns in 188,599 cells. With a chip window per channel the unit gave -6.689 ns and -1.700 ns in 793,399 cells.
