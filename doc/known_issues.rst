@@ -179,3 +179,17 @@ Verification
    * - ``.ci/run`` takes longer than the hour aimed at.
      - CI
      - The last run of ``.ci/run`` in a clean clone took 79 minutes (4,749 s). In an earlier one, ``make test`` took 88 minutes (unit tests beside the six top-level builds in 40 minutes, then 101 top-level runs in 46 minutes, 22,123 run-seconds on 8 jobs) and ``make mutants`` about 40 minutes beside it. Since then each top-level run is a make target that starts when its own build is done, beside the unit tests, the code-noise and ``cn0_35`` short forms are 15 % and 28 % shorter, and the mutant copies compile through ccache. A clean-clone run of this scheme under ``nice -n 5`` passed lint (52 s) and elaboration (50 s), but its ``make test`` was ended from outside after 52 minutes at a load average of 50 to 57, before any top-level build had finished, so the time of the scheme is not known. The long tracking and sync runs (1,000 to 1,360 s each) still run at full length, because their lengths are set inside the tests.
+
+Structure
+---------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 12 48
+
+   * - Issue
+     - Where
+     - Reason or figure
+   * - Two modules are past the size at which a module is split.
+     - ``svr_loop``, ``svr_code``
+     - ``svr_loop.sv`` holds about 770 lines of logic and ``svr_code.sv`` about 755 (blank lines, comments and assertions left out), against about 600. The loop's view and record stages and the code unit's loader would each go into a module of their own. Neither split was made, because both units changed in this release and a split could not be run through the unit and top-level tests again before the release.
