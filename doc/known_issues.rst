@@ -192,4 +192,4 @@ Structure
      - Reason or figure
    * - Two modules are past the size at which a module is split.
      - ``svr_loop``, ``svr_code``
-     - ``svr_loop.sv`` holds about 770 lines of logic and ``svr_code.sv`` about 755 (blank lines, comments and assertions left out), against about 600. The loop's view and record stages and the code unit's loader would each go into a module of their own. Neither split was made, because both units changed in this release and a split could not be run through the unit and top-level tests again before the release.
+     - ``svr_loop.sv`` holds about 770 lines of logic and ``svr_code.sv`` about 755 (blank lines, comments and assertions left out), against about 600. The loop's record assembly (about 160 lines) and the code unit's command loader and channel state (about 290 lines) would each go into a module of their own. Neither split was made, because both units changed in this release and a split could not be run through the unit and top-level tests again before the release.
