@@ -296,11 +296,11 @@ proof                       properties                  unit and size      engin
 ``svr_loop_queue.prove``    order, spacing, busy,       queue, 3           smtbmc yices,          unbounded        PASS      237 s
                             issue bound, room           channels, ring     k-induction, k = 4
                                                         of 8
-``svr_loop.pipe``           lock port order and         ``svr_loop``,      smtbmc yices,          unbounded        not yet   see below
+``svr_loop.pipe``           lock port order and         ``svr_loop``,      smtbmc yices,          unbounded        TIMEOUT   3,600 s
                             verdict, update owner and   3 channels, queue  k-induction, k = 6
                             time, stale, with the       and datapath cut
                             invariants
-``svr_loop.record``         record time                 ``svr_loop``,      abc bmc3               depth 67         not run
+``svr_loop.record``         record time                 ``svr_loop``,      abc bmc3               depth 67         TIMEOUT   1,440 s
                                                         3 channels, queue
                                                         and datapath cut
 ==========================  ==========================  =================  =====================  ===============  ========  ======
@@ -309,15 +309,20 @@ The two record-path rows are from an earlier tree, in a whole run of
 ``make formal JOBS=2`` at a load near 45. The record-path RTL has not
 changed since.
 
-The pipeline proof with its invariants had not finished when this was
-written. Its base case passed to depth 6 in about 14 minutes, and its
-induction step had passed steps 6 to 3 and was in step 2 after 24
-minutes, with no counterexample. Until a run passes, ``svr_loop.pipe``
-fails ``make formal``, and a counterexample in the induction step is first
-to be read as a missing invariant.
+The two loop rows were run on the loop with its write-back at ``i + 50``,
+before the filter gained a clock, each on its own with
+``PROOF_TIMEOUT=3600`` (1,440 s for the record task) at a load of 10 to
+60. The pipeline proof with its invariants did not decide. Its base case
+passed to depth 6 in about 14 minutes, and its induction step passed steps
+6 to 3 and then stayed in step 2 for 40 minutes, with no counterexample,
+until the time-out. ``svr_loop.pipe`` therefore fails ``make formal``. A
+smaller induction step would need invariants over the filter stages that
+the harness now leaves free, and a counterexample, when one comes, is first
+to be read as a missing invariant. Neither task was run on the loop with
+its write-back at ``i + 51``.
 
-The record time task was running when this was written and had reached
-depth 55 of 67 in about 16 minutes with no violation. Its earlier form, the
+The record time task reached depth 55 of 67 in about 16 minutes with no
+violation and timed out at 1,440 s. Its earlier form, the
 whole pipeline with the record path and the register block as one bounded
 run, reached depth 30 of 67 in 900 s. With the record path cut, ``abc bmc3`` reached depth 57 in
 944 s on the same harness before the invariants were added, which shows

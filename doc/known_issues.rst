@@ -149,12 +149,12 @@ Verification
    * - The top-level model takes each reseed of ``svr_ctx`` at the handshake it sees, so the specified clock of a commit's reseed is checked only in the context unit testbench.
      - ``svr_ctx``, ``dv``
      - The model does not predict the reseed schedule yet. ``commit_reseed`` checks that the commit's reseed comes in the same clock with the loop queue idle and busy, and the live verdict of the dump against the model, not the clock itself. The clocks of start and stop reseeds are checked against the take of the ``CONTROL`` write by ``start_reseed_clock``.
-   * - The loop pipeline proof has not been decided with its invariants, so ``make formal`` fails.
+   * - The loop pipeline proof is not decided after two attempts, so ``make formal`` fails.
      - formal
-     - ``svr_loop.pipe`` (k-induction, k = 6, record and datapath cut) passed its base case, and its induction step had passed steps 6 to 3 and was still running after 24 minutes at a load of 40 to 60. Without the invariants, ``abc pdr`` proved none of the properties in 11 to 18 minutes. The invariants hold in the loop twin of ``make -C formal sva`` at 256-clock spacing. The run without spacing was not repeated with them.
-   * - The loop's record time is a bounded check from reset, and its run on this tree had not finished.
+     - ``svr_loop.pipe`` (k-induction, k = 6, record and datapath cut, 3,600 s) passed its base case, and its induction step passed steps 6 to 3 and then stayed in step 2 for 40 minutes until the time-out, with no counterexample. The earlier attempt, without the invariants, reached depth 30 of 67 under ``abc bmc3`` in 900 s, and ``abc pdr`` proved none of the properties in 11 to 18 minutes. The invariants hold in the loop twin of ``make -C formal sva`` at 256-clock spacing, and the run without spacing was not repeated with them. Both runs were on the loop with its write-back at ``i + 50`` and neither was repeated at ``i + 51``. ``make formal`` is not part of ``.ci/run``.
+   * - The loop's record time is a bounded check from reset, and it did not reach its depth.
      - formal
-     - ``svr_loop.record`` runs ``abc bmc3`` to depth 67 (``StLast + 2``) with the record buffer in the model. It had reached depth 55 in about 16 minutes with no violation. Until it passes, ``make formal`` fails on it.
+     - ``svr_loop.record`` runs ``abc bmc3`` to depth 67 (``StLast + 2`` of the loop at ``i + 50``) with the record buffer in the model. It reached depth 55 in about 16 minutes with no violation and timed out at 1,440 s.
    * - The loop queue proof can run past the 900 s time-out of ``make formal`` on a loaded machine.
      - formal
      - It passed in 237 s on this tree. Earlier runs took 648 s to 967 s beside other jobs at a load of 45 to 60.

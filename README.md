@@ -183,7 +183,7 @@ bound is the specification's (1 dB).
 | top-level tests | | 95 passed, 6 known failures (noise_bpsk1_40, noise_bpsk1_45, cn0_35, search_periods, notch_cw, commit_reseed) | `make test` (`dv/top`) |
 | coverage of `rtl/` | 90 % of lines and of branches, every cover point | 98.7 % of lines, 96.1 % of branches, 35 of 43 cover points hit, the other 8 listed with their reasons in `dv/cover_unreached.tsv` (missed) | `make coverage` |
 | mutants | 30, at most 2 waived | 24 killed, 4 equivalent, 2 waived | `make mutants` |
-| formal | | record path proved (k-induction at 4 slots), correlator proved on the word path (56 s), loop queue proved (237 s), loop pipeline and loop record time still running when last measured, so `make formal` fails (see `doc/formal.rst`) | `make formal` |
+| formal | | record path proved (k-induction at 4 slots), correlator proved on the word path (56 s), loop queue proved (237 s), loop pipeline undecided at its 3,600 s time-out (induction stuck in step 2) and loop record time short of its depth at 1,440 s, so `make formal` fails (see `doc/formal.rst`) | `make formal` |
 | control outputs known after a reset from unknown state | every control output | `svr_rsmp`: all 4 from the second clock of reset to 256 clocks after it (`beat_o`, a payload, stays unknown). The small build was not run. | `make -C dv/gate reset TOP=svr_rsmp`, `make gate` |
 | top-level test on the synthesized netlist | one test passes | not run, because the synthesis of the small build with unit boundaries has not finished (see `doc/known_issues.rst`) | `make gate` |
 
