@@ -162,7 +162,7 @@ endef
 
 # Old logs go first, so that a run that did not happen cannot pass on an earlier log
 test: clean-logs
-	@$(MAKE) --no-print-directory $(addprefix $(BUILD)/,$(addsuffix /svr_tb_top,$(BUILDS))) \
+	@$(MAKE) --no-print-directory STAGGER=1 $(addprefix $(BUILD)/,$(addsuffix /svr_tb_top,$(BUILDS))) \
 	  $(foreach r,$(RUNS),$(BUILD)/logs/$(call run_id,$(r)).log)
 	$(call report,$(RUNS),$(BUILD)/logs)
 
@@ -187,11 +187,13 @@ $(MODEL_LIB): $(MODEL_SOURCES) $(wildcard $(ROOT)/dv/top/model/*.h)
 	done
 	ar rcs $@ $(MODEL_NAMES:%=$(BUILD)/model/%.o)
 
-# At most three builds compile at once, because each compile job of the larger generated
-# files takes about 1.6 GB. The later builds wait for an earlier one.
+# In make test at most three builds compile at once, because each compile job of the larger
+# generated files takes about 1.6 GB. The later builds wait for an earlier one.
+ifeq ($(STAGGER),1)
 $(BUILD)/two/svr_tb_top: | $(BUILD)/small/svr_tb_top
 $(BUILD)/mid/svr_tb_top: | $(BUILD)/small_cov/svr_tb_top
 $(BUILD)/wide/svr_tb_top: | $(BUILD)/full/svr_tb_top
+endif
 
 $(BUILD)/%/svr_tb_top: $(DEPS)
 	@mkdir -p $(BUILD)/$*
