@@ -266,9 +266,8 @@ The lag is refined by a fraction ``g`` in units of 2^-7 sample, taken from
 and ``W = Pk - min(below, above)``:
 
 * ``g = 0`` when ``D = 0``,
-* ``|g| = 64`` when ``2 W <= D``, which includes a neighbour at or above
-  ``Pk``,
-* ``|g| = floor(32 D / W)`` otherwise, which is below 64,
+* ``|g| = 64`` when ``W <= D``, which is a neighbour at or above ``Pk``,
+* ``|g| = floor(64 D / W)`` otherwise, which is below 64,
 * ``g`` is positive when above is larger than below.
 
 The peak then lies at ``tau + g / 128`` samples, the vertex of a triangle

@@ -112,7 +112,7 @@ module svr_acq_handoff
 
   assign lower = (above_i > below_i) ? below_i : above_i;
   assign lag_divide_start = state_q == HandLagDivide && lag_diff_q != '0
-      && !lag_flat_q && {lag_span_q, 1'b0} > {1'b0, lag_diff_q};
+      && !lag_flat_q && lag_span_q > lag_diff_q;
 
   svr_acq_divide #(
       .DW(LagDivW),
@@ -121,7 +121,7 @@ module svr_acq_handoff
       .clk        (clk),
       .rst_n      (rst_n),
       .start_i    (lag_divide_start),
-      .dividend_i (LagDivW'(lag_diff_q) << (LagFracW - 2)),
+      .dividend_i (LagDivW'(lag_diff_q) << (LagFracW - 1)),
       .divisor_i  (lag_span_q),
       .busy_o     (lag_divide_busy),
       .done_o     (lag_divide_done),

@@ -620,7 +620,7 @@ void SearchModel::run(const SearchJob& job, int64_t t_cap, int64_t ts, SearchRes
   const int64_t diff = std::abs(int64_t(r.above) - int64_t(r.below));
   const int64_t span = int64_t(r.pk) - lowest;
   int64_t lag_frac = 0;
-  if (diff != 0) lag_frac = 2 * span <= diff ? 64 : (32 * diff) / span;
+  if (diff != 0) lag_frac = span <= diff ? 64 : (64 * diff) / span;
   r.lag_frac = int(r.above > r.below ? lag_frac : -lag_frac);
 
   // Doppler from the two rows one bin apart that bracket the best row

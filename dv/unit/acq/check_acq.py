@@ -286,7 +286,7 @@ def lag_fraction(peak, below, above):
     span = peak - min(below, above)
     if diff == 0:
         return 0
-    value = 64 if 2 * span <= diff else (32 * diff) // span
+    value = 64 if span <= diff else (64 * diff) // span
     return value if above > below else -value
 
 
