@@ -76,9 +76,9 @@ Search
    * - At 40 dB-Hz the Doppler of one aligned 1 ms block can still land outside the first loop's pull-in range of 1/(4T).
      - ``svr_acq``
      - Found with the search model on synthesized L1 C/A signals, not by a make target. Of 36 searches at 40 dB-Hz with ``ncoh`` = 2 over offsets across a row, 26 found the peak, their Doppler errors were 129 Hz rms, and one was 260 Hz off. One 1 ms block at 40 dB-Hz allows no better than about 0.12 bin rms, so more aligned blocks would be needed.
-   * - After a handoff from a search that spanned several code periods, prompt power over three dumps at 45 dB-Hz is 1.39 times the early power, not twice, and the early power is 3.8 times the late power.
+   * - After a handoff from a search that spanned several code periods, prompt power over three dumps at 45 dB-Hz is 1.61 times the early power, not twice, and the early power is 3.3 times the late power.
      - ``svr_acq``
-     - ``make -C dv/top test``: ``wide:search_periods``, a known failure, measured before the lag fraction was added to the handoff. Seeds 48, 1, 2 and 3 were run by hand with ``+show_truth``. The RF noise seed is a parameter of the build, so seeds 2 and 48 gave the same dumps and seed 1 nearly the same. Seed 3 started three samples later. The whole-sample lag left the prompt 0.081 chip behind the true code phase (0.050 chip in seed 3), which alone gives a prompt power 2.5 times the early power. The three dumps of seed 48 put the early and late amplitudes at 0.85 and 0.44 of the prompt. With the lag fraction (same four seeds, every record and dump matching the models) the prompt is 0.054 chip behind the truth (0.039 in seed 3) and the prompt power is 1.51 times the early power and 4.9 times the late power, where that phase error alone gives 2.9 and 4.5 for a triangle. So the early excess is not the handoff phase. It may be noise on the fixed RF seed or a correlation peak ahead of the truth. A plain start at the true phase on the same dumps has not been run.
+     - ``make -C dv/top test``: ``wide:search_periods``, a known failure after two attempts. The RF noise seed is a parameter of the build, so seeds 2 and 48 give the same dumps, seed 1 nearly the same and seed 3 starts three samples later. The whole-sample lag left the prompt 0.081 chip behind the true code phase. With the code-phase fraction at the triangle's vertex (seeds 48 and 3 run after it, every record and dump matching the models) the prompt starts 0.027 chip behind the truth, and the early power is still 3.3 times the late power, where a triangle with that error gives about 1.3. So the excess early power is not the handoff phase. The 1 ms handoffs of ``search_l1`` also all land behind the truth (0.025, 0.036 and 0.074 chip), which points to an offset between the correlation peak and the RF model's truth of a few hundredths of a chip, or to the one noise realization. A plain start at the true phase on the same dumps has not been run.
    * - The aligned block of the revisit may hold a data bit edge.
      - ``svr_acq``
      - Codes shorter than the block (GPS C/A at 2 or 4 ms) start a block on a code epoch, not on a bit edge.

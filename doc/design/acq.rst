@@ -228,7 +228,7 @@ last record beat taken by the record port.
 build and set         clocks      result
 ====================  ==========  ==================================================
 13, unit, seed 1      3,547,310   all checks pass, Doppler errors below 0.1 bin,
-                                  handoff phases within 0.036 chip with the lag
+                                  handoff phases within 0.021 chip with the lag
                                   fraction (0.07 chip before it), clocks counted
                                   before it
 15, default, seed 1   3,801,671   all checks pass, search time 3,015,172 clocks
