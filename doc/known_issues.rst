@@ -17,15 +17,15 @@ Timing
    * - Issue
      - Where
      - Reason or figure
-   * - The unit has no synthesis figure since its chip windows moved into the engines.
+   * - The unit misses 98.208 MHz and its guide of 450,000 cells after two attempts.
      - ``svr_corr``
-     - Two flat runs of ``make -C syn synth UNITS=corr`` on the engine-window RTL did not finish, because ABC took the sixteen engines as one network (the first mapping pass alone read 497,322 gates and took 46 minutes on the shared machine). One engine through the same scripts (top ``svr_corr_engine``) gives +1.707 ns plain and after repair, 41,246 cells and 8,545 flops, so sixteen engines come to about 660,000 cells, an estimate against a guide of 450,000. ``syn/synth.tcl`` now maps the correlator module by module and flattens it after mapping (``SYNTH_HIER``). The figure of that run is given in ``doc/timing.rst`` when it has finished. Before the windows moved: -6.423 ns plain and -4.366 ns after repair (773,132 cells).
+     - -7.320 ns plain (37,787 failing endpoints), -5.360 ns after repair, 988,673 cells, from ``make -C syn synth UNITS=corr`` mapped module by module (``SYNTH_HIER``) on the RTL with the chip windows in the engines and the stage-2 write-back fields chosen in stage 1. The worst path runs from the unit's registered event output into the snapshot registers of engine 0. One engine alone gives +1.707 ns in 41,246 cells, so about 330,000 cells and the worst paths lie outside the engines, not yet traced. Two flat runs did not finish, because ABC took the sixteen engines as one network. Before the windows moved: -6.423 ns plain and -4.366 ns after repair (773,132 cells).
    * - The unit misses 98.208 MHz and its guide of 100,000 cells as a word server after two attempts.
      - ``svr_code``
      - -7.579 ns plain (374 failing endpoints, -4.143 ns register to register), -0.400 ns after repair, 199,217 cells, from ``make -C syn synth UNITS=code`` with the registered entry select, the per-engine selects of the live and current bits and the planned Gold start. The worst plain path runs from the secondary request port into the secondary chip RAM's address, and after repair from the code SRAM macro into the fetch word register. Before these changes the unit gave -7.525 ns plain (1,287 failing endpoints) and -0.583 ns after repair in 190,458 cells. The run before the loader's entry choice moved gave -10.786 ns plain (1,702 failing endpoints), -0.636 ns after repair (243 failing endpoints), 190,774 cells of which 104,481 are buffers. In both earlier runs the worst plain path ran from the lookup's decision stage through the live-bit select and the stamp compare into the unbuffered entry select (204 loads in the earlier run), and after repair from a Gold generator's waiting job through its start into the running word. The buffers sit one to a logic gate, so the cell count has to come down through less logic. The first word-server RTL gave -6.185 ns and -0.863 ns in 188,599 cells. With a chip window per channel the unit gave -6.689 ns and -1.700 ns in 793,399 cells.
    * - The unit misses 98.208 MHz and its guide of 150,000 cells after two attempts.
      - ``svr_loop``
-     - -9.155 ns plain (4,107 endpoints), -5.146 ns after repair (1,435 endpoints), 301,989 cells, on the RTL with the control state in RAM. After repair the worst paths were the first stage of the FLL gain multipliers, the FLL dot and cross sums into their shift, and the three-operand sums of the aiding operand. Four changes followed that run: an error register per FLL gain multiplier, the product pairs summed inside ``svr_loop_dot``, the FLL products summed in a clock of their own (write-back now 51 clocks after the issue), and every filter sum split into two-operand adds. ``make -C syn synth UNITS=loop`` on the RTL with the first two gave -9.608 ns plain (4,137 failing endpoints) and -4.339 ns after repair (1,503 failing endpoints) in 301,947 cells. After repair the worst paths are the first stage of the shared gain multiplier, the negate and add of the coherent sum, and the second stage of an FLL gain multiplier. The last two changes have no figure. The RTL before gave -11.528 ns and -6.177 ns (323,701 cells).
+     - -8.528 ns plain (3,831 failing endpoints), -2.459 ns after repair, 301,302 cells, from ``make -C syn synth UNITS=loop`` on the RTL with every filter sum a two-operand add and the write-back at ``i + 51``. The worst plain path runs from the dump's sample register into the filter's base word. The three runs before gave -9.608 ns and -4.339 ns, -9.155 ns and -5.146 ns, and -11.528 ns and -6.177 ns after repair.
    * - The unit is over its cell guide.
      - ``svr_ctx``, ``svr_lock``, ``svr_fft``
      - ctx 134,638 cells against 70,000, lock 165,824 against 100,000 and fft 250,925 against 200,000 (``make -C syn synth UNITS=<unit>``). About 55 % of the ctx and lock cells are buffers, which were not traced.

@@ -42,17 +42,18 @@ Slack is in nanoseconds at the slow corner, plain and after
 ``repair_design``. Each figure was measured by ``make -C syn synth
 UNITS=<unit>``, the per-unit part of ``make synth``. "Before" is the tree
 before the restructures of this release, "after" is the RTL as it stands.
-For corr the table gives the final RTL, whose worst path is the slew clamp
-of stage 0. An earlier version of its second restructure reached -9.221 ns
-plain and -3.229 ns after repair. The later stage changes were timed on a
-4-engine build only before they were merged, and the 16-engine run above
-came out worse.
-The corr row predates the chip windows in the engines and the split of the
-slew clamp into stage-0 flags. ``make -C syn synth UNITS=corr`` has not
-finished on the window RTL, so the unit has no measured figure against its
-guide of 450,000 cells and non-negative repaired slack. The corr design
-note gives what was measured on one engine and why the 16-engine mapping
-takes so long.
+The corr ``after`` row is the RTL with the chip windows in the engines and
+the stage-2 write-back fields chosen in stage 1. Two flat runs did not
+finish, because ABC took the sixteen engines as one network, so the unit is
+now mapped module by module and flattened after mapping (``SYNTH_HIER`` in
+``syn/Makefile``). That run gave -7.320 ns plain (37,787 failing endpoints)
+and -5.360 ns after repair in 988,673 cells and 133,012 flops. Its worst
+path runs from the unit's registered event output into the snapshot
+registers of engine 0. One engine on its own gives +1.707 ns plain and after
+repair in 41,246 cells and 8,545 flops. Sixteen such engines account for
+about 660,000 of the cells, and the rest, like the worst path, lie outside
+the engines, which was not traced further. The corr design note gives the
+per-module counts of one engine.
 
 Cells are the mapped standard cells of ``make -C syn synth UNITS=<unit>``,
 SRAM macros not counted, against the plan's guide for the default build.
@@ -65,20 +66,19 @@ unit       before     before     after      after      cells      cells      gui
 ``host``   +1.354     +1.213     +0.906     +0.890     --         --         25,000     yes
 ``rsmp``   +0.216     +0.216     +0.216     +0.216     --         23,879     25,000     yes
 ``ctx``    -15.520    -0.021     +1.044     +1.134     114,427    134,638    70,000     yes
-``acq``    -6.747     -1.243     -5.544     +0.208     87,824     87,664     90,000     repaired
+``acq``    -6.747     -1.243     -5.782     +0.025     87,824     94,426     90,000     repaired
 ``dfe``    -17.297    +0.472     -1.475     +0.322     77,653     77,726     80,000     repaired
 ``fft``    -3.048     -1.622     +0.044     +0.117     251,673    250,925    200,000    yes
 ``lock``   -10.311    -7.777     -6.096     +0.197     154,543    166,123    100,000    repaired
-``loop``   -20.860    -9.086     -9.155     -5.146     323,701    301,989    150,000    no
-``corr``   -859.656   -42.457    -6.423     -4.366     773,132    --         450,000    no
+``loop``   -20.860    -9.086     -8.528     -2.459     323,701    301,302    150,000    no
+``corr``   -859.656   -42.457    -7.320     -5.360     773,132    988,673    450,000    no
 ``code``   -6.689     -1.700     -7.579     -0.400     785,235    199,217    100,000    no
 =========  =========  =========  =========  =========  =========  =========  =========  =======
 
 The ``cells before`` column is the count of each unit in the last whole-block
 run (``make synth FULL=1`` at ``32ed358``), 2,613,384 cells in all. The
-units with an ``after`` count add up to 1,233,402 cells without host and
-corr, so the block's budget of 1,300,000 cells is not met with corr at its
-guide. The ``after`` rows of ctx, lock, acq and dfe are from the RTL of the
+units with an ``after`` count add up to 2,236,909 cells without host, so
+the block's budget of 1,300,000 cells is not met. The ``after`` rows of ctx, lock, acq and dfe are from the RTL of the
 slew hold of starts and stops, the zero-start lock filters, the half-bin
 revisit and the requantization error feedback.
 
@@ -109,21 +109,16 @@ length RAM and the Gold job copies, and -10.199 ns and -6.515 ns on the
 first word-server RTL. The window unit had first given -778.290 ns and
 -29.949 ns.
 
-The ``after`` row of loop is from ``make -C syn synth UNITS=loop`` on the
-RTL with the loop's control state in RAM, the coherent sum read registered
-and the DLL gains on the PLL's multiplier (301,989 cells). The RTL before
-that change gave -11.528 ns plain and -6.177 ns after repair (323,701
-cells). The plan's guide of 150,000 cells is not met. The loop's design note
-names the remaining paths. Of four loop changes made since then (the separate
-FLL error registers, the FLL product pairs summed in ``svr_loop_dot``, the
-FLL products summed in a clock of their own and the filter sums split into
-two-operand adds) have no synthesis figure for the last two. ``make -C syn synth UNITS=loop``
-on the RTL with the first two gave -9.608 ns plain (4,137 failing
-endpoints) and -4.339 ns after repair (1,503 failing endpoints) in 301,947
-cells. Its worst plain path is the open-block bit of the coherent sum (353
-loads) into the 33-bit add of the sum. After repair the worst paths are the
-first stage of the shared gain multiplier, the negate and add of the
-coherent sum, and the second stage of an FLL gain multiplier.
+The ``after`` row of loop is ``make -C syn synth UNITS=loop`` on the RTL
+with the FLL products summed in a clock of their own and every filter sum a
+two-operand add (write-back at ``i + 51``): -8.528 ns plain (3,831 failing
+endpoints) and -2.459 ns after repair in 301,302 cells. Its worst plain path
+runs from the dump's sample register into the filter's base word. The RTL
+with only the separate FLL error registers and the product pairs summed in
+``svr_loop_dot`` gave -9.608 ns and -4.339 ns (301,947 cells), the RTL with
+the control state in RAM -9.155 ns and -5.146 ns (301,989 cells), and the
+RTL before that -11.528 ns and -6.177 ns (323,701 cells). The plan's guide
+of 150,000 cells is not met.
 
 The ``after`` row of host is from the run of main at commit ``32ed358``
 that the whole block below is built from. The earlier run had given +1.350
