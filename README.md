@@ -209,18 +209,18 @@ plan's, for a block budget of 1,300,000 cells.
 | svr_dfe | -1.475 | +0.322 | 77,726 | 80,000 |
 | svr_fft | +0.044 | +0.117 | 250,925 | 200,000 |
 | svr_lock | -6.096 | +0.197 | 166,123 | 100,000 |
-| svr_loop | -9.608 | -4.339 | 301,947 | 150,000 |
-| svr_corr | not run on this RTL | | | 450,000 |
+| svr_loop | -8.528 | -2.459 | 301,302 | 150,000 |
+| svr_corr | -7.320 | -5.360 | 988,673 | 450,000 |
 | svr_code | -7.579 | -0.400 | 199,217 | 100,000 |
 
 The block does not yet close timing at 98.208 MHz or fit its cell budget.
-Loop and code miss after two or more restructures each, and corr has no
-figure since its chip windows moved into the engines, because its
-synthesis did not finish. The units with a count add up to 1,233,402
-cells without host and corr. `make synth FULL=1` has not been run on this
-tree. Its last run, before the word server, missed by 18.638 ns plain in
-2,613,384 cells. `make pnr` lays out the layout build unit by unit, and no
-unit has been routed yet. The details are in `doc/timing.rst` and
+Loop, code and corr miss after two or more restructures each. The corr
+unit is mapped module by module, because ABC does not finish on its
+sixteen engines as one network. The units add up to 2,236,909 cells
+without host. `make synth FULL=1` has not been run on this tree. Its last
+run, before the word server, missed by 18.638 ns plain in 2,613,384 cells.
+`make pnr` lays out the layout build unit by unit, and no unit has been
+routed yet. The details are in `doc/timing.rst` and
 `doc/known_issues.rst`.
 
 ## Known issues
