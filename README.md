@@ -158,7 +158,8 @@ three satellites, with the dot-product formulas of "Galileo BOC(1,1)
 Prototype Receiver Development" (Expected Results, equations 10 and 11) at
 E-L spacings of 1 chip (BPSK(1)) and 1/4 chip (BOC(1,1)), and give the 95 %
 interval of the measured sigma. The `make test` figures below were
-measured over 150 ms after settling, and `make test` now measures 120 ms.
+measured over 120 ms after settling, in the clean-clone run of `.ci/run`
+described under the table.
 The runs of `make targets` (2 s after settling, 20 main-peak runs) that
 gave the figures below were made on the tree before the word server, the
 engine windows, the register slices and the front-end and lock changes. A
@@ -174,26 +175,27 @@ bound is the specification's (1 dB).
 | E1 search, 4 ms, 81 rows, 32,768 points | 33 ms from the last captured sample | 31.03 ms to the record's write response | `make test` (`wide:search_time_e1`) |
 | side peaks, SinBOC(1,1) at 40 dB-Hz | 19 of 20 per side reach the main peak in 100 ms | 20 of 20 per side | `make test` (`small:side_peaks`, 40 trials) |
 | no false jump from the main peak, 40 dB-Hz | 20 runs of 200 ms | 21 runs, no jump (earlier tree), 3 runs, no jump (this tree) | `make targets`, `make test` (`small:main_peak`) |
-| code noise, BPSK(1) at 40 dB-Hz | within 30 % of 0.0332 chip | 0.03813 chip (0.03589 to 0.04067), +15 %, over 2.05 s (earlier tree), 0.03573 chip (0.02904 to 0.04645), +8 %, over 150 ms | `make targets`, `make test` (`small:noise_bpsk1_40`) |
-| code noise, BPSK(1) at 45 dB-Hz | within 30 % of 0.0181 chip | 0.02052 chip (0.01932 to 0.02189), +14 %, over 2.05 s (earlier tree), 0.01462 chip (0.01188 to 0.01901), -19 %, over 150 ms | `make targets`, `make test` (`small:noise_bpsk1_45`) |
-| code noise, BOC(1,1) at 40 dB-Hz | within 30 % of 0.00957 chip | 0.01097 chip (0.01033 to 0.01170), +15 %, over 2.05 s (earlier tree), 0.00937 chip (0.00761 to 0.01218), -2 %, over 150 ms | `make targets`, `make test` (`small:noise_boc11_40`) |
-| code noise, BOC(1,1) at 45 dB-Hz | within 30 % of 0.00521 chip | 0.00607 chip (0.00572 to 0.00648), +17 %, over 2.05 s (earlier tree), 0.00566 chip (0.00460 to 0.00736), +9 %, over 150 ms | `make targets`, `make test` (`small:noise_boc11_45`) |
-| C/N0 from the noise arm, BPSK(1) | within 1 dB | 0.31 to 1.12 dB low at 35 dB-Hz, 0.27 to 1.03 dB low at 40, 0.70 to 1.28 dB low at 45, missed (known failures) | `make test` (`small:cn0_35`, `small:noise_bpsk1_40`, `small:noise_bpsk1_45`) |
-| C/N0 from the noise arm, SinBOC(1,1) | within 1 dB | 0.23 to 0.52 dB low at 40 dB-Hz, 0.26 to 0.66 dB low at 45 | `make test` (`small:noise_boc11_40`, `small:noise_boc11_45`) |
-| top-level tests | | 95 passed, 6 known failures (noise_bpsk1_40, noise_bpsk1_45, cn0_35, search_periods, notch_cw, commit_reseed) | `make test` (`dv/top`) |
-| coverage of `rtl/` | 90 % of lines and of branches, every cover point | 98.7 % of lines, 96.1 % of branches, 35 of 43 cover points hit, the other 8 listed with their reasons in `dv/cover_unreached.tsv` (missed) | `make coverage` |
+| code noise, BPSK(1) at 40 dB-Hz | within 30 % of 0.0332 chip | 0.03813 chip (0.03589 to 0.04067), +15 %, over 2.05 s (earlier tree), 0.03220 chip (0.02560 to 0.04340), -3 %, over 120 ms | `make targets`, `make test` (`small:noise_bpsk1_40`) |
+| code noise, BPSK(1) at 45 dB-Hz | within 30 % of 0.0181 chip | 0.02052 chip (0.01932 to 0.02189), +14 %, over 2.05 s (earlier tree), 0.01426 chip (0.01134 to 0.01921), -21 %, over 120 ms | `make targets`, `make test` (`small:noise_bpsk1_45`) |
+| code noise, BOC(1,1) at 40 dB-Hz | within 30 % of 0.00957 chip | 0.01097 chip (0.01033 to 0.01170), +15 %, over 2.05 s (earlier tree), 0.00843 chip (0.00671 to 0.01137), -12 %, over 120 ms | `make targets`, `make test` (`small:noise_boc11_40`) |
+| code noise, BOC(1,1) at 45 dB-Hz | within 30 % of 0.00521 chip | 0.00607 chip (0.00572 to 0.00648), +17 %, over 2.05 s (earlier tree), 0.00567 chip (0.00451 to 0.00764), +9 %, over 120 ms | `make targets`, `make test` (`small:noise_boc11_45`) |
+| C/N0 from the noise arm, BPSK(1) | within 1 dB | 0.12 to 0.95 dB low at 35 dB-Hz (80 dumps), 0.22 to 0.99 dB low at 40, 0.64 to 1.31 dB low at 45 (70 dumps), missed at 45 dB-Hz and at the bound at 35 and 40 (known failures) | `make test` (`small:cn0_35`, `small:noise_bpsk1_40`, `small:noise_bpsk1_45`) |
+| C/N0 from the noise arm, SinBOC(1,1) | within 1 dB | 0.13 to 0.41 dB low at 40 dB-Hz, 0.18 to 0.68 dB low at 45 | `make test` (`small:noise_boc11_40`, `small:noise_boc11_45`) |
+| top-level tests | | 110 runs: 107 passed, 3 known failures (noise_bpsk1_45, search_periods, notch_cw). noise_bpsk1_40 and cn0_35 passed and stay on the known list, because their C/N0 reads within 0.05 dB of the bound | `make test` (`dv/top`) |
+| coverage of `rtl/` | 90 % of lines and of branches, every cover point | 98.8 % of lines, 96.2 % of branches, 40 of 43 cover points hit, the other 3 (the SinBOC(1,1) and CBOC hardware loops and the slip, all on uninstrumented builds) listed in `dv/cover_unreached.tsv` (missed) | `make coverage` |
 | mutants | 30, at most 2 waived | 24 killed, 4 equivalent, 2 waived | `make mutants` |
 | formal | | record path proved (k-induction at 4 slots), correlator proved on the word path (56 s), loop queue proved (237 s), loop pipeline undecided at its 3,600 s time-out (induction stuck in step 2) and loop record time short of its depth at 1,440 s, so `make formal` fails (see `doc/formal.rst`) | `make formal` |
 | control outputs known after a reset from unknown state | every control output | `svr_rsmp`: all 4 from the second clock of reset to 256 clocks after it (`beat_o`, a payload, stays unknown). The small build was not run. | `make -C dv/gate reset TOP=svr_rsmp`, `make gate` |
 | top-level test on the synthesized netlist | one test passes | not run, because the synthesis of the small build with unit boundaries has not finished (see `doc/known_issues.rst`) | `make gate` |
 
-The last clean-clone run of `.ci/run` took 79 minutes (4,749 s), before the
-top-level runs became make targets of their own and before the mutant
-builds went through ccache. The time of the current scheme has not been
-measured in a clean clone, so the spare time against the hour of CI is not
-known yet. The top-level runs alone add up to about 22,000 run-seconds,
-which is 46 minutes on 8 cores before the builds, so the hour holds only on
-a machine that is not shared.
+The last clean-clone run of `.ci/run` (commit `3e44fa0`, on this machine
+with two syntheses beside it) took 69 minutes (4,152 s): 40 s of lint, 29 s
+of elaboration, 3,344 s of `make test` (14,560 run-seconds of top-level
+runs), 7 s of coverage and 727 s of mutants. That misses the hour aimed at.
+The commits after it change the search handoff's code-phase fraction (run
+with the acq unit bench and the eleven search runs of the small and wide
+builds, and `mid:search_handoff_live` and `two:dual_band`), the staging of
+the top-level builds outside `make test`, and documents.
 
 Worst setup slack at the slow corner and mapped cells, per unit of the
 default build, from `make synth` (`make -C syn synth UNITS=<unit>`; plain
