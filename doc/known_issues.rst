@@ -133,7 +133,7 @@ Verification
      - Runs of the noise case outside ``make``, without coverage: 0, 1 and 1 code lock declarations in 603 starts of 100 dumps on 3 engines (seeds 1 to 3), 0 in 624 on 16 engines (seed 2), and no phase lock. At the specified 2 x 10^-5 per start, two declarations in 2,433 starts has a probability below 10^-3. The one on seed 2 is channel 1 at its 37th dump with ``fp`` 23,246,612 and ``fn`` 7,698,468 (ratio 3.02), and the unit matches the reference model there. The testbench's Gaussian noise has not been compared with the Monte Carlo's, so we do not know which of the two is off. The case allows two declarations and passes.
    * - The full-length target runs have not been run on this tree.
      - targets
-     - The runs of ``make targets`` (the command lines of ``TARGET_FULL`` in ``dv/top/Makefile``, on the plain ``small`` build) were run on the tree before the word server, the engine windows, the register slices and the front-end and lock changes, and were not repeated after them. There they met the code-noise and main-peak targets (README, "Measured results"). Each code-noise run took about 3.4 hours of one core on a shared machine. ``make test`` runs the short forms on this tree. The design review's B_L = 2 Hz over 5 s is not run.
+     - The runs of ``make targets`` (the command lines of ``TARGET_FULL`` in ``dv/top/Makefile``, on the plain ``small`` build) were run on the tree before the word server, the engine windows, the register slices and the front-end and lock changes, and were not repeated after them. A run of ``make targets`` started on this tree ended without a result, all six runs stopping after about 45 minutes while the shared machine was out of memory. There they met the code-noise and main-peak targets (README, "Measured results"). Each code-noise run took about 3.4 hours of one core on a shared machine. ``make test`` runs the short forms on this tree. The design review's B_L = 2 Hz over 5 s is not run.
    * - The code unit is not run on the macro models since it became a word server, or under a formal proof.
      - ``svr_code``
      - Not yet run. ``make -C dv/unit/code test MACROS=1`` builds the same runs on the SRAM macro models.
@@ -176,9 +176,9 @@ Verification
    * - Mutant 40 is waived by an argument, not a proof.
      - ``dv/mutants``
      - The fault swaps the two registers of each Gold pair as whole units, and the chip is the exclusive or of both outputs, so the words are unchanged. ``scripts/mutants.py equiv --ids 40`` cannot elaborate the unit, because it reads only the packages and the common library and not the other code modules, and a hand-made run with those modules stopped at its 900 s time-out before the proof.
-   * - ``.ci/run`` takes longer than the hour aimed at.
+   * - ``.ci/run`` takes longer than the hour aimed at, after two attempts.
      - CI
-     - The last run of ``.ci/run`` in a clean clone took 79 minutes (4,749 s). In an earlier one, ``make test`` took 88 minutes (unit tests beside the six top-level builds in 40 minutes, then 101 top-level runs in 46 minutes, 22,123 run-seconds on 8 jobs) and ``make mutants`` about 40 minutes beside it. Since then each top-level run is a make target that starts when its own build is done, beside the unit tests, the code-noise and ``cn0_35`` short forms are 15 % and 28 % shorter, and the mutant copies compile through ccache. A clean-clone run of this scheme under ``nice -n 5`` passed lint (52 s) and elaboration (50 s), but its ``make test`` was ended from outside after 52 minutes at a load average of 50 to 57, before any top-level build had finished, so the time of the scheme is not known. The long tracking and sync runs (1,000 to 1,360 s each) still run at full length, because their lengths are set inside the tests.
+     - The last clean-clone run (commit ``3e44fa0``) took 4,152 s: 40 s of lint, 29 s of elaboration, 3,344 s of ``make test`` with 14,560 run-seconds of top-level runs on 7 slots beside the unit tests on 3, 7 s of coverage and 727 s of mutants, with two syntheses running beside it. The run before the per-run scheduling and the mutant compiler cache took 4,749 s. The longest top-level runs (``side_peaks``, ``main_peak``, ``cn0_35`` and the four code-noise runs, 665 to 809 s) start about 9 minutes in, after the ``small`` build, and the design's own evaluation takes about 85 % of a run's time (``perf`` on ``track_hw_bpsk1``), so the remaining levers are the length of the long tracking runs in CI and the compile options of the top-level builds.
 
 Structure
 ---------
