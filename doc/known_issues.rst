@@ -196,3 +196,6 @@ Structure
    * - The current and live bits of the 48 channels' code assignments are flops read one channel at a time.
      - ``svr_code``
      - Each engine forms the next state of its three channels' bits, and the lookup and the loader read them through a 3-way select by slot and then a select by engine, which is still a select over every channel's flops. Keeping them in the assignment row RAM would need a row write on each commit, which meets the lookup's and the loader's accesses of the same row (``doc/design/code.rst``). Having each engine send its channel's bits with the request, as part of the slot state it already keeps, would remove the select and was not done.
+   * - The loop filter's base word of the next entry is loaded in the write-back clock of the one before.
+     - ``svr_loop``
+     - Found by reading the RTL. With issues eight clocks apart, the next entry reloads ``base_q`` at the end of step 12, and the write-back samples the old value in that clock. It is correct, but one more clock in the filter without a second base register would break it, and no assertion checks it.
