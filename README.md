@@ -195,7 +195,9 @@ runs), 7 s of coverage and 727 s of mutants. That misses the hour aimed at.
 The commits after it change the search handoff's code-phase fraction (run
 with the acq unit bench and the eleven search runs of the small and wide
 builds, and `mid:search_handoff_live` and `two:dual_band`), the staging of
-the top-level builds outside `make test`, and documents.
+the top-level builds outside `make test`, and documents. A second clean-clone
+run at `3229b37`, which holds them, took 66 minutes (3,970 s: 43 s, 32 s,
+3,290 s, 5 s and 594 s) with the same results.
 
 Worst setup slack at the slow corner and mapped cells, per unit of the
 default build, from `make synth` (`make -C syn synth UNITS=<unit>`; plain
