@@ -19,7 +19,7 @@ endif
 TOP_NETLISTS := $(BUILD)/svr_top/glue.v $(foreach unit,$(UNITS),$(BUILD)/svr_$(unit)/netlist.v)
 
 RTL := $(shell find $(ROOT)/rtl -name '*.sv' -o -name '*.f')
-SCRIPTS := synth.tcl
+SCRIPTS := synth.tcl synth_common.tcl
 
 .PHONY: synth gate-netlist pnr check-env
 .DELETE_ON_ERROR:
@@ -75,7 +75,7 @@ gate-netlist: check-env $(GATE)/netlist.v
 	@printf '%9s %12s %8s %7s %12s\n' cells "area (um2)" flops macros "macro (um2)"
 	@python3 $(SYN)/area.py $(GATE) | awk -F'\t' '{printf "%9s %12s %8s %7s %12s\n", $$1, $$2, $$3, $$4, $$5}'
 
-$(GATE)/netlist.v: $(RTL) synth_gate.tcl svr_top_build.sv
+$(GATE)/netlist.v: $(RTL) synth_gate.tcl synth_common.tcl svr_top_build.sv
 	@mkdir -p $(@D)
 	@cd $(ROOT) && SYNTH_OUT=$@ SYNTH_DIR=$(@D) SYNTH_PERIOD_PS=$(PERIOD_PS) SYNTH_RTL_F=$(ROOT)/rtl/svr.f \
 	  SYNTH_EXTRA=$(SYN)/svr_top_build.sv SYNTH_ABC_SCRIPT=$(ABC_SCRIPT) \
@@ -102,7 +102,7 @@ $(BUILD)/%/repaired.tsv: $(BUILD)/%/netlist.v sta.tcl svr.sdc
 # WHOLE BLOCK
 # svr_top keeps its hierarchy: only its own logic is synthesized, with the
 # units as black boxes, and timing links that glue with the unit netlists.
-$(BUILD)/svr_top/glue.v: $(RTL) synth_top.tcl
+$(BUILD)/svr_top/glue.v: $(RTL) synth_top.tcl synth_common.tcl
 	@mkdir -p $(@D)
 	@cd $(ROOT) && SYNTH_OUT=$@ SYNTH_DIR=$(@D) SYNTH_PERIOD_PS=$(PERIOD_PS) SYNTH_RTL_F=$(ROOT)/rtl/svr.f \
 	  timeout 1h yosys -q -l $(@D)/glue.log -c $(SYN)/synth_top.tcl > /dev/null \
