@@ -42,76 +42,9 @@ module svr_ram_1p #(
   localparam int unsigned FlopBits = 4096;
   localparam bit WholeWord = MaskGran >= Width;
 
-  // MACRO SELECTION
-  // Shapes are the kit's one-port macros of width 8, 16, 32 or 64. A shape is
-  // eligible when it is no wider than the narrowest of those widths that holds
-  // a word (64 for wider words) and, for the unmasked 8192x32, when every
-  // write covers the whole word. Among eligible shapes we take the largest
-  // depth that does not exceed Depth (the smallest depth when none does), then
-  // the widest shape of that depth. Words are tiled across columns and the
-  // address is tiled over rows.
-  typedef struct packed {
-    int unsigned depth;
-    int unsigned width;
-    bit masked;
-  } shape_t;
-
-  localparam int unsigned NumShapes = 17;
-  localparam shape_t Shapes[NumShapes] = '{
-      '{depth: 64, width: 64, masked: 1'b1},
-      '{depth: 256, width: 8, masked: 1'b1},
-      '{depth: 256, width: 16, masked: 1'b1},
-      '{depth: 256, width: 32, masked: 1'b1},
-      '{depth: 256, width: 64, masked: 1'b1},
-      '{depth: 512, width: 8, masked: 1'b1},
-      '{depth: 512, width: 16, masked: 1'b1},
-      '{depth: 512, width: 32, masked: 1'b1},
-      '{depth: 512, width: 64, masked: 1'b1},
-      '{depth: 1024, width: 8, masked: 1'b1},
-      '{depth: 1024, width: 16, masked: 1'b1},
-      '{depth: 1024, width: 32, masked: 1'b1},
-      '{depth: 1024, width: 64, masked: 1'b1},
-      '{depth: 2048, width: 64, masked: 1'b1},
-      '{depth: 4096, width: 8, masked: 1'b1},
-      '{depth: 4096, width: 16, masked: 1'b1},
-      '{depth: 8192, width: 32, masked: 1'b0}
-  };
-  localparam int unsigned WidthLimit =
-      (Width <= 8) ? 8 : (Width <= 16) ? 16 : (Width <= 32) ? 32 : 64;
-
-  function automatic bit shape_eligible(int unsigned width, bit masked);
-    return width <= WidthLimit && (masked || WholeWord);
-  endfunction
-
-  function automatic int unsigned pick_depth();
-    int unsigned fitting = 0;
-    int unsigned smallest = '1;
-    for (int unsigned shape = 0; shape < NumShapes; shape++) begin
-      if (shape_eligible(Shapes[shape].width, Shapes[shape].masked)) begin
-        if (Shapes[shape].depth <= Depth && Shapes[shape].depth > fitting) begin
-          fitting = Shapes[shape].depth;
-        end
-        if (Shapes[shape].depth < smallest) begin
-          smallest = Shapes[shape].depth;
-        end
-      end
-    end
-    return (fitting != 0) ? fitting : smallest;
-  endfunction
-
-  function automatic int unsigned pick_width(int unsigned depth);
-    int unsigned widest = 0;
-    for (int unsigned shape = 0; shape < NumShapes; shape++) begin
-      bit eligible = shape_eligible(Shapes[shape].width, Shapes[shape].masked);
-      if (eligible && Shapes[shape].depth == depth && Shapes[shape].width > widest) begin
-        widest = Shapes[shape].width;
-      end
-    end
-    return widest;
-  endfunction
-
-  localparam int unsigned MacroDepth = pick_depth();
-  localparam int unsigned MacroWidth = pick_width(MacroDepth);
+  // MACRO SHAPE
+  localparam int unsigned MacroDepth = svr_ram_pkg::macro_depth(1'b0, Depth, Width, WholeWord);
+  localparam int unsigned MacroWidth = svr_ram_pkg::macro_width(1'b0, Depth, Width, WholeWord);
   localparam int unsigned Rows = (Depth + MacroDepth - 1) / MacroDepth;
   localparam int unsigned Columns = (Width + MacroWidth - 1) / MacroWidth;
 `ifdef SVR_SRAM_MACROS
