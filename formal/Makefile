@@ -70,7 +70,8 @@ $(RESULTS)/%.result:
 # because its free dump reads do not follow the read rules.
 SVA := $(BUILD)/sva
 SVA_CYCLES ?= 100000
-LOOP_RTL := rtl/svr_pkg.sv rtl/common/svr_fifo.sv rtl/common/svr_ram_pkg.sv rtl/common/svr_ram_2p.sv rtl/common/svr_mul.sv \
+LOOP_RTL := rtl/svr_pkg.sv rtl/common/svr_fifo.sv \
+  rtl/common/svr_ram_pkg.sv rtl/common/svr_ram_fill.sv rtl/common/svr_ram_2p.sv rtl/common/svr_mul.sv \
   $(addprefix rtl/loop/,$(shell cat $(ROOT)/rtl/loop/svr_loop.f))
 CORR_RTL := rtl/svr_pkg.sv rtl/common/svr_fifo.sv $(addprefix rtl/corr/,$(shell cat $(ROOT)/rtl/corr/svr_corr.f))
 VERILATE := verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 2

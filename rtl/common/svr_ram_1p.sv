@@ -180,45 +180,18 @@ module svr_ram_1p #(
       end
     end
 
-`ifndef SYNTHESIS
-    // UNWRITTEN WORDS
-    // A word never written reads as zero under +svr_ram_zero and otherwise
-    // as a fixed pattern of its address. Designs must not depend on either.
-    bit                      written     [Depth];
-    bit                      fill_zero;
-    int unsigned             fill_seed;
-    logic                    unwritten_q;
-    logic        [Width-1:0] fill_q;
-
-    function automatic logic [Width-1:0] fill_pattern(int unsigned address);
-      logic [Width-1:0] word = '0;
-      int unsigned state = fill_seed ^ (address * 32'h9e37_79b9);
-      for (int unsigned chunk = 0; chunk < Width; chunk += 32) begin
-        state = state * 32'd1664525 + 32'd1013904223;
-        word  = Width'({word, state});
-      end
-      return word;
-    endfunction
-
-    initial begin
-      fill_zero = $test$plusargs("svr_ram_zero");
-      fill_seed = $urandom;
-    end
-
-    always @(posedge clk) begin
-      if (req_i && we_i) begin
-        written[addr_i] <= 1'b1;
-      end
-      if (req_i && !we_i) begin
-        unwritten_q <= !written[addr_i];
-        fill_q      <= fill_zero ? '0 : fill_pattern(32'(addr_i));
-      end
-    end
-
-    assign rdata_o = unwritten_q ? fill_q : rdata_q;
-`else
-    assign rdata_o = rdata_q;
-`endif
+    svr_ram_fill #(
+        .Depth(Depth),
+        .Width(Width)
+    ) u_fill (
+        .clk    (clk),
+        .we_i   (req_i && we_i),
+        .waddr_i(addr_i),
+        .re_i   (req_i && !we_i),
+        .raddr_i(addr_i),
+        .rdata_i(rdata_q),
+        .rdata_o(rdata_o)
+    );
   end
 
   // PARAMETER CHECKS

@@ -8,7 +8,9 @@ MACROS ?= 0
 THREADS ?= 4
 COVERAGE := --coverage-line --coverage-user
 
-RTL := rtl/svr_pkg.sv rtl/common/svr_mul.sv rtl/common/svr_ram_pkg.sv rtl/common/svr_ram_1p.sv $(addprefix rtl/fft/,$(shell cat $(ROOT)/rtl/fft/svr_fft.f))
+RTL := rtl/svr_pkg.sv rtl/common/svr_mul.sv \
+  rtl/common/svr_ram_pkg.sv rtl/common/svr_ram_fill.sv rtl/common/svr_ram_1p.sv \
+  $(addprefix rtl/fft/,$(shell cat $(ROOT)/rtl/fft/svr_fft.f))
 TB := dv/unit/fft/svr_fft_tb.sv
 CHECK := python3 dv/unit/fft/check_fft.py
 

@@ -8,7 +8,9 @@ THREADS ?= 4
 COVERAGE := --coverage-line --coverage-user
 RUNS := $(foreach build,$(BUILDS),$(foreach test,$(TESTS),$(addprefix b$(build)-$(test)-,$(SEEDS))))
 
-RTL := rtl/svr_pkg.sv rtl/common/svr_ram_pkg.sv rtl/common/svr_ram_2p.sv $(addprefix rtl/host/,$(shell cat $(ROOT)/rtl/host/svr_host.f))
+RTL := rtl/svr_pkg.sv \
+  rtl/common/svr_ram_pkg.sv rtl/common/svr_ram_fill.sv rtl/common/svr_ram_2p.sv \
+  $(addprefix rtl/host/,$(shell cat $(ROOT)/rtl/host/svr_host.f))
 TB := $(shell cat $(ROOT)/dv/tb/svr_tb_bus.f) dv/unit/host/svr_host_tb_pkg.sv \
       dv/unit/host/svr_host_unit_stub.sv dv/unit/host/svr_host_tb.sv
 SIM_FLAGS := --binary -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" --timing --assert $(COVERAGE) -O2 -j $(THREADS) $(VERILATOR_EXTRA) -Wno-fatal -Wno-lint -Wno-style --top-module svr_host_tb

@@ -9,7 +9,8 @@ THREADS ?= 4
 COVERAGE := --coverage-line --coverage-user
 RUNS := $(foreach engines,$(ENGINES),$(addprefix e$(engines)-,$(SEEDS)))
 
-RTL := rtl/svr_pkg.sv rtl/common/svr_mul.sv rtl/common/svr_fifo.sv rtl/common/svr_rr_arb.sv rtl/common/svr_ram_pkg.sv rtl/common/svr_ram_2p.sv \
+RTL := rtl/svr_pkg.sv rtl/common/svr_mul.sv rtl/common/svr_fifo.sv rtl/common/svr_rr_arb.sv \
+  rtl/common/svr_ram_pkg.sv rtl/common/svr_ram_fill.sv rtl/common/svr_ram_2p.sv \
        $(addprefix rtl/lock/,$(shell cat $(ROOT)/rtl/lock/svr_lock.f))
 SOURCES := $(RTL) dv/unit/lock/svr_lock_ref_pkg.sv dv/unit/lock/svr_lock_tb.sv
 

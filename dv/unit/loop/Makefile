@@ -5,7 +5,9 @@ SEEDS ?= 1 2 3 4 5
 THREADS ?= 4
 COVERAGE := --coverage-line --coverage-user
 BUILDS := SvrCfgDefault SvrCfgSmall SvrCfgLayout
-RTL := rtl/svr_pkg.sv rtl/common/svr_fifo.sv rtl/common/svr_ram_pkg.sv rtl/common/svr_ram_2p.sv rtl/common/svr_mul.sv $(addprefix rtl/loop/,$(shell cat $(ROOT)/rtl/loop/svr_loop.f))
+RTL := rtl/svr_pkg.sv rtl/common/svr_fifo.sv \
+  rtl/common/svr_ram_pkg.sv rtl/common/svr_ram_fill.sv rtl/common/svr_ram_2p.sv rtl/common/svr_mul.sv \
+  $(addprefix rtl/loop/,$(shell cat $(ROOT)/rtl/loop/svr_loop.f))
 
 .PHONY: all test lint elab run mutant-build mutant-test
 

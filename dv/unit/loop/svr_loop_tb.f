@@ -1,6 +1,7 @@
 rtl/svr_pkg.sv
 rtl/common/svr_fifo.sv
 rtl/common/svr_ram_pkg.sv
+rtl/common/svr_ram_fill.sv
 rtl/common/svr_ram_2p.sv
 rtl/common/svr_mul.sv
 -F rtl/loop/svr_loop.f

@@ -5,7 +5,8 @@ SEED ?= 1
 THREADS ?= 4
 COVERAGE := --coverage-line --coverage-user
 
-RTL := rtl/svr_pkg.sv rtl/common/svr_fifo.sv rtl/common/svr_ram_pkg.sv rtl/common/svr_ram_1p.sv \
+RTL := rtl/svr_pkg.sv rtl/common/svr_fifo.sv \
+  rtl/common/svr_ram_pkg.sv rtl/common/svr_ram_fill.sv rtl/common/svr_ram_1p.sv \
   $(addprefix rtl/rsmp/,$(shell cat $(ROOT)/rtl/rsmp/svr_rsmp.f))
 TB := dv/unit/rsmp/svr_rsmp_tb.sv
 SMALL := dv/unit/rsmp/svr_rsmp_small.sv
