@@ -1,6 +1,7 @@
 set kit $::env(PDK_ROOT)/ihp-sg13g2/libs.ref
 set cells $kit/sg13g2_stdcell/lib/sg13g2_stdcell_slow_1p08V_125C.lib
 set dont_use {sg13g2_lgcp_1 sg13g2_sighold sg13g2_slgcp_1 sg13g2_dfrbp_2}
+set units {dfe code corr ctx loop lock rsmp fft acq host}
 
 # LIBRARIES
 # The SRAM macros are read as black boxes from their functional models.

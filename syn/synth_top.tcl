@@ -3,7 +3,6 @@ source [file join [file dirname [info script]] synth_common.tcl]
 
 set top svr_top
 set out $::env(SYNTH_OUT)
-set units {dfe code corr ctx loop lock rsmp fft acq host}
 
 # ELABORATION WITH HIERARCHY
 read_libraries
