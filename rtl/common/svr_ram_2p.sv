@@ -59,26 +59,21 @@ module svr_ram_2p #(
   // A read and a write of the same address in one cycle return the old data.
 
   localparam int unsigned Groups = Width / MaskGran;
-  localparam int unsigned FlopBits = 4096;
   localparam bit WholeWord = MaskGran >= Width;
 
-  // MACRO SHAPE
-  localparam int unsigned MacroDepth = svr_ram_pkg::macro_depth(1'b1, Depth, Width, WholeWord);
-  localparam int unsigned MacroWidth = svr_ram_pkg::macro_width(1'b1, Depth, Width, WholeWord);
+  // MACRO CHOICE
+  localparam bit UseMacros = svr_ram_pkg::use_macros(Depth, Width);
+  localparam svr_ram_pkg::shape_t Shape = svr_ram_pkg::macro_shape(1'b1, Depth, Width, WholeWord);
+  localparam int unsigned MacroDepth = Shape.depth;
+  localparam int unsigned MacroWidth = Shape.width;
   localparam int unsigned Rows = (Depth + MacroDepth - 1) / MacroDepth;
   localparam int unsigned Columns = (Width + MacroWidth - 1) / MacroWidth;
-`ifdef SVR_SRAM_MACROS
-  localparam bit MacroBuild = 1'b1;
-`else
-  localparam bit MacroBuild = 1'b0;
-`endif
-  localparam bit UseMacros = MacroBuild && Depth * Width > FlopBits;
 
   if (UseMacros) begin : g_macro
     localparam int unsigned MacroAddrBits = $clog2(MacroDepth);
     localparam int unsigned RowBits = (Rows > 1) ? $clog2(Rows) : 1;
     localparam int unsigned PaddedWidth = Columns * MacroWidth;
-    localparam bit MacroMasked = MacroDepth != 64;
+    localparam bit MacroMasked = Shape.masked;
 
     logic                     buffer_valid_q;
     logic [     AddrBits-1:0] buffer_addr_q;

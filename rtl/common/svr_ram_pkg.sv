@@ -39,6 +39,19 @@ package svr_ram_pkg;
       '{two_port: 1'b1, depth: 1024, width: 32, masked: 1'b1}
   };
 
+  // MACRO USE
+  // RAMs of up to FlopBits bits stay in flops in every build.
+  localparam int unsigned FlopBits = 4096;
+`ifdef SVR_SRAM_MACROS
+  localparam bit MacroBuild = 1'b1;
+`else
+  localparam bit MacroBuild = 1'b0;
+`endif
+
+  function automatic bit use_macros(int unsigned depth, int unsigned width);
+    return MacroBuild && depth * width > FlopBits;
+  endfunction
+
   // SHAPE RULE
   // A shape is eligible when it has the wrapper's port count, is no wider than
   // the narrowest of 8, 16, 32 and 64 that holds the word, and, if it has no
@@ -54,10 +67,12 @@ package svr_ram_pkg;
     return eligible ? shape.depth : 0;
   endfunction
 
-  function automatic int unsigned macro_depth(bit two_port, int unsigned depth, int unsigned width,
-                                              bit whole_word);
+  function automatic shape_t macro_shape(bit two_port, int unsigned depth, int unsigned width,
+                                         bit whole_word);
     int unsigned fitting = 0;
     int unsigned smallest = '1;
+    int unsigned chosen_depth;
+    shape_t chosen = '0;
     for (int unsigned shape = 0; shape < NumShapes; shape++) begin
       int unsigned candidate = eligible_depth(Shapes[shape], two_port, width, whole_word);
       if (candidate != 0) begin
@@ -69,20 +84,14 @@ package svr_ram_pkg;
         end
       end
     end
-    return (fitting != 0) ? fitting : smallest;
-  endfunction
-
-  function automatic int unsigned macro_width(bit two_port, int unsigned depth, int unsigned width,
-                                              bit whole_word);
-    int unsigned chosen_depth = macro_depth(two_port, depth, width, whole_word);
-    int unsigned widest = 0;
+    chosen_depth = (fitting != 0) ? fitting : smallest;
     for (int unsigned shape = 0; shape < NumShapes; shape++) begin
       if (eligible_depth(Shapes[shape], two_port, width, whole_word) == chosen_depth &&
-          Shapes[shape].width > widest) begin
-        widest = Shapes[shape].width;
+          Shapes[shape].width > chosen.width) begin
+        chosen = Shapes[shape];
       end
     end
-    return widest;
+    return chosen;
   endfunction
 
 endpackage
