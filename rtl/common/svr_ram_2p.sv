@@ -59,82 +59,21 @@ module svr_ram_2p #(
   // A read and a write of the same address in one cycle return the old data.
 
   localparam int unsigned Groups = Width / MaskGran;
-  localparam int unsigned FlopBits = 4096;
   localparam bit WholeWord = MaskGran >= Width;
 
-  // MACRO SELECTION
-  // Same rule as the one-port wrapper over the kit's two-port shapes, which
-  // are at most 32 bits wide: the largest depth that does not exceed Depth
-  // among shapes no wider than the word's width class, then the widest shape
-  // of that depth. The unmasked 64x32 is eligible only for whole-word writes.
-  typedef struct packed {
-    int unsigned depth;
-    int unsigned width;
-    bit masked;
-  } shape_t;
-
-  localparam int unsigned NumShapes = 9;
-  localparam shape_t Shapes[NumShapes] = '{
-      '{depth: 64, width: 32, masked: 1'b0},
-      '{depth: 256, width: 8, masked: 1'b1},
-      '{depth: 256, width: 16, masked: 1'b1},
-      '{depth: 256, width: 32, masked: 1'b1},
-      '{depth: 512, width: 8, masked: 1'b1},
-      '{depth: 512, width: 16, masked: 1'b1},
-      '{depth: 512, width: 32, masked: 1'b1},
-      '{depth: 1024, width: 16, masked: 1'b1},
-      '{depth: 1024, width: 32, masked: 1'b1}
-  };
-  localparam int unsigned WidthLimit =
-      (Width <= 8) ? 8 : (Width <= 16) ? 16 : (Width <= 32) ? 32 : 64;
-
-  function automatic bit shape_eligible(int unsigned width, bit masked);
-    return width <= WidthLimit && (masked || WholeWord);
-  endfunction
-
-  function automatic int unsigned pick_depth();
-    int unsigned fitting = 0;
-    int unsigned smallest = '1;
-    for (int unsigned shape = 0; shape < NumShapes; shape++) begin
-      if (shape_eligible(Shapes[shape].width, Shapes[shape].masked)) begin
-        if (Shapes[shape].depth <= Depth && Shapes[shape].depth > fitting) begin
-          fitting = Shapes[shape].depth;
-        end
-        if (Shapes[shape].depth < smallest) begin
-          smallest = Shapes[shape].depth;
-        end
-      end
-    end
-    return (fitting != 0) ? fitting : smallest;
-  endfunction
-
-  function automatic int unsigned pick_width(int unsigned depth);
-    int unsigned widest = 0;
-    for (int unsigned shape = 0; shape < NumShapes; shape++) begin
-      bit eligible = shape_eligible(Shapes[shape].width, Shapes[shape].masked);
-      if (eligible && Shapes[shape].depth == depth && Shapes[shape].width > widest) begin
-        widest = Shapes[shape].width;
-      end
-    end
-    return widest;
-  endfunction
-
-  localparam int unsigned MacroDepth = pick_depth();
-  localparam int unsigned MacroWidth = pick_width(MacroDepth);
+  // MACRO CHOICE
+  localparam bit UseMacros = svr_ram_pkg::use_macros(Depth, Width);
+  localparam svr_ram_pkg::shape_t Shape = svr_ram_pkg::macro_shape(1'b1, Depth, Width, WholeWord);
+  localparam int unsigned MacroDepth = Shape.depth;
+  localparam int unsigned MacroWidth = Shape.width;
   localparam int unsigned Rows = (Depth + MacroDepth - 1) / MacroDepth;
   localparam int unsigned Columns = (Width + MacroWidth - 1) / MacroWidth;
-`ifdef SVR_SRAM_MACROS
-  localparam bit MacroBuild = 1'b1;
-`else
-  localparam bit MacroBuild = 1'b0;
-`endif
-  localparam bit UseMacros = MacroBuild && Depth * Width > FlopBits;
 
   if (UseMacros) begin : g_macro
     localparam int unsigned MacroAddrBits = $clog2(MacroDepth);
     localparam int unsigned RowBits = (Rows > 1) ? $clog2(Rows) : 1;
     localparam int unsigned PaddedWidth = Columns * MacroWidth;
-    localparam bit MacroMasked = MacroDepth != 64;
+    localparam bit MacroMasked = Shape.masked;
 
     logic                     buffer_valid_q;
     logic [     AddrBits-1:0] buffer_addr_q;
@@ -345,45 +284,18 @@ module svr_ram_2p #(
       end
     end
 
-`ifndef SYNTHESIS
-    // UNWRITTEN WORDS
-    // A word never written reads as zero under +svr_ram_zero and otherwise
-    // as a fixed pattern of its address. Designs must not depend on either.
-    bit                      written     [Depth];
-    bit                      fill_zero;
-    int unsigned             fill_seed;
-    logic                    unwritten_q;
-    logic        [Width-1:0] fill_q;
-
-    function automatic logic [Width-1:0] fill_pattern(int unsigned address);
-      logic [Width-1:0] word = '0;
-      int unsigned state = fill_seed ^ (address * 32'h9e37_79b9);
-      for (int unsigned chunk = 0; chunk < Width; chunk += 32) begin
-        state = state * 32'd1664525 + 32'd1013904223;
-        word  = Width'({word, state});
-      end
-      return word;
-    endfunction
-
-    initial begin
-      fill_zero = $test$plusargs("svr_ram_zero");
-      fill_seed = $urandom;
-    end
-
-    always @(posedge clk) begin
-      if (we_i) begin
-        written[waddr_i] <= 1'b1;
-      end
-      if (re_i) begin
-        unwritten_q <= !written[raddr_i];
-        fill_q      <= fill_zero ? '0 : fill_pattern(32'(raddr_i));
-      end
-    end
-
-    assign rdata_o = unwritten_q ? fill_q : rdata_q;
-`else
-    assign rdata_o = rdata_q;
-`endif
+    svr_ram_fill #(
+        .Depth(Depth),
+        .Width(Width)
+    ) u_fill (
+        .clk    (clk),
+        .we_i   (we_i),
+        .waddr_i(waddr_i),
+        .re_i   (re_i),
+        .raddr_i(raddr_i),
+        .rdata_i(rdata_q),
+        .rdata_o(rdata_o)
+    );
   end
 
   // PARAMETER CHECKS
