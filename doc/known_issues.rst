@@ -55,7 +55,7 @@ Timing
      - Paths from ``rst_n`` are false for hold in ``make pnr``. A unit run launches the reset from an ideal clock, and a first run of host with removal timed stayed at -0.846 ns on the reset pins after more than 3,000 hold repair iterations. Removal needs a run of the block, where the synchronizer and the units share one clock tree.
    * - No synthesized netlist has run a top-level test, and the reset check from unknown state has run on the ``svr_rsmp`` netlist only.
      - ``svr_top``, ``dv/gate``
-     - ``make gate`` now keeps ``svr_top`` and each unit as modules of the netlist, so the testbench reaches the reseed, update, immediate-write and engine-event handshakes by name through ``dv/gate/svr_top_gate.sv``. Verilator takes the kit's cell models with their specify blocks stripped (a flop, a scan flop with set and reset, and a mux were checked on their own). The synthesis of the small build (``make -C syn gate-netlist``) has not finished. Three runs on the shared machine did not leave generic synthesis. The first was stopped with its shell after 35 minutes, and the second was killed by the kernel's out-of-memory killer after about 55 minutes at 2.5 GB resident. The third ran at nice 15 at a load of 20 to 45 with no free memory left on the machine. It got only 15.5 minutes of processor time in 62 minutes, reached the ``opt`` loop after ``techmap`` in ``synth`` at 2.5 GB resident, and was then ended by a termination signal from outside the flow, with no out-of-memory entry in the kernel log. It needs a run on a quieter machine. So neither the reset check nor ``regs`` or ``track_bpsk1`` has run on the netlist, and the figures of the earlier check on ``svr_rsmp`` (``make -C dv/gate reset TOP=svr_rsmp``) stand.
+     - ``make gate`` now keeps ``svr_top`` and each unit as modules of the netlist, so the testbench reaches the reseed, update, immediate-write and engine-event handshakes by name through ``dv/gate/svr_top_gate.sv``. Verilator takes the kit's cell models with their specify blocks stripped (a flop, a scan flop with set and reset, and a mux were checked on their own). The synthesis of the small build (``make -C syn gate-netlist``) has not finished. Three runs on the shared machine did not leave generic synthesis. The first was stopped with its shell after 35 minutes, and the second was killed by the kernel's out-of-memory killer after about 55 minutes at 2.5 GB resident. The third ran at nice 15 at a load of 20 to 45 with no free memory left on the machine. It got only 15.5 minutes of processor time in 62 minutes, reached the ``opt`` loop after ``techmap`` in ``synth`` at 2.5 GB resident, and was then stopped to give its memory back to the other jobs on the machine. It needs a run on a quieter machine. So neither the reset check nor ``regs`` or ``track_bpsk1`` has run on the netlist, and the figures of the earlier check on ``svr_rsmp`` (``make -C dv/gate reset TOP=svr_rsmp``) stand.
    * - The gate-level runs leave out timing, unknown values in the top-level tests, traffic in the reset check, and the default and layout builds.
      - ``dv/gate``
      - The cell models are run without their specify blocks, so no timing is simulated. Verilator runs two-state, so unknown values are checked only by the Icarus reset check, whose inputs are held at zero. The SRAM macros are the testbench models of ``dv/macros``.
