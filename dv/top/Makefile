@@ -62,6 +62,7 @@ RUNS += small:latency_host_cmds:71 small:stale_jump:72 small:stale_slew:73 small
 RUNS += small:start_reseed_clock:84 small:saturation:83 small:ring_decerr:84 small:meas_ring_full:85 \
   small:search_ring_full:86 small:ring_settings:87 small:record_buffer_full:88 small:search_late_handoff:89 \
   small:ring_exokay:90
+RUNS += small:tic_period_change:91 small:sample_hi_latch:92 small:slew_behind_stop:93 small:start_fence:94
 # Runs are added above this line, because the run rules below are made from the list as it stands there
 
 # Long runs of the small build, run on the plain build and so not counted in coverage

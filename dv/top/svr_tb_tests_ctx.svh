@@ -1,6 +1,10 @@
 // CONTEXT UNIT STEPS
 import "DPI-C" function int svr_model_slew_drops();
+import "DPI-C" function int svr_model_slew_drops_either();
+import "DPI-C" function void svr_model_exact_control(int on);
+import "DPI-C" function void svr_model_control_taken(longint cycle, int channel, int data);
 
+localparam logic [19:0] SampleHi = 20'h0_1004;
 localparam logic [19:0] TicSeq = 20'h0_1010;
 localparam logic [19:0] SlewDrops = 20'h0_101C;
 localparam logic [19:0] Overruns = 20'h0_1028;
@@ -55,6 +59,18 @@ always @(posedge clk) begin
                                longint'(u_dut.engine_events[e].sample)});
   end
 end
+
+// CONTROL writes as svr_ctx takes them, sampled on the falling edge, where cycle already
+// holds the index of the rising edge that completes the transfer
+longint take_cycle[Channels];
+
+always @(negedge clk)
+  if (rst_n === 1'b1 && origin >= 0 && u_dut.unit_req_valid[0] && u_dut.unit_req_ready[0] &&
+      u_dut.unit_req[0].write && u_dut.unit_req[0].addr >= 20'h0_8000 &&
+      u_dut.unit_req[0].addr < 20'h0_8000 + 20'(Channels * 'h100) && u_dut.unit_req[0].addr[7:0] == 8'h28) begin
+    take_cycle[(u_dut.unit_req[0].addr - 20'h0_8000) >> 8] = cycle;
+    svr_model_control_taken(cycle, int'((u_dut.unit_req[0].addr - 20'h0_8000) >> 8), int'(u_dut.unit_req[0].wdata));
+  end
 
 function automatic longint reseed_clock(int channel, int gen, bit stop = 1'b0);
   foreach (reseeds_seen[k])
@@ -792,6 +808,301 @@ task automatic test_start_reseed_clock();
   final_ring(0);
 endtask
 
+// TIC PERIOD WRITTEN WHILE RUNNING
+// Each TIC is placed by the period in force at the TIC before it. Writes come early and
+// late between two TICs, twice between the same two, refused, by one byte and unchanged.
+task automatic collect_tics(logic [31:0] from, ref longint tics[$], ref int seqs[$]);
+  for (logic [31:0] index = from; index != ring_checked[1]; index++) begin
+    int words[32];
+    longint sample;
+    read_record(1, index, words);
+    sample = longint'(words[2]) | (longint'(words[3] & 'hFFFF) << 32);
+    if ((words[0] & 'hF) == 2 && (tics.size() == 0 || sample > tics[$])) begin
+      tics.push_back(sample);
+      seqs.push_back(words[10]);
+    end
+  end
+endtask
+
+task automatic test_tic_period_change();
+  longint tics[$];
+  int seqs[$];
+  logic [31:0] in_force[$];  // TIC_PERIOD at each TIC
+  logic [31:0] period = 1024;
+  int rounds = 9;
+  bring_up();
+  ring_setup(0, 32'h1000_0000, 16);
+  ring_setup(1, 32'h2000_0000, 14);
+  load_random_code(63, 1000, 128);
+  release_input();
+  start_fast_channels(Channels);
+  wr(TicPeriod, period);
+  wr(MeasEnLo, 32'((64'(1) << Channels) - 1));
+  wr(TicCtrl, 1);
+
+  // Written before the first TIC, so it spaces the second from the first
+  period = 2048;
+  wr(TicPeriod, period);
+
+  for (int round = 0; round < rounds; round++) begin
+    longint next;
+    int waited = 0;
+    logic [31:0] from;
+
+    // Next TIC, seen in its measurement records
+    while (tics.size() <= round && waited < 40) begin
+      from = ring_checked[1];
+      wait_clocks(600);
+      check_ring(0);
+      check_ring(1);
+      collect_tics(from, tics, seqs);
+      waited++;
+    end
+    if (tics.size() <= round) begin
+      fail($sformatf("no TIC seen in round %0d", round));
+      return;
+    end
+    while (in_force.size() < tics.size()) in_force.push_back(period);
+    next = tics[$] + longint'(in_force[$]);
+
+    case (round)
+      0: period = 1500;
+      1: begin
+        wait_period(next - 150);
+        period = 1024;
+      end
+      2: begin
+        wr(TicPeriod, 3000);
+        wait_period(next - 150);
+        period = 1300;
+      end
+      3: wr(TicPeriod, 1023, SlvErr);
+      4: begin
+        period = (period & 32'hFFFF_00FF) | 32'h0000_0800;
+        wr(TicPeriod, 32'h0000_0800, Okay, 4'b0010);
+      end
+      5: wait_period(next - 150);
+      6: period = 1024;
+      default: ;
+    endcase
+    if (round != 3 && round != 4 && round < 7) wr(TicPeriod, period);
+    if (period_now() >= next - 20) fail($sformatf("round %0d: period written too close to the TIC at %0d", round, next));
+  end
+  wr(TicCtrl, 0);
+  rd_expect(TicSeq, 32'(seqs[$]));
+
+  // Spacing of the TICs and their sequence, apart from the model
+  for (int k = 1; k < tics.size(); k++) begin
+    $display("TIC %0d at sample %0d, %0d after the last, period in force %0d", seqs[k], tics[k],
+             tics[k] - tics[k-1], in_force[k-1]);
+    if (tics[k] - tics[k-1] != longint'(in_force[k-1]))
+      fail($sformatf("TIC %0d comes %0d samples after the last, expected %0d", seqs[k], tics[k] - tics[k-1],
+                     in_force[k-1]));
+    if (seqs[k] != seqs[k-1] + 1) fail($sformatf("TIC sequence %0d after %0d", seqs[k], seqs[k-1]));
+  end
+  if (seqs.size() == 0 || seqs[0] != 1) fail("the first TIC after the enable does not carry sequence 1");
+  final_ring(0);
+  final_ring(1);
+endtask
+
+// START FENCE
+// Restarts of a live channel taken just before an epoch of the old use, or just before
+// its commit epoch, so that the epoch falls between the take and the start's application.
+// The model places these starts at their take. A commit epoch reported before the
+// application raises the generation with the start, by two in all, and one after it is
+// dropped with the armed commit.
+task automatic control_at_clock(int channel, longint grid_clock, logic [31:0] value, longint latency,
+                                output logic [1:0] resp, output longint taken);
+  do @(negedge clk); while (cycle - origin < grid_clock - latency);
+  if (cycle - origin != grid_clock - latency)
+    fail($sformatf("channel %0d: CONTROL for clock %0d issued late", channel, grid_clock));
+  take_cycle[channel] = -1;
+  reg_write(chan_reg(channel, 'h28), value, resp);
+  taken = take_cycle[channel] - origin;
+endtask
+
+task automatic test_start_fence();
+  chan_cfg_t cfg;
+  logic [1:0] resp;
+  logic [31:0] status;
+  longint issued, taken, latency, epoch;
+  bring_up();
+  u_host.order = 0;
+  ring_setup(0, 32'h1000_0000, 16);
+  load_random_code(63, 1000, 128);
+  load_random_code(62, 2000, 128);
+  release_input();
+  svr_model_exact_control(1);
+  cfg = short_code_config(Bpsk10Rate);
+  stage_channel(0, cfg);
+  write_start_sample(0, period_now() + 100);
+  wr(chan_reg(0, 'h28), 1);
+
+  // Clocks from the issue of a CONTROL write to its take, with the port idle
+  @(negedge clk);
+  issued = cycle;
+  take_cycle[0] = -1;
+  wr(chan_reg(0, 'h28), 0);
+  latency = take_cycle[0] - issued;
+  $display("CONTROL taken %0d clocks after its issue", latency);
+  if (take_cycle[0] < 0) begin
+    fail("the CONTROL write was not seen at svr_ctx");
+    return;
+  end
+
+  for (int trial = 0; trial < 9; trial++) begin
+    int kind = trial % 3;  // 0 old epoch, 1 commit epoch before the application, 2 after it
+    int offset = kind == 0 ? -8 + 3 * (trial / 3) : kind == 1 ? -5 + 3 * (trial / 3) : -40;
+    int gen_before, gen_want;
+    longint first;
+
+    // The last start has passed its first epoch
+    do begin
+      wait_clocks(300);
+      rd(chan_reg(0, 'h2C), status);
+    end while (status[2]);
+    next_epoch(0, first, 60);
+
+    // An arm right after an epoch commits at the next one
+    epoch = first;
+    if (kind != 0) begin
+      cfg = short_code_config(Bpsk10Rate - 32'(trial * 'h1_0000), 32'h0222_2222 + 32'(trial * 'h10_0000));
+      cfg.slot = trial % 2 == 0 ? 62 : 63;
+      stage_channel(0, cfg);
+      wait_period(first + 3);
+      wr(chan_reg(0, 'h28), 2);
+      later_epoch(0, 1, epoch);
+    end
+
+    write_start_sample(0, epoch + 100, 20 + trial);
+    rd(chan_reg(0, 'h2C), status);
+    gen_before = int'(status[15:8]);
+    gen_want = gen_before + (kind == 1 ? 2 : 1);
+    control_at_clock(0, 3 * epoch + offset, 1, latency, resp, taken);
+    if (resp != Okay) fail($sformatf("trial %0d: restart refused", trial));
+    $display("trial %0d: restart taken %0d clocks from the start of epoch sample %0d%s", trial, taken - 3 * epoch,
+             epoch, kind == 0 ? "" : " (commit epoch)");
+    if (taken != 3 * epoch + offset)
+      fail($sformatf("trial %0d: restart taken in clock %0d, wanted %0d", trial, taken, 3 * epoch + offset));
+    expect_status(0, 3'b101, gen_want, $sformatf("after restart %0d", trial));
+    rd_expect(chan_reg(0, 'h40), 0);
+    check_ring(0);
+  end
+  run_and_check(6000, 3000);
+  svr_model_exact_control(0);
+  final_ring(0);
+endtask
+
+// SAMPLE COUNTER
+// The low half read latches the high half. Bits 47:32 stay zero in any run, so the test
+// holds the pair to the access window and the latch to its zero value, through writes,
+// reads of SAMPLE_HI alone and a reset.
+task automatic read_sample_pair(string what);
+  logic [31:0] low, high;
+  longint first_period = period_now();
+  rd(SampleLo, low);
+  if (longint'(low) < first_period || longint'(low) > period_now())
+    fail($sformatf("%s: SAMPLE_LO %0d outside the access window %0d to %0d", what, low, first_period, period_now()));
+  repeat ($urandom_range(3)) begin
+    rd(SampleHi, high);
+    if (high != 0) fail($sformatf("%s: SAMPLE_HI %08h", what, high));
+  end
+endtask
+
+task automatic test_sample_hi_latch();
+  logic [31:0] first, data;
+  bring_up();
+  read_sample_pair("first read");
+
+  // Reads back to back and spread out, with the other timebase registers between them
+  for (int k = 0; k < 20; k++) begin
+    wait_clocks($urandom_range(60));
+    if (k % 4 == 1) rd_expect(TicSeq, 0);
+    read_sample_pair($sformatf("read %0d", k));
+  end
+
+  // Writes to the two read-only halves are ignored
+  rd(SampleLo, first);
+  wr(SampleLo, 32'hFFFF_FFFF);
+  wr(SampleHi, 32'h0000_FFFF);
+  rd_expect(SampleHi, 0);
+  rd(SampleLo, data);
+  if (data - first > 100) fail($sformatf("SAMPLE_LO %0d after the writes, %0d before", data, first));
+  read_sample_pair("after the writes");
+
+  // The counter starts again from zero after a reset
+  wait_clocks(3000);
+  apply_reset(1'b1);
+  bring_up();
+  read_sample_pair("after the reset");
+endtask
+
+// LOOP SLEW BEHIND A STOP
+// Channel 0 bump-jumps at every live dump and is stopped at a sweep of delays after its
+// first live dump, so the stop meets its jump slew before, during and after the slew's way
+// through svr_ctx. A slew that meets the stop may be dropped or applied, and a dropped
+// one is counted in SLEW_DROPS. The next start clears what an applied one left.
+task automatic test_slew_behind_stop();
+  localparam int Trials = 50;
+  chan_cfg_t cfg;
+  int gen;
+  int dropped = 0;
+  logic [31:0] drops;
+  bring_up();
+  ring_setup(0, 32'h1000_0000, 16);
+  load_random_code(63, 1000, 128);
+  wr(LockSetBase, 1);
+  wr(LockSetBase + 20'h04, 32'h0000_0100);
+  release_input();
+  cfg = short_code_config(Bpsk10Rate);
+  stage_channel(0, cfg);
+
+  for (int trial = 0; trial < Trials; trial++) begin
+    int delay = 2 + trial;
+    int seen = dumps_seen.size();
+    int waited = 0;
+    longint dump = -1;
+    logic [31:0] earlier;
+    control_seen_t take;
+    int certain, either;
+    rd(SlewDrops, earlier);
+    write_start_sample(0, period_now() + 100);
+    wr(chan_reg(0, 'h28), 1);
+
+    // First live dump of the new use
+    while (dump < 0 && waited < 6000) begin
+      @(posedge clk);
+      waited++;
+      for (int k = seen; k < dumps_seen.size(); k++) if (dumps_seen[k].channel == 0) dump = dumps_seen[k].clock;
+    end
+    if (dump < 0) begin
+      fail($sformatf("trial %0d: no dump of channel 0", trial));
+      return;
+    end
+    repeat (delay) @(posedge clk);
+    wr(chan_reg(0, 'h28), 4);
+    take = last_control(0, 4);
+
+    // SLEW_DROPS within the model's certain drops and those that may go either way
+    wait_clocks(600);
+    current_gen(0, gen);
+    rd(SlewDrops, drops);
+    certain = svr_model_slew_drops();
+    either = svr_model_slew_drops_either();
+    if (int'(drops) < certain || int'(drops) > certain + either)
+      fail($sformatf("trial %0d: SLEW_DROPS %0d, model %0d dropped and %0d either way", trial, drops, certain,
+                     either));
+    if (drops != earlier) dropped++;
+    $display("trial %0d: stop taken %0d clocks after the dump, SLEW_DROPS %0d, model %0d and %0d either way",
+             trial, take.clock - dump, drops, certain, either);
+    check_ring(0);
+  end
+  if (dropped == 0 || dropped == Trials)
+    fail($sformatf("the jump slew was dropped in %0d of %0d trials", dropped, Trials));
+  if (svr_model_slew_drops_either() == 0) fail("no stop met a jump slew on its way");
+  final_ring(0);
+endtask
+
 `SVR_TEST(ctx_registers)
 `SVR_TEST(ctx_tic_enable)
 `SVR_TEST(ctx_start_arm)
@@ -802,3 +1113,7 @@ endtask
 `SVR_TEST(ctx_tic_traffic)
 `SVR_TEST(handoff_commit)
 `SVR_TEST(start_reseed_clock)
+`SVR_TEST(tic_period_change)
+`SVR_TEST(sample_hi_latch)
+`SVR_TEST(slew_behind_stop)
+`SVR_TEST(start_fence)

@@ -274,6 +274,7 @@ void Model::reset() {
   due_slews_.clear();
   due_syncs_.clear();
   slew_drops_ = 0;
+  slew_drops_either_ = 0;
   writes_.clear();
   tic_period_ = 32736;
   tic_enabled_ = false;
@@ -348,7 +349,11 @@ double Model::mean_power(int band, int tone, int signal) const {
 void Model::write(uint32_t addr, uint32_t data, uint32_t strb, int resp, int64_t lo_cycle, int64_t hi_cycle) {
   PendingWrite write{addr, data, strb, resp, std::max<int64_t>(sample_of(lo_cycle), 0),
                      std::max<int64_t>(sample_of(hi_cycle), 0)};
-  queue_write(write);
+  auto taken = std::find_if(writes_.begin(), writes_.end(), [&](const PendingWrite& w) {
+    return w.exact && w.resp < 0 && w.addr == (addr & 0xFFFFF) && w.data == data;
+  });
+  if (taken != writes_.end()) taken->resp = resp;
+  else queue_write(write);
 
   // The loop model runs on clocks and takes its register writes directly.
   const uint32_t offset = addr & 0xFFFFF;
@@ -390,6 +395,10 @@ void Model::handoff(int channel, const StageRegs& stage, int64_t lo_cycle, int64
 void Model::apply_write(const PendingWrite& write) {
   const uint32_t addr = write.addr & 0xFFFFF;
   const bool okay = write.resp == 0;
+  if (write.resp < 0) {
+    fail("CONTROL write taken in sample " + std::to_string(write.lo) + " had no response when its sample was run");
+    return;
+  }
 
   // Channels carry the response rules, so they see refused writes as well.
   if (addr >= 0x08000 && addr < 0x08000 + 0x100 * kMaxChannels) {
@@ -415,7 +424,17 @@ void Model::apply_write(const PendingWrite& write) {
     if (reg) *reg = merge(*reg, write.data, write.strb);
   } else if (addr >= 0x01000 && addr < 0x02000) {
     switch (addr & 0xFFF) {
-      case 0x008: tic_period_ = merge(tic_period_, write.data, write.strb); break;
+      case 0x008: {
+        // A TIC that may lie in the write's own samples leaves open which TIC the new
+        // period follows, so the model refuses to guess.
+        const uint32_t period = merge(tic_period_, write.data, write.strb);
+        const bool open_window = !tic_.resolved && tic_.first_lo + tic_.offset <= write.hi;
+        if (tic_enabled_ && period != tic_period_ && (open_window || tic_.last_hi >= write.lo))
+          fail("TIC_PERIOD written in samples " + std::to_string(write.lo) + " to " + std::to_string(write.hi) +
+               ", which may hold a TIC, so the model cannot tell which TIC the new period follows");
+        tic_period_ = period;
+        break;
+      }
       case 0x00C: {
         const bool enable = merge(tic_enabled_, write.data, write.strb) & 1;
         if (enable && !tic_enabled_) {
@@ -461,6 +480,17 @@ bool Model::epoch_between(const Channel& channel, int64_t lo, int64_t hi, bool c
   for (const auto& [sample, commit] : channel.epochs)
     if (sample > lo && sample <= hi && (commits_too || !commit)) return true;
   return false;
+}
+
+// For a start or stop applied in sample a: an epoch in a - 1 may be reported on either side
+// of it, the engine may still dump the old use up to a + 2, and the reseed of a commit in
+// a - 2 may merge with that of the start.
+bool Model::fence_ambiguous(const Channel& channel, int64_t applied) const {
+  if (epoch_between(channel, applied - 2, applied - 1, true)) return true;
+  for (const auto& [sample, commit] : channel.epochs)
+    if (commit && sample == applied - 2) return true;
+  const int64_t next = next_epoch(channel.index, applied);
+  return next >= 0 && next <= applied + 2;
 }
 
 int Model::gen_at_sample(const Channel& channel, int64_t sample) const {
@@ -533,9 +563,10 @@ void Model::command_start(Channel& channel, const PendingWrite& write) {
 
   // An earlier start that waits for a sample less than StartLead after the request refuses it
   const int64_t earlier = channel.start_waits_until;
-  const bool blocked_always = earlier >= write.hi && earlier < write.lo + kStartLead;
-  const bool blocked_never = earlier < write.lo || earlier >= write.hi + kStartLead;
-  const bool must_accept = start >= write.hi + kStartLead && blocked_never;
+  const int64_t taken_hi = write.exact ? write.lo : write.hi;
+  const bool blocked_always = earlier >= taken_hi && earlier < write.lo + kStartLead;
+  const bool blocked_never = earlier < write.lo || earlier >= taken_hi + kStartLead;
+  const bool must_accept = start >= taken_hi + kStartLead && blocked_never;
   const bool must_refuse = start < write.lo + kStartLead || blocked_always;
   const std::string name = "start of channel " + std::to_string(channel.index) + " at sample " +
                            std::to_string(start) + " written in samples " + std::to_string(write.lo) +
@@ -543,8 +574,12 @@ void Model::command_start(Channel& channel, const PendingWrite& write) {
   if (write.resp == 0 && must_refuse) fail(name + " answered OKAY, expected SLVERR");
   if (write.resp != 0 && must_accept) fail(name + " answered SLVERR");
   if (write.resp != 0) return;
-  if (epoch_between(channel, write.lo - 1, write.hi, true))
+  if (write.exact) {
+    if (fence_ambiguous(channel, write.hi + 1))
+      fail(name + ": an epoch falls within a sample of the start's application (ambiguous test timing)");
+  } else if (epoch_between(channel, write.lo - 1, write.hi, true)) {
     fail(name + ": an epoch of the old use falls inside the write window (ambiguous test timing)");
+  }
 
   set_gen(channel, channel.gen + 1, write.hi);
   channel.mode = Mode::Waiting;
@@ -595,7 +630,7 @@ void Model::command_stop(Channel& channel, const PendingWrite& write) {
     fail(name + " answered SLVERR");
     return;
   }
-  if (epoch_between(channel, write.lo - 1, write.hi, true))
+  if (write.exact ? fence_ambiguous(channel, write.hi + 1) : epoch_between(channel, write.lo - 1, write.hi, true))
     fail(name + ": an epoch falls inside the write window (ambiguous test timing)");
   channel.mode = Mode::Idle;
   channel.start_waits_until = -1;
@@ -649,6 +684,23 @@ void Model::command_immediate(Channel& channel, const PendingWrite& write, bool 
   if (stale_hi) return;
   if (carrier) channel.words.carr_inc = write.data;
   else channel.words.code_inc = write.data;
+}
+
+// A start is applied 14 clocks and a stop 2 clocks after svr_ctx takes it. The write is
+// run before the sample of its application, and its response is filled in when it comes.
+void Model::control_taken(int64_t cycle, int channel, uint32_t data) {
+  if (!exact_control_ || ((data & 7) != 1 && (data & 7) != 4)) return;
+  if (tic_enabled_) fail("a start or stop placed by its take while the TIC runs, which the model does not hold");
+  const int64_t clock = cycle - origin_;
+  const int64_t applied = clock + ((data & 7) == 1 ? 14 : 2);
+  PendingWrite write;
+  write.addr = 0x08000 + 0x100 * uint32_t(channel) + 0x28;
+  write.data = data;
+  write.resp = -1;
+  write.lo = clock / 3;
+  write.hi = applied / 3 - 1;
+  write.exact = true;
+  queue_write(write);
 }
 
 void Model::command_seen(int64_t cycle, int channel, bool carrier) {
@@ -916,29 +968,40 @@ bool Model::start_in_flight(int channel, int64_t n) const {
   return false;
 }
 
+// Each TIC schedules the next one with the period in force at it, so a period written
+// between two TICs first spaces the TIC after the next one.
 void Model::take_tic(int64_t n) {
   if (!tic_enabled_) return;
   if (!tic_.resolved) {
     // Until the first measurement record shows the first TIC, every candidate is kept.
-    const int64_t period = std::max<uint32_t>(tic_period_, 1);
-    const int64_t k = n >= tic_.first_lo ? (n - tic_.first_lo) / period : -1;
-    if (k < 0 || n - k * period > tic_.first_hi) return;
-    std::vector<Snapshot> snaps(channel_count_);
+    const int64_t lo = tic_.first_lo + tic_.offset;
+    const int64_t hi = tic_.first_hi + tic_.offset;
+    if (n < lo) return;
+    TicCandidate candidate{n, tic_.index, tic_.offset, std::vector<Snapshot>(channel_count_)};
     for (int c = 0; c < channel_count_; c++) {
-      snaps[c] = snapshot(channels_[c]);
-      snaps[c].unsure = start_in_flight(c, n);
+      candidate.snaps[c] = snapshot(channels_[c]);
+      candidate.snaps[c].unsure = start_in_flight(c, n);
     }
-    tic_candidates_.push_back({n, snaps});
+    tic_candidates_.push_back(std::move(candidate));
+    if (n >= hi) {
+      tic_.last_lo = lo;
+      tic_.last_hi = hi;
+      tic_.offset += std::max<uint32_t>(tic_period_, 1);
+      tic_.index++;
+    }
     return;
   }
-  if (n < tic_.first || (n - tic_.first) % tic_period_ != 0) return;
-  const int64_t seq = tic_.seq_base + (n - tic_.first) / tic_period_;
+  if (n != tic_.first + tic_.offset) return;
+  const int64_t seq = tic_.seq_base + tic_.index;
   for (int c = 0; c < channel_count_; c++)
     if ((c < 32 ? meas_enable_[0] >> c : meas_enable_[1] >> (c - 32)) & 1) {
       Snapshot snap = snapshot(channels_[c]);
       snap.unsure = start_in_flight(c, n);
       make_measurement(c, n, snap, seq);
     }
+  tic_.last_lo = tic_.last_hi = n;
+  tic_.offset += tic_period_;
+  tic_.index++;
 }
 
 void Model::resolve_tic(int64_t sample, int64_t seq) {
@@ -949,13 +1012,20 @@ void Model::resolve_tic(int64_t sample, int64_t seq) {
   tic_.resolved = true;
   tic_.first = sample;
   tic_.seq_base = seq;
-  for (const auto& [n, snaps] : tic_candidates_) {
-    if (n < sample || (n - sample) % tic_period_ != 0) continue;
+  for (const TicCandidate& candidate : tic_candidates_) {
+    if (candidate.sample != sample + candidate.offset) continue;
     for (int c = 0; c < channel_count_; c++)
       if ((c < 32 ? meas_enable_[0] >> c : meas_enable_[1] >> (c - 32)) & 1)
-        make_measurement(c, n, snaps[c], seq + (n - sample) / tic_period_);
+        make_measurement(c, candidate.sample, candidate.snaps[c], seq + candidate.index);
+    tic_.last_lo = tic_.last_hi = candidate.sample;
   }
   tic_candidates_.clear();
+
+  // The window still open may already hold the TIC it was kept for.
+  if (tic_.first + tic_.offset < next_sample_) {
+    tic_.offset += tic_period_;
+    tic_.index++;
+  }
 }
 
 void Model::make_measurement(int channel, int64_t n, const Snapshot& snap, int64_t seq) {
@@ -1194,7 +1264,15 @@ void Model::apply_lock_commands(int64_t n) {
     due_slews_.pop_front();
     Channel& channel = channels_[slew.channel];
     const int64_t left = int64_t(slew.clock) / 3;
-    if (epoch_between(channel, left - 1, n, true) || gen_at_sample(channel, left) != channel.gen)
+    const int issued_under = gen_at_sample(channel, left);
+
+    // A start, stop or commit met in the transfer clears whatever the slew added, so only
+    // SLEW_DROPS can tell the two outcomes apart, and both are allowed.
+    if (issued_under != channel.gen && slew.gen == issued_under && !epoch_between(channel, left - 1, n, false)) {
+      slew_drops_either_++;
+      continue;
+    }
+    if (epoch_between(channel, left - 1, n, true) || issued_under != channel.gen)
       fail("bump-jump slew of channel " + std::to_string(slew.channel) +
            ": an epoch or a generation change falls in its transfer (ambiguous test timing)");
     if (slew.gen == channel.gen) channel.pending = saturate(channel.pending + slew.slew, 44);

@@ -254,6 +254,7 @@ struct PendingWrite {
   int resp = 0;
   int64_t lo = 0, hi = 0;  // samples
   bool handoff = false;    // a search handoff start with its own words
+  bool exact = false;      // a start or stop placed by its take, lo the take and hi + 1 the application
   StageRegs stage;
 };
 
@@ -262,6 +263,16 @@ struct TicWindow {
   bool resolved = false;
   int64_t first = 0;
   int64_t seq_base = -1;
+  int64_t offset = 0;  // samples from the first TIC to the next one
+  int64_t index = 0;   // TICs before the next one
+  int64_t last_lo = -1, last_hi = -1;  // samples that may hold the last TIC
+};
+
+struct TicCandidate {
+  int64_t sample = 0;
+  int64_t index = 0;
+  int64_t offset = 0;
+  std::vector<Snapshot> snaps;
 };
 
 class Model {
@@ -300,8 +311,12 @@ class Model {
   void reseed_seen(int64_t cycle, const svr_loop_reseed& seed);
   void update_seen(int64_t cycle, int channel, int gen, uint32_t carr_inc, uint32_t code_inc);
   void command_seen(int64_t cycle, int channel, bool carrier);
+  // Starts and stops placed at the clock svr_ctx takes them, while the TIC is off
+  void exact_control(bool on) { exact_control_ = on; }
+  void control_taken(int64_t cycle, int channel, uint32_t data);
   uint64_t updates_checked() const { return updates_checked_; }
   uint32_t slew_drops() const { return slew_drops_; }
+  uint32_t slew_drops_either() const { return slew_drops_either_; }
 
   void mask_word(int ring, int word, uint32_t bits) { masks_[ring][word] |= bits; }
 
@@ -366,12 +381,14 @@ class Model {
   std::deque<svr_lock_sync> due_syncs_;
   uint64_t updates_checked_ = 0;
   uint32_t slew_drops_ = 0;  // loop slews found stale by svr_ctx, SLEW_DROPS
+  uint32_t slew_drops_either_ = 0;  // loop slews that may be dropped or applied
 
+  bool exact_control_ = false;
   uint32_t tic_period_ = 32736;
   bool tic_enabled_ = false;
   uint32_t meas_enable_[2] = {0, 0};
   TicWindow tic_;
-  std::deque<std::pair<int64_t, std::vector<Snapshot>>> tic_candidates_;
+  std::deque<TicCandidate> tic_candidates_;
 
   std::deque<Record> expected_[3];
   std::deque<Record> outbox_;
@@ -392,6 +409,7 @@ class Model {
   void take_immediates(int64_t n);
   bool epoch_between(const Channel& channel, int64_t lo, int64_t hi, bool commits_too) const;
   int gen_at_sample(const Channel& channel, int64_t sample) const;
+  bool fence_ambiguous(const Channel& channel, int64_t applied) const;
   void set_gen(Channel& channel, int gen, int64_t sample);
 
   void run_channel(Channel& channel, int64_t n, const BusSample& sample);

@@ -76,6 +76,7 @@ long long svr_model_next_epoch(int channel, long long after) { return model->nex
 int svr_model_gen(int channel) { return model->generation(channel); }
 
 int svr_model_slew_drops() { return int(model->slew_drops()); }
+int svr_model_slew_drops_either() { return int(model->slew_drops_either()); }
 
 long long svr_model_corner(int which) {
   return model && which >= 0 && which < svr::Model::kCorners ? model->corners[which] : 0;
@@ -117,6 +118,10 @@ void svr_model_update(long long cycle, int channel, int gen, int carr_inc, int c
 }
 
 void svr_model_command(long long cycle, int channel, int carrier) { model->command_seen(cycle, channel, carrier != 0); }
+void svr_model_exact_control(int on) { model->exact_control(on != 0); }
+void svr_model_control_taken(long long cycle, int channel, int data) {
+  model->control_taken(cycle, channel, uint32_t(data));
+}
 
 // SEARCH
 void svr_search_init(int fft_log2_max) { search->set_fft_log2_max(fft_log2_max); }
