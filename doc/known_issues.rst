@@ -142,7 +142,7 @@ Verification
      - The margin was about 18 clocks before the lookup's job clock and the Gold start plan each added a clock to the first word of the burst. The 16 clocks are counted from the RTL and were not measured. It fits only because the engine asks for every pending word 0 before any word 1, which the engine's separate queues for words 0 and 1 now enforce (correlator unit test ``goldstart``). A generator at four chips per clock would remove the rule.
    * - Parts of the context unit testbench's cases have no top-level counterpart checked by the reference model.
      - ``svr_ctx``
-     - The unit testbench takes its expected values from its stub. The top level does not reach: a TIC that finds the collector busy (``test_tic_busy``), overruns and saturation (``test_flags``), sync messages (``test_sync_and_lock``), a late handoff (``test_handoff``), an old epoch or a commit epoch inside a start's write window (``test_start_fence``), loop slews in flight at a reset, and bits 47:32 of the ``SAMPLE_HI`` latch, which need 2^32 samples (``sample_hi_latch`` checks the latch at zero). Loop slews that meet a stop are checked by ``slew_behind_stop``, where the specification allows either outcome and the model bounds ``SLEW_DROPS``. The test plan maps every case.
+     - The unit testbench takes its expected values from its stub. The top level does not reach: a TIC that finds the collector busy (``test_tic_busy``), overruns and saturation (``test_flags``), sync messages (``test_sync_and_lock``), a late handoff (``test_handoff``), loop slews in flight at a reset, and bits 47:32 of the ``SAMPLE_HI`` latch, which need 2^32 samples (``sample_hi_latch`` checks the latch at zero). Loop slews that meet a stop are checked by ``slew_behind_stop``, where the specification allows either outcome and the model bounds ``SLEW_DROPS``, and an old epoch or a commit epoch between a start's take and its application by ``start_fence``. The test plan maps every case.
    * - The context unit testbench's engine stub refuses commands at random, which ``svr_corr`` never does, so the assertion that no start or stop waits for an engine in a TIC sample is exercised only in the ``prompt`` mode of ``test_tic_start_split``.
      - ``dv/unit/ctx``
      - By reading the stub.

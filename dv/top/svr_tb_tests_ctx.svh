@@ -1058,7 +1058,7 @@ task automatic test_slew_behind_stop();
   stage_channel(0, cfg);
 
   for (int trial = 0; trial < Trials; trial++) begin
-    int delay = 2 + trial;
+    int delay = 2 + 4 * trial + trial % 3;
     int seen = dumps_seen.size();
     int waited = 0;
     longint dump = -1;
