@@ -43,8 +43,8 @@ ends. Both are zero in the first clock after reset.
   adds one to ``TIC_SEQ``, so the first TIC after an enable carries sequence
   1. Writing the enable while it is set does nothing.
 * A ``TIC_PERIOD`` below 1,024 answers SLVERR and the register keeps its
-  value. A period written while the generator runs applies from the TIC
-  after the next one.
+  value. A period written while the generator runs leaves the next TIC
+  where it was, and the TIC after it comes the new period later.
 * ``MEAS_EN`` is sampled at the TIC. Bits of channels the build lacks read
   as zero.
 
