@@ -56,12 +56,16 @@ test:
 	  unit=0; wait $$units || unit=$$?; \
 	  echo "top-level tests exit $$top, unit tests exit $$unit"; [ $$top = 0 ] && [ $$unit = 0 ]
 
-test-units: $(addprefix unit-,$(UNITS))
+test-units: $(addprefix unit-,$(UNITS)) model
 
 $(addprefix unit-,$(UNITS)): unit-%:
 	@mkdir -p $(BUILD)/times
 	@start=$$(date +%s); status=0; $(MAKE) --no-print-directory -C dv/unit/$* test || status=$$?; \
 	  echo "unit $* took $$(( $$(date +%s) - start )) s" | tee $(BUILD)/times/unit-$*.txt; exit $$status
+
+# The reference model's own checks of its loop timing and notch settling
+model:
+	@$(MAKE) --no-print-directory -C dv/top/model selftest
 
 top-build:
 	$(MAKE) --no-print-directory -C dv/top build JOBS=2

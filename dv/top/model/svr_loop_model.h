@@ -29,6 +29,10 @@ struct svr_loop_reseed {
   bool stop = false;
 };
 
+// Clocks from a dump's issue to its update offer and to its readable record
+inline constexpr uint64_t svr_loop_update_offer = 51;
+inline constexpr uint64_t svr_loop_record_ready = 67;
+
 struct svr_loop_service {
   uint64_t arrival = 0;  // clock of the announce or handshake
   uint64_t issue = 0;    // dump_rd_valid_o for a dump

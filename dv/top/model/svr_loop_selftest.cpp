@@ -320,7 +320,7 @@ void test_latency() {
   b.run_to(b.clock + 200);
   bool lone_ok = b.updates.size() == first_update + 1;
   uint64_t lone_take = lone_ok ? b.accepted[first_update] : 0;
-  lone_ok = lone_ok && b.services.back().issue == announce + 3 && b.updates.back().clock == announce + 53;
+  lone_ok = lone_ok && b.services.back().issue == announce + 3 && b.updates.back().clock == announce + 3 + svr_loop_update_offer;
   check(lone_ok && lone_take - announce <= 64, "lone dump update taken within 64 clocks",
         std::to_string(lone_take - announce) + " clocks");
 
@@ -364,8 +364,8 @@ void test_latency() {
   check(lock_timing && b.locks.size() == b.services.size(), "every entry gets its lock result 16 clocks after lock_o");
   bool record_timing = true;
   for (const svr_loop_record& r : b.records)
-    if (r.clock != r.issue + 66) record_timing = false;
-  check(record_timing && b.records.size() == 97, "every dump gives one record, readable at issue + 66",
+    if (r.clock != r.issue + svr_loop_record_ready) record_timing = false;
+  check(record_timing && b.records.size() == 97, "every dump gives one record, readable at issue + " + std::to_string(svr_loop_record_ready),
         std::to_string(b.records.size()));
   check(b.errors.empty(), "latency run has no model errors", b.errors.empty() ? "" : b.errors.front());
 }

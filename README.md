@@ -81,7 +81,7 @@ target.
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the three builds |
 | `make elab` | Yosys reads the default build and finds no latch, loop, undriven or multiply driven net |
-| `make test` | unit tests and top-level tests, with the target runs in their short form |
+| `make test` | unit tests, the reference model's self-tests and top-level tests, with the target runs in their short form |
 | `make coverage` | line and branch coverage of `rtl/` from the runs of the last `make test` |
 | `make formal` | SymbiYosys proofs |
 | `make mutants` | the mutant campaign of `dv/mutants/table.tsv` |
