@@ -108,9 +108,12 @@ Front end
    * - Issue
      - Where
      - Reason or figure
-   * - A channel on band 1 of the two-tone scene (gain code 11, both notches on their tones) loses code lock after about 17 ms of closed-loop tracking. The channel under the single notch of band 0 keeps lock, but its C/N0 estimate reads 7 to 9 dB below the 48 dB-Hz at the port.
+   * - A channel on band 1 of the two-tone scene (gain code 11, both notches on their tones) can still lose code lock at the reset pole of 7. It kept lock at seeds 43 and 44 and lost it at seed 45.
      - ``svr_dfe``
-     - ``make -C dv/top test``: ``two:notch_cw``, a known failure. Every zero read and record matches the model, and every settling bound is met, so the loss lies in the front end's rules or the scene. The cause has not been measured. The figures were taken before a comment-only change to ``svr_dfe_notch``. A bit-exact numeric study of the front end (the reference model's DFE on a 48 dB-Hz C/A signal with the scene's tones, correlated with the exact code and carrier over 120 dumps, not a make target) puts the C/N0 on the bus 7.8 dB below the port on band 1 and 4.1 dB below on band 0 at the test's pole of 4. On band 1 a pole of 5, 6 and 7 gives losses of 7.0, 6.6 and 5.9 dB, and gain codes 13 and 15 at a pole of 4 give 6.8 and 6.9 dB, while code 17 clips the tones and loses 16.5 dB. The port's rounding noise (0.289 LSB rms against 0.178 LSB of noise) therefore costs most of the loss, about 5.6 dB by the ratio of the two noises, and the notch width about 2 dB. On band 0 a pole of 6 gives 2.9 dB, and the powers 4 samples early and late of the exact code differ by 23 % at a pole of 4 and by 7 % at 6, so the notches also move the DLL's null. The same study with the settling scenes of the specification met every settling and suppression bound at poles of 6 and 7, with the latest settling at samples 13,132, 10,627 and 26,916 for a pole of 6. Which of the two costs the lock has not been measured in the block, because the two-band build was not run with ``+notch_pole`` or ``+notch_pair_gain``.
+     - ``make -C dv/top test``: ``two:notch_cw``, a known failure. The runs were made on the ``two`` build with ``+notch_pole=7`` before the reset pole changed to 7, which the test now writes by default. At seed 45 the channel drifted 0.214 chip from the true code phase at sample 370,426, and its early power ended 1.5 times lower than the prompt power. At a pole of 6 seeds 43 and 44 kept the code within 0.2 chip but failed the prompt-power check (prompt 1.7 and 1.8 times the early power), and at the old pole of 4 the channel lost its code after about 17 ms. The two notches sit inside the C/A main lobe (at -420 and +770 kHz) and not symmetric about the carrier, so they move the code loop's null. A bit-exact numeric study of the front end (not a make target) found the early and late powers of the exact code 23 % apart at a pole of 4 and 7 % apart at 6. Band 1 also loses about 5.6 dB of C/N0 to the port's rounding noise (0.289 LSB rms against 0.178 LSB of noise at gain code 11), which no notch setting recovers, and gain codes 13 and 15 gained 1 dB or less in the study while code 17 clipped the tones.
+   * - The C/N0 estimate of the channel on band 1 of the two-tone scene reads 1.9 to 10.7 dB-Hz, with 48 dB-Hz at the port.
+     - ``svr_dfe``, ``svr_lock``
+     - ``two:notch_cw`` at seeds 43 to 45 with a pole of 7. At seeds 43 and 44 the prompt power of that channel was 2.5 to 3.4 times its early and late powers, which puts the C/N0 near 40 dB-Hz, so the estimate is wrong on this band. At gain code 11 the notched signal is about 0.5 level rms at the requantizer, whose carried error then dominates the bus. The cause has not been traced. The channel under the single notch of band 0 reads 43.4 to 44.9 dB-Hz at a pole of 7, against 41.8 dB-Hz at 4.
    * - Two equal tones far apart take longer to settle than the two-tone bound of the "Settling" section, which holds for its own scene only.
      - ``svr_dfe``
      - In the bit-exact numeric model (one seed each, not in a test), tones at +5 and -3 MHz settled by sample 69,250 and tones at +300 and -100 kHz by 44,250, against 29,750 for the specified scene. The second notch first falls on the same tone as the first and is pushed off it only as the first notch takes the tone out.

@@ -109,6 +109,47 @@ worst cases were 15,500, 11,500 and 29,750 samples to settle (at 20 kHz),
 removed on the bus. The bounds in the section leave about a third in hand.
 The model is not part of the repository.
 
+Notch width
+~~~~~~~~~~~
+
+The pole sets the width of a notch. Its rejection is 3 dB down about
+``2^-K x 5.2 MHz`` either side of the zero, which is 41 kHz at the reset
+pole of 7 and 330 kHz at a pole of 4. The reset pole was 4 at first. In
+``notch_cw`` the channel of band 1, with both notches inside the C/A main
+lobe (at -420 and +770 kHz), then drifted more than 0.2 chip from the true
+code phase after about 17 ms. A wide notch that is not symmetric about the
+carrier bends the correlation peak, so the early and late powers of the
+exact code differ and the code loop settles beside the peak. We ran
+``notch_cw`` on the ``two`` build with ``+notch_pole`` and
+``+notch_pair_gain``:
+
+====  =========  =====  ===================  ==================  ==========
+pole  band 1     seed   channel 0 C/N0       channel 1 P/E, P/L  result
+      gain code         (dB-Hz, port at 48)
+====  =========  =====  ===================  ==================  ==========
+4     13         43     41.8                 1.45, 0.90          fail
+6     11         43     43.7                 1.70, 2.07          fail
+6     11         44     44.0                 1.83, 2.21          fail
+7     11         43     43.4                 2.70, 2.72          pass
+7     11         44     43.9                 3.42, 2.53          pass
+7     11         45     44.9                 1.52, 3.16          fail
+====  =========  =====  ===================  ==================  ==========
+
+The narrowest pole that the field holds gave the best figures, so the reset
+pole is 7. It does not keep the code of band 1 at every seed, and the miss
+at seed 45 is listed in the known issues. At the reset
+settings the reference model's self-test (``make -C dv/top/model
+selftest``, eight seeds per scene) meets every bound of the "Settling"
+section, with the latest settling at samples 12,784 (one tone at +3 dB),
+10,494 (one tone at 20 dB) and 26,834 (two tones).
+
+A higher gain code does not help. At gain code 11 the noise at the port of
+band 1 (0.178 LSB rms) lies under the port's own rounding noise (0.289 LSB
+rms), which costs about 5.6 dB of C/N0 that no later stage recovers. Raising
+the code brings the two tones near full scale before the noise clears the
+rounding noise, and at a pole of 4 code 13 did not keep the code of band 1.
+The AGC level rule is therefore unchanged.
+
 Timing
 ~~~~~~
 

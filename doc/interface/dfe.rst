@@ -25,11 +25,11 @@ offset      name                acc   fields                                    
 ``0x10``    ``BLANK_COUNT``     RC    pulse-blanked samples, saturating           0
 ``0x14``    ``SLIP_COUNT``      RC    [15:0] missing, [31:16] dropped, each       0
                                       saturating
-``0x20``    ``NOTCH0_CTRL``     RW    [0] enable, [11:8] step ``m``,              off, 6, 4
+``0x20``    ``NOTCH0_CTRL``     RW    [0] enable, [11:8] step ``m``,              off, 6, 7
                                       [18:16] pole ``K``
 ``0x24``    ``NOTCH0_ZERO``     RO    [15:0] real, [31:16] imaginary, signed,     0
                                       2^-14
-``0x28``    ``NOTCH1_CTRL``     RW    as ``NOTCH0_CTRL``, second notch            off, 6, 4
+``0x28``    ``NOTCH1_CTRL``     RW    as ``NOTCH0_CTRL``, second notch            off, 6, 7
 ``0x2C``    ``NOTCH1_ZERO``     RO    as ``NOTCH0_ZERO``, second notch            0
 ``0x30``    ``QUANT_SCALE``     RW    [9:0] scale ``S``                           384
 ``0x40``    ``AGC_CTRL``        RW    [0] manual, [13:8] manual code,             off, 32, 3
@@ -213,7 +213,7 @@ out. A tone of amplitude ``A`` in 1/16 LSB well above the noise brings
 ``abs(z)`` to 0.9 in about ``13,000 x 2^m / A`` samples, so every step of
 ``m`` doubles the time.
 
-The scenes below hold at the reset settings (``m`` = 6, ``K`` = 4). In each,
+The scenes below hold at the reset settings (``m`` = 6, ``K`` = 7). In each,
 the port sample is complex Gaussian noise of ``sigma`` LSB rms per rail plus
 the tones, rounded to the nearest level and clipped to -8 and +7, with DC
 removal at its reset settings, blanking off and a fixed gain code. The

@@ -1,6 +1,7 @@
 // FRONT END AND BUILD RANGE
 localparam logic [19:0] DfeBase = 20'h0_2000;
 localparam int AgcWindow = 4096;  // reset value of AGC_WINDOW
+localparam int NotchPole = 7;     // reset pole of NOTCHx_CTRL
 localparam int ShortCode = 255;   // chips, a dump every 8,184 samples at 1.023 Mchip/s
 
 function automatic logic [19:0] dfe_reg(int band, int offset);
@@ -179,7 +180,7 @@ task automatic notch_scene(bit near_noise, bit notches_on);
   bit probed = 1'b0;
   bit tracked = 1'b0;
   longint ring_at = 0;
-  int pole = 4;
+  int pole = NotchPole;
   clock_limit = 3 * NotchRun + 1_000_000;
   bring_up();
   odd_input = 1'b0;

@@ -82,7 +82,7 @@ package svr_dfe_pkg;
   localparam logic [DcShiftW-1:0] DcShiftReset = 4'd12;
   localparam logic [ThreshW-1:0] BlankThreshReset = 10'd192;
   localparam logic [StepW-1:0] StepReset = 4'd6;
-  localparam logic [PoleW-1:0] PoleReset = 3'd4;
+  localparam logic [PoleW-1:0] PoleReset = 3'd7;
   localparam logic [ScaleW-1:0] ScaleReset = 10'd384;
   localparam logic [AgcW-1:0] AgcCodeReset = 6'd32;
   localparam logic [AgcThreshW-1:0] AgcThreshReset = 4'd3;

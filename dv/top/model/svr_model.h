@@ -34,7 +34,7 @@ struct DfeRegs {
   uint32_t dc_ctrl = 0x0000'0C01;
   uint32_t blank_ctrl = 0;
   uint32_t blank_thresh = 192;
-  uint32_t notch_ctrl[2] = {0x0004'0600, 0x0004'0600};
+  uint32_t notch_ctrl[2] = {0x0007'0600, 0x0007'0600};
   uint32_t quant_scale = 384;
   uint32_t agc_ctrl = 0x0003'2000;
   uint32_t agc_window = 4096;

@@ -34,6 +34,7 @@ module svr_dfe_tb;
   localparam int AgcLow = 32'h48;
   localparam int AgcHigh = 32'h4C;
   localparam int AgcStatus = 32'h50;
+  localparam bit [31:0] NotchOn = 32'h0007_0601;  // enabled at the reset step and pole
 
   // CLOCK AND RESET
   logic clk = 1'b0;
@@ -642,9 +643,9 @@ module svr_dfe_tb;
         32'd192,
         0,
         0,
-        32'h0004_0600,
+        32'h0007_0600,
         0,
-        32'h0004_0600,
+        32'h0007_0600,
         0,
         32'd384,
         32'h0003_2000,
@@ -874,8 +875,8 @@ module svr_dfe_tb;
       hold[band] = 8 + int'($urandom_range(32));
       reg_write(band, BlankThresh, band == 0 ? 32'd64 : 32'd100);
       reg_write(band, BlankCtrl, (32'(hold[band]) << 16) | 32'h1);
-      reg_write(band, Notch0Ctrl, 32'h0004_0601);
-      reg_write(band, Notch1Ctrl, 32'h0004_0601);
+      reg_write(band, Notch0Ctrl, NotchOn);
+      reg_write(band, Notch1Ctrl, NotchOn);
     end
     run_periods(40000);
 
@@ -1056,8 +1057,8 @@ module svr_dfe_tb;
     reset_dut();
     for (int band = 0; band < Bands; band++) begin
       reg_write(band, AgcCtrl, 32'h0003_2001);
-      reg_write(band, Notch0Ctrl, 32'h0004_0601);
-      reg_write(band, Notch1Ctrl, 32'h0004_0601);
+      reg_write(band, Notch0Ctrl, NotchOn);
+      reg_write(band, Notch1Ctrl, NotchOn);
     end
 
     // Convergence, traced through the first notch's estimate
@@ -1155,8 +1156,8 @@ module svr_dfe_tb;
     for (int band = 0; band < Bands; band++) reg_write(band, AgcCtrl, 32'h0003_0B01);
     run_periods(64);
     for (int band = 0; band < Bands; band++) begin
-      reg_write(band, Notch0Ctrl, 32'h0004_0601);
-      reg_write(band, Notch1Ctrl, 32'h0004_0601);
+      reg_write(band, Notch0Ctrl, NotchOn);
+      reg_write(band, Notch1Ctrl, NotchOn);
     end
 
     // Trace both zeros
