@@ -40,7 +40,7 @@ Timing
      - -5.544 ns plain (the read pointer of the input FIFO), +0.208 ns after repair (87,664 cells).
    * - The plain netlist misses 98.208 MHz. The repaired one meets it.
      - ``svr_dfe``
-     - -1.475 ns plain (a multiplier operand register into the partial products), +0.322 ns after repair (77,726 cells).
+     - -0.958 ns plain (39 failing endpoints, a multiplier operand register into the partial products), +0.274 ns after repair (77,138 cells), at the reset pole of 7.
    * - The whole default build misses 98.208 MHz and its budget of 1,300,000 cells.
      - ``svr_top``
      - ``make synth FULL=1`` was not run on this tree. Its last run (main at ``32ed358``, before the word server, the engine windows and the register slices) gave -18.638 ns plain, 75,097 failing endpoints, 2,613,384 cells and 104 SRAM macros, and its repaired run did not finish in 80 minutes. The worst path between units was then -6.956 ns plain, from the host's register request (175 loads) into the loop's view RAM enables. Every unit now takes its request from a register slice. The unit counts of this tree add up to 1,233,419 cells without host and corr.

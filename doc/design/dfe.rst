@@ -163,6 +163,7 @@ operands selected in front          -17.297    1,033     +0.472
 operands registered                 -0.928     57        +0.200
 sign-regressor notches              -1.069     32        +0.025
 carried requantization error        -1.475     25        +0.322
+reset pole of 7                     -0.958     39        +0.274
 ==================================  =========  ========  =========
 
 With the operand select in front of the multiplier, the one-hot slot flop of
@@ -186,6 +187,10 @@ With the carried requantization error the plain worst path is still an
 operand register into the partial products (25 endpoints), and the unit has
 77,726 cells. The requantizer's bias now comes from a register instead of a
 compare of the notch output, which shortens the bias path.
+
+The reset pole of 7 changed only a reset constant. Its run has the same
+plain worst path, an operand register of band 0 into the partial products,
+and 77,138 cells.
 
 Ports
 ~~~~~
