@@ -137,11 +137,12 @@ pole  band 1     seed   channel 0 C/N0       channel 1 P/E, P/L  result
 
 The narrowest pole that the field holds gave the best figures, so the reset
 pole is 7. It does not keep the code of band 1 at every seed, and the miss
-at seed 45 is listed in the known issues. At the reset
-settings the reference model's self-test (``make -C dv/top/model
-selftest``, eight seeds per scene) meets every bound of the "Settling"
-section, with the latest settling at samples 12,784 (one tone at +3 dB),
-10,494 (one tone at 20 dB) and 26,834 (two tones).
+at seed 45 is listed in the known issues. At the reset settings the
+reference model's notch self-test (``svr_notch_selftest``, built by ``make
+-C dv/top/model selftest``, eight seeds per scene) meets every bound of the
+"Settling" section, with the latest settling at samples 12,784 (one tone at
++3 dB), 10,494 (one tone at 20 dB) and 26,834 (two tones). The Python
+figures above were taken at the old pole of 4.
 
 A higher gain code does not help. At gain code 11 the noise at the port of
 band 1 (0.178 LSB rms) lies under the port's own rounding noise (0.289 LSB
