@@ -109,6 +109,48 @@ worst cases were 15,500, 11,500 and 29,750 samples to settle (at 20 kHz),
 removed on the bus. The bounds in the section leave about a third in hand.
 The model is not part of the repository.
 
+Notch width
+~~~~~~~~~~~
+
+The pole sets the width of a notch. Its rejection is 3 dB down about
+``2^-K x 5.2 MHz`` either side of the zero, which is 41 kHz at the reset
+pole of 7 and 330 kHz at a pole of 4. The reset pole was 4 at first. In
+``notch_cw`` the channel of band 1, with both notches inside the C/A main
+lobe (at -420 and +770 kHz), then drifted more than 0.2 chip from the true
+code phase after about 17 ms. A wide notch that is not symmetric about the
+carrier bends the correlation peak, so the early and late powers of the
+exact code differ and the code loop settles beside the peak. We ran
+``notch_cw`` on the ``two`` build with ``+notch_pole`` and
+``+notch_pair_gain``:
+
+====  =========  =====  ===================  ==================  ==========
+pole  band 1     seed   channel 0 C/N0       channel 1 P/E, P/L  result
+      gain code         (dB-Hz, port at 48)
+====  =========  =====  ===================  ==================  ==========
+4     13         43     41.8                 1.45, 0.90          fail
+6     11         43     43.7                 1.70, 2.07          fail
+6     11         44     44.0                 1.83, 2.21          fail
+7     11         43     43.4                 2.70, 2.72          pass
+7     11         44     43.9                 3.42, 2.53          pass
+7     11         45     44.9                 1.52, 3.16          fail
+====  =========  =====  ===================  ==================  ==========
+
+The narrowest pole that the field holds gave the best figures, so the reset
+pole is 7. It does not keep the code of band 1 at every seed, and the miss
+at seed 45 is listed in the known issues. At the reset settings the
+reference model's notch self-test (``svr_notch_selftest``, built by ``make
+-C dv/top/model selftest``, eight seeds per scene) meets every bound of the
+"Settling" section, with the latest settling at samples 12,784 (one tone at
++3 dB), 10,494 (one tone at 20 dB) and 26,834 (two tones). The Python
+figures above were taken at the old pole of 4.
+
+A higher gain code does not help. At gain code 11 the noise at the port of
+band 1 (0.178 LSB rms) lies under the port's own rounding noise (0.289 LSB
+rms), which costs about 5.6 dB of C/N0 that no later stage recovers. Raising
+the code brings the two tones near full scale before the noise clears the
+rounding noise, and at a pole of 4 code 13 did not keep the code of band 1.
+The AGC level rule is therefore unchanged.
+
 Timing
 ~~~~~~
 
@@ -122,6 +164,7 @@ operands selected in front          -17.297    1,033     +0.472
 operands registered                 -0.928     57        +0.200
 sign-regressor notches              -1.069     32        +0.025
 carried requantization error        -1.475     25        +0.322
+reset pole of 7                     -0.958     39        +0.274
 ==================================  =========  ========  =========
 
 With the operand select in front of the multiplier, the one-hot slot flop of
@@ -145,6 +188,10 @@ With the carried requantization error the plain worst path is still an
 operand register into the partial products (25 endpoints), and the unit has
 77,726 cells. The requantizer's bias now comes from a register instead of a
 compare of the notch output, which shortens the bias path.
+
+The reset pole of 7 changed only a reset constant. Its run has the same
+plain worst path, an operand register of band 0 into the partial products,
+and 77,138 cells.
 
 Ports
 ~~~~~
