@@ -489,13 +489,39 @@ task automatic test_search_periods();
   load_satellite_code(sat, 3, 64);
   release_input();
   wait_clocks(600);
+
+  // Diagnostic: a plain start on the truth, optionally offset in 1/1000 chip, in place of the search
+  if ($test$plusargs("plain_start")) begin
+    int offset = 0;
+    void'($value$plusargs("plain_start=%d", offset));
+    start_on_satellite(2, sat, 3, period_now() + 2000, real'(offset) / 1000.0);
+    run_and_check(4 * 98208, 98208);
+    final_ring(0);
+    check_prompt_power(2);
+    return;
+  end
+
   cfg = l1_search(3, 2);
   cfg.coh_ms = 4;
   search_satellite(cfg, sat, words, started);
   if (!started) fail("the 4 ms L1 C/A search made no handoff");
+
+  // Diagnostic: plain starts beside the handoff, on the truth and at an offset in 1/1000 chip
+  if ($test$plusargs("plain_beside")) begin
+    int offset = 0;
+    longint start = period_now() + 2000;
+    void'($value$plusargs("plain_beside=%d", offset));
+    start_on_satellite(0, sat, 3, start);
+    start_on_satellite(1, sat, 3, start, real'(offset) / 1000.0);
+  end
+
   run_and_check(4 * 98208, 98208);
   final_ring(0);
   check_prompt_power(2);
+  if ($test$plusargs("plain_beside")) begin
+    check_prompt_power(0);
+    check_prompt_power(1);
+  end
 endtask
 
 // BPSK(10) at 32.768 Msps, where one input sample is 0.31 chip. The data component carries a
