@@ -6,6 +6,7 @@ svr_loop_dot.sv
 svr_loop_disc.sv
 svr_loop_filter.sv
 svr_loop_record.sv
+svr_loop_recorder.sv
 svr_loop_ctl.sv
 svr_loop_regs.sv
 svr_loop.sv

@@ -82,10 +82,6 @@ module svr_loop
     return bank ? BankW'(channel) + BankW'(Channels) : BankW'(channel);
   endfunction
 
-  function automatic logic [31:0] sext_acc(input logic [AccW-1:0] value);
-    return 32'($signed(value));
-  endfunction
-
   // QUEUE
   logic                   issue;
   logic                   issue_reseed;
@@ -685,167 +681,61 @@ module svr_loop
     end
   end
 
-  // RECORD ASSEMBLY
-  // One beat of a record is formed per clock once the update response is
-  // in, and written a clock later. Entries are an interval apart, so the
-  // buffer's single write port is never asked twice in one clock. The slot
-  // and the control fields of the later beats are copied before the first
-  // beat, because the tag is taken again by a new entry before the last one.
-  logic                 rec_has_q;
-  logic  [RecSlotW-1:0] rec_slot_q;
-  chan_t                rec_channel_q;
-  logic                 rec_prev_valid_q;
-  logic                 rec_stopped_q;
-
-  function automatic logic [RecBeatW-1:0] record_beat(input int unsigned beat, input tag_t tag);
-    logic [3:0][31:0] words;
-    /* verilator lint_off UNUSEDSIGNAL */  // the record shows only part of the control snapshot
-    svr_loop_ctl_t    ctl;
-    /* verilator lint_on UNUSEDSIGNAL */
-    svr_loop_lock_t   lock;
-    ctl   = e_ctl[tag];
-    lock  = e_lock[tag];
-    words = '0;
-    unique case (beat)
-      0: begin
-        words[0][3:0]   = RecTypeDump;
-        words[0][11:4]  = 8'(e_channel[tag]);
-        words[0][19:12] = e_gen[tag];
-        words[0][20]    = !e_written[tag];
-        words[0][21]    = e_saturated[tag];
-        words[0][22]    = e_overrun[tag];
-        words[0][23]    = !ctl.hardware;
-        words[0][24]    = lock.phase_lock;
-        words[0][25]    = lock.code_lock;
-        words[0][26]    = lock.bit_sync;
-        words[0][27]    = lock.sec_sync;
-        words[0][28]    = e_info[tag].stale_write;
-        words[0][29]    = e_live[tag] && e_filter[tag];
-        words[1][31:16] = e_live[tag] ? ctl.dump_count + 1'b1 : ctl.dump_count;
-        words[2]        = e_sample[tag][31:0];
-        words[3][15:0]  = e_sample[tag][47:32];
-        words[3][23:16] = e_info[tag].primary;
-        words[3][31:24] = e_info[tag].secondary;
-      end
-      1, 2, 3, 4: begin
-        for (int unsigned lane = 0; lane < 4; lane++) begin
-          int unsigned word;
-          word = 4 * beat + lane;
-          if (word == 4) begin
-            words[lane] = 32'(e_blanked[tag]);
-          end else if (word == 19) begin
-            words[lane] = e_carr_in[tag];
-          end else begin
-            words[lane] = sext_acc(e_acc[tag][word-5]);
-          end
-        end
-      end
-      5: begin
-        words[0]        = e_code_in[tag];
-        words[1]        = {e_fll[tag], e_pll[tag]};
-        words[2][15:0]  = e_dll[tag];
-        words[2][20:16] = e_shift[tag];
-        words[2][21]    = e_four[tag];
-        words[2][22]    = rec_prev_valid_q;
-        words[2][23]    = e_extend[tag];
-        words[2][24]    = lock.block_end;
-        words[2][25]    = lock.sec_chip;
-        words[2][26]    = lock.jumped;
-        words[2][27]    = !e_live[tag];
-        words[2][29:28] = e_set[tag];
-        words[2][30]    = rec_stopped_q;
-        words[3]        = e_carr_word[tag];
-      end
-      6: begin
-        words[0]        = e_code_word[tag];
-        words[1]        = e_upd_sample[tag][31:0];
-        words[2][15:0]  = e_upd_sample[tag][47:32];
-        words[2][31:16] = lock.cn0;
-        words[3][7:0]   = lock.epoch_index;
-        words[3][15:8]  = e_epochs[tag];
-      end
-      default: begin
-        words[0] = e_prompt_i[tag];
-        words[1] = e_prompt_q[tag];
-        words[2] = e_freq[tag];
-        words[3] = e_code_int[tag];
-      end
-    endcase
-    return words;
-  endfunction
-
+  // RECORDS
   logic  [DroppedW-1:0] dropped;
-  logic                 rec_form;
-  logic  [   BeatW-1:0] rec_form_beat;
-  logic  [RecBeatW-1:0] rec_form_data;
-  logic                 rec_write_q;
-  logic  [RecSlotW-1:0] rec_write_slot_q;
-  logic  [   BeatW-1:0] rec_write_beat_q;
-  logic  [RecBeatW-1:0] rec_write_data_q;
-  logic                 rec_drop_q;
-  logic                 rec_commit_q;
-  chan_t                rec_done_channel_q;
+  chan_t                rec_done_channel;
 
-  // One beat at most is formed per clock, so the beats are merged by OR.
-  always_comb begin
-    rec_form      = 1'b0;
-    rec_form_beat = '0;
-    rec_form_data = '0;
-    for (int unsigned beat = 0; beat < DumpRecBeats; beat++) begin
-      if (dump_at_q[StRecord+beat]) begin
-        rec_form      = 1'b1;
-        rec_form_beat = rec_form_beat | BeatW'(beat);
-        rec_form_data = rec_form_data | record_beat(beat, tag_at_q[StRecord+beat]);
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rec_write_q  <= 1'b0;
-      rec_drop_q   <= 1'b0;
-      rec_commit_q <= 1'b0;
-    end else begin
-      rec_write_q  <= rec_form && rec_has_q;
-      rec_drop_q   <= issue_dump && !alloc_ok;
-      rec_commit_q <= dump_at_q[StLast-1] && rec_has_q;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (dump_at_q[StRecord-1]) begin
-      rec_has_q        <= e_has_slot[tag_at_q[StRecord-1]];
-      rec_slot_q       <= e_slot[tag_at_q[StRecord-1]];
-      rec_channel_q    <= e_channel[tag_at_q[StRecord-1]];
-      rec_prev_valid_q <= e_ctl[tag_at_q[StRecord-1]].prev_valid;
-      rec_stopped_q    <= e_ctl[tag_at_q[StRecord-1]].stopped;
-    end
-    rec_write_slot_q   <= rec_slot_q;
-    rec_done_channel_q <= rec_channel_q;
-    rec_write_beat_q   <= rec_form_beat;
-    rec_write_data_q   <= rec_form_data;
-  end
-
-  svr_loop_record #(
-      .rec_beat_t(rec_beat_t)
-  ) u_record (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .alloc_i     (issue_dump),
-      .alloc_ok_o  (alloc_ok),
-      .alloc_slot_o(alloc_slot),
-      .commit_i    (rec_commit_q),
-      .write_i     (rec_write_q),
-      .write_slot_i(rec_write_slot_q),
-      .write_beat_i(rec_write_beat_q),
-      .write_data_i(rec_write_data_q),
-      .rec_valid_o (rec_valid_o),
-      .rec_ready_i (rec_ready_i),
-      .rec_beat_o  (rec_beat_o),
-      .dropped_o   (dropped)
+  svr_loop_recorder #(
+      .Cfg        (Cfg),
+      .rec_beat_t (rec_beat_t),
+      .dump_info_t(dump_info_t)
+  ) u_recorder (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .issue_i       (issue_dump),
+      .alloc_ok_o    (alloc_ok),
+      .alloc_slot_o  (alloc_slot),
+      .dump_at_i     (dump_at_q),
+      .tag_at_i      (tag_at_q),
+      .e_channel_i   (e_channel),
+      .e_ctl_i       (e_ctl),
+      .e_has_slot_i  (e_has_slot),
+      .e_slot_i      (e_slot),
+      .e_gen_i       (e_gen),
+      .e_sample_i    (e_sample),
+      .e_saturated_i (e_saturated),
+      .e_overrun_i   (e_overrun),
+      .e_code_in_i   (e_code_in),
+      .e_carr_in_i   (e_carr_in),
+      .e_acc_i       (e_acc),
+      .e_blanked_i   (e_blanked),
+      .e_info_i      (e_info),
+      .e_live_i      (e_live),
+      .e_lock_i      (e_lock),
+      .e_extend_i    (e_extend),
+      .e_set_i       (e_set),
+      .e_four_i      (e_four),
+      .e_epochs_i    (e_epochs),
+      .e_prompt_i_i  (e_prompt_i),
+      .e_prompt_q_i  (e_prompt_q),
+      .e_shift_i     (e_shift),
+      .e_pll_i       (e_pll),
+      .e_fll_i       (e_fll),
+      .e_dll_i       (e_dll),
+      .e_filter_i    (e_filter),
+      .e_carr_word_i (e_carr_word),
+      .e_code_word_i (e_code_word),
+      .e_freq_i      (e_freq),
+      .e_code_int_i  (e_code_int),
+      .e_written_i   (e_written),
+      .e_upd_sample_i(e_upd_sample),
+      .rec_valid_o   (rec_valid_o),
+      .rec_ready_i   (rec_ready_i),
+      .rec_beat_o    (rec_beat_o),
+      .rec_drop_o    (rec_drop_o),
+      .dropped_o     (dropped),
+      .done_channel_o(rec_done_channel)
   );
-
-  assign rec_drop_o = RecDropW'(rec_drop_q);
 
   // REGISTERS AND VIEW
   // The view takes the words of the update, still held in the update
@@ -957,7 +847,7 @@ module svr_loop
             change = change + 1;
           end
         end
-        if (dump_at_q[StLast] && 32'(rec_done_channel_q) == channel) begin
+        if (dump_at_q[StLast] && 32'(rec_done_channel) == channel) begin
           change = change - 1;
         end
         in_flight_q[channel] <= in_flight_q[channel] + change;
@@ -978,7 +868,7 @@ module svr_loop
 
   a_one_dump_per_channel :
   assert property (@(posedge clk) disable iff (!rst_n)
-    dump_at_q[StLast] |-> in_flight_q[rec_done_channel_q] >= 1)
+    dump_at_q[StLast] |-> in_flight_q[rec_done_channel] >= 1)
   else $error("record without a dump");
 
   a_update_not_lost :

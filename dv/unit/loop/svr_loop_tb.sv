@@ -531,7 +531,7 @@ module svr_loop_tb #(
 
   always @(posedge clk) begin
     int used;
-    used = int'(6'(u_dut.u_record.reserved_q - u_dut.u_record.read_q));
+    used = int'(6'(u_dut.u_recorder.u_record.reserved_q - u_dut.u_recorder.u_record.read_q));
     if (measure_peak && used > buffer_peak) buffer_peak = used;
   end
 
