@@ -113,7 +113,11 @@ The ``after`` row of loop is ``make -C syn synth UNITS=loop`` on the RTL
 with the FLL products summed in a clock of their own and every filter sum a
 two-operand add (write-back at ``i + 51``): -8.528 ns plain (3,831 failing
 endpoints) and -2.459 ns after repair in 301,302 cells. Its worst plain path
-runs from the dump's sample register into the filter's base word. The RTL
+runs from the stage bit of ``i + 43`` into the filter's base word, a net of
+558 loads that takes 9.5 ns to switch, and its worst repaired path is the
+first stage of an FLL gain multiplier (the loop design note gives both).
+The filter RTL that followed, with its one-clock registers loaded without
+an enable, has not been through synthesis. The RTL
 with only the separate FLL error registers and the product pairs summed in
 ``svr_loop_dot`` gave -9.608 ns and -4.339 ns (301,947 cells), the RTL with
 the control state in RAM -9.155 ns and -5.146 ns (301,989 cells), and the

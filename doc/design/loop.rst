@@ -73,6 +73,12 @@ Pipeline
   change the words. The update register is loaded from the code word's
   adder, so the update is offered in the write-back clock, 51 clocks after
   the issue.
+* A filter register that is read only in the clock after it is loaded takes
+  a new value in every clock, without an enable. The filter's step bits
+  enable only the words held for longer: the state words (held from the
+  clock after the read word is registered), the new integrators and the
+  carrier word. The write-back writes the base from its own held copy,
+  which the next entry reloads a clock after the write-back.
 * The update is held until the engine takes it in its channel's slot clock.
   The record waits for the engine's response, then eight beats are formed
   and written into the record buffer, one per clock.
@@ -134,11 +140,14 @@ third clock and offered from a register. The pipeline reads the control RAM
 in the clock after every dump issue, so the port takes no access in that
 clock, which it knows from a register.
 
-Record buffer
-~~~~~~~~~~~~~
+Records
+~~~~~~~
 
-Records wait in a buffer of 32 records (a two-port RAM of 256 beats of 128
-bits). A slot is reserved at the issue of a dump, the eight beats are written
+``svr_loop_recorder`` forms the eight beats of a record from the entry
+fields, one beat per clock, and writes each into the record buffer
+(``svr_loop_record``) a clock later. The entry fields stay in ``svr_loop``,
+which passes them to the recorder by tag. Records wait in a buffer of 32
+records (a two-port RAM of 256 beats of 128 bits). A slot is reserved at the issue of a dump, the eight beats are written
 in clocks ``i + 59`` to ``i + 66``, and the record is streamed in issue
 order. The stream never holds up the pipeline. A dump that finds the buffer
 full loses its record, counts it in ``LOOP_DROPPED`` and reports it on
@@ -181,6 +190,7 @@ first pipeline                              -20.860 ns   -9.086 ns    --
 50-clock pipeline, control state in flops   -11.528 ns   -6.177 ns    323,701
 control state in RAM, sum read registered   -9.155 ns    -5.146 ns    301,989
 FLL error registers, pairs summed in dot    -9.608 ns    -4.339 ns    301,947
+two-operand filter sums, write-back i + 51  -8.528 ns    -2.459 ns    301,302
 ==========================================  ===========  ===========  =========
 
 Before the control RAM, the worst path before and after repair ran from the
@@ -228,8 +238,29 @@ plain path is the open-block bit of the coherent sum (353 loads) into the
 fail, and the worst paths are the first stage of the shared gain multiplier
 (-4.339 ns, from its error operand), the negate and add of the coherent sum
 (-3.921 ns) and the second stage of an FLL gain multiplier (-3.893 ns). The
-FLL shift and the aiding sums are no longer among them. The last two
-changes have not been through synthesis.
+FLL shift and the aiding sums are no longer among them.
+
+The last row has all four changes, and 3,831 endpoints fail before repair.
+The worst plain path is not a path of logic. It starts at the stage bit of
+``i + 43`` (``dump_at_q[43]``), which drives 558 loads and takes 9.5 ns to
+switch, and ends after three gates in the filter's base and state words.
+Synthesis merges the filter's own step register with the loop's stage bit,
+because both shift the same start, so every word the filter loads in step
+4 hangs on one flop. The next plain endpoints are the filter state RAM
+macros (-8.381 ns), the coherent sums (-8.201 ns) and the register answer
+(-8.152 ns), whose paths the report does not print in full. After repair
+the worst paths are the first stages of the FLL gain multipliers (-2.459
+ns) and of the aiding multiplier (-2.326 ns). On each, one Booth select
+runs through a chain of about 60 buffers of fanout two before the partial
+product logic.
+
+A register stage would not shorten these paths, and the schedule has no
+clock to spare. Instead, every filter register that is read only in the
+next clock now loads in every clock without an enable, and the state words
+are registered from the read word before they are held. That takes about
+800 enable loads off the stage bits of ``i + 43`` to ``i + 50``, and gives
+the write-back its own copy of the base. The multipliers' buffer chains are
+not changed by it, and the change has not been through synthesis.
 
 Verification
 ~~~~~~~~~~~~

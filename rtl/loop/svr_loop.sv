@@ -501,7 +501,7 @@ module svr_loop
       .aid_coef_i      (snap(tag_at_q[StAid][SnapW-1:0]).aid_k),
       .read_i          (dump_at_q[StFilterRead]),
       .read_addr_i     (e_channel[t_filter_read]),
-      .fresh_i         (e_ctl[t_fresh].fresh),
+      .fresh_i         (e_ctl[t_filter_read].fresh),
       .carr_in_i       (e_carr_in[t_fresh]),
       .code_in_i       (e_code_in[t_fresh]),
       .write_i         (state_write && filter_run),

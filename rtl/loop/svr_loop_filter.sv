@@ -27,7 +27,7 @@ module svr_loop_filter
     // STATE
     input logic                  read_i,
     input logic [     ChanW-1:0] read_addr_i,
-    input logic                  fresh_i,      // clock after the read
+    input logic                  fresh_i,      // with the read
     input logic [CarrPhaseW-1:0] carr_in_i,    // clock after the read
     input logic [ CodeFracW-1:0] code_in_i,    // clock after the read
     input logic                  write_i,
@@ -196,8 +196,17 @@ module svr_loop_filter
   // two FLL products are added in their own clock. The new carrier word and
   // the aiding operand (the word minus the base, at the word's scale) follow
   // a clock later.
+  //
+  // A register whose value is read only in the clock after its step loads in
+  // every clock, so the step bits enable only the words that are held longer.
+  // The state words are held from step 5, and the write-back takes its own
+  // copy of the base, which the next entry reloads only after the write-back.
+  logic                         fresh_q;
+  int_t                         rate_rd_q;
+  int_t                         freq_rd_q;
+  int_t                         code_rd_q;
+  logic        [CarrPhaseW-1:0] base_rd_q;
   int_t                         rate_q;
-  int_t                         freq_q;
   int_t                         code_q;
   logic        [CarrPhaseW-1:0] base_q;
   int_t                         state_sum_q;
@@ -223,51 +232,56 @@ module svr_loop_filter
   logic        [   2*CoefW-1:0] aid_prod;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // STATE WORDS, STEP 4
   always_ff @(posedge clk) begin
-    if (step_q[4]) begin
-      if (fresh_i) begin
-        rate_q <= '0;
-        freq_q <= {carr_in_i, IntFracW'(0)};
-        code_q <= {code_in_i, IntFracW'(0)};
-        base_q <= carr_in_i;
-      end else begin
-        rate_q <= state_rdata[0+:IntW];
-        freq_q <= state_rdata[IntW+:IntW];
-        code_q <= state_rdata[2*IntW+:IntW];
-        base_q <= state_rdata[3*IntW+:CarrPhaseW];
-      end
+    fresh_q <= fresh_i;
+    if (fresh_q) begin
+      rate_rd_q <= '0;
+      freq_rd_q <= {carr_in_i, IntFracW'(0)};
+      code_rd_q <= {code_in_i, IntFracW'(0)};
+      base_rd_q <= carr_in_i;
+    end else begin
+      rate_rd_q <= state_rdata[0+:IntW];
+      freq_rd_q <= state_rdata[IntW+:IntW];
+      code_rd_q <= state_rdata[2*IntW+:IntW];
+      base_rd_q <= state_rdata[3*IntW+:CarrPhaseW];
     end
+  end
+
+  // SUMS READ IN THE NEXT CLOCK
+  always_ff @(posedge clk) begin
+    state_sum_q    <= freq_rd_q + rate_rd_q;
+    pll_base_q     <= pll_p1_q - {base_rd_q, IntFracW'(0)};
+    open_sum_q     <= state_sum_q + pll_p2_q;
+    pll_sum_q      <= pll_p3_q + pll_p1_q;
+    pll_base_sum_q <= pll_p3_q + pll_base_q;
+    rate_pre_q     <= rate_q + pll_p3_q;
+    freq_pre_q     <= open_sum_q + pll_p3_q;
+    carr_pre_q     <= open_sum_q + pll_sum_q;
+    aid_pre_q      <= open_sum_q + pll_base_sum_q;
+    fll_sum_q      <= widen(fll_p1) + widen(fll_p2);
+    aid_a_q        <= aid_coef_i;
+    aid_b_q        <= CarrPhaseW'((aid_pre_q + fll_sum_q) >> IntFracW);
+    code_pre_q     <= code_new_q + dll_p1_q;
+    code_word_q    <= code_word_next;
+  end
+
+  // HELD WORDS
+  always_ff @(posedge clk) begin
     if (step_q[5]) begin
-      state_sum_q <= freq_q + rate_q;
-      pll_base_q  <= pll_p1_q - {base_q, IntFracW'(0)};
-    end
-    if (step_q[6]) begin
-      open_sum_q     <= state_sum_q + pll_p2_q;
-      pll_sum_q      <= pll_p3_q + pll_p1_q;
-      pll_base_sum_q <= pll_p3_q + pll_base_q;
-      rate_pre_q     <= rate_q + pll_p3_q;
+      rate_q <= rate_rd_q;
+      code_q <= code_rd_q;
+      base_q <= base_rd_q;
     end
     if (step_q[7]) begin
-      freq_pre_q <= open_sum_q + pll_p3_q;
-      carr_pre_q <= open_sum_q + pll_sum_q;
-      aid_pre_q  <= open_sum_q + pll_base_sum_q;
-      fll_sum_q  <= widen(fll_p1) + widen(fll_p2);
       rate_new_q <= rate_pre_q + widen(fll_p2);
     end
     if (step_q[8]) begin
       freq_new_q  <= freq_pre_q + fll_sum_q;
       carr_word_q <= CarrPhaseW'((carr_pre_q + fll_sum_q) >> IntFracW);
-      aid_a_q     <= aid_coef_i;
-      aid_b_q     <= CarrPhaseW'((aid_pre_q + fll_sum_q) >> IntFracW);
     end
     if (step_q[9]) begin
       code_new_q <= code_q + widen(gain_prod);
-    end
-    if (step_q[10]) begin
-      code_pre_q <= code_new_q + dll_p1_q;
-    end
-    if (step_q[11]) begin
-      code_word_q <= code_word_next;
     end
   end
 
@@ -303,6 +317,12 @@ module svr_loop_filter
   a_read_in_schedule :
   assert property (@(posedge clk) disable iff (!rst_n) read_i |-> step_q[3])
   else $error("filter state read outside its clock");
+
+  // The shared gain multiplier and the held words are reused by the next
+  // entry, which must start an interval after this one at the earliest.
+  a_start_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) start_i |-> !(|step_q[Interval-1:1]))
+  else $error("filter started again within %0d clocks", Interval);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 
