@@ -25,7 +25,7 @@ Timing
      - -7.579 ns plain (374 failing endpoints, -4.143 ns register to register), -0.400 ns after repair, 199,217 cells, from ``make -C syn synth UNITS=code`` with the registered entry select, the per-engine selects of the live and current bits and the planned Gold start. The worst plain path runs from the secondary request port into the secondary chip RAM's address, and after repair from the code SRAM macro into the fetch word register. Before these changes the unit gave -7.525 ns plain (1,287 failing endpoints) and -0.583 ns after repair in 190,458 cells. The run before the loader's entry choice moved gave -10.786 ns plain (1,702 failing endpoints), -0.636 ns after repair (243 failing endpoints), 190,774 cells of which 104,481 are buffers. In both earlier runs the worst plain path ran from the lookup's decision stage through the live-bit select and the stamp compare into the unbuffered entry select (204 loads in the earlier run), and after repair from a Gold generator's waiting job through its start into the running word. The buffers sit one to a logic gate, so the cell count has to come down through less logic. The first word-server RTL gave -6.185 ns and -0.863 ns in 188,599 cells. With a chip window per channel the unit gave -6.689 ns and -1.700 ns in 793,399 cells.
    * - The unit misses 98.208 MHz and its guide of 150,000 cells after two attempts.
      - ``svr_loop``
-     - -8.528 ns plain (3,831 failing endpoints), -2.459 ns after repair, 301,302 cells, from ``make -C syn synth UNITS=loop`` on the RTL with every filter sum a two-operand add and the write-back at ``i + 51``. The worst plain path runs from the stage bit of ``i + 43`` (558 loads, with the filter's step register merged into it) into the filter's base word. After repair the worst path is the first stage of an FLL gain multiplier, where one Booth select runs through a chain of about 60 buffers. The RTL since then loads every filter register that is read only in the next clock without an enable, which takes about 800 loads off the stage bits, and has not been through synthesis. The three runs before gave -9.608 ns and -4.339 ns, -9.155 ns and -5.146 ns, and -11.528 ns and -6.177 ns after repair.
+     - -8.761 ns plain (2,807 failing endpoints), -2.288 ns after repair, 301,679 cells, from ``make -C syn synth UNITS=loop`` on the RTL whose filter loads every register that is read only in the next clock without an enable. The worst plain path runs from the register block's offset into the register answer, and after repair from the first into the second stage of an FLL gain multiplier. The run before gave -8.528 ns plain (3,831 failing endpoints) and -2.459 ns after repair in 301,302 cells, with its worst plain path from the stage bit of ``i + 43`` (558 loads, with the filter's step register merged into it) into the filter's base word. The three runs before that gave -9.608 ns and -4.339 ns, -9.155 ns and -5.146 ns, and -11.528 ns and -6.177 ns after repair.
    * - The unit is over its cell guide.
      - ``svr_ctx``, ``svr_lock``, ``svr_fft``
      - ctx 134,638 cells against 70,000, lock 165,824 against 100,000 and fft 250,925 against 200,000 (``make -C syn synth UNITS=<unit>``). About 55 % of the ctx and lock cells are buffers, which were not traced.

@@ -70,7 +70,7 @@ unit       before     before     after      after      cells      cells      gui
 ``dfe``    -17.297    +0.472     -1.475     +0.322     77,653     77,726     80,000     repaired
 ``fft``    -3.048     -1.622     +0.044     +0.117     251,673    250,925    200,000    yes
 ``lock``   -10.311    -7.777     -6.096     +0.197     154,543    166,123    100,000    repaired
-``loop``   -20.860    -9.086     -8.528     -2.459     323,701    301,302    150,000    no
+``loop``   -20.860    -9.086     -8.761     -2.288     323,701    301,679    150,000    no
 ``corr``   -859.656   -42.457    -7.320     -5.360     773,132    988,673    450,000    no
 ``code``   -6.689     -1.700     -7.579     -0.400     785,235    199,217    100,000    no
 =========  =========  =========  =========  =========  =========  =========  =========  =======
@@ -109,7 +109,7 @@ length RAM and the Gold job copies, and -10.199 ns and -6.515 ns on the
 first word-server RTL. The window unit had first given -778.290 ns and
 -29.949 ns.
 
-The ``after`` row of loop is ``make -C syn synth UNITS=loop`` on the RTL
+The run before the ``after`` row of loop was ``make -C syn synth UNITS=loop`` on the RTL
 with the FLL products summed in a clock of their own and every filter sum a
 two-operand add (write-back at ``i + 51``): -8.528 ns plain (3,831 failing
 endpoints) and -2.459 ns after repair in 301,302 cells. Its worst plain path
@@ -117,7 +117,9 @@ runs from the stage bit of ``i + 43`` into the filter's base word, a net of
 558 loads that takes 9.5 ns to switch, and its worst repaired path is the
 first stage of an FLL gain multiplier (the loop design note gives both).
 The filter RTL that followed, with its one-clock registers loaded without
-an enable, has not been through synthesis. The RTL
+an enable, gives the ``after`` row: -8.761 ns plain (2,807 failing
+endpoints, from the register block's offset into the register answer) and
+-2.288 ns after repair (inside an FLL gain multiplier) in 301,679 cells. The RTL
 with only the separate FLL error registers and the product pairs summed in
 ``svr_loop_dot`` gave -9.608 ns and -4.339 ns (301,947 cells), the RTL with
 the control state in RAM -9.155 ns and -5.146 ns (301,989 cells), and the

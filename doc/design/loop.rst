@@ -191,6 +191,7 @@ first pipeline                              -20.860 ns   -9.086 ns    --
 control state in RAM, sum read registered   -9.155 ns    -5.146 ns    301,989
 FLL error registers, pairs summed in dot    -9.608 ns    -4.339 ns    301,947
 two-operand filter sums, write-back i + 51  -8.528 ns    -2.459 ns    301,302
+one-clock filter registers without enable   -8.761 ns    -2.288 ns    301,679
 ==========================================  ===========  ===========  =========
 
 Before the control RAM, the worst path before and after repair ran from the
@@ -260,7 +261,14 @@ next clock now loads in every clock without an enable, and the state words
 are registered from the read word before they are held. That takes about
 800 enable loads off the stage bits of ``i + 43`` to ``i + 50``, and gives
 the write-back its own copy of the base. The multipliers' buffer chains are
-not changed by it, and the change has not been through synthesis.
+not changed by it.
+
+In the run of this RTL (the last row) 2,807 endpoints fail before repair,
+and the filter's state words are no longer among the 200 worst. The worst
+plain path runs from the register block's offset into the register answer,
+followed by the filter state RAM macros (-8.397 ns) and the coherent sum
+RAM's write buffer (-7.429 ns). After repair the worst path runs from the
+first into the second stage of an FLL gain multiplier (-2.288 ns).
 
 Verification
 ~~~~~~~~~~~~
