@@ -13,7 +13,7 @@ module svr_host_regs #(
     input logic rst_n,
     input logic active_i,
 
-    // LOCAL ACCESS, answered in the same cycle
+    // LOCAL ACCESS
     input  logic     req_valid_i,
     input  reg_req_t req_i,
     output reg_rsp_t rsp_o,
@@ -57,14 +57,14 @@ module svr_host_regs #(
       svr_pkg::AcqRecBeats * RecBeatBytes
   };
 
-  // identity values
+  // IDENTITY
   localparam logic [DataW-1:0] IdValue = 32'h5356_524E;
   localparam logic [DataW-1:0] VersionValue = 32'h0001_0000;
   localparam logic [DataW-1:0] BuildValue =
       (DataW'(Cfg.Engines) & 32'h1F) | ((DataW'(Cfg.Bands) & 32'h3) << 8) |
       ((DataW'(Cfg.FftLog2Max) & 32'hF) << 16);
 
-  // global register offsets
+  // GLOBAL REGISTER OFFSETS
   localparam logic [OffsetW-1:0] OffId = 12'h000;
   localparam logic [OffsetW-1:0] OffVersion = 12'h004;
   localparam logic [OffsetW-1:0] OffBuild = 12'h008;
@@ -73,7 +73,7 @@ module svr_host_regs #(
   localparam logic [OffsetW-1:0] OffIrqRaw = 12'h018;
   localparam logic [OffsetW-1:0] OffError = 12'h020;
 
-  // ring register blocks
+  // RING REGISTER BLOCKS
   localparam logic [OffsetW-1:0] RingBlockBase = 12'h100;
   localparam int unsigned RingStrideLog2 = 6;
   localparam logic [5:0] OffBase = 6'h00;
@@ -87,7 +87,7 @@ module svr_host_regs #(
   localparam logic [5:0] OffLost = 6'h20;
   localparam logic [5:0] OffStatus = 6'h24;
 
-  // ERROR bits
+  // ERROR BITS
   localparam int unsigned ErrRingAxi = 0;
   localparam int unsigned ErrOverrun = 1;
   localparam int unsigned ErrStale = 2;
@@ -128,6 +128,7 @@ module svr_host_regs #(
   logic                   timed_out_q   [NumRings];
   logic                   lost_event_q  [NumRings];
   logic                   error_event_q [NumRings];
+  logic                   threshold_met[NumRings];
   logic                   threshold_fire[NumRings];
   logic                   timeout_fire  [NumRings];
   logic                   full          [NumRings];
@@ -162,9 +163,10 @@ module svr_host_regs #(
     read_data   = '0;
     read_error  = 1'b0;
     write_error = 1'b0;
-    new_size    = merge(DataW'(size_q[ring_sel]));
+    new_size    = '0;
 
     if (ring_hit) begin
+      new_size = merge(DataW'(size_q[ring_sel]));
       case (ring_offset)
         OffBase: begin
           read_data   = base_q[ring_sel];
@@ -264,9 +266,11 @@ module svr_host_regs #(
     assign full[ring] = (unread_q[ring] >> (size_q[ring] - SizeW'($clog2(RecBytes[ring])))) != '0;
 
     // THRESHOLD
-    // publish_late_q lines up with the unread count that includes the record.
-    assign threshold_fire[ring] = publish_late_q[ring] &&
+    // A threshold of 0 acts as 1. publish_late_q lines up with the unread count that
+    // includes the record, which the host may already have read.
+    assign threshold_met[ring] = unread_q[ring] != '0 &&
         unread_q[ring] >= IndexW'(threshold_q[ring]);
+    assign threshold_fire[ring] = publish_late_q[ring] && threshold_met[ring];
 
     // TIMEOUT
     always_ff @(posedge clk or negedge rst_n) begin
@@ -305,8 +309,7 @@ module svr_host_regs #(
       irq_fire[svr_pkg::IrqRingTimeout0+ring]   = timeout_fire[ring];
       irq_fire[svr_pkg::IrqRingError] |= error_event_q[ring];
       irq_fire[svr_pkg::IrqRecordLost] |= lost_event_q[ring];
-      irq_raw[svr_pkg::IrqRingThreshold0+ring]  = unread_q[ring] != '0 &&
-          unread_q[ring] >= IndexW'(threshold_q[ring]);
+      irq_raw[svr_pkg::IrqRingThreshold0+ring]  = threshold_met[ring];
       irq_raw[svr_pkg::IrqRingTimeout0+ring] = timed_out_q[ring];
       irq_raw[svr_pkg::IrqRingError] |= ring_error_i[ring];
     end

@@ -226,13 +226,13 @@ module svr_rsmp_capture
   assign word_end = lane == 2'd3 || stored_q + 1'b1 == count_q;
 
   always_comb begin
-    for (int unsigned slot = 0; slot < Lanes; slot++) begin
-      if (32'(lane) == slot) begin
-        word_next[slot*LaneW+:LaneW] = filter_out;
-      end else if (32'(lane) > slot) begin
-        word_next[slot*LaneW+:LaneW] = word_q[slot*LaneW+:LaneW];
+    for (int unsigned position = 0; position < Lanes; position++) begin
+      if (32'(lane) == position) begin
+        word_next[position*LaneW+:LaneW] = filter_out;
+      end else if (32'(lane) > position) begin
+        word_next[position*LaneW+:LaneW] = word_q[position*LaneW+:LaneW];
       end else begin
-        word_next[slot*LaneW+:LaneW] = '0;
+        word_next[position*LaneW+:LaneW] = '0;
       end
     end
   end
