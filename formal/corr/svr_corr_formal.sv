@@ -509,7 +509,7 @@ module svr_corr_formal
                     landed.tag.bank == BankPending && window_s2.next_known &&
                     landed.tag.stamp == window_s2.next_stamp && landed.tag.index < CodeWordIdxW'(2)) &&
                    (!landing_ring || landed.tag.stamp == window_s2.stamp) &&
-                   (!(landing_first || landing_ring) || landed.tag.slot == u_corr.time_s2_q.slot);
+                   (!(landing_first || landing_ring) || landed.tag.slot == u_corr.g_engine[0].u_engine.time_s2_q.slot);
     p_start_notice = !start_s1 || window_s1.next_known;
     p_commit_notice = !commit_s1 || window_s1.next_known;
 

@@ -2,19 +2,19 @@
 module svr_corr
   import svr_pkg::*;
 #(
-    parameter  svr_cfg_t    Cfg         = SvrCfgDefault,
-    parameter  type         smp_t       = svr_smp_t,
-    parameter  type         time_t      = svr_time_t,
-    parameter  type         chcmd_t     = svr_chcmd_t,
-    parameter  type         upd_req_t   = svr_upd_req_t,
-    parameter  type         upd_rsp_t   = svr_upd_rsp_t,
-    parameter  type         dump_t      = svr_dump_t,
-    parameter  type         snapshot_t  = svr_snapshot_t,
-    parameter  type         eng_event_t = svr_eng_event_t,
-    parameter  type         word_tag_t  = svr_word_tag_t,
-    parameter  type         word_t      = svr_word_t,
+    parameter  svr_cfg_t    Cfg          = SvrCfgDefault,
+    parameter  type         smp_t        = svr_smp_t,
+    parameter  type         time_t       = svr_time_t,
+    parameter  type         chcmd_t      = svr_chcmd_t,
+    parameter  type         upd_req_t    = svr_upd_req_t,
+    parameter  type         upd_rsp_t    = svr_upd_rsp_t,
+    parameter  type         dump_t       = svr_dump_t,
+    parameter  type         snapshot_t   = svr_snapshot_t,
+    parameter  type         eng_event_t  = svr_eng_event_t,
+    parameter  type         word_tag_t   = svr_word_tag_t,
+    parameter  type         word_t       = svr_word_t,
     parameter  type         code_armed_t = svr_code_armed_t,
-    localparam int unsigned MissCountW  = 16
+    localparam int unsigned MissCountW   = 16
 ) (
     input logic clk,
     input logic rst_n,
@@ -36,17 +36,17 @@ module svr_corr
     output upd_rsp_t upd_rsp_o,
 
     // ENGINE STATE
-    output eng_event_t event_o [Cfg.Engines],
+    output eng_event_t event_o[Cfg.Engines],
 
     // CODE WORDS, PER ENGINE
-    output logic [Cfg.Engines-1:0] word_req_valid_o,
-    input  logic [Cfg.Engines-1:0] word_req_ready_i,
-    output word_tag_t   word_req_o      [Cfg.Engines],
-    input  logic [Cfg.Engines-1:0] word_valid_i,
-    input  word_t       word_i          [Cfg.Engines],
-    output logic [Cfg.Engines-1:0] word_credit_o,
-    input  logic [Cfg.Engines-1:0] armed_valid_i,
-    input  code_armed_t armed_i         [Cfg.Engines],
+    output logic        [Cfg.Engines-1:0] word_req_valid_o,
+    input  logic        [Cfg.Engines-1:0] word_req_ready_i,
+    output word_tag_t                     word_req_o      [Cfg.Engines],
+    input  logic        [Cfg.Engines-1:0] word_valid_i,
+    input  word_t                         word_i          [Cfg.Engines],
+    output logic        [Cfg.Engines-1:0] word_credit_o,
+    input  logic        [Cfg.Engines-1:0] armed_valid_i,
+    input  code_armed_t                   armed_i         [Cfg.Engines],
 
     // DUMP AND SNAPSHOT READS
     input  logic                     dump_rd_valid_i,
@@ -89,34 +89,52 @@ module svr_corr
     return channel < ChannelW'(Slots * Engines);
   endfunction
 
+  // Stage of the snapshot ring that holds a slot in the next clock. Stage 1
+  // then holds the current slot of the port, stage 0 the one after it.
+  function automatic logic [Slots-1:0] snap_stage(input logic [SlotW-1:0] slot,
+                                                  input logic [SlotW-1:0] current);
+    if (slot == current) begin
+      return Slots'(1) << 1;
+    end
+    if (slot == (current == SlotW'(Slots - 1) ? '0 : current + 1'b1)) begin
+      return Slots'(1);
+    end
+    return Slots'(1) << 2;
+  endfunction
+
   // TIME PIPELINE
-  time_t time_s1_q;
-  time_t time_s2_q;
-  logic  alive_q;
+  // The engines keep their own copies of the time, so only the sample of
+  // the update response and the slot for the checks are kept here.
+  logic [SampleW-1:0] sample_s1_q;
+  logic [SampleW-1:0] sample_s2_q;
+  logic [  SlotW-1:0] slot_s1_q;
+  logic               alive_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      time_s1_q <= '0;
-      time_s2_q <= '0;
-      alive_q   <= 1'b0;
+      sample_s1_q <= '0;
+      sample_s2_q <= '0;
+      slot_s1_q   <= '0;
+      alive_q     <= 1'b0;
     end else begin
-      time_s1_q <= time_i;
-      time_s2_q <= time_s1_q;
-      alive_q   <= 1'b1;
+      sample_s1_q <= time_i.sample;
+      sample_s2_q <= sample_s1_q;
+      slot_s1_q   <= time_i.slot;
+      alive_q     <= 1'b1;
     end
   end
 
   // COMMAND AND UPDATE ROUTING
   // A command or update is taken only in a clock of its channel's slot and
   // reaches the engine one clock later, when that channel is in stage 1.
-  logic                    cmd_accept;
-  logic                    upd_accept;
-  logic     [ Engines-1:0] cmd_engine_q;  // valid and decoded
-  chcmd_t                  cmd_q;
-  logic     [ Engines-1:0] upd_engine_q;
-  logic                    upd_valid_q                        [2];
-  upd_req_t                upd_q;
-  logic     [ChannelW-1:0] upd_channel_q;
+  // Each engine registers the command and update words itself, so only the
+  // decoded valid flags are registered here.
+  logic                cmd_accept;
+  logic                upd_accept;
+  logic [ Engines-1:0] cmd_engine_q;  // valid and decoded
+  logic [ Engines-1:0] upd_engine_q;
+  logic                upd_valid_q                        [2];
+  logic [ChannelW-1:0] upd_channel_q                      [2];
 
   assign cmd_ready_o = alive_q && channel_slot(cmd_i.channel) == time_i.slot;
   assign upd_ready_o = alive_q && channel_slot(upd_i.channel) == time_i.slot;
@@ -138,35 +156,35 @@ module svr_corr
   end
 
   always_ff @(posedge clk) begin
-    cmd_q <= cmd_i;
-    upd_q <= upd_i;
-    upd_channel_q <= upd_q.channel;
+    upd_channel_q[0] <= upd_i.channel;
+    upd_channel_q[1] <= upd_channel_q[0];
   end
 
   // READ ROUTING
   // The dump read frees its holding register in the clock of the request,
   // so its engine and slot are decoded from the port. The data is selected
   // one clock later by a registered one-hot flag per engine and slot, so no
-  // flop drives the data select of more than one holding register.
+  // flop drives the data select of more than one holding register. The
+  // snapshot flags name a stage of the engine's snapshot ring instead of a slot.
   logic [Engines-1:0] dump_rd_engine;
   logic [  Slots-1:0] dump_rd_free;
   logic [  Slots-1:0] dump_rd_select_q[Engines];
   logic [  Slots-1:0] snap_rd_select_q[Engines];
 
   logic [Engines-1:0] snap_rd_engine;
-  logic [  Slots-1:0] snap_rd_slot;
+  logic [  Slots-1:0] snap_rd_stage;
 
   always_comb begin
     dump_rd_engine = channel_engine(dump_rd_channel_i);
     dump_rd_free   = Slots'(1) << channel_slot(dump_rd_channel_i);
     snap_rd_engine = channel_engine(snap_rd_channel_i);
-    snap_rd_slot   = Slots'(1) << channel_slot(snap_rd_channel_i);
+    snap_rd_stage  = snap_stage(channel_slot(snap_rd_channel_i), time_i.slot);
   end
 
   always_ff @(posedge clk) begin
     for (int unsigned engine = 0; engine < Engines; engine++) begin
       dump_rd_select_q[engine] <= dump_rd_engine[engine] ? dump_rd_free : '0;
-      snap_rd_select_q[engine] <= snap_rd_engine[engine] ? snap_rd_slot : '0;
+      snap_rd_select_q[engine] <= snap_rd_engine[engine] ? snap_rd_stage : '0;
     end
   end
 
@@ -180,24 +198,22 @@ module svr_corr
 
   for (genvar engine = 0; engine < Engines; engine++) begin : g_engine
     svr_corr_engine #(
-        .Cfg        (Cfg),
-        .EngineIndex(engine),
-        .smp_t      (smp_t),
-        .time_t     (time_t),
-        .chcmd_t    (chcmd_t),
-        .upd_req_t  (upd_req_t),
-        .dump_t     (dump_t),
-        .snapshot_t (snapshot_t),
-        .eng_event_t(eng_event_t),
-        .word_tag_t (word_tag_t),
-        .word_t     (word_t),
+        .Cfg         (Cfg),
+        .EngineIndex (engine),
+        .smp_t       (smp_t),
+        .time_t      (time_t),
+        .chcmd_t     (chcmd_t),
+        .upd_req_t   (upd_req_t),
+        .dump_t      (dump_t),
+        .snapshot_t  (snapshot_t),
+        .eng_event_t (eng_event_t),
+        .word_tag_t  (word_tag_t),
+        .word_t      (word_t),
         .code_armed_t(code_armed_t)
     ) u_engine (
         .clk               (clk),
         .rst_n             (rst_n),
         .time_i            (time_i),
-        .time_s1_i         (time_s1_q),
-        .time_s2_i         (time_s2_q),
         .smp_i             (smp_i),
         .word_req_valid_o  (word_req_valid_o[engine]),
         .word_req_ready_i  (word_req_ready_i[engine]),
@@ -208,9 +224,9 @@ module svr_corr
         .armed_valid_i     (armed_valid_i[engine]),
         .armed_i           (armed_i[engine]),
         .cmd_valid_i       (cmd_engine_q[engine]),
-        .cmd_i             (cmd_q),
+        .cmd_i             (cmd_i),
         .upd_valid_i       (upd_engine_q[engine]),
-        .upd_i             (upd_q),
+        .upd_i             (upd_i),
         .upd_written_o     (upd_written[engine]),
         .event_o           (event_o[engine]),
         .dump_free_i       (dump_rd_valid_i && dump_rd_engine[engine] ? dump_rd_free : '0),
@@ -234,9 +250,9 @@ module svr_corr
   end
 
   always_ff @(posedge clk) begin
-    upd_rsp_o.channel <= upd_channel_q;
+    upd_rsp_o.channel <= upd_channel_q[1];
     upd_rsp_o.written <= |upd_written;
-    upd_rsp_o.sample  <= time_s2_q.sample + 1'b1;
+    upd_rsp_o.sample  <= sample_s2_q + 1'b1;
   end
 
   // READ DATA
@@ -318,7 +334,7 @@ module svr_corr
 
   a_slot_sequence :
   assert property (@(posedge clk) disable iff (!rst_n)
-    alive_q |-> time_i.slot == (time_s1_q.slot == SlotW'(Slots - 1) ? '0 : time_s1_q.slot + 1'b1))
+    alive_q |-> time_i.slot == (slot_s1_q == SlotW'(Slots - 1) ? '0 : slot_s1_q + 1'b1))
   else $error("slot counter out of step with the engine state rings");
 
   a_one_response_per_update :

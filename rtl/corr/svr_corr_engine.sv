@@ -2,31 +2,27 @@
 module svr_corr_engine
   import svr_pkg::*;
 #(
-    parameter  svr_cfg_t    Cfg         = SvrCfgDefault,
-    parameter  int unsigned EngineIndex = 0,
-    parameter  type         smp_t       = svr_smp_t,
-    parameter  type         time_t      = svr_time_t,
-    parameter  type         chcmd_t     = svr_chcmd_t,
-    parameter  type         upd_req_t   = svr_upd_req_t,
-    parameter  type         dump_t      = svr_dump_t,
-    parameter  type         snapshot_t  = svr_snapshot_t,
-    parameter  type         eng_event_t = svr_eng_event_t,
-    parameter  type         word_tag_t  = svr_word_tag_t,
-    parameter  type         word_t      = svr_word_t,
+    parameter  svr_cfg_t    Cfg          = SvrCfgDefault,
+    parameter  int unsigned EngineIndex  = 0,
+    parameter  type         smp_t        = svr_smp_t,
+    parameter  type         time_t       = svr_time_t,
+    parameter  type         chcmd_t      = svr_chcmd_t,
+    parameter  type         upd_req_t    = svr_upd_req_t,
+    parameter  type         dump_t       = svr_dump_t,
+    parameter  type         snapshot_t   = svr_snapshot_t,
+    parameter  type         eng_event_t  = svr_eng_event_t,
+    parameter  type         word_tag_t   = svr_word_tag_t,
+    parameter  type         word_t       = svr_word_t,
     parameter  type         code_armed_t = svr_code_armed_t,
-    parameter  type         window_t    = svr_chip_window_t,
-    localparam int unsigned Slots       = SlotsPerSample
+    parameter  type         window_t     = svr_chip_window_t,
+    localparam int unsigned Slots        = SlotsPerSample
 ) (
     input logic clk,
     input logic rst_n,
 
     // TIME AND SAMPLES
-    /* verilator lint_off UNUSEDSIGNAL */  // the TIC flag is used in stage 2 only
-    input time_t   time_i,                // stage 0
-    input time_t   time_s1_i,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input time_t   time_s2_i,
-    input smp_t    smp_i    [Cfg.Bands],
+    input time_t time_i,            // stage 0
+    input smp_t  smp_i [Cfg.Bands],
 
     // CODE WORDS
     output logic        word_req_valid_o,
@@ -38,13 +34,11 @@ module svr_corr_engine
     input  logic        armed_valid_i,
     input  code_armed_t armed_i,
 
-    // COMMANDS AND UPDATES, ALIGNED TO STAGE 1
-    /* verilator lint_off UNUSEDSIGNAL */  // the channel was decoded by the routing
-    input  logic     cmd_valid_i,
-    input  chcmd_t   cmd_i,
-    input  logic     upd_valid_i,
-    input  upd_req_t upd_i,
-    /* verilator lint_on UNUSEDSIGNAL */
+    // COMMANDS AND UPDATES
+    input  logic     cmd_valid_i,   // stage 1, for the command taken a clock earlier
+    input  chcmd_t   cmd_i,         // port value, registered here
+    input  logic     upd_valid_i,   // stage 1
+    input  upd_req_t upd_i,         // port value, registered here
     output logic     upd_written_o, // stage 2
 
     output eng_event_t event_o,
@@ -53,7 +47,7 @@ module svr_corr_engine
     input  logic      [Slots-1:0] dump_free_i,         // a dump read of the slot in this clock
     input  logic      [Slots-1:0] dump_read_select_i,  // one-hot, zero when another engine is read
     output dump_t                 dump_read_data_o,
-    input  logic      [Slots-1:0] snap_read_select_i,
+    input  logic      [Slots-1:0] snap_read_select_i,  // one-hot over the snapshot ring stages
     output snapshot_t             snap_read_data_o,
 
     output logic overrun_o,
@@ -114,6 +108,34 @@ module svr_corr_engine
   function automatic logic [NoiseW-1:0] noise_step(input logic [NoiseW-1:0] state);
     return {state[NoiseW-2:0], state[NoiseW-1] ^ state[NoiseW-2]};
   endfunction
+
+  // LOCAL COPIES
+  // Every engine registers its own time and command and update words. The keep
+  // attribute stops Yosys from merging the sixteen identical copies into one
+  // flop that would drive the selects and enables of every engine.
+  time_t    time_s1_q;
+  time_t    time_s2_q;
+  /* verilator lint_off UNUSEDSIGNAL */  // the channel was decoded by the routing
+  chcmd_t   cmd_q;
+  upd_req_t upd_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  (* keep *)
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      time_s1_q <= '0;
+      time_s2_q <= '0;
+    end else begin
+      time_s1_q <= time_i;
+      time_s2_q <= time_s1_q;
+    end
+  end
+
+  (* keep *)
+  always_ff @(posedge clk) begin
+    cmd_q <= cmd_i;
+    upd_q <= upd_i;
+  end
 
   // CHANNEL STATE
   // The state of each channel travels around a ring of three registers with
@@ -275,7 +297,7 @@ module svr_corr_engine
       .length_i    (chan_s0_q.length),
       .offsets_i   (chan_s0_q.offsets),
       .pilot_i     (chan_s1_q.window.ring[CompPilot]),
-      .data_i      (chan_s1_q.window.ring[chan_s1_q.window.single ? CompPilot : CompData]),
+      .data_i      (chan_s1_q.window.ring[chan_s1_q.window.single?CompPilot : CompData]),
       .modulation_i(chan_s1_q.modulation),
       .sinboc_i    (chan_s1_q.sinboc),
       .new_code_i  (chan_s1_q.new_code),
@@ -301,13 +323,13 @@ module svr_corr_engine
   logic signed [SlewW-1:0] slewed_s1;
 
   always_comb begin
-    cmd_restarts_s1 = cmd_valid_i && (cmd_i.op == CmdStart || cmd_i.op == CmdStop);
-    cmd_gen_same_s1 = cmd_i.gen == chan_s1_q.gen;
-    cmd_gen_next_s1 = cmd_i.gen == chan_s1_q.gen + 1'b1;
-    upd_gen_same_s1 = upd_i.gen == chan_s1_q.gen;
-    upd_gen_next_s1 = upd_i.gen == chan_s1_q.gen + 1'b1;
-    upd_gen_cmd_s1  = upd_i.gen == cmd_i.gen;
-    slewed_s1       = slew_add(chan_s1_q.pending, cmd_i.slew);
+    cmd_restarts_s1 = cmd_valid_i && (cmd_q.op == CmdStart || cmd_q.op == CmdStop);
+    cmd_gen_same_s1 = cmd_q.gen == chan_s1_q.gen;
+    cmd_gen_next_s1 = cmd_q.gen == chan_s1_q.gen + 1'b1;
+    upd_gen_same_s1 = upd_q.gen == chan_s1_q.gen;
+    upd_gen_next_s1 = upd_q.gen == chan_s1_q.gen + 1'b1;
+    upd_gen_cmd_s1  = upd_q.gen == cmd_q.gen;
+    slewed_s1       = slew_add(chan_s1_q.pending, cmd_q.slew);
   end
 
   // WRITE-BACK SELECTS
@@ -353,13 +375,13 @@ module svr_corr_engine
     logic cmd_slew;
     logic upd_matches;
 
-    cmd_start = cmd_valid_i && cmd_i.op == CmdStart;
-    cmd_stop = cmd_valid_i && cmd_i.op == CmdStop;
+    cmd_start = cmd_valid_i && cmd_q.op == CmdStart;
+    cmd_stop = cmd_valid_i && cmd_q.op == CmdStop;
     cmd_current = commit_s1 ? cmd_gen_next_s1 : cmd_gen_same_s1;
     clear_pending = epoch_s1 && !dry_epoch_s1;
-    imm_carr = cmd_valid_i && cmd_i.op == CmdImmCarr && cmd_current;
-    imm_code = cmd_valid_i && cmd_i.op == CmdImmCode && cmd_current;
-    cmd_slew = cmd_valid_i && cmd_i.op == CmdSlew && cmd_current;
+    imm_carr = cmd_valid_i && cmd_q.op == CmdImmCarr && cmd_current;
+    imm_code = cmd_valid_i && cmd_q.op == CmdImmCode && cmd_current;
+    cmd_slew = cmd_valid_i && cmd_q.op == CmdSlew && cmd_current;
     if (cmd_restarts_s1) begin
       upd_matches = upd_gen_cmd_s1;
     end else begin
@@ -391,10 +413,10 @@ module svr_corr_engine
     gen_s1  = sampled_gen_s1;
     if (cmd_start || cmd_stop) begin
       mode_s1 = cmd_start ? ModeWait : ModeIdle;
-      gen_s1 = cmd_i.gen;
+      gen_s1 = cmd_q.gen;
       armed_s1 = 1'b0;
       new_code_s1 = 1'b0;
-    end else if (cmd_valid_i && cmd_i.op == CmdArm) begin
+    end else if (cmd_valid_i && cmd_q.op == CmdArm) begin
       armed_s1 = 1'b1;
     end
 
@@ -403,7 +425,7 @@ module svr_corr_engine
     select_s1.restage = start_s1_q || commit_s1;
     select_s1.start = start_s1_q;
     select_s1.advance = running_s1;
-    select_s1.guard_clear = cmd_valid_i && cmd_i.op == CmdArm;
+    select_s1.guard_clear = cmd_valid_i && cmd_q.op == CmdArm;
     select_s1.remainder_zero = cmd_restarts_s1 || start_s1_q || commit_s1;
     select_s1.remainder_merged = !select_s1.remainder_zero && clear_pending;
     select_s1.remainder_advance = !select_s1.remainder_zero && !clear_pending && running_s1;
@@ -415,39 +437,39 @@ module svr_corr_engine
     select_s1.carr_staged = !select_s1.upd && !imm_carr && select_s1.restage;
     select_s1.code_cmd = !select_s1.upd && imm_code;
     select_s1.code_staged = !select_s1.upd && !imm_code && select_s1.restage;
-    select_s1.words_cmd = cmd_start || cmd_valid_i && cmd_i.op == CmdArm;
+    select_s1.words_cmd = cmd_start || cmd_valid_i && cmd_q.op == CmdArm;
     select_s1.start_cmd = cmd_start;
   end
 
   // STAGE 1 REGISTERS
-  eng_event_t                   event_q;
-  logic                         miss_q;
-  logic                         dump_saturated;
-  logic                         dry_epoch_s2_q;
-  logic                         commit_s2_q;
-  logic        [     ChipW-1:0] chip_s2_q;
-  logic        [ CodeFracW-1:0] frac_s2_q;
-  logic signed [     SlewW-1:0] remainder_s2_q;
-  logic signed [     SlewW-1:0] merged_s2_q;
-  logic        [CarrPhaseW-1:0] carr_phase_s2_q;
-  logic        [CarrCycleW-1:0] carr_cycles_s2_q;
-  logic        [    GuardW-1:0] guard_s2_q;
-  logic        [    NoiseW-1:0] noise_s2_q;
-  logic                         cmd_valid_s2_q;
+  eng_event_t event_q;
+  logic miss_q;
+  logic dump_saturated;
+  logic dry_epoch_s2_q;
+  logic commit_s2_q;
+  logic [ChipW-1:0] chip_s2_q;
+  logic [CodeFracW-1:0] frac_s2_q;
+  logic signed [SlewW-1:0] remainder_s2_q;
+  logic signed [SlewW-1:0] merged_s2_q;
+  logic [CarrPhaseW-1:0] carr_phase_s2_q;
+  logic [CarrCycleW-1:0] carr_cycles_s2_q;
+  logic [GuardW-1:0] guard_s2_q;
+  logic [NoiseW-1:0] noise_s2_q;
+  logic cmd_valid_s2_q;
   /* verilator lint_off UNUSEDSIGNAL */  // the channel was decoded and the slew summed
-  chcmd_t                       cmd_s2_q;
+  chcmd_t cmd_s2_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                         cmd_restarts_s2_q;
-  logic signed [     SlewW-1:0] slewed_s2_q;
-  logic        [CarrPhaseW-1:0] upd_carr_inc_s2_q;
-  logic        [ CodeFracW-1:0] upd_code_inc_s2_q;
-  write_select_t                select_s2_q;
-  mode_e                        mode_s2_q;
-  logic        [      GenW-1:0] gen_s2_q;
-  logic                         armed_s2_q;
-  logic                         new_code_s2_q;
-  logic                         snap_running_s2_q;  // running after the sample, before the command
-  logic        [      GenW-1:0] snap_gen_s2_q;
+  logic cmd_restarts_s2_q;
+  logic signed [SlewW-1:0] slewed_s2_q;
+  logic [CarrPhaseW-1:0] upd_carr_inc_s2_q;
+  logic [CodeFracW-1:0] upd_code_inc_s2_q;
+  write_select_t select_s2_q;
+  mode_e mode_s2_q;
+  logic [GenW-1:0] gen_s2_q;
+  logic armed_s2_q;
+  logic new_code_s2_q;
+  logic snap_running_s2_q;  // running after the sample, before the command
+  logic [GenW-1:0] snap_gen_s2_q;
 
   always_ff @(posedge clk) begin
     chip_s2_q <= nco_chip;
@@ -458,10 +480,10 @@ module svr_corr_engine
     carr_cycles_s2_q <= nco_carr_cycles;
     guard_s2_q <= guard_s1;
     noise_s2_q <= noise_s1;
-    cmd_s2_q <= cmd_i;
+    cmd_s2_q <= cmd_q;
     slewed_s2_q <= slewed_s1;
-    upd_carr_inc_s2_q <= upd_i.carr_inc;
-    upd_code_inc_s2_q <= upd_i.code_inc;
+    upd_carr_inc_s2_q <= upd_q.carr_inc;
+    upd_code_inc_s2_q <= upd_q.code_inc;
     snap_gen_s2_q <= sampled_gen_s1;
   end
 
@@ -491,13 +513,13 @@ module svr_corr_engine
       new_code_s2_q <= new_code_s1;
       snap_running_s2_q <= start_s1_q || running_s1;
       event_q.valid <= running_s1 || start_s1_q;
-      event_q.slot <= time_s1_i.slot;
+      event_q.slot <= time_s1_q.slot;
       event_q.epoch <= epoch_s1;
       event_q.dump <= dump_s1;
       event_q.committed <= dry_epoch_s1 || commit_s1;
       event_q.overrun <= drop_s1;
       event_q.chip <= start_s1_q ? chan_s1_q.start_chip : nco_chip;
-      event_q.sample <= time_s1_i.sample;
+      event_q.sample <= time_s1_q.sample;
       miss_q <= miss_s1;
     end
   end
@@ -541,7 +563,7 @@ module svr_corr_engine
       next_s2.carr_cycles = '0;
       next_s2.chip = chan_s2_q.start_chip;
       next_s2.frac = chan_s2_q.start_frac;
-      next_s2.noise = NoiseW'(Slots * EngineIndex + 1) + NoiseW'(time_s2_i.slot);
+      next_s2.noise = NoiseW'(Slots * EngineIndex + 1) + NoiseW'(time_s2_q.slot);
     end else if (select_s2_q.advance) begin
       next_s2.carr_phase = carr_phase_s2_q;
       next_s2.carr_cycles = carr_cycles_s2_q;
@@ -612,12 +634,12 @@ module svr_corr_engine
   ) u_window (
       .clk             (clk),
       .rst_n           (rst_n),
-      .slot_s1_i       (time_s1_i.slot),
+      .slot_s1_i       (time_s1_q.slot),
       .window_s1_i     (chan_s1_q.window),
       .length_s1_i     (chan_s1_q.length),
       .track_s1_i      (track_s1),
       .lead_s1_i       (lead_s1),
-      .slot_s2_i       (time_s2_i.slot),
+      .slot_s2_i       (time_s2_q.slot),
       .window_s2_i     (chan_s2_q.window),
       .switch_s2_i     (dry_epoch_s2_q || commit_s2_q),
       .restart_s2_i    (clear_s2),
@@ -638,7 +660,7 @@ module svr_corr_engine
   ) u_accum (
       .clk          (clk),
       .rst_n        (rst_n),
-      .slot_s1_i    (time_s1_i.slot),
+      .slot_s1_i    (time_s1_q.slot),
       .product_i_i  (product_i),
       .product_q_i  (product_q),
       .add_i        (track_s1 && !wiped_blank),
@@ -648,7 +670,7 @@ module svr_corr_engine
       .drop_o       (drop_s1),
       .clear_i      (clear_s2),
       .gen_i        (chan_s2_q.gen),
-      .sample_i     (time_s2_i.sample),
+      .sample_i     (time_s2_q.sample),
       .carr_inc_i   (chan_s2_q.carr_inc),
       .code_inc_i   (chan_s2_q.code_inc),
       .free_i       (dump_free_i),
@@ -661,39 +683,49 @@ module svr_corr_engine
 
   // SNAPSHOTS
   // A snapshot is the state after the sample and before the command, with
-  // the increments after both.
-  snapshot_t snap_q[Slots];
+  // the increments after both. The snapshots ride a ring of three registers
+  // in step with the channel state, so a read selects a ring stage.
+  snapshot_t snap_s0_q;  // channel of stage 0
+  snapshot_t snap_s1_q;
+  snapshot_t snap_s2_q;
+  snapshot_t snap_next;
+
+  always_comb begin
+    snap_next = snap_s2_q;
+    if (time_s2_q.tic) begin
+      snap_next.chip = snap_running_s2_q ? next_s2.chip : '0;
+      snap_next.frac = snap_running_s2_q ? next_s2.frac : '0;
+      snap_next.carr_phase = snap_running_s2_q ? next_s2.carr_phase : '0;
+      snap_next.carr_cycles = snap_running_s2_q ? next_s2.carr_cycles : '0;
+      snap_next.carr_inc = snap_running_s2_q ? next_s2.carr_inc : '0;
+      snap_next.code_inc = snap_running_s2_q ? next_s2.code_inc : '0;
+      snap_next.gen = snap_gen_s2_q;
+      snap_next.running = snap_running_s2_q;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int unsigned slot = 0; slot < Slots; slot++) begin
-        snap_q[slot] <= '0;
-      end
-    end else if (time_s2_i.tic) begin
-      snap_q[time_s2_i.slot].chip <= snap_running_s2_q ? next_s2.chip : '0;
-      snap_q[time_s2_i.slot].frac <= snap_running_s2_q ? next_s2.frac : '0;
-      snap_q[time_s2_i.slot].carr_phase <= snap_running_s2_q ? next_s2.carr_phase : '0;
-      snap_q[time_s2_i.slot].carr_cycles <= snap_running_s2_q ? next_s2.carr_cycles : '0;
-      snap_q[time_s2_i.slot].carr_inc <= snap_running_s2_q ? next_s2.carr_inc : '0;
-      snap_q[time_s2_i.slot].code_inc <= snap_running_s2_q ? next_s2.code_inc : '0;
-      snap_q[time_s2_i.slot].gen <= snap_gen_s2_q;
-      snap_q[time_s2_i.slot].running <= snap_running_s2_q;
+      snap_s0_q <= '0;
+      snap_s1_q <= '0;
+      snap_s2_q <= '0;
+    end else begin
+      snap_s0_q <= snap_next;
+      snap_s1_q <= snap_s0_q;
+      snap_s2_q <= snap_s1_q;
     end
   end
 
-  always_comb begin
-    snap_read_data_o = '0;
-    for (int unsigned slot = 0; slot < Slots; slot++) begin
-      snap_read_data_o = snap_read_data_o | (snap_read_select_i[slot] ? snap_q[slot] : '0);
-    end
-  end
+  assign snap_read_data_o = (snap_read_select_i[0] ? snap_s0_q : '0)
+      | (snap_read_select_i[1] ? snap_s1_q : '0)
+      | (snap_read_select_i[2] ? snap_s2_q : '0);
 
 `ifndef SYNTHESIS
   // ASSERTIONS
   /* verilator lint_off SYNCASYNCNET */  // checks sample rst_n only to disable themselves
   a_start_ahead :
   assert property (@(posedge clk) disable iff (!rst_n)
-    cmd_valid_i && cmd_i.op == CmdStart |-> cmd_i.start_sample > time_s1_i.sample + 1)
+    cmd_valid_i && cmd_q.op == CmdStart |-> cmd_q.start_sample > time_s1_q.sample + 1)
   else $error("start accepted for a sample that is not ahead");
 
   a_no_arm_while_waiting :
