@@ -50,10 +50,12 @@ now mapped module by module and flattened after mapping (``SYNTH_HIER`` in
 and -5.360 ns after repair in 988,673 cells and 133,012 flops. Its worst
 path runs from the unit's registered event output into the snapshot
 registers of engine 0. One engine on its own gives +1.707 ns plain and after
-repair in 41,246 cells and 8,545 flops. Sixteen such engines account for
-about 660,000 of the cells, and the rest, like the worst path, lie outside
-the engines, which was not traced further. The corr design note gives the
-per-module counts of one engine.
+repair in 41,246 cells and 8,545 flops. The unit reached ABC flat, and 519,894
+of its cells are buffers that ABC placed behind nearly every gate after it
+failed to buffer a few nets of very wide fanout. Those nets were flops and
+decodes that ``opt_merge`` had merged across the sixteen engines. The corr
+design note gives the trace and the change to the RTL. The corr row is from
+the RTL before that change, whose own run had not finished.
 
 Cells are the mapped standard cells of ``make -C syn synth UNITS=<unit>``,
 SRAM macros not counted, against the plan's guide for the default build.

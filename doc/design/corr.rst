@@ -13,12 +13,12 @@ period, and no stage selects among the three channels. The running
 integrations travel around a second ring in the accumulator, so the adders
 of stage 2 also read one register.
 
-Only what must be addressed from outside the barrel stays in per-slot
-arrays: the dump holding registers and their valid flags, which the loop
-unit reads by channel, and the TIC snapshots, which the context unit reads
-by channel. Commands and loop updates are registered once in
-``svr_corr`` and reach the engine in stage 1, where their generation
-compares and slew sum are formed. Stage 1 also decides the source of
+Only the dump holding registers and their valid flags, which the loop unit
+reads by channel, stay in per-slot arrays. The TIC snapshots, which the
+context unit reads by channel, ride a third ring of three registers in step
+with the channel state. Every engine registers its own copy of the time and
+of the command and update words, which reach stage 1 one clock after they
+are taken. The generation compares and the slew sum are formed there. Stage 1 also decides the source of
 every field of the write-back (the sample's own advance, the staged set,
 the command or the update), because stage 2 holds the same channel one
 clock later. Stage 2 is then one select of registered values per field.
@@ -28,8 +28,8 @@ file                        contents
 ==========================  ==================================================
 ``svr_corr.sv``             engines, command and update routing, read muxes,
                             pulses and the miss count
-``svr_corr_engine.sv``      state ring, start, commit, write-back, event,
-                            snapshots
+``svr_corr_engine.sv``      time and command copies, state ring, start,
+                            commit, write-back, event, snapshot ring
 ``svr_corr_nco.sv``         slew step, code advance, epoch, carrier and cycles
 ``svr_corr_arms.sv``        arm phases, window lookup, replicas, products
 ``svr_corr_wipe.sv``        16-phase carrier wipe-off
@@ -166,11 +166,25 @@ one-hot engine vector and a slot. The slot comes from a 64-entry table and
 the engine from two compares per engine, so no divider is built. A command
 or update is accepted when its slot is the slot of the clock, and its
 one-hot vector is registered with the accept, so each engine sees a plain
-valid bit in stage 2. A dump read frees the holding register of its channel
+valid bit in stage 1 beside its own registered copy of the command or
+update word. A dump read frees the holding register of its channel
 in the clock of the request, as the holding-register rule requires, so the
 free is decoded straight from the port. The read data is selected one clock
 later by registered one-hot flags as an AND-OR over the engines and
 registered again, which gives the two-clock read latency.
+
+A snapshot flag names the stage of the snapshot ring that holds the channel
+in the clock after the request. That is stage 1 when the channel's slot is
+the slot of the request clock, stage 0 when it is the next slot and stage 2
+otherwise. The ring holds the same snapshot as a per-slot array written in
+the same clock, so the read data and latency are those of the interface.
+
+The engines take the time, command and update ports through registers of
+their own, marked ``keep``. Yosys flattens the unit, and ``opt_merge`` then
+merges identical flops and the identical decodes behind them across all
+engines. Without the attribute the sixteen copies become one flop and one
+decode that drive every engine, which is how the slot decode of the
+snapshot enables reached 570 loads in the 16-engine netlist.
 
 The overrun, saturation and window-miss pulses are the OR of the engines,
 registered once. The miss count adds the number of engines that missed in
@@ -415,8 +429,44 @@ landing entry choice of the window. Sixteen such engines come to about
 is above the unit guide of 450,000. This is an estimate from the
 1-engine count, not a measured figure.
 
-After that run the write-back selects moved to stage 1 as described under
-Pipeline. That RTL has not been synthesized.
+With the write-back selects in stage 1 as described under Pipeline, ``make
+-C syn synth UNITS=corr`` gave -7.320 ns plain (37,787 failing endpoints)
+and -5.360 ns after repair in 988,673 cells and 133,012 flops. Its log and
+netlist show where the 330,000 cells beyond sixteen engines went:
+
+* The slang front end hands Yosys a flat unit, so ``SYNTH_HIER`` did not
+  keep the engines apart, and the final ABC call mapped all sixteen as one
+  network of 431,485 gates. ABC reported that buffering could not be
+  completed, estimated a delay of 145.9 ns and left a buffer behind nearly
+  every gate. 519,894 of the cells are buffers (268,909 ``buf_1``, 180,554
+  ``buf_2``, 41,748 ``buf_4``, 27,785 ``buf_8`` and 898 ``buf_16``).
+* The worst plain path starts at the flop named ``event_o[67]``, bit 0 of
+  an event's slot. ``opt_merge`` had merged it with ``time_s2_q`` and with
+  the same flop of every engine, so it drove 570 loads, the slot decode of
+  the snapshot enables of all sixteen engines among them. The path runs
+  through that decode and 29 buffers into ``snap_q[0]`` of engine 0.
+* The shared ``cmd_q`` and ``upd_q`` of the routing fed every engine, and
+  the per-engine ``cmd_s2_q`` and update registers behind them were merged
+  the same way.
+* After repair the worst paths lie inside an engine (``clamp_high_q`` of
+  the NCO into ``select_s2_q``, and ``cmd_q`` into the slew sum of stage 1)
+  with a ``buf_16`` after every gate, on logic that has 1.7 ns to spare in
+  the 1-engine run.
+
+No module outside the engines is large. The cells came from ABC failing on
+a network with a few nets of very wide fanout, so we removed those nets:
+
+* Every engine registers its own copy of the time, the command and the
+  update, marked ``keep`` so that ``opt_merge`` leaves the sixteen copies
+  apart. The decodes behind them stay in their engines as well.
+* The TIC snapshots ride a ring of three registers in step with the channel
+  state, so their write is one select by the engine's own TIC flag instead
+  of three enables behind a slot decode.
+
+The unit bench and the formal proof of ``svr_corr`` pass on this RTL. Its
+run of ``make -C syn synth UNITS=corr`` had been in the final ABC call for
+50 minutes on a loaded machine when this was written, so it has no figures
+yet.
 
 Ports
 ~~~~~
