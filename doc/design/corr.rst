@@ -463,9 +463,8 @@ a network with a few nets of very wide fanout, so we removed those nets:
   state, so their write is one select by the engine's own TIC flag instead
   of three enables behind a slot decode.
 
-The 1- and 2-engine runs of the unit bench and the formal proof of
-``svr_corr`` pass on this RTL, and the 16-engine runs had not been built
-when this was written. Its
+``make -C dv/unit/corr test`` (107 runs) and the formal proof of
+``svr_corr`` pass on this RTL. Its
 run of ``make -C syn synth UNITS=corr`` had been in the final ABC call for
 50 minutes on a loaded machine when this was written, so it has no figures
 yet.
