@@ -297,7 +297,7 @@ module svr_corr_engine
       .length_i    (chan_s0_q.length),
       .offsets_i   (chan_s0_q.offsets),
       .pilot_i     (chan_s1_q.window.ring[CompPilot]),
-      .data_i      (chan_s1_q.window.ring[chan_s1_q.window.single?CompPilot : CompData]),
+      .data_i      (chan_s1_q.window.ring[chan_s1_q.window.single ? CompPilot : CompData]),
       .modulation_i(chan_s1_q.modulation),
       .sinboc_i    (chan_s1_q.sinboc),
       .new_code_i  (chan_s1_q.new_code),
