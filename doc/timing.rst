@@ -55,7 +55,8 @@ of its cells are buffers that ABC placed behind nearly every gate after it
 failed to buffer a few nets of very wide fanout. Those nets were flops and
 decodes that ``opt_merge`` had merged across the sixteen engines. The corr
 design note gives the trace and the change to the RTL. The corr row is from
-the RTL before that change, whose own run had not finished.
+the RTL before that change. After it the unit gave -6.506 ns plain in
+976,114 cells, and the repaired run had not finished.
 
 Cells are the mapped standard cells of ``make -C syn synth UNITS=<unit>``,
 SRAM macros not counted, against the plan's guide for the default build.
