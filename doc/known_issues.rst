@@ -19,7 +19,7 @@ Timing
      - Reason or figure
    * - The unit misses 98.208 MHz and its guide of 450,000 cells after two attempts.
      - ``svr_corr``
-     - -7.320 ns plain (37,787 failing endpoints), -5.360 ns after repair, 988,673 cells, from ``make -C syn synth UNITS=corr`` on the RTL with the chip windows in the engines and the stage-2 write-back fields chosen in stage 1. One engine alone gives +1.707 ns in 41,246 cells. The log and netlist of that run show that the unit reached ABC flat despite ``SYNTH_HIER``, that ABC could not complete its buffering of the one 431,485-gate network, and that 519,894 of the cells are buffers. No module outside the engines is large. The worst plain path starts at an event slot flop that ``opt_merge`` had merged with the time pipeline of all sixteen engines (570 loads) and runs through the snapshot enable decode and 29 buffers into engine 0. The RTL now gives every engine its own kept copies of the time, command and update, and carries the snapshots on a ring. On that RTL ``make -C syn synth UNITS=corr`` gave -6.506 ns plain (17,732 failing endpoints) in 976,114 cells and 143,804 flops, and its repaired run had not finished. ABC again could not complete its buffering (507,189 buffers). The worst plain path now runs from the accumulator's holding-register write flag ``write_slot_q[0]`` into ``hold_q[0]`` of engine 12, the per-slot holding array that is still read behind a select. Before the windows moved: -6.423 ns plain and -4.366 ns after repair (773,132 cells).
+     - -7.320 ns plain (37,787 failing endpoints), -5.360 ns after repair, 988,673 cells, from ``make -C syn synth UNITS=corr`` on the RTL with the chip windows in the engines and the stage-2 write-back fields chosen in stage 1. One engine alone gives +1.707 ns in 41,246 cells. The log and netlist of that run show that the unit reached ABC flat despite ``SYNTH_HIER``, that ABC could not complete its buffering of the one 431,485-gate network, and that 519,894 of the cells are buffers. No module outside the engines is large. The worst plain path starts at an event slot flop that ``opt_merge`` had merged with the time pipeline of all sixteen engines (570 loads) and runs through the snapshot enable decode and 29 buffers into engine 0. The RTL now gives every engine its own kept copies of the time, command and update, and carries the snapshots on a ring. On that RTL ``make -C syn synth UNITS=corr`` gave -6.506 ns plain (17,732 failing endpoints) in 976,114 cells and 143,804 flops, and its repaired run had not finished. ABC again could not complete its buffering (508,189 buffers). The worst plain path now runs from the accumulator's holding-register write flag ``write_slot_q[0]`` into ``hold_q[0]`` of engine 12, the per-slot holding array that is still read behind a select. Before the windows moved: -6.423 ns plain and -4.366 ns after repair (773,132 cells).
    * - The unit misses 98.208 MHz and its guide of 100,000 cells as a word server after two attempts.
      - ``svr_code``
      - -7.579 ns plain (374 failing endpoints, -4.143 ns register to register), -0.400 ns after repair, 199,217 cells, from ``make -C syn synth UNITS=code`` with the registered entry select, the per-engine selects of the live and current bits and the planned Gold start. The worst plain path runs from the secondary request port into the secondary chip RAM's address, and after repair from the code SRAM macro into the fetch word register. Before these changes the unit gave -7.525 ns plain (1,287 failing endpoints) and -0.583 ns after repair in 190,458 cells. The run before the loader's entry choice moved gave -10.786 ns plain (1,702 failing endpoints), -0.636 ns after repair (243 failing endpoints), 190,774 cells of which 104,481 are buffers. In both earlier runs the worst plain path ran from the lookup's decision stage through the live-bit select and the stamp compare into the unbuffered entry select (204 loads in the earlier run), and after repair from a Gold generator's waiting job through its start into the running word. The buffers sit one to a logic gate, so the cell count has to come down through less logic. The first word-server RTL gave -6.185 ns and -0.863 ns in 188,599 cells. With a chip window per channel the unit gave -6.689 ns and -1.700 ns in 793,399 cells.

@@ -467,7 +467,7 @@ a network with a few nets of very wide fanout, so we removed those nets:
 ``svr_corr`` pass on this RTL. Its run of ``make -C syn synth UNITS=corr`` gave -6.506 ns
 plain (17,732 failing endpoints) in 976,114 cells and 143,804 flops, and its
 repaired run had not finished. ABC again reported incomplete buffering and
-left 507,189 buffers. The worst plain path runs from ``write_slot_q[0]`` of
+left 508,189 buffers. The worst plain path runs from ``write_slot_q[0]`` of
 the accumulator into the 669 enables of ``hold_q[0]``, the holding array
 that still sits behind a slot select.
 
