@@ -1,5 +1,6 @@
 svr_code_pkg.sv
 svr_code_gold.sv
+svr_code_loader.sv
 svr_code_lookup.sv
 svr_code_fetch.sv
 svr_code_regs.sv

@@ -31,13 +31,9 @@ module svr_code
 
     input  logic cmd_valid_i,
     output logic cmd_ready_o,
-    /* verilator lint_off UNUSEDSIGNAL */  // only the operation, channel and code slot matter here
     input  cmd_t cmd_i,
-    /* verilator lint_on UNUSEDSIGNAL */
 
-    /* verilator lint_off UNUSEDSIGNAL */  // only the commit flag and the slot are needed here
     input event_t event_i[Engines],
-    /* verilator lint_on UNUSEDSIGNAL */
 
     input  logic      [Engines-1:0] word_req_valid_i,
     output logic      [Engines-1:0] word_req_ready_o,
@@ -62,24 +58,9 @@ module svr_code
     output logic [MissW-1:0] gold_miss_o
 );
 
-  localparam int unsigned Channels = SlotsPerSample * Engines;
   localparam int unsigned TableUsers = 2;
   localparam int unsigned UserLoader = 0;
   localparam int unsigned UserReplica = 1;
-  localparam int unsigned HeadWords = 3;
-  localparam int unsigned GoldWords = 2 * CompWords - 2;  // generator words of both components
-  localparam int unsigned ReadW = 4;
-
-  function automatic logic [EngineW-1:0] engine_of(logic [ChannelW-1:0] channel);
-    logic [EngineW-1:0] engine;
-    engine = '0;
-    for (int index = 1; index < MaxEngines; index++) begin
-      if (32'(channel) >= SlotsPerSample * index) begin
-        engine = EngineW'(index);
-      end
-    end
-    return engine;
-  endfunction
 
   // TABLE PORT
   logic [TableUsers-1:0] tbl_req;
@@ -91,416 +72,66 @@ module svr_code
 
   assign tbl_urgent = 2'b01;
 
-  // COMMAND LOADER
-  // A start or arm reads CODE and both SOURCE words of its slot, then the
-  // generator words of each Gold component, and the channel's assignment
-  // row beside them. It writes the slot entry into the entry that is not
-  // current and tells the engine. A stop only releases the channel.
-  typedef enum logic [2:0] {
-    LoaderIdle,
-    LoaderHead,
-    LoaderGold,
-    LoaderWrite
-  } loader_e;
+  // COMMAND LOADER AND CHANNEL STATE
+  logic                          reg_hold;
+  logic                          row_read;
+  logic                          row_write;
+  logic          [ ChannelW-1:0] row_channel;
+  svr_code_row_t                 row_wdata;
+  svr_code_row_t                 row_wmask;
+  logic                          row_valid;
+  svr_code_row_t                 row_seen;
+  logic          [    SlotW-1:0] head_slot     [Engines];
+  logic          [  Entries-1:0] head_live     [Engines];
+  logic          [          2:0] scan_step;
+  logic          [CodeSlotW-1:0] check_slot;
+  logic          [CodeSlots-1:0] covers;
+  logic                          scan_slot_any;
+  logic                          scan_word_any;
+  logic                          loader_busy;
 
-  loader_e                             loader_q;
-  logic                                alive_q;
-  logic                                loader_start_q;
-  logic                [ ChannelW-1:0] loader_channel_q;
-  logic                [  EngineW-1:0] loader_engine_q;
-  logic                [    SlotW-1:0] loader_slot_q;
-  logic                [CodeSlotW-1:0] loader_code_slot_q;
-  logic                [    ReadW-1:0] issued_q;
-  logic                [    ReadW-1:0] received_q;
-  logic                [    ReadW-1:0] gold_end_q;
-  logic                [    ChipW-1:0] length_q;
-  logic                                single_q;
-  svr_code_src_t       [    Comps-1:0] src_q;
-  logic                [ RegDataW-1:0] taps_word_q;
-  svr_code_lfsr_desc_t [    Comps-1:0] gold_q;
-  logic                                row_seen_q;
-  logic                                row_asked_q;
-  logic                [   StampW-1:0] latest_q;
-  /* verilator lint_off UNUSEDSIGNAL */  // the loader needs the latest stamp only
-  svr_code_row_t                       row_seen;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic                                row_valid;
-  logic                                cmd_take;
-  logic                                cmd_known;
-  logic                                reg_hold;
-  logic                                row_read;
-  logic                                row_write;
-  logic                [  Engines-1:0] load_cur;  // current bit of the loaded slot after this clock
-  logic                                target;
-  svr_code_entry_t                     new_entry;
-  svr_code_row_t                       row_wdata;
-  svr_code_row_t                       row_wmask;
-  logic                [   StampW-1:0] new_stamp;
-  logic                                head_done;
-  logic                [    ReadW-1:0] gold_begin;
-  logic                [    ReadW-1:0] gold_end;
-
-  // Strobes of the clock after the row write or stop
-  logic                 load_q;
-  logic                 load_start_q;
-  logic [ ChannelW-1:0] load_channel_q;
-  logic [  EngineW-1:0] load_engine_q;
-  logic [    SlotW-1:0] load_slot_q;
-  logic [CodeSlotW-1:0] load_code_slot_q;
-  logic                 stop_q;
-  logic [ ChannelW-1:0] stop_channel_q;
-
-  assign cmd_ready_o = alive_q && loader_q == LoaderIdle && !reg_hold;
-  assign cmd_take    = cmd_valid_i && cmd_ready_o;
-  assign cmd_known   = 32'(cmd_i.channel) < Channels;
-
-  // Generator words 0 to 3 belong to the pilot, 4 to 7 to the data component
   always_comb begin
-    tbl_req[UserLoader]  = 1'b0;
-    tbl_addr[UserLoader] = TableAddrW'({loader_code_slot_q, WordCode});
-    if (loader_q == LoaderHead && issued_q < ReadW'(HeadWords)) begin
-      tbl_req[UserLoader] = 1'b1;
-      unique case (issued_q)
-        4'd0:    tbl_addr[UserLoader] = TableAddrW'({loader_code_slot_q, WordCode});
-        4'd1:    tbl_addr[UserLoader] = TableAddrW'({loader_code_slot_q, WordPilotSource});
-        default: tbl_addr[UserLoader] = TableAddrW'({loader_code_slot_q, WordDataSource});
-      endcase
-    end else if (loader_q == LoaderGold && issued_q < gold_end_q) begin
-      tbl_req[UserLoader] = 1'b1;
-      tbl_addr[UserLoader] = TableAddrW'({loader_code_slot_q, WordPilotSource})
-          + TableAddrW'(1) + TableAddrW'(issued_q) + TableAddrW'(issued_q[2]);
-    end
-  end
-
-  assign head_done = loader_q == LoaderHead && tbl_rsp_valid[UserLoader]
-      && received_q == ReadW'(HeadWords - 1);
-
-  // Both sources are known once the last head word arrives
-  always_comb begin
-    gold_begin = src_q[CompPilot].lfsr ? ReadW'(0) : ReadW'(GoldWords / 2);
-    gold_end   = (tbl_rsp_data[FlagBit] && !single_q) ? ReadW'(GoldWords) : ReadW'(GoldWords / 2);
-  end
-
-  // ASSIGNMENT WRITE
-  // The entry is chosen in the clock after row_write, in which the channel
-  // state is updated, as the one that is not current after that clock's
-  // commit. A commit arriving between the two clocks would otherwise make
-  // the rewritten entry current. The row RAM write follows one clock later.
-  // The row is formed from the loader's registers in the clock of the
-  // choice, which a command taken then changes only at its end. Both entry
-  // fields carry the new entry, so only the mask depends on the late choice.
-  always_comb begin
-    target = 1'b1;
     for (int engine = 0; engine < Engines; engine++) begin
-      if (load_engine_q == EngineW'(engine)) begin
-        target = !load_cur[engine];
-      end
-    end
-    new_stamp        = latest_q + 1'b1;
-    new_entry.stamp  = new_stamp;
-    new_entry.slot   = loader_code_slot_q;
-    new_entry.length = length_q;
-    new_entry.single = single_q;
-    for (int comp = 0; comp < Comps; comp++) begin
-      new_entry.comp[comp].src  = src_q[comp];
-      new_entry.comp[comp].gold = gold_q[comp];
-    end
-    row_wdata               = '0;
-    row_wmask               = '0;
-    row_wdata.latest        = new_stamp;
-    row_wmask.latest        = '1;
-    row_wdata.entry         = {Entries{new_entry}};
-    row_wmask.entry[target] = '1;
-  end
-
-  assign row_read  = loader_q == LoaderHead && !row_asked_q;
-  assign row_write = loader_q == LoaderWrite && row_seen_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      alive_q            <= 1'b0;
-      loader_q           <= LoaderIdle;
-      loader_start_q     <= 1'b0;
-      loader_channel_q   <= '0;
-      loader_engine_q    <= '0;
-      loader_slot_q      <= '0;
-      loader_code_slot_q <= '0;
-      issued_q           <= '0;
-      received_q         <= '0;
-      gold_end_q         <= '0;
-      length_q           <= '0;
-      single_q           <= 1'b0;
-      src_q              <= '0;
-      taps_word_q        <= '0;
-      gold_q             <= '0;
-      row_seen_q         <= 1'b0;
-      latest_q           <= '0;
-    end else begin
-      alive_q <= 1'b1;
-      if (row_valid) begin
-        row_seen_q <= 1'b1;
-        latest_q   <= row_seen.latest;
-      end
-
-      unique case (loader_q)
-        LoaderIdle: begin
-          if (cmd_take && cmd_known && (cmd_i.op == CmdStart || cmd_i.op == CmdArm)) begin
-            loader_start_q     <= cmd_i.op == CmdStart;
-            loader_channel_q   <= cmd_i.channel;
-            loader_engine_q    <= engine_of(cmd_i.channel);
-            loader_slot_q      <= SlotW'(cmd_i.channel - SlotsPerSample * engine_of(cmd_i.channel));
-            loader_code_slot_q <= cmd_i.words.code_slot;
-            issued_q           <= '0;
-            received_q         <= '0;
-            gold_q             <= '0;
-            row_seen_q         <= 1'b0;
-            loader_q           <= LoaderHead;
-          end
-        end
-
-        LoaderHead: begin
-          if (tbl_req[UserLoader] && tbl_gnt[UserLoader]) begin
-            issued_q <= issued_q + 1'b1;
-          end
-          if (tbl_rsp_valid[UserLoader]) begin
-            received_q <= received_q + 1'b1;
-            unique case (received_q)
-              4'd0: begin
-                length_q <= tbl_rsp_data[ChipW-1:0];
-                single_q <= tbl_rsp_data[FlagBit];
-              end
-              4'd1: begin
-                src_q[CompPilot] <= '{
-                    lfsr: tbl_rsp_data[FlagBit],
-                    base: tbl_rsp_data[CodeMemAddrW-1:0]
-                };
-              end
-              default: begin
-                src_q[CompData] <= '{
-                    lfsr: tbl_rsp_data[FlagBit],
-                    base: tbl_rsp_data[CodeMemAddrW-1:0]
-                };
-              end
-            endcase
-          end
-          if (head_done) begin
-            issued_q   <= gold_begin;
-            received_q <= gold_begin;
-            gold_end_q <= gold_end;
-            loader_q   <= (gold_begin == gold_end) ? LoaderWrite : LoaderGold;
-          end
-        end
-
-        LoaderGold: begin
-          if (tbl_req[UserLoader] && tbl_gnt[UserLoader]) begin
-            issued_q <= issued_q + 1'b1;
-          end
-          if (tbl_rsp_valid[UserLoader]) begin
-            received_q <= received_q + 1'b1;
-            if (!received_q[0]) begin
-              taps_word_q <= tbl_rsp_data;
-            end else if (!received_q[1]) begin
-              gold_q[received_q[2]].a <= lfsr_reg_decode(taps_word_q, tbl_rsp_data);
-            end else begin
-              gold_q[received_q[2]].b <= lfsr_reg_decode(taps_word_q, tbl_rsp_data);
-            end
-            if (received_q + 1'b1 == gold_end_q) begin
-              loader_q <= LoaderWrite;
-            end
-          end
-        end
-
-        LoaderWrite: begin
-          if (row_write) begin
-            loader_q <= LoaderIdle;
-          end
-        end
-
-        default: loader_q <= LoaderIdle;
-      endcase
+      head_slot[engine] = word_req_i[engine].slot;
     end
   end
 
-  // Row request flag
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      row_asked_q <= 1'b0;
-    end else if (loader_q == LoaderIdle) begin
-      row_asked_q <= 1'b0;
-    end else if (row_read) begin
-      row_asked_q <= 1'b1;
-    end
-  end
-
-  // COMMAND STROBES
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      load_q           <= 1'b0;
-      load_start_q     <= 1'b0;
-      load_channel_q   <= '0;
-      load_engine_q    <= '0;
-      load_slot_q      <= '0;
-      load_code_slot_q <= '0;
-      stop_q           <= 1'b0;
-      stop_channel_q   <= '0;
-    end else begin
-      load_q           <= row_write;
-      load_start_q     <= loader_start_q;
-      load_channel_q   <= loader_channel_q;
-      load_engine_q    <= loader_engine_q;
-      load_slot_q      <= loader_slot_q;
-      load_code_slot_q <= loader_code_slot_q;
-      stop_q           <= loader_q == LoaderIdle && cmd_take && cmd_known && cmd_i.op == CmdStop;
-      stop_channel_q   <= cmd_i.channel;
-    end
-  end
-
-  // ARMED NOTICES
-  // Sent in the clock the entry is chosen, a clock before the assignment RAM
-  // is written and two before an engine request can read it.
-  logic   [Engines-1:0] armed_valid_q;
-  armed_t               armed_q       [Engines];
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      armed_valid_q <= '0;
-      for (int engine = 0; engine < Engines; engine++) begin
-        armed_q[engine] <= '0;
-      end
-    end else begin
-      for (int engine = 0; engine < Engines; engine++) begin
-        armed_valid_q[engine] <= row_write && loader_engine_q == EngineW'(engine);
-        if (row_write && loader_engine_q == EngineW'(engine)) begin
-          armed_q[engine] <= '{
-              slot: loader_slot_q,
-              stamp: new_stamp,
-              length: length_q,
-              single: single_q
-          };
-        end
-      end
-    end
-  end
-
-  assign armed_valid_o = armed_valid_q;
-  assign armed_o       = armed_q;
-
-  // CHANNEL STATE
-  // Which entry is current, which entries are live and the slots they name,
-  // kept by each engine for its own three channels. A commit releases the
-  // entry it leaves, a start releases the current entry, a stop both. The
-  // lookup and the loader read these bits through a 3-way select inside the
-  // engine and then a select by engine.
-  logic [  Entries-1:0] head_live       [Engines];  // live bits after this clock, request head
-  logic [          2:0] scan_step;
-  logic [CodeSlotW-1:0] check_slot;
-  logic [CodeSlots-1:0] covers;
-  logic [  Engines-1:0] scan_slot_hit_q;
-  logic [  Engines-1:0] scan_word_hit_q;
-
-  for (genvar engine = 0; engine < Engines; engine++) begin : g_channels
-    logic [SlotsPerSample-1:0] cur_q;
-    logic [Entries-1:0] live_q[SlotsPerSample];
-    logic [CodeSlotW-1:0] entry_slot_q[SlotsPerSample][Entries];
-    logic [SlotsPerSample-1:0] commit_now;
-    logic [SlotsPerSample-1:0] cur_next;
-    logic [Entries-1:0] live_next[SlotsPerSample];
-    logic [SlotsPerSample-1:0] load_hit;
-    logic [SlotsPerSample-1:0] stop_hit;
-
-    always_comb begin
-      for (int slot = 0; slot < SlotsPerSample; slot++) begin
-        localparam int unsigned Channel = SlotsPerSample * engine;
-        commit_now[slot] = event_i[engine].valid && event_i[engine].committed
-            && event_i[engine].slot == SlotW'(slot);
-        cur_next[slot] = cur_q[slot] ^ commit_now[slot];
-        load_hit[slot] = load_q && load_channel_q == ChannelW'(Channel + slot);
-        stop_hit[slot] = stop_q && stop_channel_q == ChannelW'(Channel + slot);
-
-        // The loaded entry is the one not current after this clock's commit
-        live_next[slot] = live_q[slot];
-        if (commit_now[slot]) begin
-          live_next[slot][cur_q[slot]] = 1'b0;
-        end
-        if (load_hit[slot]) begin
-          live_next[slot][!cur_next[slot]] = 1'b1;
-          if (load_start_q) begin
-            live_next[slot][cur_next[slot]] = 1'b0;
-          end
-        end
-        if (stop_hit[slot]) begin
-          live_next[slot] = '0;
-        end
-      end
-
-      load_cur[engine] = 1'b0;
-      head_live[engine] = '0;
-      for (int slot = 0; slot < SlotsPerSample; slot++) begin
-        if (load_slot_q == SlotW'(slot)) begin
-          load_cur[engine] = cur_next[slot];
-        end
-        if (word_req_i[engine].slot == SlotW'(slot)) begin
-          head_live[engine] = live_next[slot];
-        end
-      end
-    end
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        cur_q <= '0;
-        for (int slot = 0; slot < SlotsPerSample; slot++) begin
-          live_q[slot] <= '0;
-          for (int index = 0; index < Entries; index++) begin
-            entry_slot_q[slot][index] <= '0;
-          end
-        end
-      end else begin
-        cur_q <= cur_next;
-        for (int slot = 0; slot < SlotsPerSample; slot++) begin
-          live_q[slot] <= live_next[slot];
-          if (load_hit[slot]) begin
-            entry_slot_q[slot][!cur_next[slot]] <= load_code_slot_q;
-          end
-        end
-      end
-    end
-
-    // In-use scan: the entry named by the guard's step is compared with
-    // the slot checked, or looked up in the map of slots whose memory code
-    // holds the word checked.
-    logic                 scan_live;
-    logic [CodeSlotW-1:0] scan_slot;
-
-    always_comb begin
-      scan_live = live_q[scan_step[2:1]][scan_step[0]];
-      scan_slot = entry_slot_q[scan_step[2:1]][scan_step[0]];
-    end
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        scan_slot_hit_q[engine] <= 1'b0;
-        scan_word_hit_q[engine] <= 1'b0;
-      end else begin
-        scan_slot_hit_q[engine] <= scan_live && scan_slot == check_slot;
-        scan_word_hit_q[engine] <= scan_live && covers[scan_slot];
-      end
-    end
-  end
-
-  // The step runs over the six entries of an engine, which slot 3 does not
-  // reach.
-  logic scan_slot_any_q;
-  logic scan_word_any_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      scan_slot_any_q <= 1'b0;
-      scan_word_any_q <= 1'b0;
-    end else begin
-      scan_slot_any_q <= |scan_slot_hit_q;
-      scan_word_any_q <= |scan_word_hit_q;
-    end
-  end
+  svr_code_loader #(
+      .Engines(Engines),
+      .cmd_t  (cmd_t),
+      .event_t(event_t),
+      .armed_t(armed_t)
+  ) u_loader (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .cmd_valid_i    (cmd_valid_i),
+      .cmd_ready_o    (cmd_ready_o),
+      .cmd_i          (cmd_i),
+      .hold_i         (reg_hold),
+      .event_i        (event_i),
+      .tbl_req_o      (tbl_req[UserLoader]),
+      .tbl_addr_o     (tbl_addr[UserLoader]),
+      .tbl_gnt_i      (tbl_gnt[UserLoader]),
+      .tbl_rsp_valid_i(tbl_rsp_valid[UserLoader]),
+      .tbl_rsp_data_i (tbl_rsp_data),
+      .row_read_o     (row_read),
+      .row_write_o    (row_write),
+      .row_channel_o  (row_channel),
+      .row_wdata_o    (row_wdata),
+      .row_wmask_o    (row_wmask),
+      .row_valid_i    (row_valid),
+      .row_i          (row_seen),
+      .armed_valid_o  (armed_valid_o),
+      .armed_o        (armed_o),
+      .head_slot_i    (head_slot),
+      .head_live_o    (head_live),
+      .scan_step_i    (scan_step),
+      .scan_slot_i    (check_slot),
+      .covers_i       (covers),
+      .slot_hit_o     (scan_slot_any),
+      .word_hit_o     (scan_word_any),
+      .busy_o         (loader_busy)
+  );
 
   // LOOKUP
   localparam int unsigned JobGroups = (Engines + (1 << JobFanoutW) - 1) >> JobFanoutW;
@@ -538,8 +169,8 @@ module svr_code
       .release_i    (gen_miss),
       .head_live_i  (head_live),
       .row_read_i   (row_read),
-      .row_write_i  (load_q),
-      .row_channel_i(loader_channel_q),
+      .row_write_i  (row_write),
+      .row_channel_i(row_channel),
       .row_wdata_i  (row_wdata),
       .row_wmask_i  (row_wmask),
       .row_valid_o  (row_valid),
@@ -783,12 +414,12 @@ module svr_code
       .scan_step_o      (scan_step),
       .scan_slot_o      (check_slot),
       .covers_o         (covers),
-      .slot_hit_i       (scan_slot_any_q),
-      .word_hit_i       (scan_word_any_q),
+      .slot_hit_i       (scan_slot_any),
+      .word_hit_i       (scan_word_any),
       .rep_use_i        (rep_use_q),
       .rep_known_i      (rep_known),
       .rep_comp_i       (rep_comp),
-      .loader_busy_i    (loader_q != LoaderIdle || load_q),
+      .loader_busy_i    (loader_busy),
       .sec_held_i       (sec_held_i)
   );
 
@@ -873,16 +504,6 @@ module svr_code
   // ASSERTIONS
 `ifndef SYNTHESIS
   /* verilator lint_off SYNCASYNCNET */  // checks sample rst_n only to disable themselves
-  assert property (@(posedge clk) disable iff (!rst_n) cmd_take |-> cmd_known)
-  else $error("command for channel %0d, which this build lacks", cmd_i.channel);
-
-  assert property (@(posedge clk) disable iff (!rst_n) row_valid |-> loader_q != LoaderIdle)
-  else $error("assignment row returned to an idle loader");
-
-  assert property (@(posedge clk) disable iff (!rst_n)
-      loader_q == LoaderWrite && !row_seen_q |-> row_asked_q)
-  else $error("loader waits for an assignment row it never asked for");
-
   // Words handed to an engine and not yet credited back
   for (genvar engine = 0; engine < Engines; engine++) begin : g_credit_checks
     logic [$clog2(LandingWords+2)-1:0] held_q;
