@@ -190,9 +190,9 @@ Structure
    * - Issue
      - Where
      - Reason or figure
-   * - Two modules are past the size at which a module is split.
-     - ``svr_loop``, ``svr_code``
-     - ``svr_loop.sv`` holds about 770 lines of logic and ``svr_code.sv`` about 755 (blank lines, comments and assertions left out), against about 600. The loop's record assembly (about 160 lines) and the code unit's command loader and channel state (about 290 lines) would each go into a module of their own. Neither split was made, because both units changed in this release and a split could not be run through the unit and top-level tests again before the release.
+   * - A module is past the size at which a module is split.
+     - ``svr_loop``
+     - ``svr_loop.sv`` holds about 770 lines of logic (blank lines, comments and assertions left out), against about 600. The loop's record assembly (about 160 lines) would go into a module of its own. The split was not made, because the unit changed in this release and a split could not be run through the unit and top-level tests again before the release.
    * - The current and live bits of the 48 channels' code assignments are flops read one channel at a time.
      - ``svr_code``
      - Each engine forms the next state of its three channels' bits, and the lookup and the loader read them through a 3-way select by slot and then a select by engine, which is still a select over every channel's flops. Keeping them in the assignment row RAM would need a row write on each commit, which meets the lookup's and the loader's accesses of the same row (``doc/design/code.rst``). Having each engine send its channel's bits with the request, as part of the slot state it already keeps, would remove the select and was not done.
