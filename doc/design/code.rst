@@ -12,8 +12,8 @@ against the code it was made for.
 =========================  ======================================================
 file                       contents
 =========================  ======================================================
-``svr_code.sv``            top level, command loader, channel entry state, returned
-                           words, miss counter
+``svr_code.sv``            top level, returned words, miss counter
+``svr_code_loader.sv``     command loader, channel entry state and its in-use scan
 ``svr_code_lookup.sv``     request arbitration, credits, assignment and stream
                            context RAMs, the serve, wait or drop decision
 ``svr_code_gold.sv``       Gold generator of one engine
@@ -31,7 +31,8 @@ Storage
 ======================  =================  ===========================================
 store                   size               notes
 ======================  =================  ===========================================
-code SRAM               16,384 x 32        ``svr_ram_1p``, whole-word writes
+code SRAM               16,384 x 32        two ``svr_ram_1p`` banks of 8,192 words,
+                                           whole-word writes
 slot table              1,536 x 32         ``svr_ram_1p`` with byte mask, also holds a
                                            readable copy of the secondary chips
 secondary chips         512 x 32           ``svr_ram_2p``, one per reader
@@ -171,10 +172,15 @@ from merging the four copies into one register that drives 16 generators.
 
 Memory reads enter an 8-deep queue in front of the code SRAM port. The port
 takes one access per clock, and a host access or replica read that has
-waited 16 clocks goes first. Every read of the macro is registered once,
-and an engine's word moves into its output register in the next clock.
-The replica stream and the host take their reads from the same register,
-which holds a read for one clock.
+waited 16 clocks goes first. The SRAM is built as two banks of one macro
+each, selected by the top address bit. Both banks' outputs are registered
+in every clock with no logic in front of the registers, because a macro's
+data arrive about 9.4 ns after the clock at the slow corner. The bank is
+picked behind the registers, and an engine's word moves into its output
+register in the next clock. The replica stream and the host take their
+reads from the same registers, which hold a read for one clock. A memory
+word takes as many clocks as it did with one read register behind a
+single wrapper.
 
 Gold generators
 ~~~~~~~~~~~~~~~
@@ -247,9 +253,18 @@ Secondary and replica ports
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Each secondary reader has its own chip RAM and length RAM, so it is never
-delayed. Both RAMs are read in the request clock, and the chip bit is
-selected one clock later. The length RAM replaces a 128-way select of
-flops, which was the worst path before repair. A length that was never
+delayed. The chip RAM is read in the request clock, and the chip bit is
+selected one clock later. The length RAM is read one clock later from a
+registered copy of the slot and component, and its output is the answer.
+Its read mux therefore no longer loads the request port, which also drives
+the chip RAM's address and the read compare of that RAM's write buffer.
+The length RAM replaces a 128-way select of flops, which was the worst
+path before repair.
+
+The request cannot be registered in front of the chip RAM as well. The
+macro's data arrive about 6.5 ns after the clock at the slow corner, so a
+registered address would move the answer to the third clock, while
+``svr_lock`` takes it in the second. A length that was never
 written reads as whatever the RAM holds, as every other slot-table word
 does. Host reads of the secondary chips come from the copy in the
 slot-table RAM. The replica port takes one request at a time

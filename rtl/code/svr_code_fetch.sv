@@ -93,7 +93,6 @@ module svr_code_fetch
   logic          [CodeMemAddrW-1:0] ram_addr_q;
   svr_word_tag_t                    ram_tag_q;
   logic          [     Engines-1:0] ram_engine_q;
-  logic          [   CodeWordW-1:0] ram_rdata;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -132,31 +131,47 @@ module svr_code_fetch
     end
   end
 
-  svr_ram_1p #(
-      .Depth   (CodeMemWords),
-      .Width   (CodeWordW),
-      .MaskGran(CodeWordW)
-  ) u_ram (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .req_i  (ram_req_q),
-      .we_i   (ram_write_q),
-      .addr_i (ram_addr_q),
-      .wmask_i('1),
-      .wdata_i(host_merged_q),
-      .rdata_o(ram_rdata)
-  );
+  // The code SRAM is built as two banks of one macro each, so that a
+  // macro's output reaches a register with no logic in between. The macro
+  // delivers its data about 9.4 ns after the clock at the slow corner.
+  localparam int unsigned Banks = 2;
+  localparam int unsigned BankAddrW = CodeMemAddrW - 1;
+
+  logic [CodeWordW-1:0] bank_rdata[Banks];
+  logic                 ram_bank;
+
+  assign ram_bank = ram_addr_q[CodeMemAddrW-1];
+
+  for (genvar bank = 0; bank < Banks; bank++) begin : g_bank
+    svr_ram_1p #(
+        .Depth   (CodeMemWords / Banks),
+        .Width   (CodeWordW),
+        .MaskGran(CodeWordW)
+    ) u_ram (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .req_i  (ram_req_q && ram_bank == 1'(bank)),
+        .we_i   (ram_write_q),
+        .addr_i (ram_addr_q[BankAddrW-1:0]),
+        .wmask_i('1),
+        .wdata_i(host_merged_q),
+        .rdata_o(bank_rdata[bank])
+    );
+  end
 
   // READ DATA
-  // The macro's data arrive late in the clock, so every read is registered
-  // once before it fans out to the engines, the replica stream and the host.
-  // The register holds a read for one clock only, which is all that the
-  // replica stream and the host sequence need.
+  // Both banks are registered in every clock with no enable, and the bank
+  // is picked behind the registers. A macro holds its output until its next
+  // read, so the registers hold a read for the one clock after it, which is
+  // all that the engines, the replica stream and the host sequence use.
   logic                          f3_valid_q;
   user_e                         f3_user_q;
   svr_word_tag_t                 f3_tag_q;
   logic          [  Engines-1:0] f3_engine_q;
-  logic          [CodeWordW-1:0] read_q;
+  logic                          f3_bank_q;
+  logic                          read_bank_q;
+  logic          [CodeWordW-1:0] read_q          [Banks];
+  logic          [CodeWordW-1:0] read_word;
   logic          [  Engines-1:0] fill_hot_q;
   svr_word_tag_t                 fill_tag_q;
   logic                          rep_rsp_valid_q;
@@ -168,6 +183,8 @@ module svr_code_fetch
       f3_user_q       <= UserNone;
       f3_tag_q        <= '0;
       f3_engine_q     <= '0;
+      f3_bank_q       <= 1'b0;
+      read_bank_q     <= 1'b0;
       fill_hot_q      <= '0;
       fill_tag_q      <= '0;
       rep_rsp_valid_q <= 1'b0;
@@ -176,6 +193,8 @@ module svr_code_fetch
       f3_user_q       <= ram_user_q;
       f3_tag_q        <= ram_tag_q;
       f3_engine_q     <= ram_engine_q;
+      f3_bank_q       <= ram_bank;
+      read_bank_q     <= f3_bank_q;
       fill_hot_q      <= f3_engine_q;
       fill_tag_q      <= f3_tag_q;
       rep_rsp_valid_q <= f3_valid_q && f3_user_q == UserReplica;
@@ -183,16 +202,15 @@ module svr_code_fetch
   end
 
   always_ff @(posedge clk) begin
-    if (f3_valid_q) begin
-      read_q <= ram_rdata;
-    end
+    read_q <= bank_rdata;
   end
 
+  assign read_word       = read_q[read_bank_q];
   assign fill_hot_o      = fill_hot_q;
   assign fill_tag_o      = fill_tag_q;
-  assign fill_chips_o    = read_q;
+  assign fill_chips_o    = read_word;
   assign rep_rsp_valid_o = rep_rsp_valid_q;
-  assign rep_rsp_data_o  = read_q;
+  assign rep_rsp_data_o  = read_word;
   assign host_done_o     = host_state_q == HostDone;
   assign host_rdata_o    = host_rdata_q;
 
@@ -231,8 +249,8 @@ module svr_code_fetch
           end
         end
         HostMix: begin
-          host_rdata_q  <= read_q;
-          host_merged_q <= (host_wdata_i & strobe_mask) | (read_q & ~strobe_mask);
+          host_rdata_q  <= read_word;
+          host_merged_q <= (host_wdata_i & strobe_mask) | (read_word & ~strobe_mask);
           host_state_q  <= host_write_i ? HostWrite : HostDone;
         end
         HostWrite: begin

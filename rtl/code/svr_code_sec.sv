@@ -26,15 +26,20 @@ module svr_code_sec
   localparam int unsigned WordSelW = SecIdxW - WordBitW;
 
   // READERS
-  // The chip word and the length are read in the request clock from RAMs of
-  // the reader's own, and the bit is picked one clock later.
+  // The chip word is read in the request clock from a RAM of the reader's
+  // own, and the bit is picked one clock later. The length RAM is read one
+  // clock late from a registered copy of the code, and its output is the
+  // answer. Its read mux would otherwise load the request port with 128
+  // selects per bit in front of the chip RAM's address.
   for (genvar reader = 0; reader < Readers; reader++) begin : g_reader
     logic     [ CodeSlotW:0] code;
+    logic     [ CodeSlotW:0] code_q;
     logic     [SecWordW-1:0] raddr;
     logic     [RegDataW-1:0] rdata;
     logic     [ SecLenW-1:0] length;
     logic     [WordBitW-1:0] bit_q;
-    sec_rsp_t                rsp_q;
+    logic                    chip_q;
+    sec_rsp_t                rsp;
 
     assign code  = {sec_req_i[reader].slot, sec_req_i[reader].comp};
     assign raddr = {code, sec_req_i[reader].index[SecIdxW-1-:WordSelW]};
@@ -67,22 +72,29 @@ module svr_code_sec
         .wmask_i('1),
         .wdata_i(len_i),
         .re_i   (1'b1),
-        .raddr_i(code),
+        .raddr_i(code_q),
         .rdata_o(length)
     );
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        bit_q <= '0;
-        rsp_q <= '0;
+        code_q <= '0;
+        bit_q  <= '0;
+        chip_q <= 1'b0;
       end else begin
-        bit_q        <= sec_req_i[reader].index[WordBitW-1:0];
-        rsp_q.chip   <= rdata[bit_q];
-        rsp_q.length <= length;
+        code_q <= code;
+        bit_q  <= sec_req_i[reader].index[WordBitW-1:0];
+        chip_q <= rdata[bit_q];
       end
     end
 
-    assign sec_rsp_o[reader] = rsp_q;
+    always_comb begin
+      rsp        = '0;
+      rsp.chip   = chip_q;
+      rsp.length = length;
+    end
+
+    assign sec_rsp_o[reader] = rsp;
   end
 
   // PARAMETER CHECKS
