@@ -109,6 +109,11 @@ length RAM and the Gold job copies, and -10.199 ns and -6.515 ns on the
 first word-server RTL. The window unit had first given -778.290 ns and
 -29.949 ns.
 
+The code SRAM is now two banks whose macro outputs are registered with no
+logic in front, and the secondary length RAM is read from a registered copy
+of the request. This RTL has not been synthesized yet, so the code row
+above is from the RTL before it.
+
 The ``after`` row of loop is ``make -C syn synth UNITS=loop`` on the RTL
 with the FLL products summed in a clock of their own and every filter sum a
 two-operand add (write-back at ``i + 51``): -8.528 ns plain (3,831 failing
