@@ -259,14 +259,15 @@ registered copy of the slot and component, and its output is the answer.
 Its read mux therefore no longer loads the request port, which also drives
 the chip RAM's address and the read compare of that RAM's write buffer.
 The length RAM replaces a 128-way select of flops, which was the worst
-path before repair.
+path before repair. A length that was never written reads as whatever the
+RAM holds, as every other slot-table word does.
 
 The request cannot be registered in front of the chip RAM as well. The
 macro's data arrive about 6.5 ns after the clock at the slow corner, so a
 registered address would move the answer to the third clock, while
-``svr_lock`` takes it in the second. A length that was never
-written reads as whatever the RAM holds, as every other slot-table word
-does. Host reads of the secondary chips come from the copy in the
+``svr_lock`` takes it in the second.
+
+Host reads of the secondary chips come from the copy in the
 slot-table RAM. The replica port takes one request at a time
 and buffers eight beats. Memory codes are read at low priority on the SRAM
 port, and Gold codes come from the spare generator.
@@ -347,7 +348,9 @@ The worst plain path now runs from the secondary request port into the
 chip RAM's address, the worst register path lies in the in-use guard's
 slot map, and after repair the worst path runs from the code SRAM macro
 into the fetch word register. The new registers cost about 1,100 flops and
-8,800 cells. These steps are still open:
+8,800 cells. For these two paths the code SRAM became two banks registered
+straight from the macros, and the length RAM is read behind a register.
+That RTL has not been synthesized yet. These steps are still open:
 
 * give the stream contexts a one-port RAM written only in clocks the lookup
   leaves free, or register the read address compare of the two-port
