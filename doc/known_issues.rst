@@ -20,9 +20,9 @@ Timing
    * - The unit misses 98.208 MHz and its guide of 450,000 cells after two attempts.
      - ``svr_corr``
      - -7.320 ns plain (37,787 failing endpoints), -5.360 ns after repair, 988,673 cells, from ``make -C syn synth UNITS=corr`` mapped module by module (``SYNTH_HIER``) on the RTL with the chip windows in the engines and the stage-2 write-back fields chosen in stage 1. The worst path runs from the unit's registered event output into the snapshot registers of engine 0. One engine alone gives +1.707 ns in 41,246 cells, so about 330,000 cells and the worst paths lie outside the engines, not yet traced. Two flat runs did not finish, because ABC took the sixteen engines as one network. Before the windows moved: -6.423 ns plain and -4.366 ns after repair (773,132 cells).
-   * - The unit misses 98.208 MHz and its guide of 100,000 cells as a word server after two attempts.
+   * - The unit meets 98.208 MHz only after repair and misses its guide of 100,000 cells as a word server.
      - ``svr_code``
-     - -7.579 ns plain (374 failing endpoints, -4.143 ns register to register), -0.400 ns after repair, 199,217 cells, from ``make -C syn synth UNITS=code`` with the registered entry select, the per-engine selects of the live and current bits and the planned Gold start. The worst plain path runs from the secondary request port into the secondary chip RAM's address, and after repair from the code SRAM macro into the fetch word register. Before these changes the unit gave -7.525 ns plain (1,287 failing endpoints) and -0.583 ns after repair in 190,458 cells. The run before the loader's entry choice moved gave -10.786 ns plain (1,702 failing endpoints), -0.636 ns after repair (243 failing endpoints), 190,774 cells of which 104,481 are buffers. In both earlier runs the worst plain path ran from the lookup's decision stage through the live-bit select and the stamp compare into the unbuffered entry select (204 loads in the earlier run), and after repair from a Gold generator's waiting job through its start into the running word. The buffers sit one to a logic gate, so the cell count has to come down through less logic. The first word-server RTL gave -6.185 ns and -0.863 ns in 188,599 cells. With a chip window per channel the unit gave -6.689 ns and -1.700 ns in 793,399 cells. Since these figures, the two code SRAM banks are registered straight from the macro outputs and the secondary length RAM reads a registered copy of the request, to take the two worst paths above off the macro pins. That RTL has not been synthesized yet, so the figures are those of the RTL before it.
+     - -6.205 ns plain (230 failing endpoints, all register to register), +0.358 ns after repair, 197,133 cells, from ``make -C syn synth UNITS=code`` with the code SRAM banks registered straight from the macro outputs and the secondary length RAM read from a registered copy of the request. The worst plain path runs from that copy through the unbuffered 128-way read mux of the length RAM, and after repair from a code SRAM macro straight into its bank register. Before these two changes the unit gave -7.579 ns plain (374 failing endpoints, -4.143 ns register to register), -0.400 ns after repair, 199,217 cells, from ``make -C syn synth UNITS=code`` with the registered entry select, the per-engine selects of the live and current bits and the planned Gold start. The worst plain path runs from the secondary request port into the secondary chip RAM's address, and after repair from the code SRAM macro into the fetch word register. Before these changes the unit gave -7.525 ns plain (1,287 failing endpoints) and -0.583 ns after repair in 190,458 cells. The run before the loader's entry choice moved gave -10.786 ns plain (1,702 failing endpoints), -0.636 ns after repair (243 failing endpoints), 190,774 cells of which 104,481 are buffers. In both earlier runs the worst plain path ran from the lookup's decision stage through the live-bit select and the stamp compare into the unbuffered entry select (204 loads in the earlier run), and after repair from a Gold generator's waiting job through its start into the running word. The buffers sit one to a logic gate, so the cell count has to come down through less logic. The first word-server RTL gave -6.185 ns and -0.863 ns in 188,599 cells. With a chip window per channel the unit gave -6.689 ns and -1.700 ns in 793,399 cells.
    * - The unit misses 98.208 MHz and its guide of 150,000 cells after two attempts.
      - ``svr_loop``
      - -8.528 ns plain (3,831 failing endpoints), -2.459 ns after repair, 301,302 cells, from ``make -C syn synth UNITS=loop`` on the RTL with every filter sum a two-operand add and the write-back at ``i + 51``. The worst plain path runs from the dump's sample register into the filter's base word. The three runs before gave -9.608 ns and -4.339 ns, -9.155 ns and -5.146 ns, and -11.528 ns and -6.177 ns after repair.

@@ -72,7 +72,7 @@ unit       before     before     after      after      cells      cells      gui
 ``lock``   -10.311    -7.777     -6.096     +0.197     154,543    166,123    100,000    repaired
 ``loop``   -20.860    -9.086     -8.528     -2.459     323,701    301,302    150,000    no
 ``corr``   -859.656   -42.457    -7.320     -5.360     773,132    988,673    450,000    no
-``code``   -6.689     -1.700     -7.579     -0.400     785,235    199,217    100,000    no
+``code``   -6.689     -1.700     -6.205     +0.358     785,235    197,133    100,000    repaired
 =========  =========  =========  =========  =========  =========  =========  =========  =======
 
 The ``cells before`` column is the count of each unit in the last whole-block
@@ -109,10 +109,14 @@ length RAM and the Gold job copies, and -10.199 ns and -6.515 ns on the
 first word-server RTL. The window unit had first given -778.290 ns and
 -29.949 ns.
 
-The code SRAM is now two banks whose macro outputs are registered with no
-logic in front, and the secondary length RAM is read from a registered copy
-of the request. This RTL has not been synthesized yet, so the code row
-above is from the RTL before it.
+The ``after`` row of code now comes from ``make -C syn synth UNITS=code``
+with the code SRAM built as two banks whose macro outputs are registered
+with no logic in front, and the secondary length RAM read from a registered
+copy of the request (197,133 cells, 230 failing endpoints plain, all
+register to register). Its worst plain path runs from that copy through the
+unbuffered read mux of the length RAM, and after repair from a code SRAM
+macro into its bank register. The figures before it (-7.579 ns and -0.400
+ns in 199,217 cells) are those described above.
 
 The ``after`` row of loop is ``make -C syn synth UNITS=loop`` on the RTL
 with the FLL products summed in a clock of their own and every filter sum a

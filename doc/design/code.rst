@@ -319,8 +319,8 @@ while ``rst_n`` is low or in the first clock after it rises.
 Timing and area
 ~~~~~~~~~~~~~~~
 
-The word server does not yet meet the clock or the cell budget (the
-figures are in the timing notes). The code SRAM read data, the secondary
+The word server meets the clock only after repair and does not meet the
+cell budget (the figures are in the timing notes). The code SRAM read data, the secondary
 length and the job broadcast are no longer on the worst paths. Nearly every
 buffer that synthesis inserts sits on the output of one logic gate, so the
 cell count follows the amount of logic. A version that fed the chosen entry
@@ -350,7 +350,10 @@ slot map, and after repair the worst path runs from the code SRAM macro
 into the fetch word register. The new registers cost about 1,100 flops and
 8,800 cells. For these two paths the code SRAM became two banks registered
 straight from the macros, and the length RAM is read behind a register.
-That RTL has not been synthesized yet. These steps are still open:
+The same target then gave -6.205 ns plain (230 failing endpoints) and
++0.358 ns after repair, with 197,133 cells. The worst plain path runs from
+the registered request through the length RAM's unbuffered read mux, and
+after repair from a macro into its bank register. These steps are still open:
 
 * give the stream contexts a one-port RAM written only in clocks the lookup
   leaves free, or register the read address compare of the two-port
