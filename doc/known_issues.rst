@@ -134,9 +134,9 @@ Verification
    * - The full-length target runs have not been run on this tree.
      - targets
      - The runs of ``make targets`` (the command lines of ``TARGET_FULL`` in ``dv/top/Makefile``, on the plain ``small`` build) were run on the tree before the word server, the engine windows, the register slices and the front-end and lock changes, and were not repeated after them. A run of ``make targets`` started on this tree ended without a result, all six runs stopping after about 45 minutes while the shared machine was out of memory. There they met the code-noise and main-peak targets (README, "Measured results"). Each code-noise run took about 3.4 hours of one core on a shared machine. ``make test`` runs the short forms on this tree. The design review's B_L = 2 Hz over 5 s is not run.
-   * - The code unit's present RTL is not yet run on the macro models, and the unit is under no formal proof.
+   * - The code unit is under no formal proof.
      - ``svr_code``
-     - ``make -C dv/unit/code test MACROS=1`` passed all 13 runs on the RTL before ``svr_code_loader`` and the registered SRAM banks, with the same counts in every run as on the flop RAMs. The bank registers rely on a macro holding its output until its next read, which only the macro models show, and they have been run on the flop RAMs only.
+     - Not yet written. ``make -C dv/unit/code test MACROS=1`` passed all 13 runs on the SRAM macro models, before and after ``svr_code_loader`` and the registered SRAM banks, with the same counts in every run as on the flop RAMs.
    * - A Gold start at the minimum lead on the three channels of one engine has about 16 clocks to spare.
      - ``svr_code``, ``svr_corr``
      - The margin was about 18 clocks before the lookup's job clock and the Gold start plan each added a clock to the first word of the burst. The 16 clocks are counted from the RTL and were not measured. It fits only because the engine asks for every pending word 0 before any word 1, which the engine's separate queues for words 0 and 1 now enforce (correlator unit test ``goldstart``). A generator at four chips per clock would remove the rule.
