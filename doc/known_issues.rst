@@ -20,9 +20,9 @@ Timing
    * - The unit misses 98.208 MHz and its guide of 450,000 cells after two attempts.
      - ``svr_corr``
      - -7.320 ns plain (37,787 failing endpoints), -5.360 ns after repair, 988,673 cells, from ``make -C syn synth UNITS=corr`` on the RTL with the chip windows in the engines and the stage-2 write-back fields chosen in stage 1. One engine alone gives +1.707 ns in 41,246 cells. The log and netlist of that run show that the unit reached ABC flat despite ``SYNTH_HIER``, that ABC could not complete its buffering of the one 431,485-gate network, and that 519,894 of the cells are buffers. No module outside the engines is large. The worst plain path starts at an event slot flop that ``opt_merge`` had merged with the time pipeline of all sixteen engines (570 loads) and runs through the snapshot enable decode and 29 buffers into engine 0. The RTL now gives every engine its own kept copies of the time, command and update, and carries the snapshots on a ring. On that RTL ``make -C syn synth UNITS=corr`` gave -6.506 ns plain (17,732 failing endpoints) in 976,114 cells and 143,804 flops, and its repaired run had not finished. ABC again could not complete its buffering (508,189 buffers). The worst plain path now runs from the accumulator's holding-register write flag ``write_slot_q[0]`` into ``hold_q[0]`` of engine 12, the per-slot holding array that is still read behind a select. Before the windows moved: -6.423 ns plain and -4.366 ns after repair (773,132 cells).
-   * - The unit misses 98.208 MHz and its guide of 100,000 cells as a word server after two attempts.
+   * - The unit meets 98.208 MHz only after repair and misses its guide of 100,000 cells as a word server.
      - ``svr_code``
-     - -7.579 ns plain (374 failing endpoints, -4.143 ns register to register), -0.400 ns after repair, 199,217 cells, from ``make -C syn synth UNITS=code`` with the registered entry select, the per-engine selects of the live and current bits and the planned Gold start. The worst plain path runs from the secondary request port into the secondary chip RAM's address, and after repair from the code SRAM macro into the fetch word register. Before these changes the unit gave -7.525 ns plain (1,287 failing endpoints) and -0.583 ns after repair in 190,458 cells. The run before the loader's entry choice moved gave -10.786 ns plain (1,702 failing endpoints), -0.636 ns after repair (243 failing endpoints), 190,774 cells of which 104,481 are buffers. In both earlier runs the worst plain path ran from the lookup's decision stage through the live-bit select and the stamp compare into the unbuffered entry select (204 loads in the earlier run), and after repair from a Gold generator's waiting job through its start into the running word. The buffers sit one to a logic gate, so the cell count has to come down through less logic. The first word-server RTL gave -6.185 ns and -0.863 ns in 188,599 cells. With a chip window per channel the unit gave -6.689 ns and -1.700 ns in 793,399 cells.
+     - -6.205 ns plain (230 failing endpoints, all register to register), +0.358 ns after repair, 197,133 cells, from ``make -C syn synth UNITS=code`` with the code SRAM banks registered straight from the macro outputs and the secondary length RAM read from a registered copy of the request. The worst plain path runs from that copy through the unbuffered 128-way read mux of the length RAM, and after repair from a code SRAM macro straight into its bank register. Before these two changes the unit gave -7.579 ns plain (374 failing endpoints, -4.143 ns register to register), -0.400 ns after repair, 199,217 cells, from ``make -C syn synth UNITS=code`` with the registered entry select, the per-engine selects of the live and current bits and the planned Gold start. The worst plain path runs from the secondary request port into the secondary chip RAM's address, and after repair from the code SRAM macro into the fetch word register. Before these changes the unit gave -7.525 ns plain (1,287 failing endpoints) and -0.583 ns after repair in 190,458 cells. The run before the loader's entry choice moved gave -10.786 ns plain (1,702 failing endpoints), -0.636 ns after repair (243 failing endpoints), 190,774 cells of which 104,481 are buffers. In both earlier runs the worst plain path ran from the lookup's decision stage through the live-bit select and the stamp compare into the unbuffered entry select (204 loads in the earlier run), and after repair from a Gold generator's waiting job through its start into the running word. The buffers sit one to a logic gate, so the cell count has to come down through less logic. The first word-server RTL gave -6.185 ns and -0.863 ns in 188,599 cells. With a chip window per channel the unit gave -6.689 ns and -1.700 ns in 793,399 cells.
    * - The unit misses 98.208 MHz and its guide of 150,000 cells after two attempts.
      - ``svr_loop``
      - -8.761 ns plain (2,807 failing endpoints), -2.288 ns after repair, 301,679 cells, from ``make -C syn synth UNITS=loop`` on the RTL whose filter loads every register that is read only in the next clock without an enable. The worst plain path runs from the register block's offset into the register answer, and after repair from the first into the second stage of an FLL gain multiplier. The run before gave -8.528 ns plain (3,831 failing endpoints) and -2.459 ns after repair in 301,302 cells, with its worst plain path from the stage bit of ``i + 43`` (558 loads, with the filter's step register merged into it) into the filter's base word. The three runs before that gave -9.608 ns and -4.339 ns, -9.155 ns and -5.146 ns, and -11.528 ns and -6.177 ns after repair.
@@ -137,9 +137,9 @@ Verification
    * - The full-length target runs have not been run on this tree.
      - targets
      - The runs of ``make targets`` (the command lines of ``TARGET_FULL`` in ``dv/top/Makefile``, on the plain ``small`` build) were run on the tree before the word server, the engine windows, the register slices and the front-end and lock changes, and were not repeated after them. A run of ``make targets`` started on this tree ended without a result, all six runs stopping after about 45 minutes while the shared machine was out of memory. There they met the code-noise and main-peak targets (README, "Measured results"). Each code-noise run took about 3.4 hours of one core on a shared machine. ``make test`` runs the short forms on this tree. The design review's B_L = 2 Hz over 5 s is not run.
-   * - The code unit is not run on the macro models since it became a word server, or under a formal proof.
+   * - The code unit is under no formal proof.
      - ``svr_code``
-     - Not yet run. ``make -C dv/unit/code test MACROS=1`` builds the same runs on the SRAM macro models.
+     - Not yet written. ``make -C dv/unit/code test MACROS=1`` passed all 13 runs on the SRAM macro models, before and after ``svr_code_loader`` and the registered SRAM banks, with the same counts in every run as on the flop RAMs.
    * - A Gold start at the minimum lead on the three channels of one engine has about 16 clocks to spare.
      - ``svr_code``, ``svr_corr``
      - The margin was about 18 clocks before the lookup's job clock and the Gold start plan each added a clock to the first word of the burst. The 16 clocks are counted from the RTL and were not measured. It fits only because the engine asks for every pending word 0 before any word 1, which the engine's separate queues for words 0 and 1 now enforce (correlator unit test ``goldstart``). A generator at four chips per clock would remove the rule.
@@ -190,9 +190,9 @@ Structure
    * - Issue
      - Where
      - Reason or figure
-   * - Two modules are past the size at which a module is split.
-     - ``svr_loop``, ``svr_code``
-     - ``svr_loop.sv`` holds about 670 lines of logic and ``svr_code.sv`` about 755 (blank lines, comments and assertions left out), against about 600. The loop's record assembly went into ``svr_loop_recorder`` (about 205 lines), but its instance connects the 32 entry fields that the beats read, one line each, which takes back about 45 lines. Moving the fields that only the record reads into the recorder would save about 35 more. The code unit's command loader and channel state (about 290 lines) would go into a module of their own. That split was not made, because the unit changed in this release and a split could not be run through the unit and top-level tests again before the release.
+   * - A module is past the size at which a module is split.
+     - ``svr_loop``
+     - ``svr_loop.sv`` holds about 670 lines of logic (blank lines, comments and assertions left out), against about 600. The loop's record assembly went into ``svr_loop_recorder`` (about 205 lines), but its instance connects the 32 entry fields that the beats read, one line each, which takes back about 45 lines. Moving the fields that only the record reads into the recorder would save about 35 more, and was not done because mutant row 18 finds its line in ``svr_loop.sv`` by its text.
    * - The current and live bits of the 48 channels' code assignments are flops read one channel at a time.
      - ``svr_code``
      - Each engine forms the next state of its three channels' bits, and the lookup and the loader read them through a 3-way select by slot and then a select by engine, which is still a select over every channel's flops. Keeping them in the assignment row RAM would need a row write on each commit, which meets the lookup's and the loader's accesses of the same row (``doc/design/code.rst``). Having each engine send its channel's bits with the request, as part of the slot state it already keeps, would remove the select and was not done.

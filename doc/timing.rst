@@ -75,7 +75,7 @@ unit       before     before     after      after      cells      cells      gui
 ``lock``   -10.311    -7.777     -6.096     +0.197     154,543    166,123    100,000    repaired
 ``loop``   -20.860    -9.086     -8.761     -2.288     323,701    301,679    150,000    no
 ``corr``   -859.656   -42.457    -7.320     -5.360     773,132    988,673    450,000    no
-``code``   -6.689     -1.700     -7.579     -0.400     785,235    199,217    100,000    no
+``code``   -6.689     -1.700     -6.205     +0.358     785,235    197,133    100,000    repaired
 =========  =========  =========  =========  =========  =========  =========  =========  =======
 
 The ``cells before`` column is the count of each unit in the last whole-block
@@ -111,6 +111,15 @@ write, -6.185 ns and -0.863 ns before the SRAM read register, the secondary
 length RAM and the Gold job copies, and -10.199 ns and -6.515 ns on the
 first word-server RTL. The window unit had first given -778.290 ns and
 -29.949 ns.
+
+The ``after`` row of code now comes from ``make -C syn synth UNITS=code``
+with the code SRAM built as two banks whose macro outputs are registered
+with no logic in front, and the secondary length RAM read from a registered
+copy of the request (197,133 cells, 230 failing endpoints plain, all
+register to register). Its worst plain path runs from that copy through the
+unbuffered read mux of the length RAM, and after repair from a code SRAM
+macro into its bank register. The figures before it (-7.579 ns and -0.400
+ns in 199,217 cells) are those described above.
 
 The run before the ``after`` row of loop was ``make -C syn synth UNITS=loop`` on the RTL
 with the FLL products summed in a clock of their own and every filter sum a
