@@ -210,18 +210,19 @@ plan's, for a block budget of 1,300,000 cells.
 | svr_ctx | +1.044 | +1.134 | 134,638 | 70,000 |
 | svr_rsmp | +0.216 | +0.216 | 23,879 | 25,000 |
 | svr_acq | -5.782 | +0.025 | 94,426 | 90,000 |
-| svr_dfe | -1.475 | +0.322 | 77,726 | 80,000 |
+| svr_dfe | -0.958 | +0.274 | 77,138 | 80,000 |
 | svr_fft | +0.044 | +0.117 | 250,925 | 200,000 |
 | svr_lock | -6.096 | +0.197 | 166,123 | 100,000 |
 | svr_loop | -8.761 | -2.288 | 301,679 | 150,000 |
-| svr_corr | -7.320 | -5.360 | 988,673 | 450,000 |
-| svr_code | -7.579 | -0.400 | 199,217 | 100,000 |
+| svr_corr | -6.506 | not finished | 976,114 | 450,000 |
+| svr_code | -6.205 | +0.358 | 197,133 | 100,000 |
 
 The block does not yet close timing at 98.208 MHz or fit its cell budget.
-Loop, code and corr miss after two or more restructures each. The corr
-unit is mapped module by module, because ABC does not finish on its
-sixteen engines as one network. The units add up to 2,236,909 cells
-without host. `make synth FULL=1` has not been run on this tree. Its last
+Loop and corr miss after two or more restructures each, and code meets
+the clock only after repair. The corr unit reaches ABC as one network of
+sixteen engines, and about half of its cells are buffers that ABC adds
+when it cannot finish buffering that network. The units add up to
+2,222,055 cells without host. `make synth FULL=1` has not been run on this tree. Its last
 run, before the word server, missed by 18.638 ns plain in 2,613,384 cells.
 `make pnr` lays out the layout build unit by unit, and no unit has been
 routed yet. The details are in `doc/timing.rst` and
