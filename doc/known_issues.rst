@@ -136,7 +136,10 @@ Verification
      - Runs of the noise case outside ``make``, without coverage: 0, 1 and 1 code lock declarations in 603 starts of 100 dumps on 3 engines (seeds 1 to 3), 0 in 624 on 16 engines (seed 2), and no phase lock. At the specified 2 x 10^-5 per start, two declarations in 2,433 starts has a probability below 10^-3. The one on seed 2 is channel 1 at its 37th dump with ``fp`` 23,246,612 and ``fn`` 7,698,468 (ratio 3.02), and the unit matches the reference model there. The testbench's Gaussian noise has not been compared with the Monte Carlo's, so we do not know which of the two is off. The case allows two declarations and passes.
    * - The full-length target runs have not been run on this tree.
      - targets
-     - The runs of ``make targets`` (the command lines of ``TARGET_FULL`` in ``dv/top/Makefile``, on the plain ``small`` build) were run on the tree before the word server, the engine windows, the register slices and the front-end and lock changes, and were not repeated after them. A run of ``make targets`` started on this tree ended without a result, all six runs stopping after about 45 minutes while the shared machine was out of memory. There they met the code-noise and main-peak targets (README, "Measured results"). Each code-noise run took about 3.4 hours of one core on a shared machine. ``make test`` runs the short forms on this tree. The design review's B_L = 2 Hz over 5 s is not run.
+     - The runs of ``make targets`` (the command lines of ``TARGET_FULL`` in ``dv/top/Makefile``, on the plain ``small`` build) were run on the tree before the word server, the engine windows, the register slices and the front-end and lock changes, and were not repeated after them. Two runs of ``make targets`` on this release ended without a result. The first stopped after about 45 minutes when the shared machine ran out of memory. The second was stopped after 80 minutes, when its code-noise runs had reached about 88 ms of their 2,150 ms on a machine at a load of 20 to 40 with no free memory, because it could not finish within the time left for the release. There they met the code-noise and main-peak targets (README, "Measured results"). Each code-noise run took about 3.4 hours of one core on a shared machine. ``make test`` runs the short forms on this tree. The design review's B_L = 2 Hz over 5 s is not run.
+   * - No test reads the ring threshold interrupt with a threshold of 0 after the host has already read the record that fired it.
+     - ``svr_host``
+     - Found by reading the RTL. The interrupt fired when a publish met an unread count of zero, which a host that writes ``RD_INDEX`` in the clock after the publish can make, although ``THRESHOLD`` 0 acts as 1. The fix (one ``threshold_met`` term for the interrupt and ``IRQ_RAW``) passes ``make -C dv/unit/host test``, which does not make that timing.
    * - The code unit is under no formal proof.
      - ``svr_code``
      - Not yet written. ``make -C dv/unit/code test MACROS=1`` passed all 13 runs on the SRAM macro models, before and after ``svr_code_loader`` and the registered SRAM banks, with the same counts in every run as on the flop RAMs.
@@ -193,6 +196,15 @@ Structure
    * - A module is past the size at which a module is split.
      - ``svr_loop``
      - ``svr_loop.sv`` holds about 670 lines of logic (blank lines, comments and assertions left out), against about 600. The loop's record assembly went into ``svr_loop_recorder`` (about 205 lines), but its instance connects the 32 entry fields that the beats read, one line each, which takes back about 45 lines. Moving the fields that only the record reads into the recorder would save about 35 more, and was not done because mutant row 18 finds its line in ``svr_loop.sv`` by its text.
+   * - The context unit keeps every channel's state in its own block of flops, read one channel at a time through 48-way selects.
+     - ``svr_ctx``
+     - Found by reading the RTL. Each ``svr_ctx_chan`` holds about 115 bits (``svr_chan_state_t``, with the 48-bit start sample), and the register reads, the reseed choice, the dump information and the TIC epoch each select one channel through an AND-OR tree driven by one-hot registers. The state that only host operations and reseeds touch would go into a 48-word two-port RAM, with the engine events applied as a read-modify-write in the channel's slot. The unit is at 134,638 cells against 70,000.
+   * - The lock unit keeps several per-channel values in flop arrays read one channel at a time.
+     - ``svr_lock``
+     - Found by reading the RTL. The search results and requests (``svr_lock_search``), the lock set of each channel (``svr_lock``), the phase and code lock flags (``svr_lock_detect``) and the reported flags (``svr_lock_regs``) are read through 48-way selects. The held-slot check compares every channel's held slot against every code slot in each clock. The lock flags could move into the detector word, the lock set could travel with the loop's entry, and the held check could become a holder count per code slot. The lock design note lists the lock flags as flops.
+   * - Some handshakes and parameters of the resampler have no check.
+     - ``svr_rsmp``, ``svr_host``
+     - Found by reading the RTL. The filter's ``valid_s2 |=> valid_s3`` assertion cannot fail, because the stage register copies its input without a condition. No assertion checks that every taken capture gives one ``cap_done_o``, and the lead-time and history bounds of the capture (the reciprocal's 35 clocks inside the 60-clock lead, ``LeadSamples`` of at least ``Taps``) are checked only at run time or not at all. The AXI4-Lite slave has no assertion that its inputs hold their payload until taken (the testbench's host checks its own outputs). ``play_ready_o`` depends on ``cap_valid_i`` in the same clock, which the capture-first rule needs and which takes part of the budget of the search engine's port.
    * - The current and live bits of the 48 channels' code assignments are flops read one channel at a time.
      - ``svr_code``
      - Each engine forms the next state of its three channels' bits, and the lookup and the loader read them through a 3-way select by slot and then a select by engine, which is still a select over every channel's flops. Keeping them in the assignment row RAM would need a row write on each commit, which meets the lookup's and the loader's accesses of the same row (``doc/design/code.rst``). Having each engine send its channel's bits with the request, as part of the slot state it already keeps, would remove the select and was not done.
