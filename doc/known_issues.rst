@@ -78,7 +78,7 @@ Search
      - Found with the search model on synthesized L1 C/A signals, not by a make target. Of 36 searches at 40 dB-Hz with ``ncoh`` = 2 over offsets across a row, 26 found the peak, their Doppler errors were 129 Hz rms, and one was 260 Hz off. One 1 ms block at 40 dB-Hz allows no better than about 0.12 bin rms, so more aligned blocks would be needed.
    * - After a handoff from a search that spanned several code periods, prompt power over three dumps at 45 dB-Hz is 1.61 times the early power, not twice, and the early power is 3.3 times the late power. A host start on the truth over the same dumps shows the same.
      - RF scene
-     - ``make -C dv/top test``: ``wide:search_periods``, a known failure. The RF noise seed is a parameter of the build, so seeds 2 and 48 give the same dumps, seed 1 nearly the same and seed 3 starts three samples later. With the code-phase fraction at the triangle's vertex the prompt starts 0.027 chip behind the true code phase, but the three dumps (seed 48) fit a prompt about 0.16 chip behind the correlation peak, with E and L amplitudes of 0.76 and 0.43 of P. A plain start on the truth of the same scene (``+plain_start``, dumps at samples 45,878 to 111,350) gives P/E 4.8 and E/L 0.82, and plain starts 0.1 chip behind and ahead of the truth give E/L 2.0 and 0.43. So the front end, the RF model's chip timing, the arm spacing and the start phase rule put the peak on the truth at the start of the scene, and the offset is not there. The 1 ms handoffs of ``search_l1`` land 0.025, 0.036 and 0.074 chip behind the truth. Host starts on the truth and 0.027 chip behind it, run beside the handoff on the same dumps (``+plain_beside=-27``, seeds 48 and 3), give the same powers (E 2.29e9, P 4.23e9 and L 7.26e8 on the truth, E/L 3.2), so the handoff is not the cause. The excess lies in the scene over samples 307,766 to 405,973, either in its one noise realization or in an offset between the truth and the signal there, and the two have not been separated. Because the noise is fixed by the build, no test seed gives the check another realization.
+     - ``make -C dv/top test``: ``wide:search_periods``, a known failure. The RF noise seed is a parameter of the build, so seeds 2 and 48 give the same dumps, seed 1 nearly the same and seed 3 starts three samples later. With the code-phase fraction at the triangle's vertex the prompt starts 0.027 chip behind the true code phase, but the three dumps (seed 48) fit a prompt about 0.16 chip behind the correlation peak, with E and L amplitudes of 0.76 and 0.43 of P. A plain start on the truth of the same scene (``+plain_start``, dumps at samples 45,878 to 111,350) gives P/E 4.8 and E/L 0.82, and plain starts 0.1 chip behind and ahead of the truth give E/L 2.0 and 0.43. So the front end, the RF model's chip timing, the arm spacing and the start phase rule put the peak on the truth at the start of the scene, and the offset is not there. The 1 ms handoffs of ``search_l1`` land 0.025, 0.036 and 0.074 chip behind the truth. Host starts on the truth and 0.027 chip behind it, run beside the handoff on the same dumps (``+plain_beside=-27``, seeds 48 and 3), give the same powers (E 2.29e9, P 4.23e9 and L 7.26e8 on the truth, E/L 3.2), so the handoff is not the cause. A plain start on the truth at sample 340,000 with no search before it (``+plain_start +plain_start_at=338000``, seed 48) gives dumps ending at samples 405,973, 438,709 and 471,445. The first is the last dump of the handoff run and has E/L 2.3 there too, the next two have E/L 0.59 and 0.22, and over the three the channel passes with E 1.43e9, P 4.74e9 and L 1.73e9. So the truth and the signal agree late in the scene as well, and the excess belongs to the noise of the three dumps after the handoff. Because the noise is fixed by the build, every test seed meets that realization, and the check cannot pass there for a channel placed exactly on the truth. Drawing the RF noise from the test seed, or judging the handoff over more dumps or by its phase against the truth, would make the check meaningful. Neither was done in this release.
    * - The aligned block of the revisit may hold a data bit edge.
      - ``svr_acq``
      - Codes shorter than the block (GPS C/A at 2 or 4 ms) start a block on a code epoch, not on a bit edge.

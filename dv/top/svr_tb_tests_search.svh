@@ -493,7 +493,10 @@ task automatic test_search_periods();
   // Diagnostic: a plain start on the truth, optionally offset in 1/1000 chip, in place of the search
   if ($test$plusargs("plain_start")) begin
     int offset = 0;
+    int at = 0;
     void'($value$plusargs("plain_start=%d", offset));
+    void'($value$plusargs("plain_start_at=%d", at));
+    while (period_now() < longint'(at)) wait_clocks(3000);
     start_on_satellite(2, sat, 3, period_now() + 2000, real'(offset) / 1000.0);
     run_and_check(4 * 98208, 98208);
     final_ring(0);
