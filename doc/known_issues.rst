@@ -179,9 +179,9 @@ Verification
    * - Mutant 40 is waived by an argument, not a proof.
      - ``dv/mutants``
      - The fault swaps the two registers of each Gold pair as whole units, and the chip is the exclusive or of both outputs, so the words are unchanged. ``scripts/mutants.py equiv --ids 40`` cannot elaborate the unit, because it reads only the packages and the common library and not the other code modules, and a hand-made run with those modules stopped at its 900 s time-out before the proof.
-   * - ``.ci/run`` takes longer than the hour aimed at, after two attempts.
+   * - ``.ci/run`` runs at about the hour aimed at, with no margin.
      - CI
-     - The last clean-clone run (commit ``3e44fa0``) took 4,152 s: 40 s of lint, 29 s of elaboration, 3,344 s of ``make test`` with 14,560 run-seconds of top-level runs on 7 slots beside the unit tests on 3, 7 s of coverage and 727 s of mutants, with two syntheses running beside it. The run before the per-run scheduling and the mutant compiler cache took 4,749 s. The longest top-level runs (``side_peaks``, ``main_peak``, ``cn0_35`` and the four code-noise runs, 665 to 809 s) start about 9 minutes in, after the ``small`` build, and the design's own evaluation takes about 85 % of a run's time (``perf`` on ``track_hw_bpsk1``), so the remaining levers are the length of the long tracking runs in CI and the compile options of the top-level builds.
+     - The last clean-clone run (commit ``b99d489``) spent 27 s in lint, 18 s in elaboration and 2,716 s in ``make test`` (12,094 run-seconds of top-level runs), and stopped at ``make coverage``, whose exclusion list still named the RAM shape package. With the row removed, ``make coverage`` on the same data passed and ``make mutants`` took 546 s, so the whole run comes to about 3,620 s with the package installation, with a ``wide`` build and two runs beside it. The CI run of the earlier release took 3,298 s and our clean-clone runs of that tree 3,970 s and 4,152 s beside other jobs. The longest top-level runs (``main_peak``, ``side_peaks``, ``cn0_35`` and the four code-noise runs, 583 to 742 s) start after the ``small`` build, and the design's own evaluation takes about 85 % of a run's time (``perf`` on ``track_hw_bpsk1``), so the remaining levers are the length of the long tracking runs in CI and the compile options of the top-level builds.
 
 Structure
 ---------

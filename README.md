@@ -162,10 +162,11 @@ measured over 120 ms after settling, in the clean-clone run of `.ci/run`
 described under the table.
 The runs of `make targets` (2 s after settling, 20 main-peak runs) that
 gave the figures below were made on the tree before the word server, the
-engine windows, the register slices and the front-end and lock changes. A
-second run of `make targets` on this tree ended without a result, all six
-runs stopping after about 45 minutes while the shared machine was out of
-memory, so the full-length figures of this tree are not known. The C/N0
+engine windows, the register slices and the front-end and lock changes. Two
+later runs of `make targets` ended without a result. The first stopped
+when the shared machine ran out of memory, and the second was stopped after
+80 minutes with its code-noise runs at about 88 ms of 2,150 ms, so the
+full-length figures of this tree are not known. The C/N0
 bound is the specification's (1 dB).
 
 | what | target | measured | by |
@@ -181,23 +182,24 @@ bound is the specification's (1 dB).
 | code noise, BOC(1,1) at 45 dB-Hz | within 30 % of 0.00521 chip | 0.00607 chip (0.00572 to 0.00648), +17 %, over 2.05 s (earlier tree), 0.00567 chip (0.00451 to 0.00764), +9 %, over 120 ms | `make targets`, `make test` (`small:noise_boc11_45`) |
 | C/N0 from the noise arm, BPSK(1) | within 1 dB | 0.12 to 0.95 dB low at 35 dB-Hz (80 dumps), 0.22 to 0.99 dB low at 40, 0.64 to 1.31 dB low at 45 (70 dumps), missed at 45 dB-Hz and at the bound at 35 and 40 (known failures) | `make test` (`small:cn0_35`, `small:noise_bpsk1_40`, `small:noise_bpsk1_45`) |
 | C/N0 from the noise arm, SinBOC(1,1) | within 1 dB | 0.13 to 0.41 dB low at 40 dB-Hz, 0.18 to 0.68 dB low at 45 | `make test` (`small:noise_boc11_40`, `small:noise_boc11_45`) |
-| top-level tests | | 110 runs: 107 passed, 3 known failures (noise_bpsk1_45, search_periods, notch_cw). noise_bpsk1_40 and cn0_35 passed and stay on the known list, because their C/N0 reads within 0.05 dB of the bound | `make test` (`dv/top`) |
+| top-level tests | | 115 runs: 112 passed, 3 known failures (noise_bpsk1_45, search_periods, notch_cw at seed 45). notch_cw at seed 43, noise_bpsk1_40 and cn0_35 passed and stay on the known list, because their C/N0 reads within 0.05 dB of the bound | `make test` (`dv/top`) |
 | coverage of `rtl/` | 90 % of lines and of branches, every cover point | 98.8 % of lines, 96.2 % of branches, 40 of 43 cover points hit, the other 3 (the SinBOC(1,1) and CBOC hardware loops and the slip, all on uninstrumented builds) listed in `dv/cover_unreached.tsv` (missed) | `make coverage` |
 | mutants | 30, at most 2 waived | 24 killed, 4 equivalent, 2 waived | `make mutants` |
 | formal | | record path proved (k-induction at 4 slots), correlator proved on the word path (56 s), loop queue proved (237 s), loop pipeline undecided at its 3,600 s time-out (induction stuck in step 2) and loop record time short of its depth at 1,440 s, so `make formal` fails (see `doc/formal.rst`) | `make formal` |
 | control outputs known after a reset from unknown state | every control output | `svr_rsmp`: all 4 from the second clock of reset to 256 clocks after it (`beat_o`, a payload, stays unknown). The small build was not run. | `make -C dv/gate reset TOP=svr_rsmp`, `make gate` |
 | top-level test on the synthesized netlist | one test passes | not run, because the synthesis of the small build with unit boundaries has not finished (see `doc/known_issues.rst`) | `make gate` |
 
-The last clean-clone run of `.ci/run` (commit `3e44fa0`, on this machine
-with two syntheses beside it) took 69 minutes (4,152 s): 40 s of lint, 29 s
-of elaboration, 3,344 s of `make test` (14,560 run-seconds of top-level
-runs), 7 s of coverage and 727 s of mutants. That misses the hour aimed at.
-The commits after it change the search handoff's code-phase fraction (run
-with the acq unit bench and the eleven search runs of the small and wide
-builds, and `mid:search_handoff_live` and `two:dual_band`), the staging of
-the top-level builds outside `make test`, and documents. A second clean-clone
-run at `3229b37`, which holds them, took 66 minutes (3,970 s: 43 s, 32 s,
-3,290 s, 5 s and 594 s) with the same results.
+The last clean-clone run of `.ci/run` (commit `b99d489`, on this machine
+with one `wide` build and two runs beside it) spent 27 s in lint, 18 s in
+elaboration and 2,716 s in `make test` (12,094 run-seconds of top-level
+runs, all unit benches and both model self-tests passing), and then stopped
+in `make coverage`, whose exclusion list still named the RAM shape package,
+which leaves no coverage data. With that row removed, `make coverage` on the
+same data gave the figures above and `make mutants` took 546 s, so the whole
+run comes to about an hour (3,620 s with the package installation). The
+commits after it remove that row, let the multi-period search test's
+diagnostic plain start wait for a given sample (run on the `wide` build),
+and change documents.
 
 Worst setup slack at the slow corner and mapped cells, per unit of the
 default build, from `make synth` (`make -C syn synth UNITS=<unit>`; plain
