@@ -182,7 +182,7 @@ bound is the specification's (1 dB).
 | code noise, BOC(1,1) at 45 dB-Hz | within 30 % of 0.00521 chip | 0.00607 chip (0.00572 to 0.00648), +17 %, over 2.05 s (earlier tree), 0.00567 chip (0.00451 to 0.00764), +9 %, over 120 ms | `make targets`, `make test` (`small:noise_boc11_45`) |
 | C/N0 from the noise arm, BPSK(1) | within 1 dB | 0.12 to 0.95 dB low at 35 dB-Hz (80 dumps), 0.22 to 0.99 dB low at 40, 0.64 to 1.31 dB low at 45 (70 dumps), missed at 45 dB-Hz and at the bound at 35 and 40 (known failures) | `make test` (`small:cn0_35`, `small:noise_bpsk1_40`, `small:noise_bpsk1_45`) |
 | C/N0 from the noise arm, SinBOC(1,1) | within 1 dB | 0.13 to 0.41 dB low at 40 dB-Hz, 0.18 to 0.68 dB low at 45 | `make test` (`small:noise_boc11_40`, `small:noise_boc11_45`) |
-| top-level tests | | 115 runs: 112 passed, 3 known failures (noise_bpsk1_45, search_periods, notch_cw at seed 45). notch_cw at seed 43, noise_bpsk1_40 and cn0_35 passed and stay on the known list, because their C/N0 reads within 0.05 dB of the bound | `make test` (`dv/top`) |
+| top-level tests | | 115 runs: 112 passed, 3 known failures (noise_bpsk1_45, search_periods, notch_cw at seed 45). noise_bpsk1_40 and cn0_35 passed and stay on the known list, because their C/N0 reads within 0.05 dB of the bound, and notch_cw passed at seed 43 and stays on it for seed 45 | `make test` (`dv/top`) |
 | coverage of `rtl/` | 90 % of lines and of branches, every cover point | 98.8 % of lines, 96.2 % of branches, 40 of 43 cover points hit, the other 3 (the SinBOC(1,1) and CBOC hardware loops and the slip, all on uninstrumented builds) listed in `dv/cover_unreached.tsv` (missed) | `make coverage` |
 | mutants | 30, at most 2 waived | 24 killed, 4 equivalent, 2 waived | `make mutants` |
 | formal | | record path proved (k-induction at 4 slots), correlator proved on the word path (56 s), loop queue proved (237 s), loop pipeline undecided at its 3,600 s time-out (induction stuck in step 2) and loop record time short of its depth at 1,440 s, so `make formal` fails (see `doc/formal.rst`) | `make formal` |
