@@ -442,34 +442,34 @@ module svr_corr_engine
   end
 
   // STAGE 1 REGISTERS
-  eng_event_t event_q;
-  logic miss_q;
-  logic dump_saturated;
-  logic dry_epoch_s2_q;
-  logic commit_s2_q;
-  logic [ChipW-1:0] chip_s2_q;
-  logic [CodeFracW-1:0] frac_s2_q;
-  logic signed [SlewW-1:0] remainder_s2_q;
-  logic signed [SlewW-1:0] merged_s2_q;
-  logic [CarrPhaseW-1:0] carr_phase_s2_q;
-  logic [CarrCycleW-1:0] carr_cycles_s2_q;
-  logic [GuardW-1:0] guard_s2_q;
-  logic [NoiseW-1:0] noise_s2_q;
-  logic cmd_valid_s2_q;
+  eng_event_t                   event_q;
+  logic                         miss_q;
+  logic                         dump_saturated;
+  logic                         dry_epoch_s2_q;
+  logic                         commit_s2_q;
+  logic        [     ChipW-1:0] chip_s2_q;
+  logic        [ CodeFracW-1:0] frac_s2_q;
+  logic signed [     SlewW-1:0] remainder_s2_q;
+  logic signed [     SlewW-1:0] merged_s2_q;
+  logic        [CarrPhaseW-1:0] carr_phase_s2_q;
+  logic        [CarrCycleW-1:0] carr_cycles_s2_q;
+  logic        [    GuardW-1:0] guard_s2_q;
+  logic        [    NoiseW-1:0] noise_s2_q;
+  logic                         cmd_valid_s2_q;
   /* verilator lint_off UNUSEDSIGNAL */  // the channel was decoded and the slew summed
-  chcmd_t cmd_s2_q;
+  chcmd_t                       cmd_s2_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic cmd_restarts_s2_q;
-  logic signed [SlewW-1:0] slewed_s2_q;
-  logic [CarrPhaseW-1:0] upd_carr_inc_s2_q;
-  logic [CodeFracW-1:0] upd_code_inc_s2_q;
-  write_select_t select_s2_q;
-  mode_e mode_s2_q;
-  logic [GenW-1:0] gen_s2_q;
-  logic armed_s2_q;
-  logic new_code_s2_q;
-  logic snap_running_s2_q;  // running after the sample, before the command
-  logic [GenW-1:0] snap_gen_s2_q;
+  logic                         cmd_restarts_s2_q;
+  logic signed [     SlewW-1:0] slewed_s2_q;
+  logic        [CarrPhaseW-1:0] upd_carr_inc_s2_q;
+  logic        [ CodeFracW-1:0] upd_code_inc_s2_q;
+  write_select_t                select_s2_q;
+  mode_e                        mode_s2_q;
+  logic        [      GenW-1:0] gen_s2_q;
+  logic                         armed_s2_q;
+  logic                         new_code_s2_q;
+  logic                         snap_running_s2_q;  // running after the sample, before the command
+  logic        [      GenW-1:0] snap_gen_s2_q;
 
   always_ff @(posedge clk) begin
     chip_s2_q <= nco_chip;
