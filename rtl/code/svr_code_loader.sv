@@ -243,16 +243,10 @@ module svr_code_loader
                 single_q <= tbl_rsp_data_i[FlagBit];
               end
               4'd1: begin
-                src_q[CompPilot] <= '{
-                    lfsr: tbl_rsp_data_i[FlagBit],
-                    base: tbl_rsp_data_i[CodeMemAddrW-1:0]
-                };
+                src_q[CompPilot] <= source_decode(tbl_rsp_data_i);
               end
               default: begin
-                src_q[CompData] <= '{
-                    lfsr: tbl_rsp_data_i[FlagBit],
-                    base: tbl_rsp_data_i[CodeMemAddrW-1:0]
-                };
+                src_q[CompData] <= source_decode(tbl_rsp_data_i);
               end
             endcase
           end

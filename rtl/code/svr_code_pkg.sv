@@ -135,6 +135,11 @@ package svr_code_pkg;
     decoded.cycle_last  = cycle - 1'b1;
     return decoded;
   endfunction
+
+  // Source word of a table row
+  function automatic svr_code_src_t source_decode(logic [RegDataW-1:0] word);
+    return '{lfsr: word[FlagBit], base: word[CodeMemAddrW-1:0]};
+  endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Output stage of a register: the highest stage that feeds back

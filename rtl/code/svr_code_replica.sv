@@ -216,16 +216,10 @@ module svr_code_replica
                 single_q    <= tbl_rsp_data_i[FlagBit];
               end
               3'd1: begin
-                src_q[CompPilot] <= '{
-                    lfsr: tbl_rsp_data_i[FlagBit],
-                    base: tbl_rsp_data_i[CodeMemAddrW-1:0]
-                };
+                src_q[CompPilot] <= source_decode(tbl_rsp_data_i);
               end
               default: begin
-                src_q[CompData] <= '{
-                    lfsr: tbl_rsp_data_i[FlagBit],
-                    base: tbl_rsp_data_i[CodeMemAddrW-1:0]
-                };
+                src_q[CompData] <= source_decode(tbl_rsp_data_i);
                 comp_q <= streamed_comp;
                 issued_q <= '0;
                 received_q <= '0;
