@@ -58,8 +58,10 @@ Time
 
 Three clocks make a sample period. The timebase numbers the clocks of a
 period slot 0, 1 and 2 and counts periods in a 48-bit sample counter that
-is zero in the first clock after reset and never stops. Every time in this
-specification is a sample index of that counter.
+never stops. Because ``rst_n`` passes through a two-stage synchronizer, slot
+0 of sample 0 is the clock between the second and the third rising edges of
+``clk`` that see ``rst_n`` high. Every time in this specification is a
+sample index of that counter.
 
 * A sample taken at a port during period ``k`` is presented to the
   correlators and to the search as sample ``k + 4`` (``DfeLatency``).

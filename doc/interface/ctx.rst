@@ -36,7 +36,8 @@ offset      name                acc   reset     fields
 Offsets ``0x020``, ``0x024`` and ``0x02C`` to ``0xFFC`` answer SLVERR.
 
 The slot counter runs 0, 1, 2 and the sample counter advances when slot 2
-ends. Both are zero in the first clock after reset.
+ends. Both are zero in the first clock after the reset synchronizer
+releases, as the Time section gives.
 
 * A ``TIC_CTRL`` write that sets the enable while it is clear makes the
   first TIC the sample ``n + TIC_PERIOD`` and clears ``TIC_SEQ``. Each TIC
