@@ -78,11 +78,15 @@ Register map
 The AXI4-Lite port decodes a 1 MB window. The host port registers the
 decode for one clock and forwards each access with its full 20-bit address
 to the unit that owns it, one access at a time, holding it until the unit
-takes it. Every register is 32 bits wide and word aligned. A byte-strobed
-write updates only the strobed bytes of a read-write register. Write address
-and write data may arrive in either order or together. Reads and writes are
-served one at a time in the order they complete their address and data
-phases, and a read returns every write whose response was already sent.
+takes it. An access reaches its unit four clocks after the clock in which
+its address and data phases complete, or later while an earlier access is
+still served, and ``s_axil_bvalid`` or ``s_axil_rvalid`` rises in the clock
+after the unit answers. Every register is 32 bits wide and word aligned. A
+byte-strobed write updates only the strobed bytes of a read-write register.
+Write address and write data may arrive in either order or together. Reads
+and writes are served one at a time in the order they complete their
+address and data phases, and a read returns every write whose response was
+already sent.
 
 =================  ==================  ==========  =============================
 offset             size                unit        contents

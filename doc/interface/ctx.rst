@@ -6,8 +6,8 @@ Timebase and channel registers
 register port or from the search handoff, and a handoff waiting in the same
 clock as a register access goes first. Below, sample ``n`` of a request is
 ``time.sample`` in the clock in which ``svr_ctx`` takes it. That clock comes
-at least one clock after the AXI4-Lite access completes its phases, and
-later while ``svr_ctx`` serves another request.
+at least four clocks after the clock in which the AXI4-Lite access completes
+its phases, and later while ``svr_ctx`` serves another request.
 
 After reset the stage registers are cleared one word per clock, and the
 register and handoff ports of ``svr_ctx`` stay closed until that is done,
