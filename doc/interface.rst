@@ -430,8 +430,8 @@ word   bits       field
 
 Words 8 and 9 are the NCO words that the channel runs with from the sample
 after the TIC sample, with every start, commit, immediate write and loop
-update that the engine took up to the TIC sample. A stopped channel shows
-the words it last ran with.
+update that the engine took up to the TIC sample. A channel that is not
+running shows zero words.
 
 Record writer
 -------------
