@@ -10,9 +10,10 @@ Registers
 ~~~~~~~~~
 
 Band ``b`` has its registers at ``0x02000 + 0x100 x b``. A field that is not
-listed reads as zero. An unlisted offset and a band the build lacks (band
-blocks 2 to 15 included) answer SLVERR and change nothing. A write to a
-read-only register answers OKAY and is ignored. Byte strobes apply to the
+listed reads as zero. An unlisted offset answers SLVERR and changes nothing.
+A band the build lacks (band blocks 2 to 15 included) reads as zero and
+answers a write with SLVERR. A write to a read-only register answers OKAY
+and is ignored. Byte strobes apply to the
 read-write registers. A write of any value to a counter (``RC``) clears it.
 
 ==========  ==================  ====  ==========================================  ==============
