@@ -75,7 +75,7 @@ offset      name            acc   reset  fields
 ``0x18``    ``THRESHOLD``   RW    0      [15:0] unread records that raise the interrupt
 ``0x1C``    ``TIMEOUT``     RW    0      [15:0] in units of 1,024 clocks, 0 disables
 ``0x20``    ``LOST``        RO    0      records lost, cumulative, saturating
-``0x24``    ``STATUS``      RO    0      [0] error stop, [1] idle, [2] full
+``0x24``    ``STATUS``      RO    0x2    [0] error stop, [1] idle, [2] full
 ==========  ==============  ====  =====  ===========================================
 
 The ring holds ``2^SIZE / REC_SIZE`` records, and record ``k`` is written at
