@@ -91,7 +91,8 @@ Access rules
 * A write to a read-only register of this page, ``WR_INDEX`` included, is
   ignored and answers OKAY.
 * A write of ``BASE`` or ``SIZE`` while the ring is enabled or not idle, and a
-  ``SIZE`` outside 12 to 24, answers SLVERR and changes nothing.
+  ``SIZE`` word outside 12 to 24, a bit above [4:0] included, answers SLVERR
+  and changes nothing.
 * A read and a write that complete their address and data phases in the same
   clock are served write first.
 
