@@ -201,8 +201,9 @@ The gain code ``G`` is 32 after reset, and a higher code means more gain.
 After sample ``n``, ``G`` is the manual code when manual mode is set.
 Otherwise, at the end of a window, ``G`` steps down by one when ``C' >
 AGC_HIGH`` and ``G > 0``, and up by one when ``C' < AGC_LOW`` and ``G <
-63``. The counters keep running in manual mode, and the automatic steps
-continue from the manual code when manual mode is cleared.
+63``. ``AGC_LOW`` must not exceed ``AGC_HIGH``. The counters keep running
+in manual mode, and the automatic steps continue from the manual code when
+manual mode is cleared.
 
 Settling
 ^^^^^^^^
