@@ -87,6 +87,9 @@ bit  rule
 9    BPSK(10) asks for rate 1 or 2
 ===  ==============================================================================
 
+A bit whose rule uses ``j``, the code period or coh_ms is free when bit 1, 2
+or 3 finds that field out of range.
+
 Rule 6 keeps every block spectrum in the signal RAM, and the capture never
 exceeds the capture buffer under these rules. The searches of each build
 are:
