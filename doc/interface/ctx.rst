@@ -156,6 +156,7 @@ Epoch counters
 
 Each channel counts its prompt epochs. The primary count wraps at M1, and
 the secondary count advances when the primary count wraps and wraps at M2. A
+count wraps to zero at an epoch that brings it to its modulus or above. A
 modulus of zero counts 256 states. The moduli come from ``STAGE_EPOCH`` at
 a start or arm, and take force when the start is applied or at the commit
 epoch.
