@@ -153,6 +153,16 @@ dropped. When a commit epoch of the channel is reported between the request
 of a start and its application, the commit and the start each raise the
 generation, by two in all.
 
+``svr_ctx`` applies a start or stop two to five clocks before the engine
+takes it, and it takes the engine event of a commit epoch three clocks after
+the epoch's slot clock. When the engine takes a start or stop in the sample
+of a commit epoch or up to two samples later, ``svr_ctx`` may already have
+dropped the armed commit, although the engine applied the commit at the
+epoch. The generation then rises once for both, no reseed is sent for the
+commit, and the reseed of a stop carries the loop mode and sets from before
+the commit. The dump of that epoch, served after the stop's reseed,
+therefore shows the channel stopped with the old coefficient set.
+
 Start
 ~~~~~
 
