@@ -484,8 +484,8 @@ Reset
 -----
 
 ``rst_n`` resets the whole block through a two-stage synchronizer. While it
-is low and for the two clocks after it rises, no port accepts a transfer
-(every ready is low) and ``m_axi_awvalid``, ``m_axi_wvalid``,
+is low and until the fourth rising edge of ``clk`` that sees it high, no port
+accepts a transfer (every ready is low) and ``m_axi_awvalid``, ``m_axi_wvalid``,
 ``s_axil_bvalid``, ``s_axil_rvalid`` and ``irq_o`` are low. An AXI4-Lite
 transfer may start in the first cycle in which the ready signals can rise
 and will complete normally. An access to the timebase or channel blocks in
