@@ -229,8 +229,10 @@ Stop
 
 A write of ``CONTROL[2]`` stops the channel once the engine takes the
 command: correlation ends, no further dump is produced, the generation is
-incremented, an armed commit is dropped and ``STATUS[0]`` is cleared. A dump
-already held is served under its old generation.
+incremented, an armed commit is dropped and ``STATUS[0]`` is cleared. A
+commit epoch that the engine meets shortly before it takes the stop is
+treated as the Generation section gives. A dump already held is served under
+its old generation.
 
 Slew
 ~~~~
