@@ -58,8 +58,10 @@ Time
 
 Three clocks make a sample period. The timebase numbers the clocks of a
 period slot 0, 1 and 2 and counts periods in a 48-bit sample counter that
-is zero in the first clock after reset and never stops. Every time in this
-specification is a sample index of that counter.
+never stops. Because ``rst_n`` passes through a two-stage synchronizer, slot
+0 of sample 0 is the clock between the second and the third rising edges of
+``clk`` that see ``rst_n`` high. Every time in this specification is a
+sample index of that counter.
 
 * A sample taken at a port during period ``k`` is presented to the
   correlators and to the search as sample ``k + 4`` (``DfeLatency``).
@@ -76,11 +78,15 @@ Register map
 The AXI4-Lite port decodes a 1 MB window. The host port registers the
 decode for one clock and forwards each access with its full 20-bit address
 to the unit that owns it, one access at a time, holding it until the unit
-takes it. Every register is 32 bits wide and word aligned. A byte-strobed
-write updates only the strobed bytes of a read-write register. Write address
-and write data may arrive in either order or together. Reads and writes are
-served one at a time in the order they complete their address and data
-phases, and a read returns every write whose response was already sent.
+takes it. An access reaches its unit four clocks after the clock in which
+its address and data phases complete, or later while an earlier access is
+still served, and ``s_axil_bvalid`` or ``s_axil_rvalid`` rises in the clock
+after the unit answers. Every register is 32 bits wide and word aligned. A
+byte-strobed write updates only the strobed bytes of a read-write register.
+Write address and write data may arrive in either order or together. Reads
+and writes are served one at a time in the order they complete their
+address and data phases, and a read returns every write whose response was
+already sent.
 
 =================  ==================  ==========  =============================
 offset             size                unit        contents
@@ -146,6 +152,16 @@ under the old generation and taken in the sample of a commit epoch is
 dropped. When a commit epoch of the channel is reported between the request
 of a start and its application, the commit and the start each raise the
 generation, by two in all.
+
+``svr_ctx`` applies a start or stop two to five clocks before the engine
+takes it, and it takes the engine event of a commit epoch three clocks after
+the epoch's slot clock. When the engine takes a start or stop in the sample
+of a commit epoch or up to two samples later, ``svr_ctx`` may already have
+dropped the armed commit, although the engine applied the commit at the
+epoch. The generation then rises once for both, no reseed is sent for the
+commit, and the reseed of a stop carries the loop mode and sets from before
+the commit. The dump of that epoch, served after the stop's reseed,
+therefore shows the channel stopped with the old coefficient set.
 
 Start
 ~~~~~
@@ -213,8 +229,10 @@ Stop
 
 A write of ``CONTROL[2]`` stops the channel once the engine takes the
 command: correlation ends, no further dump is produced, the generation is
-incremented, an armed commit is dropped and ``STATUS[0]`` is cleared. A dump
-already held is served under its old generation.
+incremented, an armed commit is dropped and ``STATUS[0]`` is cleared. A
+commit epoch that the engine meets shortly before it takes the stop is
+treated as the Generation section gives. A dump already held is served under
+its old generation.
 
 Slew
 ~~~~
@@ -424,8 +442,8 @@ word   bits       field
 
 Words 8 and 9 are the NCO words that the channel runs with from the sample
 after the TIC sample, with every start, commit, immediate write and loop
-update that the engine took up to the TIC sample. A stopped channel shows
-the words it last ran with.
+update that the engine took up to the TIC sample. A channel that is not
+running shows zero words.
 
 Record writer
 -------------
@@ -468,8 +486,8 @@ Reset
 -----
 
 ``rst_n`` resets the whole block through a two-stage synchronizer. While it
-is low and for the two clocks after it rises, no port accepts a transfer
-(every ready is low) and ``m_axi_awvalid``, ``m_axi_wvalid``,
+is low and until the fourth rising edge of ``clk`` that sees it high, no port
+accepts a transfer (every ready is low) and ``m_axi_awvalid``, ``m_axi_wvalid``,
 ``s_axil_bvalid``, ``s_axil_rvalid`` and ``irq_o`` are low. An AXI4-Lite
 transfer may start in the first cycle in which the ready signals can rise
 and will complete normally. An access to the timebase or channel blocks in

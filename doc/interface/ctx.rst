@@ -6,8 +6,8 @@ Timebase and channel registers
 register port or from the search handoff, and a handoff waiting in the same
 clock as a register access goes first. Below, sample ``n`` of a request is
 ``time.sample`` in the clock in which ``svr_ctx`` takes it. That clock comes
-at least one clock after the AXI4-Lite access completes its phases, and
-later while ``svr_ctx`` serves another request.
+at least four clocks after the clock in which the AXI4-Lite access completes
+its phases, and later while ``svr_ctx`` serves another request.
 
 After reset the stage registers are cleared one word per clock, and the
 register and handoff ports of ``svr_ctx`` stay closed until that is done,
@@ -36,7 +36,8 @@ offset      name                acc   reset     fields
 Offsets ``0x020``, ``0x024`` and ``0x02C`` to ``0xFFC`` answer SLVERR.
 
 The slot counter runs 0, 1, 2 and the sample counter advances when slot 2
-ends. Both are zero in the first clock after reset.
+ends. Both are zero in the first clock after the reset synchronizer
+releases, as the Time section gives.
 
 * A ``TIC_CTRL`` write that sets the enable while it is clear makes the
   first TIC the sample ``n + TIC_PERIOD`` and clears ``TIC_SEQ``. Each TIC
@@ -155,6 +156,7 @@ Epoch counters
 
 Each channel counts its prompt epochs. The primary count wraps at M1, and
 the secondary count advances when the primary count wraps and wraps at M2. A
+count wraps to zero at an epoch that brings it to its modulus or above. A
 modulus of zero counts 256 states. The moduli come from ``STAGE_EPOCH`` at
 a start or arm, and take force when the start is applied or at the commit
 epoch.

@@ -10,9 +10,10 @@ Registers
 ~~~~~~~~~
 
 Band ``b`` has its registers at ``0x02000 + 0x100 x b``. A field that is not
-listed reads as zero. An unlisted offset and a band the build lacks (band
-blocks 2 to 15 included) answer SLVERR and change nothing. A write to a
-read-only register answers OKAY and is ignored. Byte strobes apply to the
+listed reads as zero. An unlisted offset answers SLVERR and changes nothing.
+A band the build lacks (band blocks 2 to 15 included) reads as zero and
+answers a write with SLVERR. A write to a read-only register answers OKAY
+and is ignored. Byte strobes apply to the
 read-write registers. A write of any value to a counter (``RC``) clears it.
 
 ==========  ==================  ====  ==========================================  ==============
@@ -200,8 +201,9 @@ The gain code ``G`` is 32 after reset, and a higher code means more gain.
 After sample ``n``, ``G`` is the manual code when manual mode is set.
 Otherwise, at the end of a window, ``G`` steps down by one when ``C' >
 AGC_HIGH`` and ``G > 0``, and up by one when ``C' < AGC_LOW`` and ``G <
-63``. The counters keep running in manual mode, and the automatic steps
-continue from the manual code when manual mode is cleared.
+63``. ``AGC_LOW`` must not exceed ``AGC_HIGH``. The counters keep running
+in manual mode, and the automatic steps continue from the manual code when
+manual mode is cleared.
 
 Settling
 ^^^^^^^^

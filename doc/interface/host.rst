@@ -75,7 +75,7 @@ offset      name            acc   reset  fields
 ``0x18``    ``THRESHOLD``   RW    0      [15:0] unread records that raise the interrupt
 ``0x1C``    ``TIMEOUT``     RW    0      [15:0] in units of 1,024 clocks, 0 disables
 ``0x20``    ``LOST``        RO    0      records lost, cumulative, saturating
-``0x24``    ``STATUS``      RO    0      [0] error stop, [1] idle, [2] full
+``0x24``    ``STATUS``      RO    0x2    [0] error stop, [1] idle, [2] full
 ==========  ==============  ====  =====  ===========================================
 
 The ring holds ``2^SIZE / REC_SIZE`` records, and record ``k`` is written at
@@ -91,7 +91,8 @@ Access rules
 * A write to a read-only register of this page, ``WR_INDEX`` included, is
   ignored and answers OKAY.
 * A write of ``BASE`` or ``SIZE`` while the ring is enabled or not idle, and a
-  ``SIZE`` outside 12 to 24, answers SLVERR and changes nothing.
+  ``SIZE`` word outside 12 to 24, a bit above [4:0] included, answers SLVERR
+  and changes nothing.
 * A read and a write that complete their address and data phases in the same
   clock are served write first.
 
