@@ -176,10 +176,11 @@ We recomputed the budgets from the stated schedule as follows.
   64. This holds.
 * Search: ``2 x (32,768 + 32,821) + 86 x 32,768 + 2 x 32,821 = 3,014,868``
   clocks (30.70 ms) from the end of the capture, with every held mode change
-  of ``svr_fft`` counted as one drain. That leaves 2.3 ms of the 33 ms for
-  the record's AXI write. The second aligned block of the half-bin rows adds
-  one frame (31.03 ms), and ``wide:search_time_e1`` measures 31.03 ms to the
-  record's write response.
+  of ``svr_fft`` counted as one drain. The second aligned block of the
+  half-bin rows adds one frame (31.03 ms). The requirement counts the 33 ms
+  from the capture, and the capture of 8 ms comes before that, so the budget
+  does not hold. ``wide:search_time_e1`` measures 39.04 ms from ``T_cap`` to
+  the record's write response (known issue).
 * Loop record buffer: the dump stream waits at most one four-beat record per
   dump record, so a 48-dump burst holds at most about 23 of the 32 slots and
   no record is dropped.

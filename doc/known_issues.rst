@@ -76,6 +76,9 @@ Search
    * - Issue
      - Where
      - Reason or figure
+   * - The E1 search misses its 33 ms target from the capture.
+     - ``svr_acq``, ``svr_rsmp``
+     - ``wide:search_time_e1`` (known failure) writes the record 3,833,682 clocks (39.04 ms) after ``T_cap`` and 31.04 ms after the last captured sample. The search captures 8 ms (the 4 ms block and one more code period for the revisit) before the sweep starts, and the 81 rows alone take 81 x 32,768 clocks (27.03 ms) at one point per clock. The 4 ms block, one signal frame, the rows and the revisit's two frames, five rows and drains come to about 34.7 ms from ``T_cap`` even with the sweep started as soon as the block is stored, so meeting the target needs a transform of more than one point per clock or a shorter revisit. Neither has been designed.
    * - At 40 dB-Hz the Doppler of one aligned 1 ms block can still land outside the first loop's pull-in range of 1/(4T).
      - ``svr_acq``
      - Found with the search model on synthesized L1 C/A signals, not by a make target. Of 36 searches at 40 dB-Hz with ``ncoh`` = 2 over offsets across a row, 26 found the peak, their Doppler errors were 129 Hz rms, and one was 260 Hz off. One 1 ms block at 40 dB-Hz allows no better than about 0.12 bin rms, so more aligned blocks would be needed.

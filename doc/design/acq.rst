@@ -144,7 +144,9 @@ latency 32,821 clocks, 81 rows, ncoh 1) that is
 
 clocks or 31.03 ms, plus a few hundred clocks for the playback requests, the
 handoff arithmetic and the record. The replica frame runs during the capture.
-The second aligned block costs one frame, 0.33 ms of the 33 ms target.
+The second aligned block costs one frame (0.33 ms). The 33 ms target counts
+from ``T_cap``, so the 8 ms capture comes on top, and the search misses it
+at 39.04 ms.
 
 Ports
 ~~~~~

@@ -173,7 +173,7 @@ bound is the specification's (1 dB).
 |---|---|---|---|
 | loop update after a lone dump | 64 clocks | 54 clocks, 60 behind another channel's reseed (unit), worst 61 with host accesses of nine kinds around the dump (block), with the write-back at `i + 51` | `make -C dv/unit/loop test`, `make test` (`small:latency_host_cmds`) |
 | last update of 48 dumps in one sample | 512 clocks | 429 clocks, 498 with 8 reseeds waiting (unit) | `make -C dv/unit/loop test`, `make test` (`full:loop_burst_full_ring`) |
-| E1 search, 4 ms, 81 rows, 32,768 points | 33 ms from the last captured sample | 31.03 ms to the record's write response | `make test` (`wide:search_time_e1`) |
+| E1 search over ±10 kHz, 4 ms, 81 rows, 32,768 points | 33 ms from the capture (`T_cap`) to the record's write response | 39.04 ms from `T_cap`, 31.04 ms from the last captured sample (missed, known failure) | `make test` (`wide:search_time_e1`) |
 | side peaks, SinBOC(1,1) at 40 dB-Hz | 19 of 20 per side reach the main peak in 100 ms | 20 of 20 per side | `make targets`, `make test` (`small:side_peaks`, 40 trials) |
 | no false jump from the main peak, 40 dB-Hz | 20 runs of 200 ms | 20 runs, no jump, worst 0.0044 chip from the truth | `make targets`, `make test` (`small:main_peak`, 3 runs) |
 | code noise, BPSK(1) at 40 dB-Hz | within 30 % of 0.0332 chip | 0.03740 chip (0.03520 to 0.03989), +13 %, over 2.05 s, 0.03220 chip (0.02560 to 0.04340), -3 %, over 120 ms in `make test` | `make targets`, `make test` (`small:noise_bpsk1_40`) |
