@@ -65,6 +65,7 @@ RUNS += small:start_reseed_clock:84 small:saturation:83 small:ring_decerr:84 sma
 RUNS += small:tic_period_change:91 small:sample_hi_latch:92 small:slew_behind_stop:93 small:start_fence:94
 RUNS += two:notch_cw:45
 RUNS += small:track_hw_e1:60:+e1_ms=16 small:slip:25 small:reset_first_access:95 small:reset_search:96
+RUNS += small:win_code_wrap:97
 # Runs are added above this line, because the run rules below are made from the list as it stands there
 
 # Long runs of the small build, run on the plain build and so not counted in coverage

@@ -697,3 +697,118 @@ task automatic test_win_all_armed();
 endtask
 
 `SVR_TEST(win_all_armed)
+
+// WINDOW PATH: SHORT LAST WORD AT THE CODE WRAP
+// Two-component memory codes whose last word holds two or three chips (322, 323 and 354
+// chips), arm offsets up to 8,191 and code rates from 0.1 to 0.375 chip per sample. Each
+// channel runs in software mode on an RF signal of its own code and rate. Every channel is
+// stopped after a round and started on the next round's case, so each length meets both
+// VE and VL offsets.
+typedef struct {
+  int          slot;
+  logic [31:0] rate;
+  int          early_late;
+  int          very;
+} wrap_case_t;
+
+localparam int WrapLengths[3] = '{322, 323, 354};
+localparam int WrapRounds = 2;
+localparam int WrapPeriods = 6;  // code periods of the slowest channel in a round
+
+// Signal on a memory code at a code rate of rate / 2^32 chip per sample. The whole 32nds of
+// a chip go through chip_ticks and the rest through the code Doppler, with the carrier ratio
+// chosen so that the carrier Doppler stays at 1 kHz.
+function automatic svr_rf_sat wrap_signal(bit pilot[], bit data[], logic [31:0] rate, longint unsigned sat_seed,
+                                          real phase);
+  svr_rf_sat sat = add_satellite(0, SVR_RF_L5, sat_seed, 1000.0, 50.0, phase);
+  real residual;
+  sat.code_length = pilot.size();
+  sat.chip_ticks = int'(rate >> 27);
+  residual = (real'(rate) / 4294967296.0 - sat.chip_ticks / 32.0) * SampleRate;
+  sat.carrier_ratio = residual > 1.0e-3 ? 1000.0 / residual : 1.0e15;
+  sat.set_code(SVR_RF_PILOT, pilot);
+  sat.set_code(SVR_RF_DATA, data);
+  return sat;
+endfunction
+
+// A stop whose write spans an epoch has no single outcome, so it waits for the epoch
+task automatic stop_between_epochs(int channel);
+  longint epoch;
+  next_epoch(channel, epoch, 0);
+  if (epoch - period_now() < 30) wait_period(epoch + 3);
+  wr(chan_reg(channel, 'h28), 4);
+endtask
+
+task automatic test_win_code_wrap();
+  wrap_case_t cases[WrapRounds][3] = '{
+      '{'{0, 32'h3851_EB85, 2048, 7700}, '{1, 32'h1999_999A, 4096, 8191}, '{2, 32'h6000_0000, 8191, 7700}},
+      '{'{1, 32'h5000_0000, 8191, 7700}, '{2, 32'h2666_6666, 6000, 8191}, '{0, 32'h451E_B852, 8191, 8191}}};
+  bit pilot[3][];
+  bit data[3][];
+  svr_rf_sat sat[3];
+  svr_rf_band rf_band = u_rf.band(0);
+  int dumps_wanted = 0;
+  int run_samples;
+  clock_limit = 1_000_000;
+  bring_up();
+  if (Channels < 3) begin
+    fail("the code wrap test needs three channels");
+    return;
+  end
+  ring_setup(0, 32'h1000_0000, 16);
+
+  // Codes
+  for (int slot = 0; slot < 3; slot++) begin
+    pilot[slot] = new[WrapLengths[slot]];
+    data[slot] = new[WrapLengths[slot]];
+    for (int k = 0; k < WrapLengths[slot]; k++) begin
+      pilot[slot][k] = 1'($urandom);
+      data[slot][k] = 1'($urandom);
+    end
+    load_memory_code(slot, 40 * slot, pilot[slot], 1'b0, data[slot]);
+  end
+  release_input();
+  wait_clocks(600);
+
+  for (int round = 0; round < WrapRounds; round++) begin
+    longint start = period_now() + 400;
+    real slowest = 0.0;
+    foreach (cases[round][c]) begin
+      real period = WrapLengths[cases[round][c].slot] / (real'(cases[round][c].rate) / 4294967296.0);
+      if (period > slowest) slowest = period;
+    end
+    run_samples = int'(slowest * (WrapPeriods + 1));
+
+    // Channels on their signals
+    for (int c = 0; c < 3; c++) begin
+      wrap_case_t one = cases[round][c];
+      chan_cfg_t cfg;
+      int chip;
+      logic [31:0] frac;
+      real phase = real'($urandom_range(WrapLengths[one.slot] * 16 - 1)) / 16.0;
+      if (sat[c] != null) rf_band.detach(3 * (round - 1) + c);
+      sat[c] = wrap_signal(pilot[one.slot], data[one.slot], one.rate, 64'(seed) * 131 + 64'(3 * round + c), phase);
+      cfg = '{slot: one.slot, modulation: 0, band: 0, carr_inc: carrier_word(sat[c].if_hz + sat[c].doppler_hz),
+              code_inc: one.rate, early_late: one.early_late, very: one.very, epoch_modulus: 'h0101, loop: 0};
+      stage_channel(c, cfg);
+      truth_start(sat[c], 0, start, chip, frac);
+      start_channel(c, start, chip, frac);
+      dumps_wanted += int'(run_samples * (real'(one.rate) / 4294967296.0) / WrapLengths[one.slot]) - 2;
+      $display("round %0d channel %0d: %0d chips at %.4f chip per sample, E and L %0d, VE and VL %0d", round, c,
+               WrapLengths[one.slot], real'(one.rate) / 4294967296.0, one.early_late, one.very);
+    end
+
+    // Several wraps of every channel, then a stop
+    run_and_check(3 * (run_samples + 600), 30000);
+    for (int c = 0; c < 3; c++) stop_between_epochs(c);
+    check_ring(0);
+    $display("round %0d: window misses so far %0d", round, int'(u_dut.u_corr.window_misses_o));
+  end
+  final_ring(0);
+  $display("%0d dump records checked, at least %0d wanted", svr_model_checked(), dumps_wanted);
+  if (svr_model_checked() < dumps_wanted)
+    fail($sformatf("only %0d dump records checked, %0d wanted", svr_model_checked(), dumps_wanted));
+  check_window_misses();
+endtask
+
+`SVR_TEST(win_code_wrap)
