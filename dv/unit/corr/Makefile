@@ -3,7 +3,7 @@ BUILD := $(ROOT)/build/corr
 THREADS ?= 1
 COVERAGE := --coverage-line --coverage-user
 JOBS ?= 2
-TESTS := bpsk start commit slew blank tic boc overrun limits miss mixed rearm landing gold goldstart backslew late
+TESTS := bpsk start commit slew blank tic boc overrun limits miss mixed rearm landing gold goldstart backslew late shortword
 SEEDS := 1 2 3
 
 # Runs that fail as listed in the known issues, kept out of the verdict.

@@ -1375,6 +1375,60 @@ module svr_corr_tb #(
     drain(600);
   endtask
 
+  // Codes whose last word holds two or three chips, so the latest arm can
+  // still be two words behind the earliest one after the wrap. Five-word codes
+  // of that kind leave no ring entry outside the words the arms read and the
+  // next one.
+  function automatic ref_code short_word_code();
+    int unsigned lengths[5] = '{130, 131, 322, 323, 354};
+    ref_code code = new(lengths[$urandom%5], 1'($urandom));
+    return code;
+  endfunction
+
+  function automatic svr_chan_words_t short_word_words();
+    svr_chan_words_t words = random_words(random_modulation());
+    int unsigned early_late[4] = '{2048, 4096, 7700, 8191};
+    words.code_inc = chip_rate(100, 375);
+    words.offsets.very = $urandom % 2 == 0 ? 13'd7700 : 13'd8191;
+    words.offsets.early_late = $urandom % 3 == 0 ? ArmOffW'($urandom % 8192) :
+        ArmOffW'(early_late[$urandom%4]);
+    return words;
+  endfunction
+
+  // Two wraps of the current code, then a commit onto another such code.
+  task automatic shortword_rounds(int unsigned channel, int rounds);
+    for (int round = 0; round < rounds; round++) begin
+      int unsigned commits = model[channel].commits;
+      longint limit;
+      for (int wrap = 0; wrap < 2; wrap++) wait_sample(next_epoch(channel) + 1);
+      queue_arm(channel, short_word_words(), short_word_code(), now_sample);
+      limit = now_sample + 20_000;
+      while (model[channel].commits == commits && now_sample < limit) drain(1);
+      if (model[channel].commits == commits) fail($sformatf("channel %0d did not commit", channel));
+    end
+    for (int wrap = 0; wrap < 2; wrap++) wait_sample(next_epoch(channel) + 1);
+  endtask
+
+  task automatic test_shortword();
+    latency_low = 2;
+    latency_high = 40;
+    ready_percent = 50;
+    for (int unsigned channel = 0; channel < Channels; channel++) begin
+      ref_code code = short_word_code();
+      queue_start(channel, short_word_words(), code, 64 + channel % 9, 0, $urandom % code.length,
+                  $urandom, now_sample + channel % 5);
+    end
+    wait_tracking();
+    for (int unsigned channel = 0; channel < Channels; channel++) begin
+      automatic int unsigned thread_channel = channel;
+      fork
+        shortword_rounds(thread_channel, 4);
+      join_none
+    end
+    wait fork;
+    drain(100);
+  endtask
+
   // No command of the channel waits in its queue or between the engine and the model.
   function automatic bit settled(int unsigned channel);
     if (cmd_queue[channel].size() > 0) return 1'b0;
@@ -1468,6 +1522,7 @@ module svr_corr_tb #(
       "goldstart": test_goldstart();
       "backslew": test_backslew();
       "late": test_late();
+      "shortword": test_shortword();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 
@@ -1490,7 +1545,9 @@ module svr_corr_tb #(
            sticky_dumps
            ));
     end
-    if (test_name == "commit" && commits_seen == 0) fail("no commit took effect");
+    if ((test_name == "commit" || test_name == "shortword") && commits_seen == 0) begin
+      fail("no commit took effect");
+    end
     if (test_name == "tic" && snaps_checked == 0) fail("no snapshot was read");
     if (test_name == "miss" && (misses_expected == 0 || words_lost != Engines + 1)) begin
       fail($sformatf("miss: %0d words lost, %0d misses", words_lost, misses_expected));
