@@ -46,13 +46,14 @@ The chip window of a channel is a field of its state and travels around the
 ring with it, so the arms read it from the stage 1 register and no stage
 selects among channels. Per component it holds a ring of four words, each
 with its word index, and words 0 and 1 of the pending code. The stamps of
-the current and pending code, the pending length, the word of the earliest
-arm and the words still to be requested sit beside them.
+the current and pending code, the pending length, the recorded word of the
+earliest arm and the words still to be requested sit beside them.
 
 * Stage 1 picks the landing entry of the slot in flight, compares its stamp
   and bank with the channel's and chooses the ring entry it may take. It
-  also finds whether the earliest arm has entered a new word and whether
-  the ring holds the word two ahead.
+  also finds whether the earliest arm has entered a new word, whether the
+  latest arm is two words behind it and whether the ring holds the word two
+  ahead.
 * Stage 2 writes the landed word, frees its entry, swaps the pending words
   into the ring at a commit or first epoch, takes the slot's armed notice
   and pushes one request into the queue.
@@ -74,10 +75,47 @@ notice can arrive before the arm and is kept.
 We place a landing word by choice of entry rather than by word index,
 because a ring of four cannot hold the words on both sides of the period
 wrap when the word count is not a multiple of four. The entry may be any
-one outside the four words around the earliest arm (one behind it, two
-ahead). Protecting only the three words behind the landing word would let
-a word that lands late evict the next word after the refill check had
-already found it in the ring.
+one that holds none of the kept words, which run from the word of the
+latest arm (VL, or L when E and L lie outside VE and VL) through two ahead
+of the word of the earliest arm. Protecting only the three words behind
+the landing word would let a word that lands late evict the next word
+after the refill check had already found it in the ring. ``a_ring_once``
+checks that no ring holds a word index twice.
+
+The latest arm trails the earliest by twice the larger offset, less than 4
+chips, so it reads the earliest arm's word or the one before. The
+exception is the wrap of a code of ``W`` words whose last word holds 2 or
+3 chips. When the earliest arm enters word 0, the latest arm can still be
+in word ``W - 2``. The arms then read words ``W - 2``, ``W - 1`` and 0,
+word 1 was asked for on entering ``W - 1``, and entering word 0 would ask
+for word 2, which makes five words for four entries. The window therefore
+defers that entry while the latest arm is two words behind. It neither
+records the new lead word nor asks for a word, and it does not keep the
+word two ahead. The first sample with the latest arm in word ``W - 1``
+enters word 0 and asks for word 2. The recorded lead is ``W - 1`` and the
+lead word is 0 during the deferral, so ``a_lead_forward`` holds.
+``a_defer_at_wrap`` checks that a deferral occurs only at this wrap.
+
+The deferral costs no margin. It ends when the latest arm leaves word
+``W - 2``, which is twice the offset less the 2 or 3 chips of the last word
+(under 2 chips) after the earliest arm entered word 0. Word 2 is first read
+when that arm enters word 2, 64 chips after it entered word 0, so the
+request has more than 62 chips.
+The tightest requests are unchanged: entering ``W - 2`` asks for word 0
+and entering ``W - 1`` for word 1, and both words are first read 34 chips
+later when the last word holds 2 chips. The word two ahead must not be
+kept during the deferral on a five-word code (130 or 131 chips). There
+word 1 takes the entry of word 2 from the previous pass, and word 1 can
+land during the deferral. Keeping word 2 would leave it no entry. Word 2
+is then asked for when the deferral ends, like any word the ring lacks.
+
+After a commit or first epoch the ring holds words 0 and 1 and two empty
+entries, and a late arm still behind chip 0 reads no word. Its phase
+wraps into the last two chips of the new code, because an offset is below
+2 chips and no last word holds fewer than 2, so its word is ``W - 1``.
+That is the word behind the earliest arm's word 0, which is kept anyway,
+so the blocked arm neither defers the request for word 2 nor keeps an
+extra word. ``a_blocked_in_last_word`` checks where it wraps.
 
 The requests of a channel leave one per sample (at most six wait, four
 pending and two current), so each queue takes one push per clock. We use
@@ -88,6 +126,13 @@ three queues:
 * The current queue holds 12, two per channel and component, because at a
   commit the requests made at the old code's wrap are still queued when the
   new code's follow.
+
+The deferral at a short last word moves a request but adds none. Every
+word is still asked for once per pass and component, and a channel sends
+at most one request a sample. At a commit the old code's wrap still makes
+at most two requests per component (words 1 and 2), the deferred one
+before the commit epoch or not at all. The queue depths and the two
+landing entries per engine are therefore unchanged.
 
 ``WordQueueDepth`` (24) is their sum. The three queues are one generate
 over the queue class, with the depth taken from the class, and one priority
@@ -589,6 +634,10 @@ test           contents
                40 to 120 clocks after their request
 ``late``       armed notices 60 to 120 clocks behind their commands, with
                commit rounds and starts
+``shortword``  codes of 130, 131, 322, 323 and 354 chips (last word of 2 or
+               3 chips), VE and VL at 7,700 or 8,191, E and L up to 8,191,
+               0.1 to 0.375 chip a sample, words 2 to 40 clocks after a
+               request, two wraps and a commit four times on every channel
 =============  ==============================================================
 
 Every test runs with seeds 1, 2 and 3 on the 1-engine build (one band) and
@@ -599,15 +648,14 @@ misses of many engines in one clock differ from the 2-engine build. The
 other tests exercise one engine at a time and gain nothing from more
 engines. Each build is made once per run of the target.
 
-Results of ``make -C dv/unit/corr test JOBS=2``, built with coverage, on
-the RTL as it stands (the RTL before the write-back selects moved to stage
-1 gave the same):
+Results of ``make -C dv/unit/corr test``, built with coverage, on the RTL
+as it stands:
 
 ==========  ====================================  =====  ====  ======
 build       tests                                 seeds  runs  passed
 ==========  ====================================  =====  ====  ======
-1 engine    all 17                                1-3    51    51
-2 engines   all 17                                1-3    51    51
+1 engine    all 18                                1-3    54    54
+2 engines   all 18                                1-3    54    54
 16 engines  ``bpsk tic overrun miss mixed``       1      5     5
 ==========  ====================================  =====  ====  ======
 

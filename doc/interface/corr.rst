@@ -81,7 +81,7 @@ Rules
     write or loop update taken in the slot clock of sample ``n``. Like the
     phases, they are zero when ``running`` is clear.
 11. **Offsets.** Arm offsets above 4,096 (one chip) are handled the same way
-    up to 8,191, as long as the window holds the words.
+    up to 8,191 on every code length.
 
 Code words
 ~~~~~~~~~~
@@ -115,7 +115,10 @@ The rules the engine keeps are these.
   component of the pending code (the pilot alone for a single-component
   code) under the pending bank. While tracking, when the earliest arm
   enters word ``k`` the engine requests word ``k + 2`` modulo the code's
-  word count under the current bank, unless the window holds it. A channel
+  word count under the current bank, unless the window holds it. When the
+  latest arm is then still two words behind (at the wrap of a code whose
+  last word holds two or three chips), the entry waits until that arm
+  reaches the word before the earliest arm's. A channel
   sends at most one request per sample. Requests wait in three queues, 6
   for words 0 of pending codes, 6 for words 1 and 12 for current words
   (``WordQueueDepth`` = 24 in all). The engine presents a word 0 whenever
@@ -127,8 +130,10 @@ The rules the engine keeps are these.
   until the channel's next stage-2 clock. It is written into the pending
   words when its bank is pending, its stamp is the pending stamp and its
   index is 0 or 1. Otherwise it is written into the current ring when its
-  stamp is the current stamp and a ring entry outside the four words around
-  the earliest arm is free. Every other word is dropped as stale. Either
+  stamp is the current stamp and a ring entry holds none of the kept words,
+  which run from the latest arm's word through two ahead of the earliest
+  arm's word, leaving out the word two ahead while its entry waits. Every
+  other word is dropped as stale. Either
   way the entry is freed and ``word_credit_o`` pulses the clock after.
   ``svr_code`` must hold a credit for every word it sends
   (``a_landing_room``).

@@ -30,6 +30,7 @@ module svr_corr_arms
     output logic signed [NumArms-1:0][ProductW-1:0] product_i_o,  // replica sign applied
     output logic signed [NumArms-1:0][ProductW-1:0] product_q_o,
     output logic        [CodeWordIdxW-1:0]          lead_word_o,  // word of the earliest arm
+    output logic        [CodeWordIdxW-1:0]          trail_word_o, // word of the latest arm
     output logic                                    miss_o
 );
 
@@ -105,6 +106,9 @@ module svr_corr_arms
 
   assign lead_word_o = very_leads_q ? CodeWordIdxW'(phase_chip_q[ArmVe][ChipW-1:BitW]) :
       CodeWordIdxW'(phase_chip_q[ArmE][ChipW-1:BitW]);
+
+  assign trail_word_o = very_leads_q ? CodeWordIdxW'(phase_chip_q[ArmVl][ChipW-1:BitW]) :
+      CodeWordIdxW'(phase_chip_q[ArmL][ChipW-1:BitW]);
 
   // CHIP LOOKUP
   logic [Phases-1:0] pilot_hit;
@@ -239,6 +243,19 @@ module svr_corr_arms
   a_window_word_present :
   assert property (@(posedge clk) disable iff (!rst_n) !miss_o)
   else $error("a code window word needed by an arm is missing");
+
+  // A late arm blocked behind chip 0 wraps into the last two chips of the
+  // code, so its word is the one behind the earliest arm's word 0 and the
+  // window neither defers a request nor keeps a word for it.
+  logic [LengthW-1:0] length_q;
+
+  always_ff @(posedge clk) length_q <= length_i;
+
+  a_blocked_in_last_word :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    enable_i && new_code_i && (very_leads_q ? phase_behind_q[ArmVl] : phase_behind_q[ArmL]) |->
+      trail_word_o == CodeWordIdxW'((length_q - 1'b1) >> BitW))
+  else $error("a blocked late arm is outside the last word of the code");
 `endif
 
 endmodule

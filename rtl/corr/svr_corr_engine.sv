@@ -294,6 +294,7 @@ module svr_corr_engine
   logic signed [NumArms-1:0][ProductW-1:0] product_q;
 
   logic [CodeWordIdxW-1:0] lead_s1;
+  logic [CodeWordIdxW-1:0] trail_s1;
 
   svr_corr_arms u_arms (
       .clk         (clk),
@@ -314,6 +315,7 @@ module svr_corr_engine
       .product_i_o (product_i),
       .product_q_o (product_q),
       .lead_word_o (lead_s1),
+      .trail_word_o(trail_s1),
       .miss_o      (miss_s1)
   );
 
@@ -651,6 +653,7 @@ module svr_corr_engine
       .length_s1_i     (chan_s1_q.length),
       .track_s1_i      (track_s1),
       .lead_s1_i       (lead_s1),
+      .trail_s1_i      (trail_s1),
       .slot_s2_i       (time_s2_q.slot),
       .window_s2_i     (chan_s2_q.window),
       .switch_s2_i     (dry_epoch_s2_q || commit_s2_q),

@@ -26,6 +26,7 @@ module svr_corr_window
     input logic    [     LengthW-1:0] length_s1_i,
     input logic                       track_s1_i,
     input logic    [CodeWordIdxW-1:0] lead_s1_i,    // word of the earliest arm
+    input logic    [CodeWordIdxW-1:0] trail_s1_i,   // word of the latest arm
 
     // STAGE 2
     input  logic    [SlotW-1:0] slot_s2_i,
@@ -159,11 +160,15 @@ module svr_corr_window
         victim_s1 != '0;
   end
 
-  // The landing word may replace any entry outside the four words around the
-  // earliest arm (one behind it to two ahead). An entry of the same word comes
-  // first, then an empty one. A word that finds no such entry came too late
-  // for its pass and is dropped.
-  logic [Needed-1:0][CodeWordIdxW-1:0] needed_s1;
+  // The landing word may replace any entry outside the words from the latest
+  // arm's through two ahead of the earliest arm's. Across a last word of two
+  // or three chips the latest arm can be two words behind. The word two ahead
+  // is then not kept, because its request waits until the latest arm catches
+  // up, so four entries always hold the kept words. An entry of the same word
+  // comes first, then an empty one. A word that finds no such entry came too
+  // late for its pass and is dropped.
+  logic [Needed-1:0][CodeWordIdxW-1:0] needed_s1;  // one behind the earliest arm to two ahead
+  logic                                defer_s1;   // the latest arm is two words behind
 
   always_comb begin
     logic [CodeWordIdxW-1:0] last;
@@ -180,6 +185,7 @@ module svr_corr_window
     end else begin
       needed_s1[3] = CodeWordIdxW'(plus_two);
     end
+    defer_s1 = trail_s1_i != lead_s1_i && trail_s1_i != needed_s1[0];
   end
 
   always_comb begin
@@ -190,10 +196,9 @@ module svr_corr_window
     ring = window_s1_i.ring[landed_s1.tag.comp];
     for (int unsigned entry = 0; entry < WinWords; entry++) begin
       logic kept;
-      kept = 1'b0;
-      for (int unsigned around = 0; around < Needed; around++) begin
-        kept = kept || ring[entry].index == needed_s1[around];
-      end
+      kept = ring[entry].index == trail_s1_i || ring[entry].index == needed_s1[0] ||
+          ring[entry].index == needed_s1[1] || ring[entry].index == needed_s1[2] ||
+          (ring[entry].index == needed_s1[3] && !defer_s1);
       same[entry]  = ring[entry].valid && ring[entry].index == landed_s1.tag.index;
       spare[entry] = !ring[entry].valid || !kept;
     end
@@ -211,12 +216,15 @@ module svr_corr_window
 
   // STAGE 1 REFILL CHECK
   // Entering word k asks for word k+2 of the period, unless the ring holds it.
+  // While the latest arm is two words behind, the entry waits and the
+  // recorded lead stays, so the check is made once that arm leaves its word.
   logic                                entering_s1;
   logic [CodeWordIdxW-1:0]             ahead_s1;
   logic [       Comps-1:0]             wanted_s1;
 
   always_comb begin
-    entering_s1 = track_s1_i && (!window_s1_i.lead_valid || lead_s1_i != window_s1_i.lead);
+    entering_s1 = track_s1_i && (!window_s1_i.lead_valid || lead_s1_i != window_s1_i.lead) &&
+        !defer_s1;
     ahead_s1 = needed_s1[3];
     for (int unsigned comp = 0; comp < Comps; comp++) begin
       logic held;
@@ -502,6 +510,32 @@ module svr_corr_window
   assert property (@(posedge clk) disable iff (!rst_n)
     track_s1_i && window_s1_i.lead_valid |-> lead_s1_i == window_s1_i.lead || lead_s1_i == lead_following)
   else $error("earliest arm moved back or skipped a word");
+
+  a_defer_at_wrap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    track_s1_i && defer_s1 |-> lead_s1_i == '0 && WordsW'(trail_s1_i) + WordsW'(2) == words_s1)
+  else $error("latest arm two words behind away from the code wrap");
+
+  // A landing word takes the entry that holds its index, so no index is held twice.
+  logic [Comps-1:0] ring_repeat;
+
+  always_comb begin
+    ring_repeat = '0;
+    for (int unsigned comp = 0; comp < Comps; comp++) begin
+      for (int unsigned entry = 0; entry < WinWords; entry++) begin
+        for (int unsigned other = entry + 1; other < WinWords; other++) begin
+          if (window_o.ring[comp][entry].valid && window_o.ring[comp][other].valid &&
+              window_o.ring[comp][entry].index == window_o.ring[comp][other].index) begin
+            ring_repeat[comp] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  a_ring_once :
+  assert property (@(posedge clk) disable iff (!rst_n) ring_repeat == '0)
+  else $error("window ring holds a word index twice");
 
   a_landing_room :
   assert property (@(posedge clk) disable iff (!rst_n) word_valid_i |-> !(&landing_valid_q))
