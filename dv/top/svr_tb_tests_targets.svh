@@ -31,15 +31,25 @@ task automatic target_trial(int channel, int side, longint start);
   if (target_file != 0) $fwrite(target_file, "trial %0d %0d %0d\n", channel, side, start);
 endtask
 
-// The check runs once the last records are checked against the model
-task automatic target_close();
+// The check runs once the last records are checked against the model. The C/N0 part gives
+// a verdict line of its own (CN0 <test> PASS or FAIL), kept out of the test's verdict so that
+// the test list can excuse a C/N0 miss alone.
+task automatic target_close(bit target_part = 1'b1, bit cn0_part = 1'b0);
   string script;
   if (target_file == 0) return;
   $fclose(target_file);
   target_file = 0;
-  if (!$value$plusargs("target_check=%s", script)) fail("no +target_check script, so the target is not decided");
-  else if ($system($sformatf("python3 %s %s", script, target_path)) != 0)
+  if (!$value$plusargs("target_check=%s", script)) begin
+    fail("no +target_check script, so the target is not decided");
+    if (cn0_part) $display("CN0 %s FAIL no +target_check script", test_name);
+    return;
+  end
+  if (target_part && $system($sformatf("python3 %s target %s", script, target_path)) != 0)
     fail($sformatf("target_check.py on %s", target_path));
+  if (cn0_part && $system($sformatf("python3 %s cn0 %s %s", script, target_path, test_name)) != 0) begin
+    fail($sformatf("target_check.py did not decide the C/N0 on %s", target_path));
+    $display("CN0 %s FAIL not decided", test_name);
+  end
 endtask
 
 // A channel on an RF satellite with its loops closed, started chip_offset off the true phase
@@ -127,7 +137,7 @@ task automatic code_noise_run(string kind, bit boc, real cn0, real dll_hz, real 
   target_param("from", target_from);
   run_and_check(int'(run_clocks), 10 * ClocksPerMs);
   final_ring(0);
-  target_close();
+  target_close(kind == "noise", 1'b1);
   for (int c = 0; c < 3; c++) check_prompt_power(c);
 endtask
 

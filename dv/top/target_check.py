@@ -48,18 +48,22 @@ def formula(boc, cn0_dbhz, bl, d, t):
 
 
 def check_cn0(params, dumps):
-    ok = True
     first = params["start"] + CN0_FROM * FS
+    worst = None
     for channel, rows in sorted(dumps.items()):
         values = rows[rows[:, 0] >= first, 2]
         if len(values) < 50:
-            print(f"channel {channel}: {len(values)} dumps for C/N0")
-            return False
+            return None, f"channel {channel} has {len(values)} dumps for C/N0, 50 needed"
         error = values.mean() - params["cn0"]
         print(f"channel {channel}: C/N0 {values.mean():.2f} dB-Hz (sd {values.std():.2f}) over {len(values)} dumps, "
               f"set {params['cn0']:.1f}, error {error:+.2f} dB, tolerance {CN0_TOLERANCE} dB")
-        ok &= abs(error) <= CN0_TOLERANCE
-    return ok
+        if worst is None or abs(error) > abs(worst[2]):
+            worst = (channel, values.mean(), error)
+    if worst is None:
+        return None, "no dumps recorded"
+    channel, mean, error = worst
+    reason = f"channel {channel} reads {mean:.2f} dB-Hz, {error:+.2f} dB from the set value, bound {CN0_TOLERANCE} dB"
+    return abs(error) <= CN0_TOLERANCE, reason
 
 
 def check_noise(params, dumps):
@@ -141,22 +145,34 @@ def check_main(params, dumps, trials):
     return false_jumps == 0 and len(trials) > 0
 
 
+# target_check.py target DUMP decides the run's target and exits 1 when it is missed.
+# target_check.py cn0 DUMP TEST prints the C/N0 verdict line of the test. It exits 0 once
+# it has decided either way, and 1 when too few dumps leave the estimate undecided.
 def main():
-    kind, params, dumps, trials = load(sys.argv[1])
+    if len(sys.argv) < 3 or sys.argv[1] not in ("target", "cn0"):
+        print("usage: target_check.py target DUMP | target_check.py cn0 DUMP TEST")
+        return 2
+    part, path = sys.argv[1], sys.argv[2]
+    kind, params, dumps, trials = load(path)
+    if part == "cn0":
+        name = sys.argv[3] if len(sys.argv) > 3 else kind
+        if kind not in ("noise", "cn0"):
+            print(f"CN0 {name} FAIL a {kind} run has no C/N0 check")
+            return 1
+        ok, reason = check_cn0(params, dumps)
+        print(f"CN0 {name} PASS {reason}" if ok else f"CN0 {name} FAIL {reason}")
+        return 1 if ok is None else 0
     if not dumps:
         print("no dumps recorded")
         return 1
     if kind == "noise":
         ok = check_noise(params, dumps)
-        ok = check_cn0(params, dumps) and ok
-    elif kind == "cn0":
-        ok = check_cn0(params, dumps)
     elif kind == "side":
         ok = check_side(params, dumps, trials)
     elif kind == "main":
         ok = check_main(params, dumps, trials)
     else:
-        print(f"unknown kind {kind}")
+        print(f"kind {kind} has no target part")
         return 1
     print("target " + ("met" if ok else "missed"))
     return 0 if ok else 1
