@@ -201,14 +201,15 @@ function automatic int capture_count(search_cfg_t cfg);
   return count > (2 << FftLog2Max) ? 2 << FftLog2Max : count;
 endfunction
 
-// Clocks from the last and the first captured sample to the write response of the last
-// search record, and the frame count that the search needs at one sample per clock
+// Clocks to the write response of the last search record from T_cap, the first stored
+// sample, and from the last captured sample
 longint search_from_last;
-longint search_from_first;
+longint search_from_cap;
 
 task automatic search_times(search_cfg_t cfg, int words[16]);
-  longint last = capture_last_sample(words, period_now(), capture_count(cfg), cfg.rate);
-  longint first = last - ((longint'(capture_count(cfg) - 1) * 1023) >>> 8) - 8;
+  longint near = period_now();
+  longint t_cap = near - longint'(unsigned'(32'(near) - words[15]));
+  longint last = capture_last_sample(words, near, capture_count(cfg), cfg.rate);
   longint response;
   wait_clocks(200);
   if (search_response_clock.size() == 0) begin
@@ -218,9 +219,9 @@ task automatic search_times(search_cfg_t cfg, int words[16]);
   response = search_response_clock[$];
   search_response_clock.delete();
   search_from_last = response - (origin + 3 * last);
-  search_from_first = response - (origin + 3 * first);
-  $display("search time: %0d clocks (%.3f ms) from the last captured sample, %0d clocks (%.3f ms) from the first",
-           search_from_last, search_from_last * 10.182e-6, search_from_first, search_from_first * 10.182e-6);
+  search_from_cap = response - (origin + 3 * t_cap);
+  $display("search time: %0d clocks (%.3f ms) from T_cap, %0d clocks (%.3f ms) from the last captured sample",
+           search_from_cap, search_from_cap * 10.182e-6, search_from_last, search_from_last * 10.182e-6);
 endtask
 
 // One search on a satellite, its record checked, the handoff held against the truth
@@ -634,10 +635,10 @@ task automatic test_search_time_e1();
   cfg.last = 40;
   search_satellite(cfg, sat, words, started);
   if (!words[0][22]) fail("E1 search at 48 dB-Hz made no handoff");
-  if (search_from_last > 33 * 98208)
-    fail($sformatf("search took %.3f ms from the last captured sample, target 33 ms", search_from_last * 10.182e-6));
-  $display("search time E1 4 ms, 81 rows: %.3f ms from the last captured sample (target 33 ms), %.3f ms from the first",
-           search_from_last * 10.182e-6, search_from_first * 10.182e-6);
+  $display("search time E1 4 ms, 81 rows: %.3f ms from T_cap (target 33 ms), %.3f ms from the last captured sample",
+           search_from_cap * 10.182e-6, search_from_last * 10.182e-6);
+  if (search_from_cap > 33 * 98208)
+    fail($sformatf("search took %.3f ms from T_cap, target 33 ms", search_from_cap * 10.182e-6));
 endtask
 
 `SVR_TEST(search_bin_offsets)
