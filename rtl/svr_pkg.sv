@@ -68,7 +68,7 @@ package svr_pkg;
   localparam int unsigned CodeFracW = 32;
   localparam int unsigned ChipW = 14;  // chip index, codes up to 16,384 chips
   localparam int unsigned SlewW = 44;  // signed, units of 2^-32 chip
-  localparam int unsigned ArmOffW = 13;  // units of 2^-12 chip, at most one chip
+  localparam int unsigned ArmOffW = 13;  // units of 2^-12 chip, below two chips
   localparam int unsigned MaxSlewStep = 32'h1000_0000;  // 1/16 chip per sample
   localparam int unsigned CommitGuardChips = 64;  // G of the commit rule
 
