@@ -87,7 +87,7 @@ unit       before     before     after      after      cells      cells      gui
 ``fft``    -3.048     -1.622     +0.044     +0.117     251,673    250,925    200,000    yes
 ``lock``   -10.311    -7.777     -3.145     +0.007     154,543    160,847    100,000    repaired
 ``loop``   -20.860    -9.086     -8.603     -1.291     323,701    285,915    150,000    no
-``corr``   -859.656   -42.457    +2.233     -1.806     773,132    521,640    450,000    no
+``corr``   -859.656   -42.457    +2.240     -1.673     773,132    516,450    450,000    no
 ``code``   -6.689     -1.700     -0.700     +0.358     785,235    193,404    100,000    repaired
 =========  =========  =========  =========  =========  =========  =========  =========  =======
 
@@ -206,18 +206,21 @@ own with the 3 ns budget on its ports.
 =============  ========  =========  ==========  =========  =========  =netlist        plain     reg2reg    repaired    failing    cells      flops
                                                 repaired
 =============  ========  =========  ==========  =========  =========  ========
-``svr_corr``   +2.233    +2.233     -1.806      416        521,640    144,524
-engine         +2.233    +2.233     -1.806      26         32,302     8,978
+``svr_corr``   +2.240    +2.288     -1.673      368        516,450    145,644
+engine         +2.288    +2.288     -1.673      23         31,977     9,048
 =============  ========  =========  ==========  =========  =========  ========
 
 No endpoint fails in the plain netlist. Its worst path runs in every
 engine from the NCO's slew clamp flag (``clamp_high_q``) into the
-write-back selects of stage 1. After repair the same path fails by 1.806
-ns, at 26 endpoints in each engine (the write-back selects, the generation
-and armed flags, the snapshot generation and the event). The removal of
+write-back selects of stage 1. After repair the same path fails by 1.673
+ns, at 23 endpoints in each engine (the write-back selects, the generation
+and armed flags, the snapshot generation and the update flag). The event
+ports and the holding registers meet timing after repair, with the dump
+flag in a register of its own and each holding enable in three copies of
+at most 287 loads. The removal of
 the ABC buffers left the clamp flag with 141 loads and the chip carry of
 the NCO with 47, and ``repair_design`` did not buffer either, so these two
-nets take 2.6 ns of the path. Buffers are 1.1 % and inverters 4.1 % of the
+nets take 2.6 ns of the path. Buffers are 1.2 % and inverters 4.1 % of the
 repaired cells.
 
 A first run of this hierarchy decided the holding register in stage 2, so
@@ -237,15 +240,15 @@ part                                       cells     flops     area (um2)
 =========================================  ========  ========  =========
 NCO (``u_nco``)                            3,329     355       47,563
 wipe-off (``u_wipe``)                      495       15        5,558
-arms (``u_arms``)                          4,710     151       61,134
-window (``u_window``)                      4,885     808       85,939
-accumulators and holding (``u_accum``)     10,680    2,871     216,429
-state ring, write-back selects, snapshots  8,203     4,778     269,576
-whole engine                               32,302    8,978     686,199
+arms (``u_arms``)                          4,573     151       59,383
+window (``u_window``)                      5,076     826       89,063
+accumulators and holding (``u_accum``)     10,303    2,878     216,560
+state ring, write-back selects, snapshots  8,201     4,823     271,457
+whole engine                               31,977    9,048     689,584
 =========================================  ========  ========  =========
 
-Sixteen engines come to 516,832 cells and the routing with its repair to
-4,808, so the unit is 71,640 cells over its guide of 450,000. Flops are
+Sixteen engines come to 511,632 cells and the routing with its repair to
+4,818, so the unit is 66,450 cells over its guide of 450,000. Flops are
 more than a quarter of the cells and 64 % of the area. The largest
 flop groups are the three stage registers of the channel state, the three
 holding registers and the integration ring. The holding registers stay

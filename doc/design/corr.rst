@@ -193,9 +193,10 @@ The event of sample ``n`` leaves a register in ``T0 + 2``, except its
 ``saturated`` bit. The last sample of an integration is added in ``T0 + 2``,
 so that bit is formed from the accumulator adders of the same clock and
 reaches the port through one AND gate. The holding register is checked in
-stage 1 against the decoded dump read of the same clock, and the result is
-registered as one write flag per slot, so a flop drives the enables of each
-holding register.
+stage 1 against the decoded dump read of the same clock. The result is
+registered as the event's dump flag and, per slot, as three write enables
+that each load about a third of the holding register. The copies differ in
+reset and polarity because Yosys merges identical flops.
 
 The products of every arm are registered with the replica sign already
 applied. The 18 signed multiples of the wiped sample (0, ±1, ±13, ±19, ±25
@@ -292,7 +293,8 @@ We therefore removed the wide selects and decodes rather than the depth:
 * Dump and snapshot reads select through one registered one-hot flag per
   engine and slot. Each flag drives one holding register (502 bits)
   instead of three in every engine.
-* The holding-register write enable is one registered flag per slot.
+* The holding-register write enable is registered per slot, in three
+  copies apart from the dump flag of the event.
 * Commands, updates and reads are decoded into a one-hot engine vector by
   compares, not by a multiply and a subtract.
 * The miss count adds in the clock after the pulse.

@@ -65,6 +65,7 @@ module svr_corr_accum
   logic signed [NumArms-1:0][ProductW-1:0] product_q_q;
   logic                                    blank_q;
   logic                                    close_q;
+  logic                                    dump_q;
   logic        [  Slots-1:0]               write_slot_q;  // the slot whose dump is held
 
   // Products of a sample that adds nothing are registered as zero, so the
@@ -83,17 +84,21 @@ module svr_corr_accum
     if (!rst_n) begin
       blank_q <= 1'b0;
       close_q <= 1'b0;
+      dump_q <= 1'b0;
       write_slot_q <= '0;
       drop_o <= 1'b0;
     end else begin
       blank_q <= blank_i;
       close_q <= close_i;
+      dump_q <= close_i && !hold_full;
       write_slot_q <= close_i && !hold_full ? Slots'(1) << slot_s1_i : '0;
       drop_o <= close_i && hold_full;
     end
   end
 
-  assign dump_o = |write_slot_q;
+  // The dump flag has its own register to keep the event and the overrun
+  // flag off the holding enables, which have hundreds of loads.
+  assign dump_o = dump_q;
 
   // ACCUMULATE
   // A product is below 2^12 in magnitude, so a sum clips only when the upper
@@ -173,13 +178,30 @@ module svr_corr_accum
     end
   end
 
+  // HOLDING ENABLES
+  // Each holding register has its enable registered three times, each copy
+  // loading about a third of the register. Synthesis merges registers of one
+  // function, which is why the copies differ in reset and polarity.
+  // write_slot_q has a reset and loads the flags, the tags and arm 0. The
+  // copy for arms 1 to 3 has no reset, and the copy for arms 4 to 6 has none
+  // and is active low.
+  localparam int unsigned MiddleFirstAcc = 2;
+  localparam int unsigned HighFirstAcc = 8;
+
+  logic [Slots-1:0] write_middle_q;
+  logic [Slots-1:0] skip_high_q;
+
+  always_ff @(posedge clk) begin
+    write_middle_q <= close_i && !hold_full ? Slots'(1) << slot_s1_i : '0;
+    skip_high_q <= ~(close_i && !hold_full ? Slots'(1) << slot_s1_i : '0);
+  end
+
   // HOLDING REGISTERS
   dump_t hold_q[Slots];
 
   always_ff @(posedge clk) begin
     for (int unsigned slot = 0; slot < Slots; slot++) begin
       if (write_slot_q[slot]) begin
-        hold_q[slot].acc <= integ_sum.acc;
         hold_q[slot].blanked <= integ_sum.blanked;
         hold_q[slot].saturated <= integ_sum.saturated;
         hold_q[slot].overrun <= integ_s2_q.overrun;
@@ -187,6 +209,14 @@ module svr_corr_accum
         hold_q[slot].sample <= sample_i;
         hold_q[slot].carr_inc <= carr_inc_i;
         hold_q[slot].code_inc <= code_inc_i;
+        hold_q[slot].acc[MiddleFirstAcc-1:0] <= integ_sum.acc[MiddleFirstAcc-1:0];
+      end
+      if (write_middle_q[slot]) begin
+        hold_q[slot].acc[HighFirstAcc-1:MiddleFirstAcc] <=
+            integ_sum.acc[HighFirstAcc-1:MiddleFirstAcc];
+      end
+      if (!skip_high_q[slot]) begin
+        hold_q[slot].acc[NumAccs-1:HighFirstAcc] <= integ_sum.acc[NumAccs-1:HighFirstAcc];
       end
     end
   end
@@ -224,6 +254,11 @@ module svr_corr_accum
   assert property (@(posedge clk) disable iff (!rst_n)
     (free_i & ~hold_valid_q & ~write_slot_q) == '0)
   else $error("holding register read while empty");
+
+  a_dump_written :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dump_q == |write_slot_q && write_middle_q == write_slot_q && skip_high_q == ~write_slot_q)
+  else $error("dump flag or holding enables differ");
 
   a_one_read_per_clock :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(free_i))
