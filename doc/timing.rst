@@ -87,7 +87,7 @@ unit       before     before     after      after      cells      cells      gui
 ``fft``    -3.048     -1.622     +0.044     +0.117     251,673    250,925    200,000    yes
 ``lock``   -10.311    -7.777     -3.145     +0.007     154,543    160,847    100,000    repaired
 ``loop``   -20.860    -9.086     -8.603     -1.291     323,701    285,915    150,000    no
-``corr``   -859.656   -42.457    +2.240     -1.673     773,132    516,450    450,000    no
+``corr``   -859.656   -42.457    +2.240     -1.587     773,132    531,970    450,000    no
 ``code``   -6.689     -1.700     -0.700     +0.358     785,235    193,404    100,000    repaired
 =========  =========  =========  =========  =========  =========  =========  =========  =======
 
@@ -206,21 +206,21 @@ own with the 3 ns budget on its ports.
 =============  ========  =========  ==========  =========  =========  =netlist        plain     reg2reg    repaired    failing    cells      flops
                                                 repaired
 =============  ========  =========  ==========  =========  =========  ========
-``svr_corr``   +2.240    +2.288     -1.673      368        516,450    145,644
-engine         +2.288    +2.288     -1.673      23         31,977     9,048
+``svr_corr``   +2.240    +2.359     -1.587      384        531,970    145,596
+engine         +2.359    +2.359     -1.587      24         32,947     9,045
 =============  ========  =========  ==========  =========  =========  ========
 
 No endpoint fails in the plain netlist. Its worst path runs in every
 engine from the NCO's slew clamp flag (``clamp_high_q``) into the
-write-back selects of stage 1. After repair the same path fails by 1.673
-ns, at 23 endpoints in each engine (the write-back selects, the generation
+write-back selects of stage 1. After repair the same path fails by 1.587
+ns, at 24 endpoints in each engine (the write-back selects, the generation
 and armed flags, the snapshot generation and the update flag). The event
 ports and the holding registers meet timing after repair, with the dump
-flag in a register of its own and each holding enable in three copies of
-at most 287 loads. The removal of
+flag in a register of its own and each holding enable in two copies. The
+removal of
 the ABC buffers left the clamp flag with 141 loads and the chip carry of
 the NCO with 47, and ``repair_design`` did not buffer either, so these two
-nets take 2.6 ns of the path. Buffers are 1.2 % and inverters 4.1 % of the
+nets take 2.6 ns of the path. Buffers are 2.0 % and inverters 4.0 % of the
 repaired cells.
 
 A first run of this hierarchy decided the holding register in stage 2, so
@@ -241,14 +241,14 @@ part                                       cells     flops     area (um2)
 NCO (``u_nco``)                            3,329     355       47,563
 wipe-off (``u_wipe``)                      495       15        5,558
 arms (``u_arms``)                          4,573     151       59,383
-window (``u_window``)                      5,076     826       89,063
-accumulators and holding (``u_accum``)     10,303    2,878     216,560
-state ring, write-back selects, snapshots  8,201     4,823     271,457
-whole engine                               31,977    9,048     689,584
+window (``u_window``)                      5,254     826       90,441
+accumulators and holding (``u_accum``)     11,063    2,875     221,259
+state ring, write-back selects, snapshots  8,233     4,823     271,679
+whole engine                               32,947    9,045     695,882
 =========================================  ========  ========  =========
 
-Sixteen engines come to 511,632 cells and the routing with its repair to
-4,818, so the unit is 66,450 cells over its guide of 450,000. Flops are
+Sixteen engines come to 527,152 cells and the routing with its repair to
+4,818, so the unit is 81,970 cells over its guide of 450,000. Flops are
 more than a quarter of the cells and 64 % of the area. The largest
 flop groups are the three stage registers of the channel state, the three
 holding registers and the integration ring. The holding registers stay

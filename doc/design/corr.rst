@@ -194,9 +194,9 @@ The event of sample ``n`` leaves a register in ``T0 + 2``, except its
 so that bit is formed from the accumulator adders of the same clock and
 reaches the port through one AND gate. The holding register is checked in
 stage 1 against the decoded dump read of the same clock. The result is
-registered as the event's dump flag and, per slot, as three write enables
-that each load about a third of the holding register. The copies differ in
-reset and polarity because Yosys merges identical flops.
+registered as the event's dump flag and, per slot, as two write enables
+that each load about half of the holding register. The second copy is
+active low with a reset value of ones, because Yosys merges identical flops.
 
 The products of every arm are registered with the replica sign already
 applied. The 18 signed multiples of the wiped sample (0, ±1, ±13, ±19, ±25
@@ -293,7 +293,7 @@ We therefore removed the wide selects and decodes rather than the depth:
 * Dump and snapshot reads select through one registered one-hot flag per
   engine and slot. Each flag drives one holding register (502 bits)
   instead of three in every engine.
-* The holding-register write enable is registered per slot, in three
+* The holding-register write enable is registered per slot, in two
   copies apart from the dump flag of the event.
 * Commands, updates and reads are decoded into a one-hot engine vector by
   compares, not by a multiply and a subtract.

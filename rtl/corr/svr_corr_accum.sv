@@ -179,21 +179,20 @@ module svr_corr_accum
   end
 
   // HOLDING ENABLES
-  // Each holding register has its enable registered three times, each copy
-  // loading about a third of the register. Synthesis merges registers of one
-  // function, which is why the copies differ in reset and polarity.
-  // write_slot_q has a reset and loads the flags, the tags and arm 0. The
-  // copy for arms 1 to 3 has no reset, and the copy for arms 4 to 6 has none
-  // and is active low.
-  localparam int unsigned MiddleFirstAcc = 2;
-  localparam int unsigned HighFirstAcc = 8;
+  // The enable of each holding register is registered twice, each copy
+  // loading about half of the register. Synthesis merges registers of one
+  // function, so the copy for arms 2 to 6 is kept active low with a reset
+  // value of ones.
+  localparam int unsigned UpperFirstAcc = 4;
 
-  logic [Slots-1:0] write_middle_q;
-  logic [Slots-1:0] skip_high_q;
+  logic [Slots-1:0] skip_upper_q;
 
-  always_ff @(posedge clk) begin
-    write_middle_q <= close_i && !hold_full ? Slots'(1) << slot_s1_i : '0;
-    skip_high_q <= ~(close_i && !hold_full ? Slots'(1) << slot_s1_i : '0);
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      skip_upper_q <= '1;
+    end else begin
+      skip_upper_q <= ~(close_i && !hold_full ? Slots'(1) << slot_s1_i : '0);
+    end
   end
 
   // HOLDING REGISTERS
@@ -209,14 +208,10 @@ module svr_corr_accum
         hold_q[slot].sample <= sample_i;
         hold_q[slot].carr_inc <= carr_inc_i;
         hold_q[slot].code_inc <= code_inc_i;
-        hold_q[slot].acc[MiddleFirstAcc-1:0] <= integ_sum.acc[MiddleFirstAcc-1:0];
+        hold_q[slot].acc[UpperFirstAcc-1:0] <= integ_sum.acc[UpperFirstAcc-1:0];
       end
-      if (write_middle_q[slot]) begin
-        hold_q[slot].acc[HighFirstAcc-1:MiddleFirstAcc] <=
-            integ_sum.acc[HighFirstAcc-1:MiddleFirstAcc];
-      end
-      if (!skip_high_q[slot]) begin
-        hold_q[slot].acc[NumAccs-1:HighFirstAcc] <= integ_sum.acc[NumAccs-1:HighFirstAcc];
+      if (!skip_upper_q[slot]) begin
+        hold_q[slot].acc[NumAccs-1:UpperFirstAcc] <= integ_sum.acc[NumAccs-1:UpperFirstAcc];
       end
     end
   end
@@ -257,7 +252,7 @@ module svr_corr_accum
 
   a_dump_written :
   assert property (@(posedge clk) disable iff (!rst_n)
-    dump_q == |write_slot_q && write_middle_q == write_slot_q && skip_high_q == ~write_slot_q)
+    dump_q == |write_slot_q && skip_upper_q == ~write_slot_q)
   else $error("dump flag or holding enables differ");
 
   a_one_read_per_clock :
