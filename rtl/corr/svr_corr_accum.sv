@@ -65,6 +65,7 @@ module svr_corr_accum
   logic signed [NumArms-1:0][ProductW-1:0] product_q_q;
   logic                                    blank_q;
   logic                                    close_q;
+  logic                                    dump_q;
   logic        [  Slots-1:0]               write_slot_q;  // the slot whose dump is held
 
   // Products of a sample that adds nothing are registered as zero, so the
@@ -83,17 +84,21 @@ module svr_corr_accum
     if (!rst_n) begin
       blank_q <= 1'b0;
       close_q <= 1'b0;
+      dump_q <= 1'b0;
       write_slot_q <= '0;
       drop_o <= 1'b0;
     end else begin
       blank_q <= blank_i;
       close_q <= close_i;
+      dump_q <= close_i && !hold_full;
       write_slot_q <= close_i && !hold_full ? Slots'(1) << slot_s1_i : '0;
       drop_o <= close_i && hold_full;
     end
   end
 
-  assign dump_o = |write_slot_q;
+  // The dump flag has its own register to keep the event and the overrun
+  // flag off the holding enables, which have hundreds of loads.
+  assign dump_o = dump_q;
 
   // ACCUMULATE
   // A product is below 2^12 in magnitude, so a sum clips only when the upper
@@ -173,13 +178,29 @@ module svr_corr_accum
     end
   end
 
+  // HOLDING ENABLES
+  // The enable of each holding register is registered twice, each copy
+  // loading about half of the register. Synthesis merges registers of one
+  // function, so the copy for arms 2 to 6 is kept active low with a reset
+  // value of ones.
+  localparam int unsigned UpperFirstAcc = 4;
+
+  logic [Slots-1:0] skip_upper_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      skip_upper_q <= '1;
+    end else begin
+      skip_upper_q <= ~(close_i && !hold_full ? Slots'(1) << slot_s1_i : '0);
+    end
+  end
+
   // HOLDING REGISTERS
   dump_t hold_q[Slots];
 
   always_ff @(posedge clk) begin
     for (int unsigned slot = 0; slot < Slots; slot++) begin
       if (write_slot_q[slot]) begin
-        hold_q[slot].acc <= integ_sum.acc;
         hold_q[slot].blanked <= integ_sum.blanked;
         hold_q[slot].saturated <= integ_sum.saturated;
         hold_q[slot].overrun <= integ_s2_q.overrun;
@@ -187,6 +208,10 @@ module svr_corr_accum
         hold_q[slot].sample <= sample_i;
         hold_q[slot].carr_inc <= carr_inc_i;
         hold_q[slot].code_inc <= code_inc_i;
+        hold_q[slot].acc[UpperFirstAcc-1:0] <= integ_sum.acc[UpperFirstAcc-1:0];
+      end
+      if (!skip_upper_q[slot]) begin
+        hold_q[slot].acc[NumAccs-1:UpperFirstAcc] <= integ_sum.acc[NumAccs-1:UpperFirstAcc];
       end
     end
   end
@@ -224,6 +249,11 @@ module svr_corr_accum
   assert property (@(posedge clk) disable iff (!rst_n)
     (free_i & ~hold_valid_q & ~write_slot_q) == '0)
   else $error("holding register read while empty");
+
+  a_dump_written :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dump_q == |write_slot_q && skip_upper_q == ~write_slot_q)
+  else $error("dump flag or holding enables differ");
 
   a_one_read_per_clock :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(free_i))
