@@ -253,7 +253,7 @@ more than a quarter of the cells and 64 % of the area. The largest
 flop groups are the three stage registers of the channel state, the three
 holding registers and the integration ring. The holding registers stay
 flops, three per engine and selected by slot inside the engine, because
-the smallest SRAM macro would hold one 669-bit dump in eleven macros.
+the smallest SRAM macro would hold one 502-bit dump in eight macros.
 
 The ``after`` row of lock is ``make -C syn synth UNITS=lock`` on the RTL
 with its per-channel values in RAM and a holder count per code slot (165

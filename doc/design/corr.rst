@@ -454,7 +454,7 @@ whole engine           31,673         8,553
 The windows ride the state ring as fields of the channel word (1,062 bits
 per stage register), so no memory of windows was inferred as flops and no
 select over the slots was built. The largest flop groups are the three
-ring registers, the holding registers (3 x 669 bits) and the integration
+ring registers, the holding registers (3 x 502 bits) and the integration
 ring (3 x 382 bits), and no module holds an unexpected adder tree or wide
 mux.
 
