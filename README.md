@@ -109,6 +109,14 @@ We keep CI short by choosing, run by run, what is instrumented:
   `make targets` runs the long forms (`TARGET_FULL` in `dv/top/Makefile`).
 - The mutant copies are built without coverage.
 
+Every unit and top-level run starts from random initial state
+(`+verilator+rand+reset+2` with the run's `+verilator+seed`), so every
+unreset 4-state flop, flop RAM and testbench variable starts at a value
+drawn from the seed. The code-noise and C/N0 runs print a C/N0 verdict of
+their own (`CN0 <test> PASS` or `FAIL`), and `KNOWN_CN0` in
+`dv/top/Makefile` excuses only that verdict on its runs. `KNOWN_FAIL` names
+whole runs that are known to fail.
+
 `make test` runs the top-level list and the unit tests side by side, each
 under its own make job server (`TOP_JOBS`, 7 slots, and `UNIT_JOBS`, 3).
 Every top-level run is a make target that waits only for its own build, and
@@ -166,7 +174,7 @@ code-noise runs measured 2.05 s after settling on three channels (6.15
 channel-seconds each), and its main-peak run made 20 runs of 200 ms. The
 side-peak run's own check failed, because SciPy was not yet installed on
 the machine when that run ended, and its figure below is
-`dv/top/target_check.py` run on the run's dump file afterwards. The C/N0
+`dv/top/target_check.py target` run on the run's dump file afterwards. The C/N0
 bound is the specification's (1 dB).
 
 | what | target | measured | by |
@@ -180,7 +188,7 @@ bound is the specification's (1 dB).
 | code noise, BPSK(1) at 45 dB-Hz | within 30 % of 0.0181 chip | 0.02021 chip (0.01902 to 0.02155), +12 %, over 2.05 s, 0.01426 chip (0.01134 to 0.01921), -21 %, over 120 ms in `make test` | `make targets`, `make test` (`small:noise_bpsk1_45`) |
 | code noise, BOC(1,1) at 40 dB-Hz | within 30 % of 0.00957 chip | 0.01075 chip (0.01012 to 0.01147), +12 %, over 2.05 s, 0.00843 chip (0.00671 to 0.01137), -12 %, over 120 ms in `make test` | `make targets`, `make test` (`small:noise_boc11_40`) |
 | code noise, BOC(1,1) at 45 dB-Hz | within 30 % of 0.00521 chip | 0.00597 chip (0.00562 to 0.00636), +14 %, over 2.05 s, 0.00567 chip (0.00451 to 0.00764), +9 %, over 120 ms in `make test` | `make targets`, `make test` (`small:noise_boc11_45`) |
-| C/N0 from the noise arm, BPSK(1) | within 1 dB | 0.53 to 0.85 dB low at 40 dB-Hz and 0.77 to 0.96 dB low at 45 over 2,000 dumps a channel (`make targets`); in the short runs 0.12 to 0.95 dB low at 35 dB-Hz (80 dumps), 0.22 to 0.99 dB low at 40, 0.64 to 1.31 dB low at 45 (70 dumps), missed at 45 dB-Hz and at the bound at 35 and 40 (known failures) | `make targets`, `make test` (`small:cn0_35`, `small:noise_bpsk1_40`, `small:noise_bpsk1_45`) |
+| C/N0 from the noise arm, BPSK(1) | within 1 dB | 0.53 to 0.85 dB low at 40 dB-Hz and 0.77 to 0.96 dB low at 45 over 2,000 dumps a channel (`make targets`); in the short runs 0.12 to 0.95 dB low at 35 dB-Hz (80 dumps), 0.22 to 0.99 dB low at 40, 0.64 to 1.31 dB low at 45 (70 dumps), missed at 45 dB-Hz and at the bound at 35 and 40 (C/N0 verdicts on the known list) | `make targets`, `make test` (`small:cn0_35`, `small:noise_bpsk1_40`, `small:noise_bpsk1_45`) |
 | C/N0 from the noise arm, SinBOC(1,1) | within 1 dB | 0.50 to 0.77 dB low at 40 dB-Hz and 0.64 to 0.77 dB low at 45 over 2,000 dumps a channel (`make targets`); in the short runs 0.13 to 0.41 dB low at 40 dB-Hz, 0.18 to 0.68 dB low at 45 | `make targets`, `make test` (`small:noise_boc11_40`, `small:noise_boc11_45`) |
 | top-level tests | | 119 runs: 118 passed, 1 known failure (noise_bpsk1_45). noise_bpsk1_40 and cn0_35 passed and stay on the known list, because their C/N0 reads near the bound in the short runs | `make test` (`dv/top`) |
 | coverage of `rtl/` | 90 % of lines and of branches, every cover point | 99.0 % of lines, 96.7 % of branches, 43 of 43 cover points | `make coverage` |
