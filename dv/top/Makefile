@@ -124,7 +124,7 @@ $(2)/$(call run_id,$(1)).log: $(BUILD)/$(3)/svr_tb_top FORCE
 	@mkdir -p $(2)
 	@start=$$$$(date +%s); status=0; \
 	  timeout $(4) $(BUILD)/$(3)/svr_tb_top +test=$(call field,$(1),2) +seed=$(call field,$(1),3) \
-	    +verilator+seed+$(call field,$(1),3) +verilator+error+limit+100000 \
+	    +verilator+seed+$(call field,$(1),3) +verilator+rand+reset+2 +verilator+error+limit+100000 \
 	    +verilator+coverage+file+$(2)/$(call run_id,$(1)).dat \
 	    +search_dump=$(2)/$(call run_id,$(1)).search +search_check=$(ROOT)/dv/top/search_check.py \
 	    +target_dump=$(2)/$(call run_id,$(1)).target +target_check=$(ROOT)/dv/top/target_check.py \

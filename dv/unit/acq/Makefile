@@ -54,7 +54,7 @@ $(BIN): $(addprefix $(ROOT)/,$(RTL) $(FFT) $(TB))
 
 run: $(BIN)
 	cd $(ROOT) && $(CHECK) gen $(RUN) --log2-max $(LOG2MAX) --set $(SET) --seed $(SEED) $(if $(ONLY),--only $(ONLY))
-	cd $(ROOT) && $(BIN) +plan=$(RUN)/plan.txt +out=$(RUN)/sim +verilator+seed+$(SEED) \
+	cd $(ROOT) && $(BIN) +plan=$(RUN)/plan.txt +out=$(RUN)/sim +verilator+seed+$(SEED) +verilator+rand+reset+2 \
 	  +verilator+coverage+file+$(RUN)/coverage.dat \
 	  > $(RUN)/run.log 2>&1 || { tail -20 $(RUN)/run.log; exit 1; }
 	cd $(ROOT) && $(CHECK) check $(RUN) > $(RUN)/check.log; status=$$?; cat $(RUN)/check.log; exit $$status

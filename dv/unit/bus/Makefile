@@ -45,7 +45,7 @@ run: $(addprefix seed-,$(SEEDS))
 
 seed-%: $(BIN)
 	@log=$(BUILD)/seed$*.log; \
-	if $(BIN) +seed=$* > $$log 2>&1 && grep -q "self-test PASSED" $$log; then \
+	if $(BIN) +seed=$* +verilator+seed+$* +verilator+rand+reset+2 > $$log 2>&1 && grep -q "self-test PASSED" $$log; then \
 	  echo "seed $* passed"; \
 	else \
 	  tail -5 $$log; echo "seed $* FAILED"; exit 1; \

@@ -65,6 +65,7 @@ $(BUILD)/obj_$(VARIANT)_%/svr_code_tb: $(addprefix $(ROOT)/,$(RTL) $(TB))
 define run_rule
 $(1): $(BUILD)/obj_$(VARIANT)_$(word 1,$($(1)_ARGS))/svr_code_tb
 	cd $(ROOT) && $$< +samples=$(word 2,$($(1)_ARGS)) +seed=$(word 3,$($(1)_ARGS)) \
+	  +verilator+seed+$(word 3,$($(1)_ARGS)) +verilator+rand+reset+2 \
 	  $(wordlist 4,9,$($(1)_ARGS)) +verilator+coverage+file+$(BUILD)/$(1)_$(VARIANT).dat \
 	  > $(BUILD)/$(1)_$(VARIANT).log 2>&1 \
 	  || { tail -20 $(BUILD)/$(1)_$(VARIANT).log; exit 1; }

@@ -30,7 +30,7 @@ $(BUILD)/%/Vsvr_common_tb: $(SOURCES)
 .SECONDEXPANSION:
 $(RUNS): %: $$(BUILD)/$$(firstword $$(subst -, ,$$*))/Vsvr_common_tb
 	@variant=$(firstword $(subst -, ,$*)); seed=$(lastword $(subst -, ,$*)); log=$(BUILD)/$${variant}_seed$$seed.log; \
-	if $< +verilator+seed+$$seed +verilator+coverage+file+$${log%.log}.dat > $$log 2>&1 && grep -q "svr_common_tb PASSED" $$log; then \
+	if $< +verilator+seed+$$seed +verilator+rand+reset+2 +verilator+coverage+file+$${log%.log}.dat > $$log 2>&1 && grep -q "svr_common_tb PASSED" $$log; then \
 	  echo "$$variant seed $$seed passed"; \
 	else \
 	  grep -E "%Error|%Fatal|Assertion" $$log | head -10; echo "$$variant seed $$seed FAILED"; exit 1; \

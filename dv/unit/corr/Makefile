@@ -49,7 +49,7 @@ $(RUNS): e%: $$(BUILD)/e$$(word 1,$$(subst -, ,$$*))/svr_corr_tb
 	@mkdir -p $(BUILD)/results
 	@engines=$(word 1,$(subst -, ,$*)); test=$(word 2,$(subst -, ,$*)); seed=$(word 3,$(subst -, ,$*)); \
 	log=$(BUILD)/results/$@.log; verdict=PASS; \
-	$< +test=$$test +seed=$$seed +verilator+seed+$$seed +verilator+error+limit+1000000 \
+	$< +test=$$test +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2 +verilator+error+limit+1000000 \
 	  +verilator+coverage+file+$(BUILD)/results/$@.dat > $$log 2>&1 \
 	  && grep -q "^RESULT PASS" $$log || verdict=FAIL; \
 	for name in a_no_overrun a_window_word_present; do \

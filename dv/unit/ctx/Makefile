@@ -58,6 +58,7 @@ $(BUILD)/obj_%/svr_ctx_tb: $(addprefix $(ROOT)/,$(RTL) $(TB))
 define run_rule
 $(1): $(BUILD)/obj_$(word 1,$($(1)_ARGS))/svr_ctx_tb
 	cd $(ROOT) && $$< +seed=$(word 2,$($(1)_ARGS)) +event_latency=$(word 3,$($(1)_ARGS)) \
+	  +verilator+seed+$(word 2,$($(1)_ARGS)) +verilator+rand+reset+2 \
 	  +verilator+coverage+file+$(BUILD)/$(1).dat \
 	  > $(BUILD)/$(1).log 2>&1 || { tail -20 $(BUILD)/$(1).log; exit 1; }
 	@grep "svr_ctx_tb:" $(BUILD)/$(1).log | head -1; grep -q "^PASS" $(BUILD)/$(1).log

@@ -47,7 +47,7 @@ $(BUILD)/obj1/svr_dfe_tb: $(DEPS)
 .SECONDEXPANSION:
 $(RUNS): b%: $$(BUILD)/obj$$(firstword $$(subst -, ,$$*))/svr_dfe_tb
 	@bands=$(firstword $(subst -, ,$*)); test=$(lastword $(subst -, ,$*)); log=$(BUILD)/$${bands}_$$test.log; \
-	$< +test=$$test +seed=$(SEED) +verilator+seed+$(SEED) +verilator+coverage+file+$${log%.log}.dat > $$log 2>&1; \
+	$< +test=$$test +seed=$(SEED) +verilator+seed+$(SEED) +verilator+rand+reset+2 +verilator+coverage+file+$${log%.log}.dat > $$log 2>&1; \
 	if grep -q "^PASS $$test" $$log; then echo "PASS $$bands band(s) $$test"; \
 	else grep -E "ERROR|FAIL|%Error|%Fatal" $$log | head -5; echo "FAIL $$bands band(s) $$test (see $$log)"; exit 1; fi
 

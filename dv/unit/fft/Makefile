@@ -64,7 +64,7 @@ frames:
 	cd $(ROOT) && $(CHECK) gen $(RUN) --set $(SET) --log2-max $(LOG2MAX) --seed $(SEED)
 
 run: $(BIN) frames
-	cd $(ROOT) && $(BIN) +frames=$(RUN)/frames.txt +out=$(RUN)/out.txt +verilator+seed+$(SEED) \
+	cd $(ROOT) && $(BIN) +frames=$(RUN)/frames.txt +out=$(RUN)/out.txt +verilator+seed+$(SEED) +verilator+rand+reset+2 \
 	  +verilator+coverage+file+$(RUN)/coverage.dat \
 	  > $(RUN)/sim.log 2>&1 || { tail -20 $(RUN)/sim.log; exit 1; }
 	cd $(ROOT) && $(CHECK) check $(RUN) > $(RUN)/check.log; status=$$?; cat $(RUN)/check.log; exit $$status

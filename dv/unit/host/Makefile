@@ -44,7 +44,8 @@ run: $(RUNS)
 $(RUNS): b%: $$(BUILD)/obj_$$(word 1,$$(subst -, ,$$*))/svr_host_tb
 	@build=$(word 1,$(subst -, ,$*)); test=$(word 2,$(subst -, ,$*)); seed=$(word 3,$(subst -, ,$*)); \
 	log=$(BUILD)/run_b$${build}_$${test}_s$$seed.log; \
-	if $< +test=$$test +seed=$$seed +verilator+coverage+file+$${log%.log}.dat > $$log 2>&1 && grep -q "^PASS" $$log; then \
+	if $< +test=$$test +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2 \
+	  +verilator+coverage+file+$${log%.log}.dat > $$log 2>&1 && grep -q "^PASS" $$log; then \
 	  echo "build $$build $$test seed $$seed passed"; \
 	else \
 	  grep -E "ERROR|FAIL|Assertion|%Error|%Fatal" $$log | head -10; \

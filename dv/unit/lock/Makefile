@@ -50,7 +50,8 @@ $(RUNS): e%: $$(BUILD)/obj_$$(firstword $$(subst -, ,$$*))/svr_lock_tb
 	@engines=$(firstword $(subst -, ,$*)); seed=$(lastword $(subst -, ,$*)); \
 	log=$(BUILD)/run_e$${engines}_s$$seed.log; \
 	scale=$$( [ $$engines = 3 ] && echo $(SCALE.3) || echo $(SCALE.16) ); \
-	if $< +seed=$$seed +scale=$$scale +verilator+coverage+file+$${log%.log}.dat > $$log 2>&1 && grep -q "self-test PASSED" $$log; then \
+	if $< +seed=$$seed +scale=$$scale +verilator+seed+$$seed +verilator+rand+reset+2 \
+	  +verilator+coverage+file+$${log%.log}.dat > $$log 2>&1 && grep -q "self-test PASSED" $$log; then \
 	  echo "engines $$engines seed $$seed passed"; \
 	else \
 	  grep -E "ERROR|FAIL|Assertion|%Error" $$log | head -10; \

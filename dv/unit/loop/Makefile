@@ -50,7 +50,8 @@ run: $(addprefix seed-,$(SEEDS))
 
 seed-%: $(BIN)
 	@log=$(BUILD)/seed$*.log; \
-	if $(BIN) +seed=$* +verilator+coverage+file+$(BUILD)/seed$*.dat > $$log 2>&1 && grep -q "self-test PASSED" $$log; then \
+	if $(BIN) +seed=$* +verilator+seed+$* +verilator+rand+reset+2 \
+	  +verilator+coverage+file+$(BUILD)/seed$*.dat > $$log 2>&1 && grep -q "self-test PASSED" $$log; then \
 	  echo "seed $* passed: $$(grep 'worst lone' $$log)"; \
 	else \
 	  tail -5 $$log; echo "seed $* FAILED"; exit 1; \

@@ -1,6 +1,7 @@
 ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))../../..)
 BUILD := $(ROOT)/build/rf
 THREADS ?= 8
+SEED ?= 1
 BIN := $(BUILD)/obj/svr_rf_check
 
 SOURCES := $(addprefix $(ROOT)/,$(shell cat $(ROOT)/dv/tb/svr_tb_rf.f) dv/unit/rf/svr_rf_check.sv)
@@ -21,7 +22,7 @@ $(BIN): $(SOURCES)
 	  > $(BUILD)/build.log 2>&1 || { tail -20 $(BUILD)/build.log; exit 1; }
 
 check: $(BIN)
-	@if $(BIN) > $(BUILD)/check.log 2>&1 && grep -q "svr_rf_check: all checks passed" $(BUILD)/check.log; then \
+	@if $(BIN) +verilator+seed+$(SEED) +verilator+rand+reset+2 > $(BUILD)/check.log 2>&1 && grep -q "svr_rf_check: all checks passed" $(BUILD)/check.log; then \
 	  echo "rf check passed"; \
 	else \
 	  grep -E "^FAIL|%Error|%Fatal" $(BUILD)/check.log | head -10; echo "rf check FAILED"; exit 1; \

@@ -62,7 +62,8 @@ run-$(1): $(BUILD)/obj_$(2)_$(3)/svr_rsmp_tb
 	  --seed $(SEED)
 	cd $(ROOT) && $(BUILD)/obj_$(2)_$(3)/svr_rsmp_tb +input=$(BUILD)/$(1)_seed$(SEED)/input.txt \
 	  +commands=$(BUILD)/$(1)_seed$(SEED)/commands.txt +log=$(BUILD)/$(1)_seed$(SEED)/sim.txt \
-	  +seed=$(SEED) +verilator+seed+$(SEED) +verilator+coverage+file+$(BUILD)/$(1)_seed$(SEED)/coverage.dat \
+	  +seed=$(SEED) +verilator+seed+$(SEED) +verilator+rand+reset+2 \
+	  +verilator+coverage+file+$(BUILD)/$(1)_seed$(SEED)/coverage.dat \
 	  > $(BUILD)/$(1)_seed$(SEED)/sim.log 2>&1 \
 	  || { tail -20 $(BUILD)/$(1)_seed$(SEED)/sim.log; exit 1; }
 	cd $(ROOT) && $(CHECK) check $(BUILD)/$(1)_seed$(SEED) > $(BUILD)/$(1)_seed$(SEED)/check.log; \
