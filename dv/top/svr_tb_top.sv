@@ -53,9 +53,18 @@ module svr_tb_top #(
 
   // CLOCK AND RESETS
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
-  logic mem_rst_n = 1'b0;
+  logic rst_n = 1'b1;
+  logic mem_rst_n = 1'b1;
   always #5 clk = ~clk;
+
+  // A reset that is low from time zero has no falling edge, so it would leave every
+  // asynchronously reset flop at its random start until the first clock. The resets
+  // start high and fall at 1 ns instead, ahead of the first clock edge.
+  initial begin
+    #1;
+    rst_n = 1'b0;
+    mem_rst_n = 1'b0;
+  end
 
   // SAMPLE PORTS
   logic [Bands-1:0]           rf_valid;

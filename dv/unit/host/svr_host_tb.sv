@@ -19,9 +19,18 @@ module svr_host_tb;
 
   // CLOCK AND RESETS
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
-  logic mem_rst_n = 1'b0;
+  logic rst_n = 1'b1;
+  logic mem_rst_n = 1'b1;
   int unsigned cycle = 0;
+
+  // A reset that is low from time zero has no falling edge, so it would leave every
+  // asynchronously reset flop at its random start until the first clock. The resets
+  // start high and fall at 1 ns instead, ahead of the first clock edge.
+  initial begin
+    #1;
+    rst_n = 1'b0;
+    mem_rst_n = 1'b0;
+  end
 
   always #5 clk = ~clk;
   always @(posedge clk) cycle <= cycle + 1;

@@ -38,8 +38,13 @@ module svr_lock_tb #(
 
   // CLOCK AND RESET
   logic   clk = 1'b0;
-  logic   rst_n = 1'b0;
+  logic   rst_n = 1'b1;
   longint cycle = 0;
+
+  // A reset that is low from time zero has no falling edge, so it would leave every
+  // asynchronously reset flop at its random start until the first clock. The reset
+  // starts high and falls at 1 ns instead, ahead of the first clock edge.
+  initial #1 rst_n = 1'b0;
   always #5 clk = ~clk;
   always @(posedge clk) cycle <= cycle + 1;
 
