@@ -6,7 +6,9 @@ module svr_bus_tb;
   localparam logic [1:0] SlvErr = 2'b10;
   localparam logic [1:0] DecErr = 2'b11;
 
-  logic clk, rst_n, mem_rst_n;
+  logic clk;
+  logic rst_n = 1'b1;  // high until the first assignment, so that reset has a falling edge
+  logic mem_rst_n = 1'b1;
   string fault;
   int unsigned errors;
 
@@ -63,7 +65,7 @@ module svr_bus_tb;
       if (s_axil_awvalid && first_aw_edge < 0) first_aw_edge <= released_edges;
     end
 
-  logic [31:0] model[16];
+  logic [31:0] model[16] = '{default: '0};  // the register file resets to zero
 
   task automatic lite_write(logic [19:0] addr, logic [31:0] data, logic [3:0] strb);
     logic [1:0] resp;

@@ -4,7 +4,7 @@ module svr_common_tb;
   localparam int unsigned Checkers = 28;
 
   logic        clk;
-  logic        raw_rst_n = 1'b0;
+  logic        raw_rst_n = 1'b1;
   logic        rst_n;
   logic        finish = 1'b0;
   int unsigned cycles;
@@ -18,6 +18,11 @@ module svr_common_tb;
   end
 
   // RESET
+  // The input reset starts high and falls at 1, ahead of the first clock edge, because a
+  // reset that is low from time zero has no falling edge and would leave the synchronizer
+  // at its random start until the first clock.
+  initial #1 raw_rst_n = 1'b0;
+
   svr_sync_rst #(
       .Stages(2)
   ) u_sync_rst (

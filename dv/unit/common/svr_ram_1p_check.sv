@@ -24,7 +24,7 @@ module svr_ram_1p_check #(
   localparam bit ExpectMacros = 1'b0;
 `endif
 
-  logic                req;
+  logic                req = 1'b0;  // no request at the first edge, which is under reset
   logic                we;
   logic [AddrBits-1:0] addr;
   logic [   Width-1:0] wmask;

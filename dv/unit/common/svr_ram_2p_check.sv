@@ -55,7 +55,7 @@ module svr_ram_2p_check #(
   logic                       pending;
   logic        [AddrBits-1:0] hot           [HotWords];
   logic        [AddrBits-1:0] next_waddr;
-  logic        [AddrBits-1:0] last_waddr;
+  logic        [AddrBits-1:0] last_waddr = '0;  // read before the first write
   int unsigned                cycle;
   int unsigned                writes;
   int unsigned                reads;
