@@ -241,8 +241,14 @@ module svr_axil_host #(
   r_answered: assert property (r_wait < timeout)
     else $error("no R response for %0d clocks", r_wait);
 
+  // The first clock edge is not checked, because a reset net of the slave that starts low
+  // from a random start gives its flops no reset edge before that clock.
+  bit clocked = 1'b0;
+
+  always @(posedge clk) clocked <= 1'b1;
+
   quiet_in_reset: assert property (@(posedge clk) disable iff (1'b0)
-                                   !rst_n |-> !m_axil_bvalid && !m_axil_rvalid);
+                                   !rst_n && clocked |-> !m_axil_bvalid && !m_axil_rvalid);
 
   final begin
     if (rst_n && (b_count != aw_count || b_count != w_count))

@@ -274,12 +274,14 @@ module svr_tb_top #(
 
   // RESET QUIET CHECK
   // Every ready and every valid the block drives stays low while rst_n is low and for the
-  // two clocks after it rises.
+  // two clocks after it rises. The first clock edge of the run is not checked. From a random
+  // start the block's synchronized reset can already be low when rst_n falls, and then its
+  // flops see no reset edge and clear only at that first clock.
   int released_for = 0;
   always @(posedge clk) begin
     if (rst_n !== 1'b1) released_for <= 0;
     else if (released_for < 1000) released_for <= released_for + 1;
-    if (rst_n !== 1'b1 || released_for < 3) begin
+    if (clocks != 0 && (rst_n !== 1'b1 || released_for < 3)) begin
       if ({s_axil_awready, s_axil_wready, s_axil_arready, m_axi_bready} != 0)
         fail($sformatf("a ready is high in reset or %0d clocks after it", released_for));
       if ({m_axi_awvalid, m_axi_wvalid, s_axil_bvalid, s_axil_rvalid, irq} != 0)
