@@ -242,8 +242,8 @@ module svr_axil_host #(
     else $error("no R response for %0d clocks", r_wait);
 
   // The first clock edge is not checked, because a reset net of the slave that starts low
-  // from a random start gives its flops no reset edge before that clock.
-  bit clocked = 1'b0;
+  // from a random start gives its flops no reset edge before that clock. A bit starts at 0.
+  bit clocked;
 
   always @(posedge clk) clocked <= 1'b1;
 
