@@ -188,17 +188,9 @@ Verification
    * - Mutant 40 is waived by an argument, not a proof.
      - ``dv/mutants``
      - The fault swaps the two registers of each Gold pair as whole units, and the chip is the exclusive or of both outputs, so the words are unchanged. ``scripts/mutants.py equiv --ids 40`` cannot elaborate the unit, because it reads only the packages and the common library and not the other code modules, and a hand-made run with those modules stopped at its 900 s time-out before the proof.
-   * - ``.ci/run`` runs at about the hour aimed at, with no margin.
+   * - ``.ci/run`` misses the hour aimed at.
      - CI
-     - The last clean-clone run took 4,888 s (``make test`` 4,284 s, ``make mutants`` 533 s) on a machine shared with a gate-level Verilator build of about 8 GB and four target runs at low priority. The clean-clone runs of the earlier release took 3,298 s to 4,152 s. The longest top-level runs (``side_peaks``, ``main_peak``, ``cn0_35`` and the BPSK(1) code-noise runs, 1,228 to 1,452 s in that run) start after the ``small`` build, so the length of the long tracking runs in CI and the compile options of the top-level builds remain the levers. ``make formal`` (about 5 to 9 minutes) stays outside ``.ci/run`` for that reason.
-
-Structure
----------
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 12 48
-
+     - The last clean-clone run took 6,505 s (``make test`` 5,352 s, ``make mutants`` 1,058 s) on this machine with nothing else running after its first minute. The clean-clone runs of the releases before took 2,918 s to 4,888 s, and the tests added since (one top-level run and six correlator unit runs) do not account for the difference, which was not traced. The longest top-level runs (``main_peak``, ``side_peaks``, ``cn0_35`` and the code-noise runs, 1,189 to 1,635 s) start after the ``small`` build, so the length of the long tracking runs in CI and the compile options of the top-level builds remain the levers. ``make formal`` stays outside ``.ci/run`` for that reason.
    * - Issue
      - Where
      - Reason or figure

@@ -190,21 +190,19 @@ bound is the specification's (1 dB).
 | code noise, BOC(1,1) at 45 dB-Hz | within 30 % of 0.00521 chip | 0.00597 chip (0.00562 to 0.00636), +14 %, over 2.05 s, 0.00567 chip (0.00451 to 0.00764), +9 %, over 120 ms in `make test` | `make targets`, `make test` (`small:noise_boc11_45`) |
 | C/N0 from the noise arm, BPSK(1) | within 1 dB | 0.53 to 0.85 dB low at 40 dB-Hz and 0.77 to 0.96 dB low at 45 over 2,000 dumps a channel (`make targets`); in the short runs 0.12 to 0.95 dB low at 35 dB-Hz (80 dumps), 0.22 to 0.99 dB low at 40, 0.64 to 1.31 dB low at 45 (70 dumps), missed at 45 dB-Hz and at the bound at 35 and 40 (C/N0 verdicts on the known list) | `make targets`, `make test` (`small:cn0_35`, `small:noise_bpsk1_40`, `small:noise_bpsk1_45`) |
 | C/N0 from the noise arm, SinBOC(1,1) | within 1 dB | 0.50 to 0.77 dB low at 40 dB-Hz and 0.64 to 0.77 dB low at 45 over 2,000 dumps a channel (`make targets`); in the short runs 0.13 to 0.41 dB low at 40 dB-Hz, 0.18 to 0.68 dB low at 45 | `make targets`, `make test` (`small:noise_boc11_40`, `small:noise_boc11_45`) |
-| top-level tests | | 119 runs: 118 passed, 1 known failure (noise_bpsk1_45). noise_bpsk1_40 and cn0_35 passed and stay on the known list, because their C/N0 reads near the bound in the short runs | `make test` (`dv/top`) |
-| coverage of `rtl/` | 90 % of lines and of branches, every cover point | 99.0 % of lines, 96.7 % of branches, 43 of 43 cover points | `make coverage` |
+| top-level tests | | 120 runs: 118 passed, 2 known failures (the C/N0 verdict of noise_bpsk1_45, 1.31 dB low, and search_time_e1). noise_bpsk1_40 and cn0_35 read 0.99 and 0.95 dB low and stay on the C/N0 known list | `make test` (`dv/top`) |
+| coverage of `rtl/` | 90 % of lines and of branches, every cover point | 99.3 % of lines, 97.4 % of branches, 43 of 43 cover points | `make coverage` |
 | mutants | 30, at most 2 waived | 23 killed, 5 equivalent (rows 20 and 42 by a written argument), 2 waived | `make mutants` |
 | formal | | 7 of 7 passed in 5 min 15 s with `JOBS=2`: record path, correlator, loop queue and loop pipeline stage by stage proved by k-induction, code unit word service bounded to depth 34 (see `doc/formal.rst`) | `make formal` |
 | control outputs known after a reset from unknown state | every control output | small build: all 10 checked outputs known in 270 clocks after reset (`m_axi_wdata`, a payload, stays unknown), with the secondary-code RAM of the code unit read at a partly unknown address in every clock (listed). `svr_rsmp`: all 4 from the second clock of reset | `make gate`, `make -C dv/gate reset TOP=svr_rsmp` |
 | top-level test on the synthesized netlist | one test passes | not run: the small build's netlist (`make -C syn gate-netlist`, about 30 minutes) was made, and the Verilator build of the testbench around it had not finished after 40 minutes | `make gate` |
 
-The last clean-clone run of `.ci/run` (commit `012e0a7` for lint,
-elaboration, tests and coverage, with the mutant table and documents of
-`b45ca43`, on this machine beside a gate-level build and four target runs)
-passed in 4,888 s: lint 36 s, elaboration 20 s, `make test` 4,284 s
-(16,626 run-seconds of top-level runs, every unit bench and both model
-self-tests passing), coverage 4 s and mutants 533 s. The commits after it
-add probes to the gate-level wrapper, which CI does not build, and change
-documents.
+The last clean-clone run of `.ci/run` (commit `a22a10f`, with an empty
+HOME, on this machine with a low-priority target run beside it for its
+first minute) passed in 6,505 s: lint 51 s, elaboration 28 s, `make test`
+5,352 s (26,426 run-seconds of top-level runs, every unit bench and both
+model self-tests passing), coverage 8 s and mutants 1,058 s. The commits
+after it change documents only.
 
 Worst setup slack at the slow corner and cells, per unit of the default
 build, from `make synth` (`make -C syn synth UNITS=<unit>`; plain netlist,
