@@ -191,6 +191,14 @@ Verification
    * - ``.ci/run`` misses the hour aimed at.
      - CI
      - The last clean-clone run took 6,505 s (``make test`` 5,352 s, ``make mutants`` 1,058 s) on this machine with nothing else running after its first minute. The clean-clone runs of the releases before took 2,918 s to 4,888 s, and the tests added since (one top-level run and six correlator unit runs) do not account for the difference, which was not traced. The longest top-level runs (``main_peak``, ``side_peaks``, ``cn0_35`` and the code-noise runs, 1,189 to 1,635 s) start after the ``small`` build, so the length of the long tracking runs in CI and the compile options of the top-level builds remain the levers. ``make formal`` stays outside ``.ci/run`` for that reason.
+
+Structure
+---------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 12 48
+
    * - Issue
      - Where
      - Reason or figure
