@@ -67,6 +67,9 @@ module svr_corr_accum
   logic                                    close_q;
   logic                                    dump_q;
   logic        [  Slots-1:0]               write_slot_q;  // the slot whose dump is held
+  logic        [  Slots-1:0]               write_slot_next;
+
+  assign write_slot_next = close_i && !hold_full ? Slots'(1) << slot_s1_i : '0;
 
   // Products of a sample that adds nothing are registered as zero, so the
   // adders of stage 2 take the product register alone.
@@ -91,7 +94,7 @@ module svr_corr_accum
       blank_q <= blank_i;
       close_q <= close_i;
       dump_q <= close_i && !hold_full;
-      write_slot_q <= close_i && !hold_full ? Slots'(1) << slot_s1_i : '0;
+      write_slot_q <= write_slot_next;
       drop_o <= close_i && hold_full;
     end
   end
@@ -191,7 +194,7 @@ module svr_corr_accum
     if (!rst_n) begin
       skip_upper_q <= '1;
     end else begin
-      skip_upper_q <= ~(close_i && !hold_full ? Slots'(1) << slot_s1_i : '0);
+      skip_upper_q <= ~write_slot_next;
     end
   end
 
