@@ -78,7 +78,7 @@ Search
      - Reason or figure
    * - The E1 search misses its 33 ms target from the capture.
      - ``svr_acq``, ``svr_rsmp``
-     - ``wide:search_time_e1`` (known failure) writes the record 3,833,682 clocks (39.04 ms) after ``T_cap`` and 31.04 ms after the last captured sample. The search captures 8 ms (the 4 ms block and one more code period for the revisit) before the sweep starts, and the 81 rows alone take 81 x 32,768 clocks (27.03 ms) at one point per clock. The 4 ms block, one signal frame, the rows and the revisit's two frames, five rows and drains come to about 34.7 ms from ``T_cap`` even with the sweep started as soon as the block is stored, so meeting the target needs a transform of more than one point per clock or a shorter revisit. Neither has been designed.
+     - ``wide:search_time_e1`` (its time verdict on the known list) writes the record 3,833,682 clocks (39.04 ms) after ``T_cap`` and 31.04 ms after the last captured sample. The search captures 8 ms (the 4 ms block and one more code period for the revisit) before the sweep starts, and the 81 rows alone take 81 x 32,768 clocks (27.03 ms) at one point per clock. The 4 ms block, one signal frame, the rows and the revisit's two frames, five rows and drains come to about 34.7 ms from ``T_cap`` even with the sweep started as soon as the block is stored, so meeting the target needs a transform of more than one point per clock or a shorter revisit. Neither has been designed.
    * - At 40 dB-Hz the Doppler of one aligned 1 ms block can still land outside the first loop's pull-in range of 1/(4T).
      - ``svr_acq``
      - Found with the search model on synthesized L1 C/A signals, not by a make target. Of 36 searches at 40 dB-Hz with ``ncoh`` = 2 over offsets across a row, 26 found the peak, their Doppler errors were 129 Hz rms, and one was 260 Hz off. One 1 ms block at 40 dB-Hz allows no better than about 0.12 bin rms, so more aligned blocks would be needed.
@@ -139,7 +139,7 @@ Verification
      - Seen at random initial state (``u_ram_1p_3000x24``, behavioral, seed 1: a write at 5 ns to address 1000 with mask ``0x1dc67a``, and a later read of ``0xf39ec6`` where the checker expected ``0xf39e9f``). The checker now starts its request low, so the case no longer arises, and it was not traced whether the RAM or the checker's record of that write is at fault. The specification does not say whether a write under reset must land.
    * - The C/N0 estimate misses its 1 dB bound on BPSK(1) at 35, 40 and 45 dB-Hz.
      - ``svr_lock``
-     - ``make test`` (``dv/top``), where ``KNOWN_CN0`` excuses the C/N0 verdict line alone of ``small:cn0_35`` (0.31, 0.63 and 1.12 dB low), ``small:noise_bpsk1_40`` (1.03, 0.52 and 0.27 dB low) and ``small:noise_bpsk1_45`` (1.28, 0.72 and 0.70 dB low), and any other failure of those runs fails, means from 0.1 s after the start over 100 to 150 dumps, with the lock filters starting from zero. SinBOC(1,1) reads 0.23 to 0.66 dB low at 40 and 45 dB-Hz, within the bound. In the last clean-clone CI run, over the shorter forms (80 and 70 dumps), the three channels read 0.12, 0.95 and 0.58 dB low at 35 dB-Hz, 0.99, 0.54 and 0.22 at 40 and 1.31, 0.84 and 0.64 at 45, so ``cn0_35`` and ``noise_bpsk1_40`` passed at the bound and stay on the known list. Over 2 s on the tree before the zero-start filters (``make targets`` command lines), BPSK(1) read 1.21 to 1.33 dB low at 40 dB-Hz and 1.36 to 1.43 dB low at 45 dB-Hz, and SinBOC(1,1) 0.61 to 0.96 dB low. Every record agrees with the reference model, so the block follows the specified estimator. A bit-exact numeric study of the specified chain (not kept as a check: 4-bit port at 2 LSB rms, DC-free, requantization at the reset scale, 16-phase wipe-off, the noise arm with its PN, exact code and carrier, the filters and the table logarithm, 8 noise seeds of 250 dumps) puts the mean estimate at 0.14, 0.20 and 0.29 dB low at 35, 40 and 45 dB-Hz, from the requantization and the signal that leaks into the noise arm (about 1/1023 of its power). The remaining loss of about 1 dB on BPSK(1) therefore lies outside the estimator, in the tracking or in a front-end condition that the study leaves out. Runs of ``noise_bpsk1_45`` (seed 52) and ``noise_boc11_45`` (seed 54) with ``+target_run_ms=120``, stopped after about 80 dumps a channel, were made with a correlator added to the testbench for the runs, which correlates the bus samples with the RF truth's code and carrier and forms its own noise arm from independent random chips. The gain settled at code 33. On BPSK(1) the three channels' powers put the block's C/N0 0.85 to 1.14 dB low. Of that, the truth correlator's C/N0 was 0.4 to 0.6 dB low (front end and about 0.25 dB of scatter), the block's prompt signal power was 0.22 to 0.28 dB below 64 times the truth correlator's (0.13 dB of it from the 16-phase table, with mean code errors of -0.006 to +0.015 chip and rms 0.010 to 0.018 chip), and the noise arm's power was 0.09 to 0.50 dB above 64 times the truth correlator's noise arm. On SinBOC(1,1) the block read 0.09 to 1.05 dB low with the noise arm 0.75 dB below to 0.63 dB above. The front-end share is larger than the numeric study's 0.1 dB and the noise-arm excess is near the scatter of 80 dumps, so neither is settled. A second bit-exact run of the reference model's band chain with an ideal correlator (exact code and carrier, a random noise arm, 300 dumps at 40 dB-Hz, seeds 3 to 7, not part of the repository) on the odd port of these tests at 2.24 LSB rms (gain code 33) put the front end's loss at 0.24 to 0.46 dB on BPSK(1) and 0.25 to 0.57 dB on SinBOC(1,1), and the specified estimator on its powers within 0.6 dB of the prompt's own signal-to-noise ratio on either. The odd port alone costs 0.35 dB at 2.0 LSB rms and 0.28 dB at 2.24 LSB rms by the correlation loss of its levels on Gaussian noise, against 0.09 dB for the 4-bit rounding port at 2.0 LSB rms. So the front end does not read BPSK(1) lower than SinBOC(1,1), and its share of the loss in these tests comes from the 3-bit port that the testbench forces. A per-band C/N0 offset derived from the specified 4-bit port at the AGC's set point would be about 0.1 dB, which would not bring the three runs inside the bound, so none was added. The BPSK(1) loss beyond about 0.35 dB lies in the correlator, the loops or the estimator's inputs, and the three runs were not repeated on this tree.
+     - ``make test`` (``dv/top``), where ``KNOWN`` excuses the C/N0 verdict line alone of ``small:cn0_35`` (0.31, 0.63 and 1.12 dB low), ``small:noise_bpsk1_40`` (1.03, 0.52 and 0.27 dB low) and ``small:noise_bpsk1_45`` (1.28, 0.72 and 0.70 dB low), and any other failure of those runs fails, means from 0.1 s after the start over 100 to 150 dumps, with the lock filters starting from zero. SinBOC(1,1) reads 0.23 to 0.66 dB low at 40 and 45 dB-Hz, within the bound. In the last clean-clone CI run, over the shorter forms (80 and 70 dumps), the three channels read 0.12, 0.95 and 0.58 dB low at 35 dB-Hz, 0.99, 0.54 and 0.22 at 40 and 1.31, 0.84 and 0.64 at 45, so ``cn0_35`` and ``noise_bpsk1_40`` passed at the bound and stay on the known list. Over 2 s on the tree before the zero-start filters (``make targets`` command lines), BPSK(1) read 1.21 to 1.33 dB low at 40 dB-Hz and 1.36 to 1.43 dB low at 45 dB-Hz, and SinBOC(1,1) 0.61 to 0.96 dB low. Every record agrees with the reference model, so the block follows the specified estimator. A bit-exact numeric study of the specified chain (not kept as a check: 4-bit port at 2 LSB rms, DC-free, requantization at the reset scale, 16-phase wipe-off, the noise arm with its PN, exact code and carrier, the filters and the table logarithm, 8 noise seeds of 250 dumps) puts the mean estimate at 0.14, 0.20 and 0.29 dB low at 35, 40 and 45 dB-Hz, from the requantization and the signal that leaks into the noise arm (about 1/1023 of its power). The remaining loss of about 1 dB on BPSK(1) therefore lies outside the estimator, in the tracking or in a front-end condition that the study leaves out. Runs of ``noise_bpsk1_45`` (seed 52) and ``noise_boc11_45`` (seed 54) with ``+target_run_ms=120``, stopped after about 80 dumps a channel, were made with a correlator added to the testbench for the runs, which correlates the bus samples with the RF truth's code and carrier and forms its own noise arm from independent random chips. The gain settled at code 33. On BPSK(1) the three channels' powers put the block's C/N0 0.85 to 1.14 dB low. Of that, the truth correlator's C/N0 was 0.4 to 0.6 dB low (front end and about 0.25 dB of scatter), the block's prompt signal power was 0.22 to 0.28 dB below 64 times the truth correlator's (0.13 dB of it from the 16-phase table, with mean code errors of -0.006 to +0.015 chip and rms 0.010 to 0.018 chip), and the noise arm's power was 0.09 to 0.50 dB above 64 times the truth correlator's noise arm. On SinBOC(1,1) the block read 0.09 to 1.05 dB low with the noise arm 0.75 dB below to 0.63 dB above. The front-end share is larger than the numeric study's 0.1 dB and the noise-arm excess is near the scatter of 80 dumps, so neither is settled. A second bit-exact run of the reference model's band chain with an ideal correlator (exact code and carrier, a random noise arm, 300 dumps at 40 dB-Hz, seeds 3 to 7, not part of the repository) on the odd port of these tests at 2.24 LSB rms (gain code 33) put the front end's loss at 0.24 to 0.46 dB on BPSK(1) and 0.25 to 0.57 dB on SinBOC(1,1), and the specified estimator on its powers within 0.6 dB of the prompt's own signal-to-noise ratio on either. The odd port alone costs 0.35 dB at 2.0 LSB rms and 0.28 dB at 2.24 LSB rms by the correlation loss of its levels on Gaussian noise, against 0.09 dB for the 4-bit rounding port at 2.0 LSB rms. So the front end does not read BPSK(1) lower than SinBOC(1,1), and its share of the loss in these tests comes from the 3-bit port that the testbench forces. A per-band C/N0 offset derived from the specified 4-bit port at the AGC's set point would be about 0.1 dB, which would not bring the three runs inside the bound, so none was added. The BPSK(1) loss beyond about 0.35 dB lies in the correlator, the loops or the estimator's inputs, and the three runs were not repeated on this tree.
    * - On pure noise at the reset lock settings, the lock testbench sees more code lock declarations than the specification's Monte Carlo figure.
      - ``svr_lock``, ``dv/unit/lock``
      - Runs of the noise case outside ``make``, without coverage: 0, 1 and 1 code lock declarations in 603 starts of 100 dumps on 3 engines (seeds 1 to 3), 0 in 624 on 16 engines (seed 2), and no phase lock. At the specified 2 x 10^-5 per start, two declarations in 2,433 starts has a probability below 10^-3. The one on seed 2 is channel 1 at its 37th dump with ``fp`` 23,246,612 and ``fn`` 7,698,468 (ratio 3.02), and the unit matches the reference model there. The testbench's Gaussian noise has not been compared with the Monte Carlo's, so we do not know which of the two is off. The case allows two declarations and passes. On the RTL with the state RAMs, ``make -C dv/unit/lock test`` saw no code lock and one phase lock declaration in 3,681 starts (seed 3 on 16 engines).

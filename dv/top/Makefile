@@ -82,19 +82,21 @@ TARGET_FULL := small:noise_bpsk1_40:51:+target_run_ms=2100 small:noise_bpsk1_45:
   small:side_peaks:55: small:main_peak:56:+target_trials=20
 TARGET_FULL_TIMEOUT ?= 43200
 
-# KNOWN FAILURES
-# Whole runs, each with its reason. They are run and reported but do not fail the target.
-#   wide:search_time_e1      the E1 search record is written about 39 ms after T_cap, target 33 ms
-KNOWN_FAIL := wide:search_time_e1
+# VERDICT LINES
+# test:KIND. These tests print a verdict of their own beside their TEST line, as
+# "KIND <test> PASS" or "KIND <test> FAIL", and a run that lacks it fails. CN0 is the C/N0
+# check and TIME the search time, both kept out of the TEST verdict.
+VERDICTS := noise_bpsk1_40:CN0 noise_bpsk1_45:CN0 noise_boc11_40:CN0 noise_boc11_45:CN0 cn0_35:CN0 \
+  search_time_e1:TIME
 
-# The tests of CN0_TESTS print a C/N0 verdict line of their own beside their TEST line, and a
-# run that lacks it fails. On the runs below a C/N0 FAIL is reported as a known failure,
-# while any other failure of the run still fails it.
+# KNOWN FAILURES
+# build:test:KIND. A FAIL of that verdict on that run is reported as a known failure, while
+# any other failure of the run still fails it.
 #   small:noise_bpsk1_40     the C/N0 estimate of one channel at 40 dB-Hz reads 0.99 to 1.03 dB low, at its 1 dB bound
 #   small:noise_bpsk1_45     the C/N0 estimate at 45 dB-Hz reads up to 1.3 dB low, outside its 1 dB bound
 #   small:cn0_35             the C/N0 estimate of one channel at 35 dB-Hz reads 0.95 to 1.12 dB low, at its 1 dB bound
-CN0_TESTS := noise_bpsk1_40 noise_bpsk1_45 noise_boc11_40 noise_boc11_45 cn0_35
-KNOWN_CN0 := small:noise_bpsk1_40 small:noise_bpsk1_45 small:cn0_35
+#   wide:search_time_e1      the E1 search record is written about 39 ms after T_cap, target 33 ms
+KNOWN := small:noise_bpsk1_40:CN0 small:noise_bpsk1_45:CN0 small:cn0_35:CN0 wide:search_time_e1:TIME
 
 RTL_LIST ?= -F rtl/svr.f
 SOURCES := $(shell cat $(ROOT)/dv/tb/svr_tb_bus.f $(ROOT)/dv/tb/svr_tb_rf.f) dv/top/svr_tb_top.sv
@@ -145,29 +147,29 @@ $(foreach r,$(RUNS),$(eval $(call run_rule,$(r),$(BUILD)/logs,$(call test_bin,$(
 $(foreach r,$(TARGET_FULL),$(eval $(call run_rule,$(r),$(BUILD)/targets,small,$(TARGET_FULL_TIMEOUT))))
 
 # RESULTS
-# $(1) list, $(2) log folder. A run passes on its PASS line, exit 0 and no assertion or
-# error message, and a run of CN0_TESTS also needs its CN0 PASS line. A missing log fails.
-# A run of KNOWN_CN0 whose only failure is its CN0 FAIL line, and a run of KNOWN_FAIL that
-# fails in any way, count as known failures.
+# $(1) list, $(2) log folder. A run passes on its PASS line, exit 0, no assertion or error
+# message and a PASS line of each of its VERDICTS. A missing log fails. A run whose only
+# failures are FAIL lines of verdicts listed for it in KNOWN counts as a known failure.
 define report
 	@pass=0; fail=0; known=0; known_names=""; \
 	for r in $(1); do \
 	  IFS=: read b t s extra <<< "$$r"; log=$(2)/$$b-$$t-$$s.log; \
-	  ok=1; reason=""; cn0_ok=1; cn0_reason=""; \
+	  ok=1; reason=""; excused=""; \
 	  grep -q "^TEST $$t PASS" $$log 2>/dev/null || { ok=0; reason=$$(grep -m1 "^TEST $$t FAIL" $$log 2>/dev/null || echo "no verdict"); }; \
 	  [ "$$(cat $$log.rc 2>/dev/null)" = 0 ] || { ok=0; reason="$$reason exit $$(cat $$log.rc 2>/dev/null || echo missing)"; }; \
 	  if grep -q "Assertion failed\|%Error" $$log 2>/dev/null; then ok=0; reason="$$reason $$(grep -m1 'Assertion failed\|%Error' $$log)"; fi; \
-	  if echo " $(CN0_TESTS) " | grep -q " $$t "; then \
-	    if grep -q "^CN0 $$t FAIL" $$log 2>/dev/null; then cn0_ok=0; cn0_reason=$$(grep -m1 "^CN0 $$t FAIL" $$log); \
-	    elif ! grep -q "^CN0 $$t PASS" $$log 2>/dev/null; then ok=0; reason="$$reason no C/N0 verdict"; fi; \
-	  fi; \
-	  if [ $$ok = 1 ] && [ $$cn0_ok = 1 ]; then pass=$$((pass+1)); echo "PASS $$b $$t seed $$s"; \
-	  elif [ $$ok = 1 ] && echo " $(KNOWN_CN0) " | grep -q " $$b:$$t "; then known=$$((known+1)); \
-	    known_names="$$known_names $$b:$$t(C/N0)"; echo "KNOWN FAIL $$b $$t seed $$s: $$cn0_reason"; \
-	  elif echo " $(KNOWN_FAIL) " | grep -q " $$b:$$t "; then known=$$((known+1)); known_names="$$known_names $$b:$$t"; \
-	    echo "KNOWN FAIL $$b $$t seed $$s: $$reason $$cn0_reason"; \
-	  else fail=$$((fail+1)); echo "FAIL $$b $$t seed $$s: $$reason $$cn0_reason (see $$log)"; fi; \
-	  grep -E '^(BPSK|BOC)\(|^side [-+]|main-peak trials|^CN0 ' $$log 2>/dev/null | sed 's/^/    /' || true; \
+	  for v in $(VERDICTS); do \
+	    [ "$${v%%:*}" = "$$t" ] || continue; kind=$${v#*:}; \
+	    if grep -q "^$$kind $$t FAIL" $$log 2>/dev/null; then \
+	      if echo " $(KNOWN) " | grep -q " $$b:$$t:$$kind "; then excused="$$excused $$(grep -m1 "^$$kind $$t FAIL" $$log)"; \
+	      else ok=0; reason="$$reason $$(grep -m1 "^$$kind $$t FAIL" $$log)"; fi; \
+	    elif ! grep -q "^$$kind $$t PASS" $$log 2>/dev/null; then ok=0; reason="$$reason no $$kind verdict"; fi; \
+	  done; \
+	  if [ $$ok = 1 ] && [ -z "$$excused" ]; then pass=$$((pass+1)); echo "PASS $$b $$t seed $$s"; \
+	  elif [ $$ok = 1 ]; then known=$$((known+1)); known_names="$$known_names $$b:$$t"; \
+	    echo "KNOWN FAIL $$b $$t seed $$s:$$excused"; \
+	  else fail=$$((fail+1)); echo "FAIL $$b $$t seed $$s: $$reason$$excused (see $$log)"; fi; \
+	  grep -E '^(BPSK|BOC)\(|^side [-+]|main-peak trials|^CN0 |^TIME ' $$log 2>/dev/null | sed 's/^/    /' || true; \
 	done; \
 	[ $$known = 0 ] || echo "known failures ($$known):$$known_names"; \
 	echo "longest runs (seconds):"; for r in $(1); do IFS=: read b t s extra <<< "$$r"; \

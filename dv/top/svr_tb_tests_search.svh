@@ -211,6 +211,8 @@ task automatic search_times(search_cfg_t cfg, int words[16]);
   longint t_cap = near - longint'(unsigned'(32'(near) - words[15]));
   longint last = capture_last_sample(words, near, capture_count(cfg), cfg.rate);
   longint response;
+  search_from_last = -1;
+  search_from_cap = -1;
   wait_clocks(200);
   if (search_response_clock.size() == 0) begin
     fail("no write response seen for the search record");
@@ -637,8 +639,14 @@ task automatic test_search_time_e1();
   if (!words[0][22]) fail("E1 search at 48 dB-Hz made no handoff");
   $display("search time E1 4 ms, 81 rows: %.3f ms from T_cap (target 33 ms), %.3f ms from the last captured sample",
            search_from_cap * 10.182e-6, search_from_last * 10.182e-6);
-  if (search_from_cap > 33 * 98208)
-    fail($sformatf("search took %.3f ms from T_cap, target 33 ms", search_from_cap * 10.182e-6));
+
+  // The time has a verdict line of its own, so that the test list can excuse a time miss alone
+  if (search_from_cap <= 0)
+    $display("TIME %s FAIL no search time measured", test_name);
+  else if (search_from_cap > 33 * 98208)
+    $display("TIME %s FAIL %.3f ms from T_cap, target 33 ms", test_name, search_from_cap * 10.182e-6);
+  else
+    $display("TIME %s PASS %.3f ms from T_cap, target 33 ms", test_name, search_from_cap * 10.182e-6);
 endtask
 
 `SVR_TEST(search_bin_offsets)

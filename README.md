@@ -113,9 +113,12 @@ Every unit and top-level run starts from random initial state
 (`+verilator+rand+reset+2` with the run's `+verilator+seed`), so every
 unreset 4-state flop, flop RAM and testbench variable starts at a value
 drawn from the seed. The code-noise and C/N0 runs print a C/N0 verdict of
-their own (`CN0 <test> PASS` or `FAIL`), and `KNOWN_CN0` in
-`dv/top/Makefile` excuses only that verdict on its runs. `KNOWN_FAIL` names
-whole runs that are known to fail.
+their own (`CN0 <test> PASS` or `FAIL`), and `search_time_e1` a time
+verdict (`TIME search_time_e1 PASS` or `FAIL`). `KNOWN` in `dv/top/Makefile`
+excuses only these verdicts, each on the runs it names: the C/N0 verdict of
+`small:noise_bpsk1_40`, `small:noise_bpsk1_45` and `small:cn0_35`, and the
+time verdict of `wide:search_time_e1`. Any other failure of those runs fails
+`make test`.
 
 `make test` runs the top-level list and the unit tests side by side, each
 under its own make job server (`TOP_JOBS`, 7 slots, and `UNIT_JOBS`, 3).
@@ -181,7 +184,7 @@ bound is the specification's (1 dB).
 |---|---|---|---|
 | loop update after a lone dump | 64 clocks | 54 clocks, 60 behind another channel's reseed (unit), worst 61 with host accesses of nine kinds around the dump (block), with the write-back at `i + 51` | `make -C dv/unit/loop test`, `make test` (`small:latency_host_cmds`) |
 | last update of 48 dumps in one sample | 512 clocks | 429 clocks, 498 with 8 reseeds waiting (unit) | `make -C dv/unit/loop test`, `make test` (`full:loop_burst_full_ring`) |
-| E1 search over ±10 kHz, 4 ms, 81 rows, 32,768 points | 33 ms from the capture (`T_cap`) to the record's write response | 39.04 ms from `T_cap`, 31.04 ms from the last captured sample (missed, known failure) | `make test` (`wide:search_time_e1`) |
+| E1 search over ±10 kHz, 4 ms, 81 rows, 32,768 points | 33 ms from the capture (`T_cap`) to the record's write response | 39.04 ms from `T_cap`, 31.04 ms from the last captured sample (missed, its time verdict a known failure) | `make test` (`wide:search_time_e1`) |
 | side peaks, SinBOC(1,1) at 40 dB-Hz | 19 of 20 per side reach the main peak in 100 ms | 20 of 20 per side | `make targets`, `make test` (`small:side_peaks`, 40 trials) |
 | no false jump from the main peak, 40 dB-Hz | 20 runs of 200 ms | 20 runs, no jump, worst 0.0044 chip from the truth | `make targets`, `make test` (`small:main_peak`, 3 runs) |
 | code noise, BPSK(1) at 40 dB-Hz | within 30 % of 0.0332 chip | 0.03740 chip (0.03520 to 0.03989), +13 %, over 2.05 s, 0.03220 chip (0.02560 to 0.04340), -3 %, over 120 ms in `make test` | `make targets`, `make test` (`small:noise_bpsk1_40`) |
