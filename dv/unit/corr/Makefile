@@ -3,11 +3,13 @@ BUILD := $(ROOT)/build/corr
 THREADS ?= 1
 COVERAGE := --coverage-line --coverage-user
 JOBS ?= 2
-TESTS := bpsk start commit slew blank tic boc overrun limits miss mixed rearm landing gold goldstart backslew late shortword
+TESTS := bpsk start commit slew blank tic boc overrun limits miss mixed rearm landing gold goldstart backslew late shortword goldwrap
 SEEDS := 1 2 3
 
 # Runs that fail as listed in the known issues, kept out of the verdict.
-KNOWN_FAIL :=
+#   goldwrap     the chip window skips word 2 of a Gold code of five words at
+#                the wrap, and the request of word 3 is a Gold miss
+KNOWN_FAIL := $(foreach engines,1 2,$(foreach seed,$(SEEDS),e$(engines)-goldwrap-$(seed)))
 
 # RUNS
 # Every test runs with three seeds on one engine (three channels, one band) and

@@ -20,12 +20,14 @@ package svr_corr_ref_pkg;
   class ref_code;
     int unsigned length;
     bit single;  // the data component is the pilot code
+    bit gold[2];  // components served by a Gold stream, which cannot seek
     bit pilot[];
     bit data[];
 
     function new(int unsigned length, bit two_components);
       this.length = length;
       single = !two_components;
+      gold = '{0, 0};
       pilot = new[length];
       data = new[length];
       foreach (pilot[chip]) begin
@@ -504,6 +506,25 @@ package svr_corr_ref_pkg;
     endfunction
 
     // Samples to the next prompt epoch if nothing else happens, or -1 past the limit.
+    // Samples from the next one until an arm this far ahead of the prompt
+    // (units of 2^-12 chip) starts a sample at the given chip or beyond.
+    function int samples_to_lead(int unsigned target, int unsigned offset, int limit);
+      longint probe_position = position;
+      longint probe_remainder = remainder;
+      for (int count = 0; count < limit; count++) begin
+        longint step_size = probe_remainder;
+        if ((probe_position + (longint'(offset) <<< 20)) >>> 32 >= longint'(target)) return count;
+        if (step_size < -longint'(code_inc)) step_size = -longint'(code_inc);
+        if (step_size > longint'(MaxSlewStep)) step_size = longint'(MaxSlewStep);
+        probe_remainder -= step_size;
+        probe_position += longint'(code_inc) + step_size;
+        if (probe_position >= longint'(length()) * ChipOne) begin
+          probe_position -= longint'(length()) * ChipOne;
+        end
+      end
+      return -1;
+    endfunction
+
     function int samples_to_epoch(int limit);
       longint probe_position = position;
       longint probe_remainder = remainder;

@@ -319,7 +319,8 @@ module svr_corr_tb #(
   // A behavioural svr_code: it answers word requests from the stamped codes
   // it was given at each start and arm, with random latency and order, within
   // the engine's landing credits. Gold mode serves one word at a time at
-  // two chips per clock, as a shared generator would.
+  // two chips per clock, as a shared generator would. A component marked Gold
+  // follows the stream rule of svr_code whatever the mode.
   typedef struct {
     svr_word_t word;
     longint    due;
@@ -340,6 +341,7 @@ module svr_corr_tb #(
   bit gold_mode = 1'b0;
   int unsigned gold_low = 1 + CodeWordW / 2;  // clocks per generated word
   int unsigned gold_high = 1 + CodeWordW / 2;
+  int unsigned gold_lag = 0;  // clocks a made word may wait before it is returned
   int unsigned ready_percent = 70;
   int unsigned latency_low = 2;
   int unsigned latency_high = 24;
@@ -351,6 +353,8 @@ module svr_corr_tb #(
   int unsigned words_lost = 0;
   int unsigned stale_sent = 0;
   int unsigned requests_seen = 0;
+  int gold_next[Channels][2][int unsigned];  // next word of each Gold stream, by stamp
+  int unsigned gold_misses = 0;
 
   function automatic int unsigned tag_key(svr_word_tag_t tag);
     tag.chan = '0;
@@ -382,6 +386,29 @@ module svr_corr_tb #(
     if (!known) return '0;
     code = issued[channel][int'(tag.stamp)];
     return tag.comp == CompData ? code.data_word(tag.index) : code.word(tag.index);
+  endfunction
+
+  // A Gold stream takes word 0, which starts it again, or the word after the
+  // last one it made. Any other request is a Gold miss, which is taken and
+  // returns no word.
+  function automatic bit gold_in_order(svr_word_tag_t tag, int unsigned channel);
+    int unsigned comp = int'(tag.comp);
+    int unsigned stamp = int'(tag.stamp);
+    ref_code code;
+    if (!issued[channel].exists(stamp)) return 1'b1;
+    code = issued[channel][stamp];
+    if (!code.gold[code.single ? 0 : comp]) return 1'b1;
+    if (tag.index != '0 && !(gold_next[channel][comp].exists(stamp) &&
+                             gold_next[channel][comp][stamp] == int'(tag.index))) begin
+      if (gold_misses < 10) begin
+        $display("GOLD MISS cycle %0d channel %0d comp %0d stamp %0d word %0d, stream at word %0d",
+                 cycle, channel, comp, stamp, tag.index,
+                 gold_next[channel][comp].exists(stamp) ? gold_next[channel][comp][stamp] : -1);
+      end
+      return 1'b0;
+    end
+    gold_next[channel][comp][stamp] = (int'(tag.index) + 1) % code.words();
+    return 1'b1;
   endfunction
 
   function automatic void serve(longint this_cycle);
@@ -436,7 +463,10 @@ module svr_corr_tb #(
         assert (!outstanding[engine].exists(tag_key(tag)))
         else $error("engine %0d requested slot %0d comp %0d word %0d bank %0d stamp %0d twice", engine,
                     tag.slot, tag.comp, tag.index, tag.bank, tag.stamp);
-        if (lose_index[channel] == int'(tag.index) && tag.comp == CompPilot && tag.bank == BankCurrent) begin
+        if (!gold_in_order(tag, channel)) begin
+          gold_misses++;
+        end else if (lose_index[channel] == int'(tag.index) && tag.comp == CompPilot &&
+                     tag.bank == BankCurrent) begin
           model[channel].lose(0, tag.index);
           lose_index[channel] = -1;
           words_lost++;
@@ -450,7 +480,7 @@ module svr_corr_tb #(
           credits[engine]--;
           if (gold_mode) begin
             generator_free[engine] = this_cycle + gold_low + $urandom % (gold_high - gold_low + 1);
-            item.due = generator_free[engine];
+            item.due = generator_free[engine] + $urandom % (gold_lag + 1);
           end else begin
             item.due = this_cycle + 1 + latency_low + $urandom % (latency_high - latency_low + 1);
           end
@@ -1243,10 +1273,16 @@ module svr_corr_tb #(
     drain(1500);
   endtask
 
+  function automatic ref_code gold_code();
+    ref_code code = new(1023, 1'b1);
+    code.gold = '{1, 1};
+    return code;
+  endfunction
+
   // W3: three Gold channels of one engine armed together at BPSK(10), each
   // commit exactly G chips after its arm, and a start at the least lead
   task automatic test_gold();
-    ref_code code = new(1023, 1'b1);
+    ref_code code = gold_code();
     ref_code restart;
     svr_chan_words_t words = random_words(ModBpsk10);
     int unsigned commits[SlotsPerSample];
@@ -1268,7 +1304,7 @@ module svr_corr_tb #(
     end while (at < now_sample + 3);
     for (int unsigned channel = 0; channel < SlotsPerSample; channel++) begin
       svr_chan_words_t next = random_words(ModBpsk10);
-      ref_code next_code = new(1023, 1'b1);
+      ref_code next_code = gold_code();
       next.code_inc = chip_rate(312, 313);
       commits[channel] = model[channel].commits;
       queue_arm(channel, next, next_code, at);
@@ -1281,7 +1317,7 @@ module svr_corr_tb #(
                        CommitGuardChips));
       end
     end
-    restart = new(1023, 1'b1);
+    restart = gold_code();
     queue_start(1, words, restart, StartLead, 0, 1022, 0, now_sample);
     drain(3000);
   endtask
@@ -1302,7 +1338,7 @@ module svr_corr_tb #(
     end
     for (int round = 0; round < 4; round++) begin
       for (int unsigned channel = 0; channel < SlotsPerSample; channel++) begin
-        ref_code code = new(1023, 1'b1);
+        ref_code code = gold_code();
         queue_start(channel, words, code, StartLead, 0, 1021 + $urandom % 2, 0, now_sample);
       end
       if (round == 0) wait_tracking();
@@ -1429,6 +1465,103 @@ module svr_corr_tb #(
     drain(100);
   endtask
 
+  // Gold codes of five words (130 and 131 chips), and now and then of 128 or
+  // 132 to 163 chips, in both components or in the pilot alone. With VE and VL
+  // 6,600 to 8,191 from the prompt, the latest arm is still in word 3 when the
+  // earliest enters word 0. With offsets below a chip, the earliest arm
+  // crosses the 2 chips of the last word of 130 before word 1 lands. A slew
+  // taken at an epoch moves or stops the code from the wrap on.
+  function automatic ref_code gold_wrap_code(bit narrow);
+    int unsigned pick = $urandom % 10;
+    int unsigned others[4] = '{128, 132 + $urandom % 29, 162, 163};
+    int unsigned length = pick < 6 ? 130 + pick % 2 : others[pick-6];
+    ref_code code = new(narrow ? 130 : length, narrow || 1'($urandom));
+    code.gold = '{1, 1};
+    return code;
+  endfunction
+
+  function automatic logic [31:0] gold_wrap_rate();
+    return $urandom % 4 == 0 ? 32'h5000_0000 : chip_rate(100, 312);
+  endfunction
+
+  function automatic svr_chan_words_t gold_wrap_words(bit narrow);
+    svr_chan_words_t words = random_words(random_modulation());
+    int unsigned very[4] = '{0, 6600, 8191, 6600 + $urandom % 1592};
+    int unsigned early_late[5] = '{0, 2048, 4096, 8191, $urandom % 8192};
+    words.code_inc = narrow ? 32'h5000_0000 : gold_wrap_rate();
+    words.offsets.very = ArmOffW'(narrow ? $urandom % 4097 : very[$urandom%4]);
+    words.offsets.early_late = ArmOffW'(narrow ? $urandom % 4097 : early_late[$urandom%5]);
+    return words;
+  endfunction
+
+  // Sample whose earliest arm is the first to read the last word of the code.
+  function automatic longint last_word_entry(int unsigned channel);
+    int unsigned last = (model[channel].length() - 1) / CodeWordW * CodeWordW;
+    int unsigned lead = model[channel].words.offsets.very > model[channel].words.offsets.early_late ?
+        model[channel].words.offsets.very : model[channel].words.offsets.early_late;
+    int ahead = model[channel].samples_to_lead(last, lead, 20_000);
+    return ahead < 0 ? -1 : stepped[channel] + 1 + ahead;
+  endfunction
+
+  // Slews and rate writes over two wraps, then an arm and its commit onto
+  // another such code. On a narrow code (130 chips in two components, offsets
+  // up to a chip, 0.3125 chip a sample) a slew keeps the code at 0.375 chip a
+  // sample through the second pass, and the arm's notice is taken as the
+  // earliest arm enters the last word, so that words 0 and 1 of the notice
+  // hold back the requests of that entry until the next one.
+  task automatic goldwrap_rounds(int unsigned channel, int rounds);
+    for (int round = 0; round < rounds; round++) begin
+      int unsigned commits = model[channel].commits;
+      bit narrow = model[channel].length() == 130 && model[channel].words.code_inc == 32'h5000_0000;
+      longint limit;
+      longint at;
+      for (int wrap = 0; wrap < 2; wrap++) begin
+        longint epoch = next_epoch(channel);
+        int unsigned kind = narrow ? 0 : $urandom % 4;
+        unique case (kind)
+          0: queue_slew(channel, longint'(narrow ? 32 : $urandom % 32 + 1) <<< 32, GenCurrent, epoch - 1);
+          1: queue_slew(channel, -(longint'($urandom % 8 + 1) <<< 32), GenCurrent, epoch - 1);
+          2: queue_immediate(channel, 1'b0, gold_wrap_rate(), GenCurrent, now_sample + $urandom % 20);
+          default: ;
+        endcase
+        wait_sample(epoch + 1);
+      end
+      at = now_sample + $urandom % 40;
+      if (narrow) begin
+        longint entry = last_word_entry(channel);
+        if (entry > now_sample + 2) at = entry - 1 + $urandom % 3;
+      end
+      queue_arm(channel, gold_wrap_words(round % 2 == 0), gold_wrap_code(round % 2 == 0), at);
+      limit = now_sample + 20_000;
+      while (model[channel].commits == commits && now_sample < limit) drain(1);
+      if (model[channel].commits == commits) fail($sformatf("channel %0d did not commit", channel));
+    end
+    for (int wrap = 0; wrap < 3; wrap++) wait_sample(next_epoch(channel) + 1);
+  endtask
+
+  task automatic test_goldwrap();
+    gold_mode = 1'b1;
+    gold_low = 16;
+    gold_high = 19;
+    gold_lag = 10;
+    notice_low = 1;
+    notice_high = 3;
+    for (int unsigned channel = 0; channel < Channels; channel++) begin
+      ref_code code = gold_wrap_code(1'b0);
+      queue_start(channel, gold_wrap_words(1'b0), code, 64 + channel % 9, 0, $urandom % code.length,
+                  $urandom, now_sample + channel % 5);
+    end
+    wait_tracking();
+    for (int unsigned channel = 0; channel < Channels; channel++) begin
+      automatic int unsigned thread_channel = channel;
+      fork
+        goldwrap_rounds(thread_channel, 6);
+      join_none
+    end
+    wait fork;
+    drain(100);
+  endtask
+
   // No command of the channel waits in its queue or between the engine and the model.
   function automatic bit settled(int unsigned channel);
     if (cmd_queue[channel].size() > 0) return 1'b0;
@@ -1523,6 +1656,7 @@ module svr_corr_tb #(
       "backslew": test_backslew();
       "late": test_late();
       "shortword": test_shortword();
+      "goldwrap": test_goldwrap();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 
@@ -1545,7 +1679,9 @@ module svr_corr_tb #(
            sticky_dumps
            ));
     end
-    if ((test_name == "commit" || test_name == "shortword") && commits_seen == 0) begin
+    if (gold_misses != 0) fail($sformatf("%0d Gold misses", gold_misses));
+    if ((test_name == "commit" || test_name == "shortword" || test_name == "goldwrap") &&
+        commits_seen == 0) begin
       fail("no commit took effect");
     end
     if (test_name == "tic" && snaps_checked == 0) fail("no snapshot was read");
@@ -1556,10 +1692,10 @@ module svr_corr_tb #(
     if (test_name == "rearm" && (stale_sent == 0 || commits_seen == 0)) fail("rearm: nothing stale or no commit");
 
     $display(
-        "SUMMARY test %s engines %0d seed %0d: %0d events, %0d dumps, %0d snapshots, %0d responses (%0d stale), %0d commits, %0d drops, %0d saturations, %0d misses, %0d words (%0d stale, %0d lost)",
+        "SUMMARY test %s engines %0d seed %0d: %0d events, %0d dumps, %0d snapshots, %0d responses (%0d stale), %0d commits, %0d drops, %0d saturations, %0d misses, %0d words (%0d stale, %0d lost), %0d Gold misses",
         test_name, Engines, seed, events_checked, dumps_checked, snaps_checked, responses_checked,
         stale_updates, commits_seen, drops_expected, saturations_seen, misses_expected,
-        words_served, stale_sent, words_lost);
+        words_served, stale_sent, words_lost, gold_misses);
     $display("EXPECT a_no_overrun %0d", drops_expected);
     $display("EXPECT a_window_word_present %0d", misses_expected);
     if (errors == 0) $display("RESULT PASS");
