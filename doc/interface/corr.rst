@@ -115,10 +115,12 @@ The rules the engine keeps are these.
   component of the pending code (the pilot alone for a single-component
   code) under the pending bank. While tracking, when the earliest arm
   enters word ``k`` the engine requests word ``k + 2`` modulo the code's
-  word count under the current bank, unless the window holds it. When the
-  latest arm is then still two words behind (at the wrap of a code whose
-  last word holds two or three chips), the entry waits until that arm
-  reaches the word before the earliest arm's. A channel
+  word count under the current bank, also when the window still holds that
+  word from the previous pass. Each component therefore asks for every word
+  of every pass in order, as a Gold stream of ``svr_code`` requires. The
+  entry waits while the latest arm is still two words behind (at the wrap
+  of a code whose last word holds two or three chips) and while a request
+  of the previous entry has not yet been queued. A channel
   sends at most one request per sample. Requests wait in three queues, 6
   for words 0 of pending codes, 6 for words 1 and 12 for current words
   (``WordQueueDepth`` = 24 in all). The engine presents a word 0 whenever
@@ -130,10 +132,11 @@ The rules the engine keeps are these.
   until the channel's next stage-2 clock. It is written into the pending
   words when its bank is pending, its stamp is the pending stamp and its
   index is 0 or 1. Otherwise it is written into the current ring when its
-  stamp is the current stamp and a ring entry holds none of the kept words,
-  which run from the latest arm's word through two ahead of the earliest
-  arm's word, leaving out the word two ahead while its entry waits. Every
-  other word is dropped as stale. Either
+  stamp is the current stamp, into the entry that holds the same word or
+  else into an entry that holds none of the kept words. The kept words run
+  from the latest arm's word through two ahead of the earliest arm's word,
+  leaving out the word two ahead while the latest arm is two words behind.
+  Every other word is dropped as stale. Either
   way the entry is freed and ``word_credit_o`` pulses the clock after.
   ``svr_code`` must hold a credit for every word it sends
   (``a_landing_room``).
