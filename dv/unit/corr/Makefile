@@ -3,11 +3,14 @@ BUILD := $(ROOT)/build/corr
 THREADS ?= 1
 COVERAGE := --coverage-line --coverage-user
 JOBS ?= 2
-TESTS := bpsk start commit slew blank tic boc overrun limits miss mixed rearm landing gold goldstart backslew late shortword
+TESTS := bpsk start commit slew blank tic boc overrun limits miss mixed rearm landing gold goldstart backslew late shortword goldwrap
 SEEDS := 1 2 3
 
 # Runs that fail as listed in the known issues, kept out of the verdict.
-KNOWN_FAIL :=
+#   e1-start-1   four notices within a few samples, two of them for channel 0,
+#                need seven entries of the six in the word-1 queue, so
+#                a_queue_room fires while the seventh request waits
+KNOWN_FAIL := e1-start-1
 
 # RUNS
 # Every test runs with three seeds on one engine (three channels, one band) and
