@@ -19,7 +19,7 @@ Timing
      - Reason or figure
    * - The unit misses 98.208 MHz after repair and its guide of 450,000 cells.
      - ``svr_corr``
-     - ``make -C syn synth UNITS=corr`` on the unit as one engine and the routing around its sixteen instances gave +2.240 ns plain with no failing endpoint, and -1.587 ns after ``remove_buffers`` and ``repair_design`` (384 failing endpoints, 24 in each engine) in 531,970 cells and 145,596 flops. The failing path runs from the NCO's slew clamp flag into the stage-1 write-back selects. After the ABC buffers are removed that flag drives 141 loads and the NCO's chip carry 47, and the repair buffered neither. One engine is 32,947 cells after repair, so sixteen come to 527,152 against a guide that allows about 28,000 each. The holding-register enables (two copies per slot, the second kept apart from the first by its polarity and reset value because ``opt_merge`` merges identical flops) and the dump reads still drive a few hundred loads each and break the slew and fanout limits, which the repair does not buffer before placement. The run before the accumulator's dump flag had a register of its own gave -3.337 ns after repair from a holding enable into the event port, and the run before the window change +2.233 ns and -1.806 ns in 521,640 cells. A first run with the holding register checked in stage 2 gave -11.936 ns after repair, behind a write decode of 326 loads that the repair left unbuffered. The flat unit before gave -7.320 ns plain and -5.360 ns after repair in 988,673 mapped cells.
+     - ``make -C syn synth UNITS=corr`` on the unit as one engine and the routing around its sixteen instances gave +2.240 ns plain with no failing endpoint, and -1.587 ns after ``remove_buffers`` and ``repair_design`` (384 failing endpoints, 24 in each engine) in 529,202 cells and 145,596 flops. The failing path runs from the NCO's slew clamp flag into the stage-1 write-back selects. After the ABC buffers are removed that flag drives 141 loads and the NCO's chip carry 47, and the repair buffered neither. One engine is 32,774 cells after repair, so sixteen come to 524,384 against a guide that allows about 28,000 each. The holding-register enables (two copies per slot, the second kept apart from the first by its polarity and reset value because ``opt_merge`` merges identical flops) and the dump reads still drive a few hundred loads each and break the slew and fanout limits, which the repair does not buffer before placement. The run before the window stopped skipping held words gave the same slacks in 531,970 cells. The run before the accumulator's dump flag had a register of its own gave -3.337 ns after repair from a holding enable into the event port, and the run before the earlier window change +2.233 ns and -1.806 ns in 521,640 cells. A first run with the holding register checked in stage 2 gave -11.936 ns after repair, behind a write decode of 326 loads that the repair left unbuffered. The flat unit before gave -7.320 ns plain and -5.360 ns after repair in 988,673 mapped cells.
    * - The unit meets 98.208 MHz only after repair and misses its guide of 100,000 cells.
      - ``svr_code``
      - -0.700 ns plain (64 failing endpoints, all register to register), +0.358 ns after repair, 193,404 mapped cells and 19,076 flops, from ``make -C syn synth UNITS=code`` on the RTL whose engines keep the channels' entry state and send it with their word requests, whose secondary lengths are read through a registered one-hot select and whose in-use check copies its word down two registers. That run used the earlier repair step (``repair_design`` without ``remove_buffers``), and the count after ``remove_buffers`` and ``repair_design`` was not taken. The worst plain path runs from a Gold generator's job load into the lookup's credit count, and after repair from a code SRAM macro into the fetch read register. Before, the unit gave -6.205 ns plain (230 failing endpoints, all register to register), +0.358 ns after repair, 197,133 cells, from ``make -C syn synth UNITS=code`` with the code SRAM banks registered straight from the macro outputs and the secondary length RAM read from a registered copy of the request. The worst plain path runs from that copy through the unbuffered 128-way read mux of the length RAM, and after repair from a code SRAM macro straight into its bank register. Before these two changes the unit gave -7.579 ns plain (374 failing endpoints, -4.143 ns register to register), -0.400 ns after repair, 199,217 cells, from ``make -C syn synth UNITS=code`` with the registered entry select, the per-engine selects of the live and current bits and the planned Gold start. The worst plain path runs from the secondary request port into the secondary chip RAM's address, and after repair from the code SRAM macro into the fetch word register. Before these changes the unit gave -7.525 ns plain (1,287 failing endpoints) and -0.583 ns after repair in 190,458 cells. The run before the loader's entry choice moved gave -10.786 ns plain (1,702 failing endpoints), -0.636 ns after repair (243 failing endpoints), 190,774 cells of which 104,481 are buffers. In both earlier runs the worst plain path ran from the lookup's decision stage through the live-bit select and the stamp compare into the unbuffered entry select (204 loads in the earlier run), and after repair from a Gold generator's waiting job through its start into the running word. The buffers sit one to a logic gate, so the cell count has to come down through less logic. The first word-server RTL gave -6.185 ns and -0.863 ns in 188,599 cells. With a chip window per channel the unit gave -6.689 ns and -1.700 ns in 793,399 cells.

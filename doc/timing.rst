@@ -87,7 +87,7 @@ unit       before     before     after      after      cells      cells      gui
 ``fft``    -3.048     -1.622     +0.044     +0.117     251,673    250,925    200,000    yes
 ``lock``   -10.311    -7.777     -3.145     +0.007     154,543    160,847    100,000    repaired
 ``loop``   -20.860    -9.086     -8.603     -1.291     323,701    285,915    150,000    no
-``corr``   -859.656   -42.457    +2.240     -1.587     773,132    531,970    450,000    no
+``corr``   -859.656   -42.457    +2.240     -1.587     773,132    529,202    450,000    no
 ``code``   -6.689     -1.700     -0.700     +0.358     785,235    193,404    100,000    repaired
 =========  =========  =========  =========  =========  =========  =========  =========  =======
 
@@ -206,8 +206,8 @@ own with the 3 ns budget on its ports.
 =============  ========  =========  ==========  =========  =========  =netlist        plain     reg2reg    repaired    failing    cells      flops
                                                 repaired
 =============  ========  =========  ==========  =========  =========  ========
-``svr_corr``   +2.240    +2.359     -1.587      384        531,970    145,596
-engine         +2.359    +2.359     -1.587      24         32,947     9,045
+``svr_corr``   +2.240    +2.359     -1.587      384        529,202    145,596
+engine         +2.359    +2.359     -1.587      24         32,774     9,045
 =============  ========  =========  ==========  =========  =========  ========
 
 No endpoint fails in the plain netlist. Its worst path runs in every
@@ -241,14 +241,14 @@ part                                       cells     flops     area (um2)
 NCO (``u_nco``)                            3,329     355       47,563
 wipe-off (``u_wipe``)                      495       15        5,558
 arms (``u_arms``)                          4,573     151       59,383
-window (``u_window``)                      5,254     826       90,441
-accumulators and holding (``u_accum``)     11,063    2,875     221,259
-state ring, write-back selects, snapshots  8,233     4,823     271,679
-whole engine                               32,947    9,045     695,882
+window (``u_window``)                      5,100     826       89,047
+accumulators and holding (``u_accum``)     11,052    2,875     219,816
+state ring, write-back selects, snapshots  8,225     4,823     271,621
+whole engine                               32,774    9,045     692,988
 =========================================  ========  ========  =========
 
-Sixteen engines come to 527,152 cells and the routing with its repair to
-4,818, so the unit is 81,970 cells over its guide of 450,000. Flops are
+Sixteen engines come to 524,384 cells and the routing with its repair to
+4,818, so the unit is 79,202 cells over its guide of 450,000. Flops are
 more than a quarter of the cells and 64 % of the area. The largest
 flop groups are the three stage registers of the channel state, the three
 holding registers and the integration ring. The holding registers stay
