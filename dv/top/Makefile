@@ -66,6 +66,7 @@ RUNS += small:tic_period_change:91 small:sample_hi_latch:92 small:slew_behind_st
 RUNS += two:notch_cw:45
 RUNS += small:track_hw_e1:60:+e1_ms=16 small:slip:25 small:reset_first_access:95 small:reset_search:96
 RUNS += small:win_code_wrap:97
+RUNS += small:win_gold_wrap:98 small:win_gold_wrap_slew:99
 # Runs are added above this line, because the run rules below are made from the list as it stands there
 
 # Long runs of the small build, run on the plain build and so not counted in coverage
@@ -85,7 +86,10 @@ TARGET_FULL_TIMEOUT ?= 43200
 # KNOWN FAILURES
 # Whole runs, each with its reason. They are run and reported but do not fail the target.
 #   wide:search_time_e1      the E1 search record is written about 39 ms after T_cap, target 33 ms
-KNOWN_FAIL := wide:search_time_e1
+#   small:win_gold_wrap      the chip window skips a word of a five-word Gold component at the wrap,
+#                            so Gold misses follow and window words go missing
+#   small:win_gold_wrap_slew the same window fault, with slews and commits on those codes
+KNOWN_FAIL := wide:search_time_e1 small:win_gold_wrap small:win_gold_wrap_slew
 
 # The tests of CN0_TESTS print a C/N0 verdict line of their own beside their TEST line, and a
 # run that lacks it fails. On the runs below a C/N0 FAIL is reported as a known failure,

@@ -20,6 +20,12 @@ task automatic check_window_misses();
   if (misses != 0) fail($sformatf("%0d channel samples missed a window word", misses));
 endtask
 
+task automatic check_gold_misses();
+  int misses = int'(u_dut.u_code.gold_miss_o);
+  $display("Gold misses: %0d", misses);
+  if (misses != 0) fail($sformatf("%0d Gold misses in the code unit", misses));
+endtask
+
 task automatic wait_new_dump(int channel, longint seen);
   while (dump_seen_at[channel] <= seen) @(posedge clk);
 endtask
@@ -812,3 +818,230 @@ task automatic test_win_code_wrap();
 endtask
 
 `SVR_TEST(win_code_wrap)
+
+// WINDOW PATH: FIVE-WORD GOLD CODES AT THE CODE WRAP
+// Gold codes of 130 and 131 chips on the C/A generators, in both components (slots 0 and 1)
+// and in the pilot alone (slots 2 and 3). A code of five words has one word more than the
+// window ring holds, so at the wrap the previous pass's word 2 can still be held when a
+// late word 1 lands after the entry into word 0 has waited for the latest arm. The Gold
+// stream must still be asked for every word in order. Rounds run as in win_code_wrap, and
+// the code unit's Gold miss count must stay at zero beside the window miss count.
+localparam int GoldWrapLengths[4] = '{131, 130, 131, 130};
+localparam bit GoldWrapSingle[4] = '{1'b0, 1'b0, 1'b1, 1'b1};
+localparam logic [13:0] GoldWrapG2[4][2] = '{'{14'h155, 14'h2AA}, '{14'h1C7, 14'h0F3}, '{14'h33C, 14'h33C},
+                                             '{14'h0B5, 14'h0B5}};
+localparam int GoldWrapRounds = 3;
+localparam int GoldWrapPeriods = 8;  // code periods of the slowest channel in a round
+
+bit gold_wrap_chips[4][2][];  // pilot and data chips of each slot, 1 meaning -1
+int gold_wrap_sat[3];         // RF index of each channel's signal
+
+task automatic load_gold_wrap_slots();
+  for (int slot = 0; slot < 4; slot++) begin
+    logic [31:0] gold[8];
+    int cycle[2];
+    gold_generators(GoldWrapG2[slot][0], GoldWrapG2[slot][1], gold);
+    write_slot(slot, GoldWrapLengths[slot], GoldWrapSingle[slot], 0, 0, 32'h0001_0000, 32'h0001_0000, gold);
+    cycle = '{0, 0};
+    for (int k = 0; k < 2; k++) begin
+      logic [13:0] taps[2];
+      logic [13:0] init[2];
+      bit chips[];
+      taps = '{gold[4*k][13:0], gold[4*k+2][13:0]};
+      init = '{gold[4*k+1][13:0], gold[4*k+3][13:0]};
+      gold_chips(GoldWrapLengths[slot], taps, init, cycle, chips);
+      gold_wrap_chips[slot][k] = chips;
+    end
+  end
+  foreach (gold_wrap_sat[c]) gold_wrap_sat[c] = -1;
+endtask
+
+// The signals of wrap_signal run 1 kHz of carrier Doppler
+function automatic chan_cfg_t gold_wrap_config(wrap_case_t one);
+  svr_rf_band rf_band = u_rf.band(0);
+  return '{slot: one.slot, modulation: 0, band: 0, carr_inc: carrier_word(rf_band.if_hz + 1000.0),
+           code_inc: one.rate, early_late: one.early_late, very: one.very, epoch_modulus: 'h0101, loop: 0};
+endfunction
+
+function automatic string gold_wrap_text(wrap_case_t one);
+  return $sformatf("%0d chips %s at %.4f chip per sample, E and L %0d, VE and VL %0d", GoldWrapLengths[one.slot],
+                   GoldWrapSingle[one.slot] ? "single" : "both components", real'(one.rate) / 4294967296.0,
+                   one.early_late, one.very);
+endfunction
+
+function automatic int gold_wrap_periods(wrap_case_t one, longint samples);
+  return int'($floor(real'(samples) * (real'(one.rate) / 4294967296.0) / GoldWrapLengths[one.slot]));
+endfunction
+
+function automatic real gold_wrap_slowest(wrap_case_t cases[3]);
+  real slowest = 0.0;
+  foreach (cases[c]) begin
+    real period = GoldWrapLengths[cases[c].slot] / (real'(cases[c].rate) / 4294967296.0);
+    if (period > slowest) slowest = period;
+  end
+  return slowest;
+endfunction
+
+// Starts a channel on a case, with an RF signal of the same code and rate in place of its last one
+task automatic gold_wrap_start(int channel, wrap_case_t one, longint start);
+  svr_rf_band rf_band = u_rf.band(0);
+  svr_rf_sat sat;
+  int chip;
+  logic [31:0] frac;
+  real phase = real'($urandom_range(GoldWrapLengths[one.slot] * 16 - 1)) / 16.0;
+  if (gold_wrap_sat[channel] >= 0) rf_band.detach(gold_wrap_sat[channel]);
+  gold_wrap_sat[channel] = sats.size();
+  sat = wrap_signal(gold_wrap_chips[one.slot][0], gold_wrap_chips[one.slot][1], one.rate,
+                    64'(seed) * 137 + 64'(gold_wrap_sat[channel]), phase);
+  stage_channel(channel, gold_wrap_config(one));
+  truth_start(sat, 0, start, chip, frac);
+  start_channel(channel, start, chip, frac);
+  $display("channel %0d starts at sample %0d on slot %0d: %s", channel, start, one.slot, gold_wrap_text(one));
+endtask
+
+task automatic gold_wrap_counts(string when);
+  $display("%s: window misses %0d, Gold misses %0d", when, int'(u_dut.u_corr.window_misses_o),
+           int'(u_dut.u_code.gold_miss_o));
+endtask
+
+task automatic gold_wrap_setup(string name, output bit ready);
+  ready = 1'b0;
+  bring_up();
+  if (Channels < 3) begin
+    fail($sformatf("%s needs three channels", name));
+    return;
+  end
+  ring_setup(0, 32'h1000_0000, 16);
+  load_gold_wrap_slots();
+  release_input();
+  wait_clocks(600);
+  ready = 1'b1;
+endtask
+
+task automatic gold_wrap_verdict(int dumps_wanted);
+  final_ring(0);
+  $display("%0d dump records checked, at least %0d wanted", svr_model_checked(), dumps_wanted);
+  if (svr_model_checked() < dumps_wanted)
+    fail($sformatf("only %0d dump records checked, %0d wanted", svr_model_checked(), dumps_wanted));
+  check_window_misses();
+  check_gold_misses();
+endtask
+
+task automatic test_win_gold_wrap();
+  wrap_case_t cases[GoldWrapRounds][3] = '{
+      '{'{0, 32'h5000_0000, 2048, 8191}, '{1, 32'h4800_0000, 8191, 7400}, '{2, 32'h5000_0000, 4096, 6600}},
+      '{'{3, 32'h4CCC_CCCD, 6000, 8191}, '{0, 32'h4000_0000, 8191, 6600}, '{1, 32'h1999_999A, 2048, 8191}},
+      '{'{2, 32'h2666_6666, 8191, 7700}, '{3, 32'h5000_0000, 1024, 6600}, '{1, 32'h5000_0000, 4096, 8191}}};
+  int dumps_wanted = 0;
+  bit ready;
+  clock_limit = 1_000_000;
+  gold_wrap_setup("the Gold wrap test", ready);
+  if (!ready) return;
+
+  for (int round = 0; round < GoldWrapRounds; round++) begin
+    longint start = period_now() + 400;
+    longint stopping;
+    int run_samples = int'(gold_wrap_slowest(cases[round]) * (GoldWrapPeriods + 1));
+    for (int c = 0; c < 3; c++) gold_wrap_start(c, cases[round][c], start);
+    run_and_check(3 * (run_samples + 600), run_samples + 600);
+    stopping = period_now();
+    for (int c = 0; c < 3; c++) stop_between_epochs(c);
+    check_ring(0);
+    gold_wrap_counts($sformatf("round %0d", round));
+
+    // The dry-run epoch gives no dump, and one more is left to the ends of the round
+    for (int c = 0; c < 3; c++) dumps_wanted += gold_wrap_periods(cases[round][c], stopping - start) - 2;
+  end
+  gold_wrap_verdict(dumps_wanted);
+endtask
+
+`SVR_TEST(win_gold_wrap)
+
+// WINDOW PATH: SLEWS AND COMMITS ON FIVE-WORD GOLD CODES
+// The channels run the codes of win_gold_wrap with host slews on top and commit once each
+// into another of them. A slew is written a few samples after an epoch, so that no write
+// spans one, and it moves into the remainder at the next epoch, right at a wrap. A slew of
+// 24 to 48 chips then steps the code 1/16 chip per sample faster through at least the
+// following wrap, and one of -4 to -24 chips halts the code just past the wrap. Each
+// commit is armed right after an epoch, so it falls on the next one, about 128 chips on.
+localparam int GoldSlewRounds = 2;
+localparam int GoldSlewsPerPhase = 6;  // two per channel, one forward and one back
+localparam int GoldSlewPeriods = 4;    // code periods of the slowest channel after the commits
+
+task automatic gold_wrap_slew(int channel, bit forward);
+  longint epoch;
+  int chips = forward ? int'($urandom_range(48, 24)) : -int'($urandom_range(24, 4));
+  next_epoch(channel, epoch, 20);
+  wait_period(epoch + 4 + longint'($urandom_range(20)));
+  wr(chan_reg(channel, 'h30), (32'(chips) <<< 20) + 32'($urandom_range(20'hF_FFFF)));
+endtask
+
+task automatic test_win_gold_wrap_slew();
+  wrap_case_t cases[GoldSlewRounds][2][3] = '{
+      '{'{'{0, 32'h5000_0000, 2048, 8191}, '{1, 32'h4000_0000, 8191, 6600}, '{2, 32'h1999_999A, 4096, 7700}},
+        '{'{3, 32'h4CCC_CCCD, 4096, 7000}, '{0, 32'h5000_0000, 8191, 8191}, '{1, 32'h4800_0000, 2048, 7400}}},
+      '{'{'{3, 32'h4800_0000, 6000, 6600}, '{2, 32'h4CCC_CCCD, 2048, 8191}, '{0, 32'h5000_0000, 8191, 7400}},
+        '{'{2, 32'h5000_0000, 1024, 8191}, '{1, 32'h2666_6666, 8191, 6600}, '{3, 32'h4000_0000, 4096, 8191}}}};
+  int dumps_wanted = 0;
+  bit ready;
+  clock_limit = 2_000_000;
+  gold_wrap_setup("the Gold wrap slew test", ready);
+  if (!ready) return;
+
+  for (int round = 0; round < GoldSlewRounds; round++) begin
+    longint start = period_now() + 400;
+    longint commit_epoch[3];
+    longint last_commit = 0;
+    longint stopping;
+    int gen;
+    int first_gen[3];
+    for (int c = 0; c < 3; c++) gold_wrap_start(c, cases[round][0][c], start);
+    for (int c = 0; c < 3; c++) begin
+      current_gen(c, first_gen[c]);
+      set_cmd_gen(c, first_gen[c]);
+    end
+
+    // Slews on the first codes
+    for (int k = 0; k < GoldSlewsPerPhase; k++) gold_wrap_slew(k % 3, k < 3);
+    check_ring(0);
+
+    // Commits, each predicted as the epoch after the one it is armed behind
+    for (int c = 0; c < 3; c++) begin
+      longint epoch;
+      stage_channel(c, gold_wrap_config(cases[round][1][c]));
+      next_epoch(c, epoch, 20);
+      commit_epoch[c] = svr_model_next_epoch(c, epoch + 1);
+      wait_period(epoch + 3);
+      wr(chan_reg(c, 'h28), 2);
+      if (commit_epoch[c] > last_commit) last_commit = commit_epoch[c];
+      $display("channel %0d commits at sample %0d to slot %0d: %s", c, commit_epoch[c], cases[round][1][c].slot,
+               gold_wrap_text(cases[round][1][c]));
+    end
+    wait_period(last_commit + 3);
+    for (int c = 0; c < 3; c++) begin
+      current_gen(c, gen);
+      if ((gen & 'hFF) != ((first_gen[c] + 1) & 'hFF))
+        fail($sformatf("channel %0d has generation %0d after its commit epoch %0d, %0d before", c, gen,
+                       commit_epoch[c], first_gen[c]));
+      set_cmd_gen(c, gen);
+    end
+
+    // Slews on the committed codes, then a few more wraps
+    for (int k = 0; k < GoldSlewsPerPhase; k++) gold_wrap_slew(k % 3, k >= 3);
+    run_and_check(3 * int'(gold_wrap_slowest(cases[round][1]) * GoldSlewPeriods),
+                  int'(gold_wrap_slowest(cases[round][1]) * GoldSlewPeriods));
+    stopping = period_now();
+    for (int c = 0; c < 3; c++) stop_between_epochs(c);
+    check_ring(0);
+    gold_wrap_counts($sformatf("round %0d", round));
+
+    // The dry-run epoch gives no dump, each slew back can cost one, and one more is left to
+    // the ends of the round
+    for (int c = 0; c < 3; c++)
+      dumps_wanted += gold_wrap_periods(cases[round][0][c], commit_epoch[c] - start) +
+                      gold_wrap_periods(cases[round][1][c], stopping - commit_epoch[c]) - 4;
+  end
+  gold_wrap_verdict(dumps_wanted);
+endtask
+
+`SVR_TEST(win_gold_wrap_slew)
