@@ -215,26 +215,23 @@ module svr_corr_window
   end
 
   // STAGE 1 REFILL CHECK
-  // Entering word k asks for word k+2 of the period, unless the ring holds it.
-  // While the latest arm is two words behind, the entry waits and the
-  // recorded lead stays, so the check is made once that arm leaves its word.
+  // Entering word k asks for word k+2 of the period, even when the ring still
+  // holds it from the previous pass. A Gold stream cannot seek, so every
+  // component must ask for every word of every pass in order. The entry
+  // waits, and the recorded lead stays, while the latest arm is two words
+  // behind or a request of the previous entry is not yet queued. Words 0 and
+  // 1 of a notice are queued first and can hold such a request back across a
+  // last word of 2 chips.
   logic                                entering_s1;
   logic [CodeWordIdxW-1:0]             ahead_s1;
   logic [       Comps-1:0]             wanted_s1;
 
   always_comb begin
     entering_s1 = track_s1_i && (!window_s1_i.lead_valid || lead_s1_i != window_s1_i.lead) &&
-        !defer_s1;
+        !defer_s1 && window_s1_i.want_ahead == '0;
     ahead_s1 = needed_s1[3];
-    for (int unsigned comp = 0; comp < Comps; comp++) begin
-      logic held;
-      held = 1'b0;
-      for (int unsigned entry = 0; entry < WinWords; entry++) begin
-        held = held || (window_s1_i.ring[comp][entry].valid &&
-                        window_s1_i.ring[comp][entry].index == ahead_s1);
-      end
-      wanted_s1[comp] = entering_s1 && !held && (svr_comp_e'(comp) == CompPilot || !window_s1_i.single);
-    end
+    wanted_s1[CompPilot] = entering_s1;
+    wanted_s1[CompData] = entering_s1 && !window_s1_i.single;
   end
 
   // STAGE 1 REGISTERS
@@ -544,6 +541,43 @@ module svr_corr_window
   a_queue_room :
   assert property (@(posedge clk) disable iff (!rst_n) (queue_push & ~queue_ready) == '0)
   else $error("word request waits for room in the queue");
+
+  a_ahead_pushed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    entering_s2_q && !switch_s2_i && wanted_s2_q != '0 |-> (window_s2_i.want_ahead & ~pushed[5:4]) == '0)
+  else $error("word request replaced before it was queued");
+
+  // Every component asks for its words under one stamp in stream order: word
+  // 0, or the word after the one asked for last.
+  localparam int unsigned Stamps = 2 ** StampW;
+
+  logic [Slots-1:0][Comps-1:0][Stamps-1:0] stream_known_q;
+  logic [CodeWordIdxW-1:0] stream_next_q[Slots][Comps][Stamps];
+  logic request_taken;
+  logic request_in_order;
+
+  assign request_taken = word_req_valid_o && word_req_ready_i;
+  assign request_in_order = request_q.index == '0 ||
+      (stream_known_q[request_q.slot][request_q.comp][request_q.stamp] &&
+       stream_next_q[request_q.slot][request_q.comp][request_q.stamp] == request_q.index);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stream_known_q <= '0;
+    end else if (request_taken) begin
+      stream_known_q[request_q.slot][request_q.comp][request_q.stamp] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (request_taken) begin
+      stream_next_q[request_q.slot][request_q.comp][request_q.stamp] <= request_q.index + 1'b1;
+    end
+  end
+
+  a_stream_order :
+  assert property (@(posedge clk) disable iff (!rst_n) request_taken |-> request_in_order)
+  else $error("word request out of its stream order");
 
   a_request_held :
   assert property (@(posedge clk) disable iff (!rst_n)
