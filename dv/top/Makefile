@@ -86,10 +86,7 @@ TARGET_FULL_TIMEOUT ?= 43200
 # KNOWN FAILURES
 # Whole runs, each with its reason. They are run and reported but do not fail the target.
 #   wide:search_time_e1      the E1 search record is written about 39 ms after T_cap, target 33 ms
-#   small:win_gold_wrap      the chip window skips a word of a five-word Gold component at the wrap,
-#                            so Gold misses follow and window words go missing
-#   small:win_gold_wrap_slew the same window fault, with slews and commits on those codes
-KNOWN_FAIL := wide:search_time_e1 small:win_gold_wrap small:win_gold_wrap_slew
+KNOWN_FAIL := wide:search_time_e1
 
 # The tests of CN0_TESTS print a C/N0 verdict line of their own beside their TEST line, and a
 # run that lacks it fails. On the runs below a C/N0 FAIL is reported as a known failure,

@@ -963,7 +963,9 @@ endtask
 // spans one, and it moves into the remainder at the next epoch, right at a wrap. A slew of
 // 24 to 48 chips then steps the code 1/16 chip per sample faster through at least the
 // following wrap, and one of -4 to -24 chips halts the code just past the wrap. Each
-// commit is armed right after an epoch, so it falls on the next one, about 128 chips on.
+// commit falls on the epoch after the next. Half of the arms are written 3 samples after
+// an epoch and half 8 to 24 samples before one, so that the notice meets the earliest arm
+// near the last word.
 localparam int GoldSlewRounds = 2;
 localparam int GoldSlewsPerPhase = 6;  // two per channel, one forward and one back
 localparam int GoldSlewPeriods = 4;    // code periods of the slowest channel after the commits
@@ -979,8 +981,8 @@ endtask
 task automatic test_win_gold_wrap_slew();
   wrap_case_t cases[GoldSlewRounds][2][3] = '{
       '{'{'{0, 32'h5000_0000, 2048, 8191}, '{1, 32'h4000_0000, 8191, 6600}, '{2, 32'h1999_999A, 4096, 7700}},
-        '{'{3, 32'h4CCC_CCCD, 4096, 7000}, '{0, 32'h5000_0000, 8191, 8191}, '{1, 32'h4800_0000, 2048, 7400}}},
-      '{'{'{3, 32'h4800_0000, 6000, 6600}, '{2, 32'h4CCC_CCCD, 2048, 8191}, '{0, 32'h5000_0000, 8191, 7400}},
+        '{'{3, 32'h4CCC_CCCD, 4096, 7000}, '{0, 32'h5000_0000, 8191, 8191}, '{1, 32'h5000_0000, 2048, 7400}}},
+      '{'{'{3, 32'h5000_0000, 6000, 6600}, '{2, 32'h4CCC_CCCD, 2048, 8191}, '{0, 32'h5000_0000, 8191, 7400}},
         '{'{2, 32'h5000_0000, 1024, 8191}, '{1, 32'h2666_6666, 8191, 6600}, '{3, 32'h4000_0000, 4096, 8191}}}};
   int dumps_wanted = 0;
   bit ready;
@@ -1005,17 +1007,19 @@ task automatic test_win_gold_wrap_slew();
     for (int k = 0; k < GoldSlewsPerPhase; k++) gold_wrap_slew(k % 3, k < 3);
     check_ring(0);
 
-    // Commits, each predicted as the epoch after the one it is armed behind
+    // Commits
     for (int c = 0; c < 3; c++) begin
       longint epoch;
+      bit ahead_of_epoch;
+      ahead_of_epoch = (c + round) % 2 == 0;
       stage_channel(c, gold_wrap_config(cases[round][1][c]));
-      next_epoch(c, epoch, 20);
+      next_epoch(c, epoch, 40);
       commit_epoch[c] = svr_model_next_epoch(c, epoch + 1);
-      wait_period(epoch + 3);
+      wait_period(ahead_of_epoch ? epoch - longint'($urandom_range(24, 8)) : epoch + 3);
       wr(chan_reg(c, 'h28), 2);
       if (commit_epoch[c] > last_commit) last_commit = commit_epoch[c];
-      $display("channel %0d commits at sample %0d to slot %0d: %s", c, commit_epoch[c], cases[round][1][c].slot,
-               gold_wrap_text(cases[round][1][c]));
+      $display("channel %0d armed at sample %0d commits at sample %0d to slot %0d: %s", c, period_now(),
+               commit_epoch[c], cases[round][1][c].slot, gold_wrap_text(cases[round][1][c]));
     end
     wait_period(last_commit + 3);
     for (int c = 0; c < 3; c++) begin
