@@ -66,6 +66,7 @@ RUNS += small:tic_period_change:91 small:sample_hi_latch:92 small:slew_behind_st
 RUNS += two:notch_cw:45
 RUNS += small:track_hw_e1:60:+e1_ms=16 small:slip:25 small:reset_first_access:95 small:reset_search:96
 RUNS += small:win_code_wrap:97
+RUNS += small:win_gold_wrap:98 small:win_gold_wrap_slew:99
 # Runs are added above this line, because the run rules below are made from the list as it stands there
 
 # Long runs of the small build, run on the plain build and so not counted in coverage
