@@ -58,8 +58,8 @@ earliest arm and the words still to be requested sit beside them.
   and pushes one request into the queue.
 
 The refill check asks for word ``k + 2`` only when the earliest arm enters
-word ``k``, and it keeps no record of requests in flight. A word is still
-never asked for twice in one pass. A negative slew step is clamped at
+word ``k``. Its only record of a request is the request itself while it
+waits to be queued, and a word is never asked for twice in one pass. A negative slew step is clamped at
 minus the code increment, so it stops the code but never moves it back,
 and the fastest code with the full slew step moves less than one chip per
 sample. ``a_lead_forward`` checks that the lead word stays or advances by
@@ -79,9 +79,12 @@ An entry also waits while a request of the previous entry is not yet
 queued, because the next entry would overwrite it. A channel queues one
 request per sample, pending words 0 and 1 first. A notice taken as the
 earliest arm enters the last word therefore holds that entry's two
-requests back to the fifth and sixth samples after it, and a last word of
-2 chips is crossed in 5.3 samples at 0.375 chip a sample.
-``a_ahead_pushed`` checks that no unqueued request is replaced.
+requests (word 1) back to the fifth and sixth samples after it, and a last
+word of 2 chips is crossed in 5.3 samples at 0.375 chip a sample, so the
+entry into word 0 and its request for word 2 wait a sample or two.
+``a_ahead_pushed`` checks in stage 2 that no unqueued request is
+replaced. The channel state passes from stage 1 to stage 2 unchanged, so
+it guards the stage-1 wait condition and nothing more.
 
 A start or stop clears the pending notice of the channel, so a start whose
 own notice is late cannot switch to the notice of an earlier arm. This
@@ -120,8 +123,9 @@ when that arm enters word 2, 64 chips after it entered word 0, so the
 request has more than 62 chips.
 The tightest requests are those made on entering ``W - 2`` (word 0) and
 ``W - 1`` (word 1), because both words are first read 34 chips later when
-the last word holds 2 chips. The wait for an unqueued request takes a few
-samples of that lead. The word two ahead must not be
+the last word holds 2 chips. The pending words of a notice can hold these
+requests back by up to four samples, which that lead covers. The word two
+ahead must not be
 kept during the deferral on a five-word code (130 or 131 chips). There
 word 1 takes the entry of word 2 from the previous pass, and word 1 can
 land during the deferral. Keeping word 2 would leave it no entry. Word 2
@@ -149,7 +153,8 @@ three queues:
 Neither wait adds a request. Every word is asked for once per pass and
 component, and a channel sends at most one request a sample. At a commit
 the old code's wrap makes at most two requests per component (words 1 and
-2), and the deferred one falls before the commit epoch. The queue depths
+2), and the deferred one falls before the commit epoch or is dropped at
+the switch. The queue depths
 and the two landing entries per engine rest on these counts.
 
 ``WordQueueDepth`` (24) is their sum. The three queues are one generate

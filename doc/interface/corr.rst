@@ -82,6 +82,11 @@ Rules
     phases, they are zero when ``running`` is clear.
 11. **Offsets.** Arm offsets above 4,096 (one chip) are handled the same way
     up to 8,191 on every code length.
+12. **Code rate.** A code increment above ``0x6000_0000`` (0.375 chip a
+    sample) is outside this specification. The chip window and the word
+    service of ``svr_code`` are sized for that increment with the largest
+    slew step (1/16 chip a sample) on top, which covers BPSK(10) with any
+    Doppler and slew.
 
 Code words
 ~~~~~~~~~~

@@ -494,10 +494,10 @@ module svr_corr_window
 
 `ifndef SYNTHESIS
   // ASSERTIONS
-  // The refill check asks for a word only on entering a new one and keeps no
-  // record of requests in flight. That is safe because a negative slew step
-  // is clamped at the code increment, so the lead never moves back a word,
-  // and the fastest code moves less than a chip per sample.
+  // The refill check asks for a word only on entering a new one, and its
+  // only record is a request not yet queued. That is safe because a negative
+  // slew step is clamped at the code increment, so the lead never moves back
+  // a word, and the fastest code moves less than a chip per sample.
   logic [CodeWordIdxW-1:0] lead_following;
 
   assign lead_following = WordsW'(window_s1_i.lead) + 1'b1 >= words_s1 ? '0 : window_s1_i.lead + 1'b1;
