@@ -171,14 +171,14 @@ E-L spacings of 1 chip (BPSK(1)) and 1/4 chip (BOC(1,1)), and give the 95 %
 interval of the measured sigma. The `make test` figures below were
 measured over 120 ms after settling, in the clean-clone run of `.ci/run`
 described under the table.
-`make targets` ran on the tree at the start of this release's changes
-(`b86886a`), which the RTL changes of this release came after. Its
-code-noise runs measured 2.05 s after settling on three channels (6.15
-channel-seconds each), and its main-peak run made 20 runs of 200 ms. The
-side-peak run's own check failed, because SciPy was not yet installed on
-the machine when that run ended, and its figure below is
-`dv/top/target_check.py target` run on the run's dump file afterwards. The C/N0
-bound is the specification's (1 dB).
+`make targets` ran on `354253e`, the tree before this release's window
+change, and passed all six runs. Its code-noise runs measured 2.05 s after
+settling on three channels (6.15 channel-seconds each), its main-peak run
+made 20 runs of 200 ms and its side-peak run 20 trials per side. Its
+code-noise and C/N0 figures are the same as those of the earlier run on
+`b86886a`. The first side-peak run failed its own check, because SciPy was not installed on the
+machine outside CI, and the figure below is from that run repeated alone
+once SciPy was installed. The C/N0 bound is the specification's (1 dB).
 
 | what | target | measured | by |
 |---|---|---|---|
@@ -186,7 +186,7 @@ bound is the specification's (1 dB).
 | last update of 48 dumps in one sample | 512 clocks | 429 clocks, 498 with 8 reseeds waiting (unit) | `make -C dv/unit/loop test`, `make test` (`full:loop_burst_full_ring`) |
 | E1 search over ±10 kHz, 4 ms, 81 rows, 32,768 points | 33 ms from the capture (`T_cap`) to the record's write response | 39.04 ms from `T_cap`, 31.04 ms from the last captured sample (missed, its time verdict a known failure) | `make test` (`wide:search_time_e1`) |
 | side peaks, SinBOC(1,1) at 40 dB-Hz | 19 of 20 per side reach the main peak in 100 ms | 20 of 20 per side | `make targets`, `make test` (`small:side_peaks`, 40 trials) |
-| no false jump from the main peak, 40 dB-Hz | 20 runs of 200 ms | 20 runs, no jump, worst 0.0044 chip from the truth | `make targets`, `make test` (`small:main_peak`, 3 runs) |
+| no false jump from the main peak, 40 dB-Hz | 20 runs of 200 ms | 20 runs, no jump, worst 0.0074 chip from the truth | `make targets`, `make test` (`small:main_peak`, 3 runs) |
 | code noise, BPSK(1) at 40 dB-Hz | within 30 % of 0.0332 chip | 0.03740 chip (0.03520 to 0.03989), +13 %, over 2.05 s, 0.03220 chip (0.02560 to 0.04340), -3 %, over 120 ms in `make test` | `make targets`, `make test` (`small:noise_bpsk1_40`) |
 | code noise, BPSK(1) at 45 dB-Hz | within 30 % of 0.0181 chip | 0.02021 chip (0.01902 to 0.02155), +12 %, over 2.05 s, 0.01426 chip (0.01134 to 0.01921), -21 %, over 120 ms in `make test` | `make targets`, `make test` (`small:noise_bpsk1_45`) |
 | code noise, BOC(1,1) at 40 dB-Hz | within 30 % of 0.00957 chip | 0.01075 chip (0.01012 to 0.01147), +12 %, over 2.05 s, 0.00843 chip (0.00671 to 0.01137), -12 %, over 120 ms in `make test` | `make targets`, `make test` (`small:noise_boc11_40`) |
