@@ -133,7 +133,7 @@ Verification
      - Reason or figure
    * - ``a_queue_room`` fires in the correlator unit run ``e1-start-1``.
      - ``svr_corr``, ``dv/unit/corr``
-     - Two starts of channel 0 one sample apart, with the starts of the other two channels, make four notices within a few samples and need seven entries of the six in the word-1 queue, so ``a_queue_room`` fires 13 times while the seventh request waits in the window. No word is lost and the model agrees with every output, but the queue depths were sized for one notice per channel in flight, and the run is on the bench's known list (``KNOWN_FAIL`` in ``dv/unit/corr/Makefile``). Since every word of every pass is requested, short codes send about twice as many requests (445 words served against 209 on this run), so the overflow moved from seeds 13 and 21 of the start test to seeds 1 and 8. The request select takes the first wanted request even when its queue is full, so a waiting word 1 also holds back the channel's current request and with it the next entry into a word. No window miss was seen. A deeper word-1 queue or a select that passes over a full queue has not been designed.
+     - Two starts of channel 0 one sample apart, with the starts of the other two channels, make four notices within a few samples and need seven entries of the six in the word-1 queue, so ``a_queue_room`` fires 13 times while the seventh request waits in the window. No word is lost and the model agrees with every output, but the queue depths were sized for one notice per channel in flight, and ``KNOWN`` in ``dv/unit/corr/Makefile`` excuses the firings of that assertion alone on that run. Since every word of every pass is requested, short codes send about twice as many requests (445 words served against 209 on this run), so the overflow moved from seeds 13 and 21 of the start test to seeds 1 and 8. The request select takes the first wanted request even when its queue is full, so a waiting word 1 also holds back the channel's current request and with it the next entry into a word. No window miss was seen. A deeper word-1 queue or a select that passes over a full queue has not been designed.
    * - A channel rearmed every few samples for longer than one code word can hold its own refill back until a word is skipped.
      - ``svr_corr``
      - Found by reading the RTL, not run. Every notice queues the pending words 0 and 1 ahead of the channel's current request, and an entry into a word waits while that request is unqueued. Notices of one channel less than about five samples apart for about 85 samples (one word at 0.375 chip a sample) would keep the request waiting while the lead moves on, so ``a_lead_forward`` would fire and a word would be missing. The command port takes an arm about every 8 to 10 clocks, so only a host that rearms one channel without pause can do this.

@@ -697,8 +697,9 @@ build       tests                                 seeds  runs  passed
 16 engines  ``bpsk tic overrun miss mixed``       1      5     5
 ==========  ====================================  =====  ====  ======
 
-The run that fails, ``e1-start-1``, is listed as a known failure of the
-bench. Two starts of channel 0 one sample apart, with the starts of the
+The run that fails, ``e1-start-1``, is a known failure of the bench for
+its ``a_queue_room`` firings alone (``KNOWN`` in the bench's Makefile), and
+any other failure of it fails the bench. Two starts of channel 0 one sample apart, with the starts of the
 other two channels, need seven entries of the six in the word-1 queue, so
 ``a_queue_room`` fires while the last request waits in the window. No
 other assertion fires and the model agrees with every output.

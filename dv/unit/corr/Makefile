@@ -6,11 +6,13 @@ JOBS ?= 2
 TESTS := bpsk start commit slew blank tic boc overrun limits miss mixed rearm landing gold goldstart backslew late shortword goldwrap
 SEEDS := 1 2 3
 
-# Runs that fail as listed in the known issues, kept out of the verdict.
+# KNOWN FAILURES
+# run:assertion. The firings of that assertion on that run are a known failure, listed in
+# the known issues, and any other failure of the run still fails it.
 #   e1-start-1   four notices within a few samples, two of them for channel 0,
 #                need seven entries of the six in the word-1 queue, so
 #                a_queue_room fires while the seventh request waits
-KNOWN_FAIL := e1-start-1
+KNOWN := e1-start-1:a_queue_room
 
 # RUNS
 # Every test runs with three seeds on one engine (three channels, one band) and
@@ -35,7 +37,7 @@ test:
 	@$(MAKE) --no-print-directory -k -j$(JOBS) $(RUNS) || true
 	@passed=0; failed=0; known=0; for run in $(RUNS); do \
 	  if grep -qs '^PASS' $(BUILD)/results/$$run.result; then passed=$$((passed + 1)); \
-	  elif echo " $(KNOWN_FAIL) " | grep -q " $$run "; then known=$$((known + 1)); echo "KNOWN FAIL $$run"; \
+	  elif grep -qs '^KNOWN' $(BUILD)/results/$$run.result; then known=$$((known + 1)); echo "KNOWN FAIL $$run"; \
 	  else failed=$$((failed + 1)); echo "FAIL $$run (see $(BUILD)/results/$$run.log)"; fi; \
 	done; echo "corr: $$passed passed, $$known known failures, $$failed failed"; [ $$failed -eq 0 ]
 
@@ -62,11 +64,15 @@ $(RUNS): e%: $$(BUILD)/e$$(word 1,$$(subst -, ,$$*))/svr_corr_tb
 	    verdict=FAIL; echo "  $$name fired $$seen times, expected $${expected:-unknown}" >> $$log; \
 	  fi; \
 	done; \
-	others=$$(grep "Assertion failed" $$log | grep -cv "\.a_no_overrun:\|\.a_window_word_present:"); \
+	excused="$(patsubst $@:%,%,$(filter $@:%,$(KNOWN)))"; \
+	others=$$(grep "Assertion failed" $$log | grep -v "\.a_no_overrun:\|\.a_window_word_present:" \
+	  | grep -cv "\.$${excused:-no_assertion_is_excused}:" || true); \
 	if [ "$$others" -ne 0 ]; then verdict=FAIL; echo "  $$others other assertion failures" >> $$log; fi; \
+	if [ $$verdict = PASS ] && [ -n "$$excused" ] && grep -q "Assertion failed in .*\.$$excused:" $$log; then \
+	  verdict=KNOWN; echo "  $$excused fired $$(grep -c "Assertion failed in .*\.$$excused:" $$log) times (known)" >> $$log; fi; \
 	[ $$verdict = PASS ] || grep -E "ERROR|FAIL|%Error|%Fatal|fired|other assertion" $$log | head -5; \
 	echo "$$verdict engines=$$engines test=$$test seed=$$seed" | tee $(BUILD)/results/$@.result; \
-	[ $$verdict = PASS ]
+	[ $$verdict != FAIL ]
 
 # MUTANTS
 mutant-build: $(BUILD)/e2/svr_corr_tb

@@ -369,9 +369,7 @@ package svr_corr_ref_pkg;
         end
 
         // advance
-        step_size = remainder;
-        if (step_size < -longint'(code_inc)) step_size = -longint'(code_inc);
-        if (step_size > longint'(MaxSlewStep)) step_size = longint'(MaxSlewStep);
+        step_size = slew_step(remainder);
         remainder -= step_size;
         moved   = (position & (ChipOne - 1)) + longint'(code_inc) + step_size;
         crossed = int'(moved >> 32);
@@ -487,54 +485,52 @@ package svr_corr_ref_pkg;
       return 1'b1;
     endfunction
 
+    // Step taken from a slew remainder in one sample
+    function longint slew_step(longint from_remainder);
+      if (from_remainder < -longint'(code_inc)) return -longint'(code_inc);
+      if (from_remainder > longint'(MaxSlewStep)) return longint'(MaxSlewStep);
+      return from_remainder;
+    endfunction
+
+    // One sample of a probe of the code phase, wrapped at the code length. Returns 1 at the wrap.
+    function bit probe_sample(inout longint probe_position, inout longint probe_remainder);
+      longint step_size = slew_step(probe_remainder);
+      probe_remainder -= step_size;
+      probe_position += longint'(code_inc) + step_size;
+      if (probe_position < longint'(length()) * ChipOne) return 1'b0;
+      probe_position -= longint'(length()) * ChipOne;
+      return 1'b1;
+    endfunction
+
     // Samples until the prompt first sits on the given chip after a sample, or -1.
     function int samples_to_chip(int unsigned target, int limit);
       longint probe_position = position;
       longint probe_remainder = remainder;
       for (int count = 0; count < limit; count++) begin
-        longint step_size = probe_remainder;
-        if (step_size < -longint'(code_inc)) step_size = -longint'(code_inc);
-        if (step_size > longint'(MaxSlewStep)) step_size = longint'(MaxSlewStep);
-        probe_remainder -= step_size;
-        probe_position += longint'(code_inc) + step_size;
-        if (probe_position >= longint'(length()) * ChipOne) begin
-          probe_position -= longint'(length()) * ChipOne;
-        end
+        void'(probe_sample(probe_position, probe_remainder));
         if (int'(probe_position >> 32) == int'(target)) return count;
       end
       return -1;
     endfunction
 
-    // Samples to the next prompt epoch if nothing else happens, or -1 past the limit.
     // Samples from the next one until an arm this far ahead of the prompt
-    // (units of 2^-12 chip) starts a sample at the given chip or beyond.
+    // (units of 2^-12 chip) starts a sample at the given chip or beyond, or -1.
     function int samples_to_lead(int unsigned target, int unsigned offset, int limit);
       longint probe_position = position;
       longint probe_remainder = remainder;
       for (int count = 0; count < limit; count++) begin
-        longint step_size = probe_remainder;
         if ((probe_position + (longint'(offset) <<< 20)) >>> 32 >= longint'(target)) return count;
-        if (step_size < -longint'(code_inc)) step_size = -longint'(code_inc);
-        if (step_size > longint'(MaxSlewStep)) step_size = longint'(MaxSlewStep);
-        probe_remainder -= step_size;
-        probe_position += longint'(code_inc) + step_size;
-        if (probe_position >= longint'(length()) * ChipOne) begin
-          probe_position -= longint'(length()) * ChipOne;
-        end
+        void'(probe_sample(probe_position, probe_remainder));
       end
       return -1;
     endfunction
 
+    // Samples to the next prompt epoch if nothing else happens, or -1 past the limit.
     function int samples_to_epoch(int limit);
       longint probe_position = position;
       longint probe_remainder = remainder;
       for (int count = 0; count < limit; count++) begin
-        longint step_size = probe_remainder;
-        if (step_size < -longint'(code_inc)) step_size = -longint'(code_inc);
-        if (step_size > longint'(MaxSlewStep)) step_size = longint'(MaxSlewStep);
-        probe_remainder -= step_size;
-        probe_position += longint'(code_inc) + step_size;
-        if (probe_position >= longint'(length()) * ChipOne) return count;
+        if (probe_sample(probe_position, probe_remainder)) return count;
       end
       return -1;
     endfunction

@@ -1445,24 +1445,30 @@ module svr_corr_tb #(
     for (int wrap = 0; wrap < 2; wrap++) wait_sample(next_epoch(channel) + 1);
   endtask
 
-  task automatic test_shortword();
-    latency_low = 2;
-    latency_high = 40;
-    ready_percent = 50;
+  // Every channel starts on a code of the test and runs its rounds in a thread of its own
+  task automatic wrap_rounds(bit gold, int rounds);
     for (int unsigned channel = 0; channel < Channels; channel++) begin
-      ref_code code = short_word_code();
-      queue_start(channel, short_word_words(), code, 64 + channel % 9, 0, $urandom % code.length,
-                  $urandom, now_sample + channel % 5);
+      ref_code code = gold ? gold_wrap_code(1'b0) : short_word_code();
+      queue_start(channel, gold ? gold_wrap_words(1'b0) : short_word_words(), code, 64 + channel % 9, 0,
+                  $urandom % code.length, $urandom, now_sample + channel % 5);
     end
     wait_tracking();
     for (int unsigned channel = 0; channel < Channels; channel++) begin
       automatic int unsigned thread_channel = channel;
       fork
-        shortword_rounds(thread_channel, 4);
+        if (gold) goldwrap_rounds(thread_channel, rounds);
+        else shortword_rounds(thread_channel, rounds);
       join_none
     end
     wait fork;
     drain(100);
+  endtask
+
+  task automatic test_shortword();
+    latency_low = 2;
+    latency_high = 40;
+    ready_percent = 50;
+    wrap_rounds(1'b0, 4);
   endtask
 
   // Gold codes of five words (130 and 131 chips), and now and then of 128 or
@@ -1546,20 +1552,7 @@ module svr_corr_tb #(
     gold_lag = 10;
     notice_low = 1;
     notice_high = 3;
-    for (int unsigned channel = 0; channel < Channels; channel++) begin
-      ref_code code = gold_wrap_code(1'b0);
-      queue_start(channel, gold_wrap_words(1'b0), code, 64 + channel % 9, 0, $urandom % code.length,
-                  $urandom, now_sample + channel % 5);
-    end
-    wait_tracking();
-    for (int unsigned channel = 0; channel < Channels; channel++) begin
-      automatic int unsigned thread_channel = channel;
-      fork
-        goldwrap_rounds(thread_channel, 6);
-      join_none
-    end
-    wait fork;
-    drain(100);
+    wrap_rounds(1'b1, 6);
   endtask
 
   // No command of the channel waits in its queue or between the engine and the model.
