@@ -10,7 +10,7 @@ BUILD_FILES := syn/svr_top_build.sv
 # Shipped builds as name:top:Build parameter (none for the default)
 BUILDS := default:svr_top: small:svr_top_build:1 layout:svr_top_build:2
 # Longest first, because make starts them in this order
-UNITS := ctx code corr loop lock host acq dfe rsmp rf common fft bus
+UNITS := ctx lock host code corr common fft acq rsmp rf dfe loop bus
 JOBS ?= $(shell nproc)
 
 .PHONY: all lint elab test test-units top-build test-top targets gate coverage formal mutants synth pnr model clean $(addprefix unit-,$(UNITS))
@@ -76,7 +76,11 @@ test-top:
 # TARGET RUNS
 # The requirements' lengths of the target runs, on the plain small build. They take
 # hours and are not part of CI, which runs the short forms in make test.
+# The kernel divides the cores between sessions before it looks at nice, so a run at
+# nice 19 still takes a whole session's share beside CI. The recipe lowers the share of
+# its own session to the least instead, so make targets wants a session of its own.
 targets:
+	@echo 19 > /proc/self/autogroup 2> /dev/null || true
 	$(MAKE) --no-print-directory -j6 -C dv/top targets
 
 # GATE LEVEL

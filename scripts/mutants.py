@@ -37,6 +37,8 @@ OPERATORS = [
 ]
 
 UNITS = ["common", "host", "corr", "code", "ctx", "dfe", "loop", "lock", "fft", "rsmp", "acq"]
+# Baselines by the length of their mutant test, longest first
+LONGEST_FIRST = ["ctx", "host", "lock", "acq", "corr", "code", "loop", "fft", "dfe", "common", "rsmp"]
 FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test"]
 HEADER = "# Deliberate test bugs: each row is applied to a copy of the tree, never to the product.\n"
 
@@ -194,10 +196,10 @@ def compiler_cache(work):
             "include_file_ctime", "CCACHE_MAXSIZE": "20G"}
 
 
-def make(work, unit_dir, target, log, timeout, threads):
+def make(work, unit_dir, target, log, timeout, threads, jobs=1):
     # Mutant copies are built without coverage, which only slows their builds and runs
-    command = ["make", "--no-print-directory", "-C", unit_dir, target, f"THREADS={threads}", "COVERAGE=",
-               "VERILATOR_EXTRA=--output-groups 0 --output-split 5000"]
+    command = ["make", "--no-print-directory", f"-j{jobs}", "-C", unit_dir, target, f"THREADS={threads}",
+               "COVERAGE=", "VERILATOR_EXTRA=--output-groups 0 --output-split 5000"]
     with log.open("a") as handle:
         handle.write(f"$ {' '.join(command)}\n")
         handle.flush()
@@ -219,7 +221,7 @@ def evidence(log):
     return (test[0] if test else ""), (lines[0][:160] if lines else "")
 
 
-def run_one(row, build, timeout, threads, keep):
+def run_one(row, build, timeout, threads, keep, test_jobs=1):
     # Row ids are numbers, the unmutated baselines are named after their unit
     name = f"m{row['id']}" if row["id"].isdigit() else row["id"]
     work = Path(build).resolve() / name
@@ -242,7 +244,7 @@ def run_one(row, build, timeout, threads, keep):
         if make(work, unit_dir, "mutant-build", log, timeout, threads):
             verdict = "build error"
         else:
-            verdict = "killed" if make(work, unit_dir, "mutant-test", log, timeout, threads) else "survived"
+            verdict = "killed" if make(work, unit_dir, "mutant-test", log, timeout, threads, test_jobs) else "survived"
     except subprocess.TimeoutExpired:
         verdict = "wall-clock timeout"
     elapsed = time.monotonic() - start
@@ -279,28 +281,36 @@ def run(args):
     build.mkdir(parents=True, exist_ok=True)
 
     # Every unit's mutant test must pass on the unmutated tree first, or
-    # its mutants would be counted as killed by a broken test.
-    units = sorted({row["unit"] for row in rows})
+    # its mutants would be counted as killed by a broken test. A unit's rows
+    # start as soon as its own baseline has passed, so the short units do not
+    # wait for the ctx baseline, and the baselines start longest first.
+    rank = lambda unit: LONGEST_FIRST.index(unit) if unit in LONGEST_FIRST else len(LONGEST_FIRST)
+    units = sorted({row["unit"] for row in rows}, key=lambda unit: (rank(unit), unit))
     baselines = [{"id": f"base_{unit}", "unit": unit, "test": f"dv/unit/{unit} mutant-test"} for unit in units]
     broken = set()
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        jobs = [pool.submit(run_one, row, build, args.timeout, args.threads, False) for row in baselines]
-        for job in concurrent.futures.as_completed(jobs):
-            row, verdict, _, _, elapsed = job.result()
-            outcome = "passed" if verdict == "survived" else f"failed ({verdict})"
-            print(f"baseline {row['unit']:<6} {outcome} in {elapsed:.0f} s", flush=True)
-            if verdict != "survived":
-                broken.add(row["unit"])
-
     results = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        jobs = [pool.submit(run_one, row, build, args.timeout, args.threads, args.keep)
-                for row in rows if row["unit"] not in broken]
-        for job in concurrent.futures.as_completed(jobs):
-            row, verdict, test, line, elapsed = job.result()
-            results[row["id"]] = (verdict, test, line, elapsed)
-            print(f"mutant {row['id']:>3} {row['unit']:<6} {row['kind']:<7} {verdict} in {elapsed:.0f} s"
-                  f"{' by ' + test if test else ''}{': ' + line if line else ''}", flush=True)
+        pending = {pool.submit(run_one, row, build, args.timeout, args.threads, False, args.test_jobs): True
+                   for row in baselines}
+        while pending:
+            done, _ = concurrent.futures.wait(pending, return_when=concurrent.futures.FIRST_COMPLETED)
+            for job in done:
+                is_baseline = pending.pop(job)
+                row, verdict, test, line, elapsed = job.result()
+                if is_baseline:
+                    outcome = "passed" if verdict == "survived" else f"failed ({verdict})"
+                    print(f"baseline {row['unit']:<6} {outcome} in {elapsed:.0f} s", flush=True)
+                    if verdict != "survived":
+                        broken.add(row["unit"])
+                        continue
+                    for mutant in rows:
+                        if mutant["unit"] == row["unit"]:
+                            pending[pool.submit(run_one, mutant, build, args.timeout, args.threads, args.keep,
+                                                args.test_jobs)] = False
+                    continue
+                results[row["id"]] = (verdict, test, line, elapsed)
+                print(f"mutant {row['id']:>3} {row['unit']:<6} {row['kind']:<7} {verdict} in {elapsed:.0f} s"
+                      f"{' by ' + test if test else ''}{': ' + line if line else ''}", flush=True)
     for row in rows:
         if row["unit"] in broken:
             results[row["id"]] = ("baseline failed", "", "", 0.0)
@@ -401,6 +411,7 @@ def main():
     run_parser.add_argument("--ids", nargs="*")
     run_parser.add_argument("--jobs", type=int, default=6)
     run_parser.add_argument("--threads", type=int, default=1, help="Verilator threads of each build")
+    run_parser.add_argument("--test-jobs", type=int, default=4, help="runs at once in each mutant test")
     run_parser.add_argument("--timeout", type=int, default=1800, help="seconds for each make step")
     run_parser.add_argument("--keep", action="store_true", help="keep each mutant's copy of the tree")
     equiv_parser = sub.add_parser("equiv", help="prove a row equivalent to the original with Yosys")

@@ -71,7 +71,8 @@ RUNS += small:win_code_wrap:97
 # Long runs of the small build, run on the plain build and so not counted in coverage
 PLAIN_RUNS := small:track_hw_e1:50 small:track_hw_e1:53 small:bump_e1:51 small:lock_e1:52 \
   small:track_hw_bpsk1:40 small:track_hw_bpsk1:43 small:sync_sec_e1:53 small:sec_held_write:65 \
-  small:sync_bit_l1:51 small:sync_bit_false:52 small:sync_sec_l5:54
+  small:sync_bit_l1:51 small:sync_bit_false:52 small:sync_sec_l5:54 \
+  small:noise_no_lock:74 small:noise_no_lock:75 small:noise_no_lock:76 small:noise_no_lock:77
 
 # FULL-LENGTH TARGET RUNS
 # build:test:seed:plusargs (comma separated), run by make targets and not by make test.
@@ -127,6 +128,13 @@ TARGET_KEYS := $(foreach r,$(TARGET_RUNS),$(call run_key,$(r)))
 test_bin = $(if $(and $(filter small,$(call field,$(1),1)),$(filter-out $(PLAIN_RUNS) $(TARGET_KEYS),$(call run_key,$(1)))),small_cov,$(call field,$(1),1))
 test_limit = $(if $(filter $(TARGET_KEYS),$(call run_key,$(1))),$(TARGET_TIMEOUT),1800)
 
+# The runs of the plain small build are the longest of the list and all wait for that one
+# build, so make test names them first and they take the slots as soon as it is done.
+run_log = $(BUILD)/logs/$(call run_id,$(1)).log
+plain_small = $(filter $(TARGET_KEYS) $(PLAIN_RUNS),$(call run_key,$(1)))
+RUN_LOGS := $(foreach r,$(RUNS),$(if $(call plain_small,$(r)),$(call run_log,$(r)))) \
+  $(foreach r,$(RUNS),$(if $(call plain_small,$(r)),,$(call run_log,$(r))))
+
 # $(1) entry, $(2) log folder, $(3) build, $(4) time-out in seconds
 define run_rule
 $(2)/$(call run_id,$(1)).log: $(BUILD)/$(3)/svr_tb_top FORCE
@@ -179,8 +187,7 @@ endef
 
 # Old logs go first, so that a run that did not happen cannot pass on an earlier log
 test: clean-logs
-	@$(MAKE) --no-print-directory STAGGER=1 $(addprefix $(BUILD)/,$(addsuffix /svr_tb_top,$(BUILDS))) \
-	  $(foreach r,$(RUNS),$(BUILD)/logs/$(call run_id,$(r)).log)
+	@$(MAKE) --no-print-directory STAGGER=1 $(addprefix $(BUILD)/,$(addsuffix /svr_tb_top,$(BUILDS))) $(RUN_LOGS)
 	$(call report,$(RUNS),$(BUILD)/logs)
 
 targets: clean-targets
