@@ -194,9 +194,9 @@ Verification
    * - Mutant 40 is waived by an argument, not a proof.
      - ``dv/mutants``
      - The fault swaps the two registers of each Gold pair as whole units, and the chip is the exclusive or of both outputs, so the words are unchanged. ``scripts/mutants.py equiv --ids 40`` cannot elaborate the unit, because it reads only the packages and the common library and not the other code modules, and a hand-made run with those modules stopped at its 900 s time-out before the proof.
-   * - ``.ci/run`` misses the hour aimed at.
-     - CI
-     - The last clean-clone run took 6,505 s (``make test`` 5,352 s, ``make mutants`` 1,058 s) on this machine with nothing else running after its first minute. The clean-clone runs of the releases before took 2,918 s to 4,888 s, and the tests added since (one top-level run and six correlator unit runs) do not account for the difference, which was not traced. The longest top-level runs (``main_peak``, ``side_peaks``, ``cn0_35`` and the code-noise runs, 1,189 to 1,635 s) start after the ``small`` build, so the length of the long tracking runs in CI and the compile options of the top-level builds remain the levers. ``make formal`` stays outside ``.ci/run`` for that reason.
+   * - ``make formal`` is not part of ``.ci/run``.
+     - CI, formal
+     - The proofs take about 5 minutes with ``JOBS=2`` on an idle machine, and the loop queue proof can pass its time-out on a loaded one. The last clean-clone ``.ci/run`` took 3,322 s without them. ``make formal`` was not run on this tree, and of its proofs only the correlator's (``svr_corr.prove``) was run after the window change, which it passed in 35 s.
 
 Structure
 ---------
