@@ -180,14 +180,12 @@ E-L spacings of 1 chip (BPSK(1)) and 1/4 chip (BOC(1,1)), and give the 95 %
 interval of the measured sigma. The `make test` figures below were
 measured over 120 ms after settling, in the clean-clone run of `.ci/run`
 described under the table.
-`make targets` ran on `354253e`, the tree before this release's window
-change, and passed all six runs. Its code-noise runs measured 2.05 s after
-settling on three channels (6.15 channel-seconds each), its main-peak run
-made 20 runs of 200 ms and its side-peak run 20 trials per side. Its
-code-noise and C/N0 figures are the same as those of the earlier run on
-`b86886a`. The first side-peak run failed its own check, because SciPy was not installed on the
-machine outside CI, and the figure below is from that run repeated alone
-once SciPy was installed. The C/N0 bound is the specification's (1 dB).
+`make targets` ran on `59dd736`, which holds this release's RTL, and
+passed all six runs. Its code-noise runs measured 2.05 s after settling on
+three channels (6.15 channel-seconds each), its main-peak run made 20 runs
+of 200 ms and its side-peak run 20 trials per side. Its code-noise and C/N0
+figures are the same as those of the earlier runs on `b86886a` and
+`354253e`. The C/N0 bound is the specification's (1 dB).
 
 | what | target | measured | by |
 |---|---|---|---|
