@@ -67,6 +67,8 @@ RUNS += two:notch_cw:45
 RUNS += small:track_hw_e1:60:+e1_ms=16 small:slip:25 small:reset_first_access:95 small:reset_search:96
 RUNS += small:win_code_wrap:97
 RUNS += small:win_gold_wrap:98 small:win_gold_wrap_slew:99
+RUNS += small:burst_starts:100 small:burst_arm_track:101 small:restart_flood:102 full:burst_starts:103 \
+  full:burst_arm_track:104 full:restart_flood:105
 # Runs are added above this line, because the run rules below are made from the list as it stands there
 
 # Long runs of the small build, run on the plain build and so not counted in coverage

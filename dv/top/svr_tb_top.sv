@@ -516,6 +516,75 @@ module svr_tb_top #(
     answer_box.get(answer);
   endtask
 
+  // QUEUED WRITES
+  // A batch of writes leaves back to back, each address and each data phase as soon as the
+  // one before it was taken, and the responses are taken as they come. The batch holds the
+  // host model's write lock, so no single write comes between its writes. The model gets
+  // each write with the window from its first phase to its response.
+  typedef struct {
+    logic [19:0] addr;
+    logic [31:0] data;
+    logic [1:0]  want;
+  } queued_write_t;
+
+  queued_write_t batch[$];
+  logic [1:0] batch_resp[$];
+  mailbox #(int) batch_box = new();
+  mailbox #(int) batch_done_box = new();
+
+  initial begin : batch_server
+    forever begin
+      int count;
+      longint first_phase[$];
+      batch_box.get(count);
+      u_host.write_lock.get();
+      batch_resp.delete();
+      first_phase.delete();
+      repeat (count) first_phase.push_back(-1);
+      @(negedge clk);
+      fork
+        for (int k = 0; k < count; k++) begin
+          bit ok;
+          if (first_phase[k] < 0) first_phase[k] = cycle;
+          u_host.send_aw(batch[k].addr, ok);
+        end
+        for (int k = 0; k < count; k++) begin
+          bit ok;
+          if (first_phase[k] < 0) first_phase[k] = cycle;
+          u_host.send_w(batch[k].data, 4'hF, ok);
+        end
+        for (int k = 0; k < count; k++) begin
+          answer_t answer;
+          bit ok;
+          u_host.take_b(answer.resp, ok);
+          answer.data = '0;
+          if (!ok) answer.resp = 2'b11;
+          if (answer.resp != 2'b11) begin
+            if (origin < 0)
+              early_writes.push_back('{batch[k].addr, batch[k].data, 4'hF, answer.resp, first_phase[k], cycle});
+            else
+              svr_model_write(int'(batch[k].addr), batch[k].data, 'hF, int'(answer.resp), first_phase[k], cycle);
+          end
+          if (batch[k].want != AnyResp && answer.resp !== batch[k].want)
+            fail($sformatf("queued write %0d of %0d to %05h answered %0d, expected %0d", k + 1, count,
+                           batch[k].addr, answer.resp, batch[k].want));
+          cover_access('{1'b1, batch[k].addr, batch[k].data, 4'hF, batch[k].want, '0, '0}, answer);
+          batch_resp.push_back(answer.resp);
+        end
+      join
+      u_host.write_lock.put();
+      batch_done_box.put(count);
+    end
+  end
+
+  task automatic write_batch(input queued_write_t writes[$], output logic [1:0] resps[$]);
+    int count;
+    batch = writes;
+    batch_box.put(writes.size());
+    batch_done_box.get(count);
+    resps = batch_resp;
+  endtask
+
   task automatic reg_write(input logic [19:0] addr, input logic [31:0] data, output logic [1:0] resp,
                            input logic [3:0] strb = 4'hF);
     answer_t answer;
@@ -879,5 +948,6 @@ module svr_tb_top #(
 `include "svr_tb_tests_boc.svh"
 `include "svr_tb_tests_corner.svh"
 `include "svr_tb_tests_errors.svh"
+`include "svr_tb_tests_burst.svh"
 
 endmodule
