@@ -269,7 +269,7 @@ task automatic burst_round(int round, inout int dumps_wanted);
 endtask
 
 task automatic test_burst_starts();
-  int rounds = Engines > 1 ? 1 : 6;
+  int rounds = Engines > 1 ? 3 : 12;
   int dumps_wanted = 0;
   bit ready;
   void'($value$plusargs("rounds=%d", rounds));
@@ -380,7 +380,7 @@ task automatic arm_track_round(int round, int variant, logic [31:0] rate, inout 
 endtask
 
 task automatic test_burst_arm_track();
-  int rounds = Engines > 1 ? 2 : 3;
+  int rounds = 3;
   int variants[$] = '{0, 1, 2};
   int dumps_wanted = 0;
   bit ready;
