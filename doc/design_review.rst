@@ -379,12 +379,12 @@ unit benches and the top-level test that covers it.
        from the current words misses at the epoch or loses requests.
      - high
      - The budget counts pending words. The worst arm (three Gold channels
-       of one engine) needs about 342 clocks against the 512 of the guard.
-       Pending words 0 and words 1 have their own queues of 6 in the
-       engine, ahead of a queue of 12 current ones. The guard stays at 64 chips and the
-       start lead at 64 samples.
+       of one engine) needs about 342 clocks against the 439 of the guard.
+       Pending words wait as wanted bits in the channel state and are
+       presented by due time beside a queue of 12 current ones. The guard
+       stays at 64 chips and the start lead at 64 samples.
      - code unit cases ``e1_w3_gold_arm`` and ``e16_arm_all``, correlator
-       unit test ``gold`` (with ``a_queue_room``), top-level
+       unit test ``gold``, top-level
        ``win_gold_arm3`` and ``win_all_armed`` (default build)
    * - The engine can request a pending code's words before ``svr_code``
        holds the assignment, and they are served from the previous one.
@@ -418,7 +418,8 @@ unit benches and the top-level test that covers it.
        start at the minimum lead miss its data word 0 at the first epoch.
        Found by reading the RTL.
      - high
-     - The engine has separate queues for words 0 and words 1 of pending
-       codes and presents every word 0 first.
+     - The engine presents requests by due time, and a word 0 is due 218
+       clocks ahead of a word 1 of the same notice, so every word 0 of
+       notices taken together goes first.
      - correlator unit test ``goldstart`` (three two-component channels of
        one engine started together at the minimum lead)

@@ -569,9 +569,6 @@ Not covered
 * The engine's accumulators, the window lookup and the arms are outside
   every property.
 * The unit's own assertions are not part of the correlator proof model.
-  Queue room (``a_queue_room``) cannot hold against a server that keeps
-  requests waiting, so it rests on the code unit's service rate and is
-  checked only in simulation.
 * The word contents are free, so the proof does not show that a landed word
   carries the chips of its tag.
 * A start's or arm's own notice always comes in the clock after its

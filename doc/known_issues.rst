@@ -131,12 +131,6 @@ Verification
    * - Issue
      - Where
      - Reason or figure
-   * - ``a_queue_room`` fires in the correlator unit run ``e1-start-1``.
-     - ``svr_corr``, ``dv/unit/corr``
-     - Two starts of channel 0 one sample apart, with the starts of the other two channels, make four notices within a few samples and need seven entries of the six in the word-1 queue, so ``a_queue_room`` fires 13 times while the seventh request waits in the window. No word is lost and the model agrees with every output, but the queue depths were sized for one notice per channel in flight, and ``KNOWN`` in ``dv/unit/corr/Makefile`` excuses the firings of that assertion alone on that run. Since every word of every pass is requested, short codes send about twice as many requests (445 words served against 209 on this run), so the overflow moved from seeds 13 and 21 of the start test to seeds 1 and 8. The request select takes the first wanted request even when its queue is full, so a waiting word 1 also holds back the channel's current request and with it the next entry into a word. No window miss was seen. A deeper word-1 queue or a select that passes over a full queue has not been designed.
-   * - A channel rearmed every few samples for longer than one code word can hold its own refill back until a word is skipped.
-     - ``svr_corr``
-     - Found by reading the RTL, not run. Every notice queues the pending words 0 and 1 ahead of the channel's current request, and an entry into a word waits while that request is unqueued. Notices of one channel less than about five samples apart for about 85 samples (one word at 0.375 chip a sample) would keep the request waiting while the lead moves on, so ``a_lead_forward`` would fire and a word would be missing. The command port takes an arm about every 8 to 10 clocks, so only a host that rearms one channel without pause can do this.
    * - The reset quiet checks of the top-level testbench leave out the first clock edge of a run.
      - ``dv/top``, ``dv/tb``
      - From a random initial state the block's synchronized reset can already be low when ``rst_n`` falls at power-on, so its flops see no reset edge and clear only at the first clock, with readies and valids high before it (seen on 52 of 85 short runs at random start). Silicon holds the flops in reset by level, so the checks (``quiet_in_reset`` of the host model and the testbench's ready and valid check) start at the second clock edge. Resets in mid-run are checked from their first edge.
@@ -160,7 +154,7 @@ Verification
      - ``svr_code.words`` is a bounded check from reset (``abc bmc3``, depth 34) at one engine, with the loader, the register block and the code SRAM data cut and with stamps and word indices kept to four values. ``svr_code.reach`` first reaches a Gold word above index 0 at step 29. Depth 40 passed in 604 s on its own but ran past the 900 s time-out inside ``make formal``. The loader's rows and the word chips are outside the proof.
    * - A Gold start at the minimum lead on the three channels of one engine has about 16 clocks to spare.
      - ``svr_code``, ``svr_corr``
-     - The margin was about 18 clocks before the lookup's job clock and the Gold start plan each added a clock to the first word of the burst. The 16 clocks are counted from the RTL and were not measured. The loader now waits up to two clocks for the channel's stage-0 clock before it writes each entry, which can take up to 6 more clocks from the last of the three starts, so the margin may be as low as about 10 clocks. It fits only because the engine asks for every pending word 0 before any word 1, which the engine's separate queues for words 0 and 1 now enforce (correlator unit test ``goldstart``). A generator at four chips per clock would remove the rule.
+     - The margin was about 18 clocks before the lookup's job clock and the Gold start plan each added a clock to the first word of the burst. The 16 clocks are counted from the RTL and were not measured. The loader now waits up to two clocks for the channel's stage-0 clock before it writes each entry, which can take up to 6 more clocks from the last of the three starts, so the margin may be as low as about 10 clocks. It fits only because the engine asks for every pending word 0 before any word 1, which the due times of the engine's requests enforce for notices taken up to 218 clocks apart (correlator unit test ``goldstart``). A generator at four chips per clock would remove the rule.
    * - Parts of the context unit testbench's cases have no top-level counterpart checked by the reference model.
      - ``svr_ctx``
      - The unit testbench takes its expected values from its stub. The top level does not reach: a TIC that finds the collector busy (``test_tic_busy``), overruns and saturation (``test_flags``), sync messages (``test_sync_and_lock``), a late handoff (``test_handoff``), loop slews in flight at a reset, and bits 47:32 of the ``SAMPLE_HI`` latch, which need 2^32 samples (``sample_hi_latch`` checks the latch at zero). Loop slews that meet a stop are checked by ``slew_behind_stop``, where the specification allows either outcome and the model bounds ``SLEW_DROPS``, and an old epoch or a commit epoch between a start's take and its application by ``start_fence``. The test plan maps every case.

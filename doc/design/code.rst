@@ -214,18 +214,19 @@ extra read register of the SRAM does not change this bound.
 Budget
 ~~~~~~
 
-The fastest code (BPSK(10) at 0.3125 chip per sample plus a slew of 1/16
-chip) moves 0.375 chip per sample, so a chip lasts 8 clocks and a word 256.
-An engine asks for word ``k + 2`` when its earliest arm enters word ``k``,
-and that word is first read at least 34 chips later (at the wrap of a code
-whose last word holds 2 chips), which is 272 clocks.
+The fastest code that the correlator's code rate rule allows (0.375 chip a
+sample plus a slew of 1/16 chip) moves 0.4375 chip per sample, so a chip
+lasts about 6.9 clocks and a word about 219. An engine asks for word
+``k + 2`` when its earliest arm enters word ``k``, and that word is first
+read at least 34 chips later (at the wrap of a code whose last word holds
+2 chips), which is about 233 clocks.
 
 =================================  ==================================  ===========
 demand                             service                             clocks
 =================================  ==================================  ===========
 current words, 96 memory streams   0.375 word per clock on the SRAM    
                                    port of 1
-current words, 6 Gold streams of   6 x 19 clocks every 256 clocks      114 of 256
+current words, 6 Gold streams of   6 x 19 clocks every 219 clocks      114 of 219
 an engine
 start or arm, memory, one engine   4 words through lookup and port     about 41
 start, three channels of one       12 words on one generator, word 0   230

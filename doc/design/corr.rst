@@ -76,15 +76,11 @@ checks at the request port that every request of a component under one
 stamp is word 0 or the successor of the one before.
 
 An entry also waits while a request of the previous entry is not yet
-queued, because the next entry would overwrite it. A channel queues one
-request per sample, pending words 0 and 1 first. A notice taken as the
-earliest arm enters the last word therefore holds that entry's two
-requests (word 1) back to the fifth and sixth samples after it, and a last
-word of 2 chips is crossed in 5.3 samples at 0.375 chip a sample, so the
-entry into word 0 and its request for word 2 wait a sample or two.
-``a_ahead_pushed`` checks in stage 2 that no unqueued request is
-replaced. The channel state passes from stage 1 to stage 2 unchanged, so
-it guards the stage-1 wait condition and nothing more.
+queued, because the next entry would overwrite it. Only current words use
+the channel's push, one per sample, so the wait lasts a sample unless the
+queue is full. ``a_ahead_pushed`` checks in stage 2 that no unqueued
+request is replaced. The channel state passes from stage 1 to stage 2
+unchanged, so it guards the stage-1 wait condition and nothing more.
 
 A start or stop clears the pending notice of the channel, so a start whose
 own notice is late cannot switch to the notice of an earlier arm. This
@@ -123,8 +119,7 @@ when that arm enters word 2, 64 chips after it entered word 0, so the
 request has more than 62 chips.
 The tightest requests are those made on entering ``W - 2`` (word 0) and
 ``W - 1`` (word 1), because both words are first read 34 chips later when
-the last word holds 2 chips. The pending words of a notice can hold these
-requests back by up to four samples, which that lead covers. The word two
+the last word holds 2 chips. The due time of a queued word is set for that lead. The word two
 ahead must not be
 kept during the deferral on a five-word code (130 or 131 chips). There
 word 1 takes the entry of word 2 from the previous pass, and word 1 can
@@ -140,35 +135,66 @@ That is the word behind the earliest arm's word 0, which is kept anyway,
 so the blocked arm neither defers the request for word 2 nor keeps an
 extra word. ``a_blocked_in_last_word`` checks where it wraps.
 
-The requests of a channel leave one per sample (at most six wait, four
-pending and two current), so each queue takes one push per clock. We use
-three queues:
+Word requests
+~~~~~~~~~~~~~
 
-* The word-0 queue holds 6 requests, word 0 of both components for each of
-  the three channels. The word-1 queue holds the 6 words 1 in the same way.
-* The current queue holds 12, two per channel and component, because at a
-  commit the requests made at the old code's wrap are still queued when the
-  new code's follow.
+The pending words of a notice are not queued. They stay as wanted bits in
+the channel state, and every clock the engine looks at the wanted bits of
+the channels in its stage-0 and stage-1 registers, which hold the latest
+state of those channels. A newer notice, a start or a stop rewrites the
+bits, so the words of a replaced code that were not yet requested vanish
+and take neither queue room nor a decision of ``svr_code``. A presented
+word is kept in its slot's taken bits until the channel's next stage-2
+clock clears it in the state. The stage-2 channel is left out, because its
+state changes in that clock, so a word waits at most one clock for it. A
+channel whose newer notice still waits in the notice register presents no
+pending word, because ``svr_code`` has already rewritten the entry.
 
-Neither wait adds a request. Every word is asked for once per pass and
-component, and a channel sends at most one request a sample. At a commit
-the old code's wrap makes at most two requests per component (words 1 and
-2), and the deferred one falls before the commit epoch or is dropped at
-the switch. The queue depths
-and the two landing entries per engine rest on these counts.
+Current words go into one queue of 12, two per channel and component,
+because at a commit the requests made at the old code's wrap are still
+queued when the new code's follow. At a commit the old code's wrap makes
+at most two requests per component (words 1 and 2), and the deferred one
+falls before the commit epoch or is dropped at the switch. The head of the
+queue is dropped as soon as its code is no longer current, with the stamp
+and live bits taken from the stage register that holds its channel, so the
+requests left by a commit or a stop take no decision slot.
 
-``WordQueueDepth`` (24) is their sum. The three queues are one generate
-over the queue class, with the depth taken from the class, and one priority
-loop takes the first head in the order words 0, words 1, current words. Three channels started
-together on Gold codes owe 12 words to a generator that takes 16 to 19
-clocks a word, which is more than the 192 clocks of the least lead, but
-only the six words 0 are read at the first epoch. Their notices can reach
-the engine several samples apart, so a single pending queue would let the
-first channel's words 1 overtake the last channel's words 0. The words 1
-are not read until 32 chips after the epoch. The presented request is
-registered, so a pending request never replaces a current one that is
-waiting for ready. Stale words keep their credit path, because the entry is
-freed whether the word is written or dropped.
+The engine presents the request that is due first. A request is due at
+the latest clock at which it can still be decided in time at the fastest
+code (0.4375 chip a sample, a chip in 6.9 clocks and a word in 219):
+
+==============  =========  ===============================================
+request         due after  reason
+==============  =========  ===============================================
+wanted word 0   140        a start at the least lead reaches its first
+                           epoch 192 clocks after it is taken, and the
+                           notice and one Gold word take about 50 of them
+wanted word 1   358        one word later
+queued word     205        read 34 chips (233 clocks) after it is asked
+                           for at the wrap of a code whose last word
+                           holds 2 chips, less one Gold word
+==============  =========  ===============================================
+
+A strict order of words 0, words 1 and current words would let a host that
+restarts two channels of an engine again and again keep the Gold
+generator busy with words 0, so that the third channel never gets its
+current words. With due times a queued word is passed only by words 0 of
+notices taken up to 65 clocks after it was queued, by words 1 of notices
+taken at least 153 clocks before, and by queued words ahead of it. A
+restarted channel has at most two wanted words 0 at any time. Words 0 still
+leave ahead of words 1 of notices taken up to 218 clocks earlier, so three
+channels started together at the least lead get their six words 0 first.
+A word 1 still wanted at the commit or first epoch becomes a rest word of
+the current code with its due time, and the channel's queued words wait
+behind it, so word 2 never overtakes word 1 in a Gold stream.
+
+Due times are counted on a 10-bit clock and compared modulo 1,024. Every
+due time lies at most 358 clocks ahead, so the order is exact until a
+request is overdue by more than 150 clocks, and beyond that only the order
+suffers, never a request. The presented request is registered, so a
+request that came due never replaces one that waits for ready. Stale words
+keep their credit path, because the landing entry is freed whether the
+word is written or dropped.
 
 Pipeline
 ~~~~~~~~
@@ -692,17 +718,10 @@ as it stands:
 ==========  ====================================  =====  ====  ======
 build       tests                                 seeds  runs  passed
 ==========  ====================================  =====  ====  ======
-1 engine    all 19                                1-3    57    56
+1 engine    all 19                                1-3    57    57
 2 engines   all 19                                1-3    57    57
 16 engines  ``bpsk tic overrun miss mixed``       1      5     5
 ==========  ====================================  =====  ====  ======
-
-The run that fails, ``e1-start-1``, is a known failure of the bench for
-its ``a_queue_room`` firings alone (``KNOWN`` in the bench's Makefile), and
-any other failure of it fails the bench. Two starts of channel 0 one sample apart, with the starts of the
-other two channels, need seven entries of the six in the word-1 queue, so
-``a_queue_room`` fires while the last request waits in the window. No
-other assertion fires and the model agrees with every output.
 
 Codes of 16,384 chips are decoded but not simulated, because one period
 takes too long at test rates.

@@ -235,9 +235,10 @@ first epoch 192 clocks after it is taken at the earliest, and the three
 channels of one engine started together on Gold codes in both components
 owe 12 words to one generator, about 230 clocks in all. An engine must
 therefore ask for word 0 of each component of a channel before its word 1. The commit
-guard ``CommitGuardChips`` = 64 gives an arm at least 512 clocks at the
-fastest code (BPSK(10) with a slew of 1/16 chip per sample), against about
-340 clocks for the 12 pending and 6 current Gold words of an engine.
+guard ``CommitGuardChips`` = 64 gives an arm about 439 clocks at the
+fastest code that the correlator's code rate rule allows (0.375 chip a
+sample with a slew of 1/16 chip a sample on top), against about 340 clocks
+for the 12 pending and 6 current Gold words of an engine.
 
 The replica stream for the search sends ``ceil(L / 32)`` beats of 32 chips
 from chip 0 of a slot and component, with the count of valid chips (32

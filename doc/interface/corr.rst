@@ -97,7 +97,7 @@ Each engine keeps the chip windows of its three channels and asks
 ==========================  ===  ============================================
 port                        dir  meaning
 ==========================  ===  ============================================
-``word_req_valid_o``        out  head of the engine's request queue
+``word_req_valid_o``        out  the engine's presented request
 ``word_req_ready_i``        in   the request is taken
 ``word_req_o``              out  slot, component, word index, bank and stamp
 ``word_valid_i``            in   one returned word with its request's tag,
@@ -116,23 +116,38 @@ The rules the engine keeps are these.
   from the latest armed notice of the slot. A newer notice replaces an older
   one that the engine has not yet taken. At the commit epoch, or at the
   first epoch after a start, the pending code and its stamp become current.
-* **Requests.** On a notice the engine requests words 0 and 1 of each
+* **Requests.** On a notice the engine wants words 0 and 1 of each
   component of the pending code (the pilot alone for a single-component
-  code) under the pending bank. While tracking, when the earliest arm
-  enters word ``k`` the engine requests word ``k + 2`` modulo the code's
-  word count under the current bank, also when the window still holds that
-  word from the previous pass. Each component therefore asks for every word
-  of every pass in order, as a Gold stream of ``svr_code`` requires. The
-  entry waits while the latest arm is still two words behind (at the wrap
-  of a code whose last word holds two or three chips) and while a request
-  of the previous entry has not yet been queued. A channel
-  sends at most one request per sample. Requests wait in three queues, 6
-  for words 0 of pending codes, 6 for words 1 and 12 for current words
-  (``WordQueueDepth`` = 24 in all). The engine presents a word 0 whenever
-  it has one, then a word 1, then a current word, so every channel's words
-  0 leave ahead of any word 1 and the requests of one engine need not leave
-  in the order they were made. A request that finds its queue full waits in
-  the window (``a_queue_room`` fires).
+  code) under the pending bank. A newer notice, a start or a stop withdraws
+  the wanted words that have not been requested. While tracking, when the
+  earliest arm enters word ``k`` the engine queues a request for word
+  ``k + 2`` modulo the code's word count under the current bank, also when
+  the window still holds that word from the previous pass. Each component
+  therefore asks for every word of every pass in order, as a Gold stream of
+  ``svr_code`` requires. The entry waits while the latest arm is still two
+  words behind (at the wrap of a code whose last word holds two or three
+  chips) and while a request of the previous entry has not yet been queued.
+  A channel queues at most one request per sample, into a queue of 12
+  (half of ``WordQueueDepth`` = 24, which counts the 12 wanted words of the
+  three channels as well). A request that finds the queue full waits in
+  the window.
+* **Due times.** A wanted word 0 is due 140 clocks after its notice was
+  taken and a wanted word 1 358 clocks after it. A queued word is due 205
+  clocks after it was queued. The due times are counted modulo 1,024. The
+  engine presents the wanted or queued request that is due first, a wanted
+  word ahead of a queued one when both are due together, so the requests
+  of one engine need not leave in the order they were made. A channel's
+  words 0 always leave before its words 1.
+* **Commit.** At the commit epoch, or at the first epoch after a start, a
+  word 1 that is still wanted stays wanted, with its due time, as a word
+  of the now current code under the current bank. A later notice does not
+  withdraw it, and the channel's queued words are not presented until it
+  has been requested. A word 0 that is still wanted at that epoch is late
+  (``a_first_asked`` fires), and the component's words 0 and 1 are
+  withdrawn.
+* **Stale requests.** A queued request whose stamp is not the current stamp
+  of its channel, or whose channel has no live current code, is dropped
+  when it reaches the head of the queue and is never presented.
 * **Landing.** A returned word waits in a landing entry (two per engine)
   until the channel's next stage-2 clock. It is written into the pending
   words when its bank is pending, its stamp is the pending stamp and its

@@ -50,14 +50,23 @@ module svr_corr_window
   localparam int unsigned BitW = $clog2(CodeWordW);
   localparam int unsigned Comps = 2;
   localparam int unsigned Needed = 4;  // words the arms read or will read next
-  localparam int unsigned Wants = 6;
-  localparam int unsigned FirstDepth = WordQueueDepth / 4;  // one word of each component per channel
-  // Two ahead requests per channel and component, because those made at the
+  // Two queued requests per channel and component, because those made at the
   // old code's wrap are still queued when the new code's follow at a commit.
-  localparam int unsigned CurrentDepth = WordQueueDepth / 2;
-  localparam int unsigned Queues = 3;  // words 0, words 1 and current words, in order of priority
-  localparam int unsigned QueueWord1 = 1;
-  localparam int unsigned QueueCurrent = 2;
+  localparam int unsigned QueueDepth = WordQueueDepth / 2;
+
+  // Due times in clocks at the fastest code (0.4375 chip a sample): a word 0
+  // by the first epoch of a start at the least lead, a word 1 one word later,
+  // and a current word within the 34 chips before an arm can read it, each
+  // less the service of a Gold word.
+  localparam logic [WordDueW-1:0] DueFirst = WordDueW'(140);
+  localparam logic [WordDueW-1:0] DueSecond = WordDueW'(358);
+  localparam logic [WordDueW-1:0] DueCurrent = WordDueW'(205);
+
+  function automatic logic earlier(logic [WordDueW-1:0] due, logic [WordDueW-1:0] other);
+    logic [WordDueW-1:0] difference;
+    difference = due - other;
+    return difference[WordDueW-1];
+  endfunction
 
   // LANDING BUFFER
   word_t [LandingWords-1:0] landing_q;
@@ -270,114 +279,232 @@ module svr_corr_window
   // Every picked word leaves the buffer, written or dropped as stale.
   assign landing_free = pick_s2_q;
 
-  // STAGE 2 REQUEST
-  // One request per channel and sample leaves the window, the pending code's
-  // first words ahead of the current code's.
-  logic      [ Wants-1:0]      want;
-  logic      [ Wants-1:0]      select;
-  logic      [ Wants-1:0]      pushed;
-  logic      [ Comps-1:0][1:0] pushed_first;
-  logic      [Queues-1:0]      queue_push;
-  logic      [Queues-1:0]      queue_ready;
-  word_tag_t                   request;
+  // CURRENT-WORD QUEUE
+  // One request per channel and sample leaves stage 2, the pilot's first.
+  typedef struct packed {
+    word_tag_t           tag;
+    logic [WordDueW-1:0] due;
+  } queued_t;
+
+  logic [WordDueW-1:0] now_q;
+  logic [   Comps-1:0] push_select;
+  logic [   Comps-1:0] pushed;
+  logic                queue_ready;
+  logic                queue_valid;
+  logic                queue_take;
+  queued_t             queue_in;
+  queued_t             queue_head;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      now_q <= '0;
+    end else begin
+      now_q <= now_q + 1'b1;
+    end
+  end
 
   always_comb begin
-    want = {
-      window_s2_i.want_ahead[CompData],
-      window_s2_i.want_ahead[CompPilot],
-      window_s2_i.want_first[CompData][1],
-      window_s2_i.want_first[CompPilot][1],
-      window_s2_i.want_first[CompData][0],
-      window_s2_i.want_first[CompPilot][0]
-    };
-    select = '0;
-    for (int unsigned index = 0; index < Wants; index++) begin
-      if (want[index] && select == '0) select[index] = 1'b1;
+    push_select = '0;
+    for (int unsigned comp = 0; comp < Comps; comp++) begin
+      if (window_s2_i.want_ahead[comp] && push_select == '0) push_select[comp] = 1'b1;
     end
-    for (int unsigned queue = 0; queue < Queues; queue++) begin
-      queue_push[queue] = select[Comps*queue+:Comps] != '0;
-    end
-    pushed = (queue_push & queue_ready) != '0 ? select : '0;
-    pushed_first[CompPilot] = {pushed[2], pushed[0]};
-    pushed_first[CompData] = {pushed[3], pushed[1]};
+    pushed = queue_ready ? push_select : '0;
 
-    request = '0;
-    request.slot = slot_s2_i;
-    request.comp = select[1] || select[3] || select[5] ? CompData : CompPilot;
-    if (queue_push[QueueCurrent]) begin
-      request.index = window_s2_i.ahead;
-      request.bank  = BankCurrent;
-      request.stamp = window_s2_i.stamp;
+    queue_in = '0;
+    queue_in.tag.slot = slot_s2_i;
+    queue_in.tag.comp = push_select[CompData] ? CompData : CompPilot;
+    queue_in.tag.index = window_s2_i.ahead;
+    queue_in.tag.bank = BankCurrent;
+    queue_in.tag.stamp = window_s2_i.stamp;
+    queue_in.due = now_q + DueCurrent;
+  end
+
+  svr_fifo #(
+      .data_t     (queued_t),
+      .Depth      (QueueDepth),
+      .FallThrough(1'b0)
+  ) u_queue (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid_i (push_select != '0),
+      .in_ready_o (queue_ready),
+      .in_data_i  (queue_in),
+      .out_valid_o(queue_valid),
+      .out_ready_i(queue_take),
+      .out_data_o (queue_head),
+      /* verilator lint_off PINCONNECTEMPTY */  // the level is not used
+      .level_o    ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  // REQUEST CANDIDATES
+  // The pending words of the channels at stages 0 and 1 are presented straight
+  // from their state, so a newer notice, start or stop withdraws the words not
+  // yet asked for. A word asked for stays in the slot's taken bits until the
+  // channel's stage-2 clock clears it in the state. The stage-2 channel waits
+  // a clock, because its state changes in this one.
+  localparam int unsigned Candidates = 3;  // stage 0, stage 1 and the queue head
+  localparam int unsigned FromQueue = 2;
+
+  logic      [       1:0][1:0] taken_q         [Slots];
+  logic      [       1:0]      rest_taken_q    [Slots];
+  logic      [ SlotW-1:0]      stage_slot      [    2];
+  window_t                     stage_window    [    2];
+  logic      [       1:0][1:0] stage_first     [    2];  // the word a stage candidate asks for
+  logic      [       1:0]      stage_rest      [    2];
+  logic      [Candidates-1:0]  candidate_valid;
+  word_tag_t                   candidate_tag   [Candidates];
+  logic      [  WordDueW-1:0]  candidate_due   [Candidates];
+
+  always_comb begin
+    stage_slot   = '{slot_s0_i, slot_s1_i};
+    stage_window = '{window_s0_i, window_s1_i};
+    for (int unsigned stage = 0; stage < 2; stage++) begin
+      logic [1:0][1:0] first;
+      logic [1:0] rest;
+      logic [WordDueW-1:0] first_due;
+      logic use_rest;
+
+      // Words 0 of both components go first, then words 1
+      first = stage_window[stage].want_first & ~taken_q[stage_slot[stage]];
+      rest = stage_window[stage].want_rest & ~rest_taken_q[stage_slot[stage]];
+      if (notice_valid_q[stage_slot[stage]]) begin
+        first = '0;
+      end
+      stage_first[stage] = '0;
+      for (int unsigned word = 0; word < 2; word++) begin
+        for (int unsigned comp = 0; comp < Comps; comp++) begin
+          if (first[comp][word] && stage_first[stage] == '0) stage_first[stage][comp][word] = 1'b1;
+        end
+      end
+      first_due = stage_window[stage].first_due;
+      if (stage_first[stage][CompPilot][1] || stage_first[stage][CompData][1]) begin
+        first_due = first_due + DueSecond - DueFirst;
+      end
+      stage_rest[stage] = '0;
+      for (int unsigned comp = 0; comp < Comps; comp++) begin
+        if (rest[comp] && stage_rest[stage] == '0) stage_rest[stage][comp] = 1'b1;
+      end
+      use_rest = stage_rest[stage] != '0 &&
+          (stage_first[stage] == '0 || !earlier(first_due, stage_window[stage].rest_due));
+      if (use_rest) begin
+        stage_first[stage] = '0;
+      end else begin
+        stage_rest[stage] = '0;
+      end
+
+      candidate_valid[stage] = stage_first[stage] != '0 || stage_rest[stage] != '0;
+      candidate_tag[stage] = '0;
+      candidate_tag[stage].slot = stage_slot[stage];
+      if (use_rest) begin
+        candidate_tag[stage].comp = stage_rest[stage][CompData] ? CompData : CompPilot;
+        candidate_tag[stage].index = CodeWordIdxW'(1);
+        candidate_tag[stage].bank = BankCurrent;
+        candidate_tag[stage].stamp = stage_window[stage].stamp;
+        candidate_due[stage] = stage_window[stage].rest_due;
+      end else begin
+        candidate_tag[stage].comp =
+            stage_first[stage][CompData][0] || stage_first[stage][CompData][1] ? CompData : CompPilot;
+        candidate_tag[stage].index = CodeWordIdxW'(stage_first[stage][CompPilot][1] ||
+                                                   stage_first[stage][CompData][1]);
+        candidate_tag[stage].bank = BankPending;
+        candidate_tag[stage].stamp = stage_window[stage].next_stamp;
+        candidate_due[stage] = first_due;
+      end
+    end
+  end
+
+  // A queued request of a code that is no longer current is dropped at the
+  // head, and one of a channel whose current code still owes its word 1 waits
+  // behind it.
+  /* verilator lint_off UNUSEDSIGNAL */  // stamps, live bits and the rest of the head's channel
+  window_t head_window;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic    head_stale;
+  logic    head_behind;
+
+  always_comb begin
+    if (queue_head.tag.slot == slot_s2_i) begin
+      head_window = window_s2_i;
+    end else if (queue_head.tag.slot == slot_s1_i) begin
+      head_window = window_s1_i;
     end else begin
-      request.index = CodeWordIdxW'(queue_push[QueueWord1]);
-      request.bank  = BankPending;
-      request.stamp = window_s2_i.next_stamp;
+      head_window = window_s0_i;
     end
+    head_stale = !head_window.live[head_window.cur] || head_window.stamp != queue_head.tag.stamp;
+    head_behind = (head_window.want_rest & ~rest_taken_q[queue_head.tag.slot]) != '0;
+
+    candidate_valid[FromQueue] = queue_valid && !head_stale && !head_behind;
+    candidate_tag[FromQueue] = queue_head.tag;
+    candidate_due[FromQueue] = queue_head.due;
   end
 
-  // REQUEST QUEUES
-  // Words 0 of pending codes leave first, then words 1, then current words.
-  // Three Gold channels started at the least lead have their words 0 only
-  // just in time for the first epoch, and their notices can arrive several
-  // samples apart, so the order must hold across channels and not only
-  // within one.
-  logic      [Queues-1:0] queue_valid;
-  logic      [Queues-1:0] queue_take;
-  word_tag_t              queue_head  [Queues];
-  word_tag_t              head;
-  logic                   out_load;
+  // REQUEST CHOICE
+  // The candidate due first is presented, stage 0 ahead of stage 1 ahead of
+  // the queue on a tie. The head is registered, so a request is never
+  // replaced while it waits for ready.
+  logic                  out_load;
+  logic                  stage_wins;
+  logic [Candidates-1:0] chosen;
+  word_tag_t             request_q;
 
-  for (genvar queue = 0; queue < Queues; queue++) begin : g_queue
-    svr_fifo #(
-        .data_t     (word_tag_t),
-        .Depth      (queue == QueueCurrent ? CurrentDepth : FirstDepth),
-        .FallThrough(1'b0)
-    ) u_queue (
-        .clk        (clk),
-        .rst_n      (rst_n),
-        .in_valid_i (queue_push[queue]),
-        .in_ready_o (queue_ready[queue]),
-        .in_data_i  (request),
-        .out_valid_o(queue_valid[queue]),
-        .out_ready_i(queue_take[queue]),
-        .out_data_o (queue_head[queue]),
-        /* verilator lint_off PINCONNECTEMPTY */  // the level is not used
-        .level_o    ()
-        /* verilator lint_on PINCONNECTEMPTY */
-    );
-  end
-
-  // The head is registered, so a pending request that arrives behind a
-  // presented current one never replaces it before it is taken.
   assign out_load = !word_req_valid_o || word_req_ready_i;
 
   always_comb begin
-    logic found;
-    found = 1'b0;
-    queue_take = '0;
-    head = '0;
-    for (int unsigned queue = 0; queue < Queues; queue++) begin
-      if (queue_valid[queue] && !found) begin
-        found = 1'b1;
-        queue_take[queue] = out_load;
-        head = queue_head[queue];
-      end
+    logic [WordDueW-1:0] stage_due;
+    stage_wins = candidate_valid[1] &&
+        (!candidate_valid[0] || earlier(candidate_due[1], candidate_due[0]));
+    stage_due = stage_wins ? candidate_due[1] : candidate_due[0];
+    chosen = '0;
+    if (candidate_valid[FromQueue] && (candidate_valid[1:0] == '0 ||
+                                       earlier(candidate_due[FromQueue], stage_due))) begin
+      chosen[FromQueue] = 1'b1;
+    end else if (stage_wins) begin
+      chosen[1] = 1'b1;
+    end else if (candidate_valid[0]) begin
+      chosen[0] = 1'b1;
     end
+    if (!out_load) begin
+      chosen = '0;
+    end
+    queue_take = queue_valid && (head_stale || chosen[FromQueue]);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       word_req_valid_o <= 1'b0;
     end else if (out_load) begin
-      word_req_valid_o <= queue_valid != '0;
+      word_req_valid_o <= candidate_valid != '0;
     end
   end
 
-  word_tag_t request_q;
-
   always_ff @(posedge clk) begin
-    if (out_load) begin
-      request_q <= head;
+    for (int unsigned candidate = 0; candidate < Candidates; candidate++) begin
+      if (chosen[candidate]) begin
+        request_q <= candidate_tag[candidate];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned slot = 0; slot < Slots; slot++) begin
+        taken_q[slot] <= '0;
+        rest_taken_q[slot] <= '0;
+      end
+    end else begin
+      for (int unsigned slot = 0; slot < Slots; slot++) begin
+        if (slot_s2_i == SlotW'(slot)) begin
+          taken_q[slot] <= '0;
+          rest_taken_q[slot] <= '0;
+        end
+        for (int unsigned stage = 0; stage < 2; stage++) begin
+          if (chosen[stage] && stage_slot[stage] == SlotW'(slot)) begin
+            taken_q[slot] <= taken_q[slot] | stage_first[stage];
+            rest_taken_q[slot] <= rest_taken_q[slot] | stage_rest[stage];
+          end
+        end
+      end
     end
   end
 
@@ -460,9 +587,18 @@ module svr_corr_window
     end
 
     // requests
-    window_o.want_first = window_s2_i.want_first & ~pushed_first;
-    window_o.want_ahead = window_s2_i.want_ahead & ~pushed[5:4];
+    // A word 1 that the switching code has not asked for becomes a word of the
+    // current code, so that a later notice does not withdraw it. Its word 0
+    // is asked for by then (a_first_asked).
+    window_o.want_first = window_s2_i.want_first & ~taken_q[slot_s2_i];
+    window_o.want_rest = window_s2_i.want_rest & ~rest_taken_q[slot_s2_i];
+    window_o.want_ahead = window_s2_i.want_ahead & ~pushed;
     if (switch_s2_i) begin
+      for (int unsigned comp = 0; comp < Comps; comp++) begin
+        window_o.want_rest[comp] = window_o.want_first[comp][1] && !window_o.want_first[comp][0];
+      end
+      window_o.rest_due = window_s2_i.first_due + DueSecond - DueFirst;
+      window_o.want_first = '0;
       window_o.want_ahead = '0;
     end else if (entering_s2_q && wanted_s2_q != '0) begin
       window_o.want_ahead = wanted_s2_q;
@@ -476,6 +612,9 @@ module svr_corr_window
     if (restart_s2_i) begin
       window_o.next_known = 1'b0;
       window_o.live = '0;
+      window_o.want_first = '0;
+      window_o.want_rest = '0;
+      window_o.want_ahead = '0;
     end
     if (notice_take) begin
       window_o.next_stamp = notice.stamp;
@@ -483,6 +622,7 @@ module svr_corr_window
       window_o.next_single = notice.single;
       window_o.next_known = 1'b1;
       window_o.first = '0;
+      window_o.first_due = now_q + DueFirst;
       window_o.want_first[CompPilot] = 2'b11;
       window_o.want_first[CompData] = notice.single ? 2'b00 : 2'b11;
       // svr_code wrote the assignment that was not current in the channel's
@@ -538,13 +678,20 @@ module svr_corr_window
   assert property (@(posedge clk) disable iff (!rst_n) word_valid_i |-> !(&landing_valid_q))
   else $error("code word returned without a free landing entry");
 
-  a_queue_room :
-  assert property (@(posedge clk) disable iff (!rst_n) (queue_push & ~queue_ready) == '0)
-  else $error("word request waits for room in the queue");
+  // A word 0 not asked for by the first or commit epoch cannot be in the ring
+  // when the arms first read it.
+  logic [1:0][1:0] first_left;
+
+  assign first_left = window_s2_i.want_first & ~taken_q[slot_s2_i];
+
+  a_first_asked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    switch_s2_i |-> !first_left[CompPilot][0] && !first_left[CompData][0])
+  else $error("word 0 not asked for by the epoch that reads it");
 
   a_ahead_pushed :
   assert property (@(posedge clk) disable iff (!rst_n)
-    entering_s2_q && !switch_s2_i && wanted_s2_q != '0 |-> (window_s2_i.want_ahead & ~pushed[5:4]) == '0)
+    entering_s2_q && !switch_s2_i && wanted_s2_q != '0 |-> (window_s2_i.want_ahead & ~pushed) == '0)
   else $error("word request replaced before it was queued");
 
   // Every component asks for its words under one stamp in stream order: word

@@ -9,10 +9,7 @@ SEEDS := 1 2 3
 # KNOWN FAILURES
 # run:assertion. The firings of that assertion on that run are a known failure, listed in
 # the known issues, and any other failure of the run still fails it.
-#   e1-start-1   four notices within a few samples, two of them for channel 0,
-#                need seven entries of the six in the word-1 queue, so
-#                a_queue_room fires while the seventh request waits
-KNOWN := e1-start-1:a_queue_room
+KNOWN :=
 
 # RUNS
 # Every test runs with three seeds on one engine (three channels, one band) and
