@@ -356,8 +356,14 @@ module svr_corr_window
   word_tag_t                   candidate_tag   [Candidates];
   logic      [  WordDueW-1:0]  candidate_due   [Candidates];
 
+  // The stage-0 slot is the one after stage 1's, which keeps the port's slot
+  // off the path to the queue.
+  logic [SlotW-1:0] slot_after_s1;
+
+  assign slot_after_s1 = slot_s1_i == SlotW'(Slots - 1) ? '0 : slot_s1_i + 1'b1;
+
   always_comb begin
-    stage_slot   = '{slot_s0_i, slot_s1_i};
+    stage_slot   = '{slot_after_s1, slot_s1_i};
     stage_window = '{window_s0_i, window_s1_i};
     for (int unsigned stage = 0; stage < 2; stage++) begin
       logic [1:0][1:0] first;
@@ -732,6 +738,21 @@ module svr_corr_window
       request_q
   ))
   else $error("word request withdrawn before it was taken");
+
+  // Stage 1 holds a slot of the reset period in the first clock after reset.
+  logic turn_known_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      turn_known_q <= 1'b0;
+    end else begin
+      turn_known_q <= 1'b1;
+    end
+  end
+
+  a_slot_turn :
+  assert property (@(posedge clk) disable iff (!rst_n) turn_known_q |-> slot_s0_i == slot_after_s1)
+  else $error("stage-0 slot does not follow the stage-1 slot");
 
   a_notice_apart :
   assert property (@(posedge clk) disable iff (!rst_n) notice_take |-> !switch_s2_i)
