@@ -320,7 +320,8 @@ module svr_corr_tb #(
   // it was given at each start and arm, with random latency and order, within
   // the engine's landing credits. Gold mode serves one word at a time at
   // two chips per clock, as a shared generator would. A component marked Gold
-  // follows the stream rule of svr_code whatever the mode.
+  // follows the stream rule of svr_code whatever the mode. A request whose
+  // stamp is in no live assignment of its channel is taken and dropped.
   typedef struct {
     svr_word_t word;
     longint    due;
@@ -333,6 +334,7 @@ module svr_corr_tb #(
 
   ref_code issued[Channels][int unsigned];  // codes by stamp
   logic [StampW-1:0] issued_stamp[Channels];
+  logic [StampW-1:0] entry_stamp[Channels][2];  // stamp of each assignment, by entry
   flight_t flight[Engines][$];
   notice_t notices[Engines][$];
   bit outstanding[Engines][int unsigned];
@@ -353,6 +355,7 @@ module svr_corr_tb #(
   int unsigned words_lost = 0;
   int unsigned stale_sent = 0;
   int unsigned requests_seen = 0;
+  int unsigned requests_dropped = 0;  // stale, taken without a word
   int gold_next[Channels][2][int unsigned];  // next word of each Gold stream, by stamp
   int unsigned gold_misses = 0;
 
@@ -366,6 +369,7 @@ module svr_corr_tb #(
     int unsigned engine = channel / SlotsPerSample;
     issued_stamp[channel] = issued_stamp[channel] + 1'b1;
     issued[channel][int'(issued_stamp[channel])] = code;
+    for (int comp = 0; comp < 2; comp++) gold_next[channel][comp].delete(int'(issued_stamp[channel]));
     item.notice.slot = SlotW'(channel % SlotsPerSample);
     item.notice.stamp = issued_stamp[channel];
     item.notice.length = ChipW'(code.length);
@@ -411,6 +415,14 @@ module svr_corr_tb #(
     return 1'b1;
   endfunction
 
+  // The stamp belongs to an assignment of the channel that the engine shows live.
+  function automatic bit assigned(svr_word_tag_t tag, int unsigned channel);
+    for (int entry = 0; entry < 2; entry++) begin
+      if (tag.chan.head_live[entry] === 1'b1 && entry_stamp[channel][entry] == tag.stamp) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   function automatic void serve(longint this_cycle);
     for (int unsigned engine = 0; engine < Engines; engine++) begin
       // credits back
@@ -450,7 +462,13 @@ module svr_corr_tb #(
         flight[engine].push_back(item);
         stale_sent++;
       end
+    end
+  endfunction
 
+  // Requests and notices are decided on the engine's outputs after the inputs
+  // of the clock have settled, because the chan field follows the slot counter.
+  function automatic void serve_requests(longint this_cycle);
+    for (int unsigned engine = 0; engine < Engines; engine++) begin
       // A request is taken only with a credit in hand (and, in gold mode, with
       // the generator free), as svr_code grants the port or starts a word.
       word_req_ready_i[engine] = credits[engine] > 0 &&
@@ -463,7 +481,11 @@ module svr_corr_tb #(
         assert (!outstanding[engine].exists(tag_key(tag)))
         else $error("engine %0d requested slot %0d comp %0d word %0d bank %0d stamp %0d twice", engine,
                     tag.slot, tag.comp, tag.index, tag.bank, tag.stamp);
-        if (!gold_in_order(tag, channel)) begin
+        if (!issued[channel].exists(int'(tag.stamp))) begin
+          fail($sformatf("engine %0d requested a word under stamp %0d, never issued", engine, tag.stamp));
+        end else if (!assigned(tag, channel)) begin
+          requests_dropped++;
+        end else if (!gold_in_order(tag, channel)) begin
           gold_misses++;
         end else if (lose_index[channel] == int'(tag.index) && tag.comp == CompPilot &&
                      tag.bank == BankCurrent) begin
@@ -474,8 +496,8 @@ module svr_corr_tb #(
           flight_t item;
           bit known;
           item.word.tag = tag;
+          item.word.tag.chan = '0;
           item.word.chips = served_chips(tag, engine, known);
-          if (!known) fail($sformatf("engine %0d requested a word under stamp %0d, never issued", engine, tag.stamp));
           outstanding[engine][tag_key(tag)] = 1'b1;
           credits[engine]--;
           if (gold_mode) begin
@@ -488,12 +510,17 @@ module svr_corr_tb #(
         end
       end
 
-      // armed notices
+      // Armed notices go out in the clock in which the engine's stage 0 holds
+      // the channel, because that clock's current bit names the entry written.
       armed_valid_i[engine] = 1'b0;
       armed_i[engine] = '0;
-      if (notices[engine].size() > 0 && notices[engine][0].due <= this_cycle) begin
+      if (notices[engine].size() > 0 && notices[engine][0].due <= this_cycle &&
+          word_req_o[engine].chan.turn_slot === notices[engine][0].notice.slot) begin
+        svr_code_armed_t notice = notices[engine].pop_front().notice;
+        int unsigned channel = SlotsPerSample * engine + notice.slot;
+        entry_stamp[channel][!word_req_o[engine].chan.turn_cur] = notice.stamp;
         armed_valid_i[engine] = 1'b1;
-        armed_i[engine] = notices[engine].pop_front().notice;
+        armed_i[engine] = notice;
       end
     end
   endfunction
@@ -811,6 +838,7 @@ module svr_corr_tb #(
     end
 
     #1;
+    serve_requests(this_cycle);
     cmd_taken[index] = null;
     upd_taken[index] = null;
     if (command != null) begin
@@ -1555,6 +1583,266 @@ module svr_corr_tb #(
     wrap_rounds(1'b1, 6);
   endtask
 
+  // BURSTS OF NOTICES AND RESTART FLOODS
+  localparam logic [31:0] FastestRate = 32'h6000_0000;
+
+  int unsigned arms_made = 0;
+  int unsigned arms_committed = 0;
+  int unsigned restarts = 0;
+  longint flood_clocks = 0;
+  bit slewing = 1'b0;
+
+  // Gold codes in both components, in one of them or in the single one, and
+  // memory codes, of 128 to 1,100 chips or of 1,023.
+  function automatic ref_code burst_code();
+    int unsigned kind = $urandom % 5;
+    int unsigned length = $urandom % 3 == 0 ? 1023 : code_length(128, 1100);
+    ref_code code = new(length, kind != 3 && (kind != 4 || 1'($urandom)));
+    unique case (kind)
+      0, 3: code.gold = '{1, 1};
+      1: code.gold = '{1, 0};
+      2: code.gold = '{0, 1};
+      default: code.gold = '{0, 0};
+    endcase
+    return code;
+  endfunction
+
+  function automatic ref_code flood_code();
+    ref_code code = new(code_length(130, 1023), 1'b1);
+    code.gold = '{1, 1};
+    return code;
+  endfunction
+
+  function automatic bit gold_command(ref_code code);
+    return code.gold[0] || (!code.single && code.gold[1]);
+  endfunction
+
+  function automatic svr_chan_words_t burst_words(bit fastest);
+    svr_chan_words_t words = random_words(random_modulation());
+    words.code_inc = fastest ? FastestRate : chip_rate(250, 375);
+    return words;
+  endfunction
+
+  // First clock at or after the given one in which the channel's slot clock falls, as a sample.
+  function automatic longint slot_sample(int unsigned channel, longint at_clock);
+    longint slot = longint'(channel % SlotsPerSample);
+    return (at_clock - slot + SlotsPerSample - 1) / SlotsPerSample;
+  endfunction
+
+  // Clocks the command port of svr_code takes for a start or arm of this code.
+  function automatic int unsigned command_clocks(ref_code code);
+    return gold_command(code) ? 19 + $urandom % 3 : 8 + $urandom % 3;
+  endfunction
+
+  // The channels of the other engines run memory codes within the rate of the specification.
+  task automatic start_other_engines();
+    for (int unsigned channel = SlotsPerSample; channel < Channels; channel++) begin
+      svr_chan_words_t words = random_words(ModBpsk1);
+      ref_code code = random_code(128, 400);
+      words.code_inc = chip_rate(100, 375);
+      queue_start(channel, words, code, 70, 0, $urandom % code.length, $urandom, now_sample + channel % 5);
+    end
+  endtask
+
+  function automatic longint start_chip(ref_code code);
+    return $urandom % 3 == 0 ? code.length - 1 - $urandom % 3 : $urandom % code.length;
+  endfunction
+
+  task automatic wait_running(int unsigned first, int unsigned count);
+    longint limit = now_sample + 20_000;
+    for (int unsigned channel = first; channel < first + count; channel++) begin
+      while (model[channel].mode != RefTrack && now_sample < limit) drain(1);
+      if (model[channel].mode != RefTrack) fail($sformatf("channel %0d did not reach tracking", channel));
+    end
+  endtask
+
+  // Every channel of engine 0 passes the given number of its epochs.
+  task automatic run_periods(int periods);
+    for (int period = 0; period < periods; period++) begin
+      longint latest = now_sample;
+      for (int unsigned channel = 0; channel < SlotsPerSample; channel++) begin
+        longint epoch = next_epoch(channel);
+        if (epoch > latest) latest = epoch;
+      end
+      wait_sample(latest + 1);
+    end
+  endtask
+
+  task automatic wait_commit(int unsigned channel, int unsigned commits);
+    longint limit = now_sample + 20_000;
+    while (model[channel].commits == commits && now_sample < limit) drain(1);
+    if (model[channel].commits == commits) fail($sformatf("channel %0d did not commit", channel));
+    else arms_committed++;
+  endtask
+
+  // A channel of engine 0 tracking the fastest code of the specification with
+  // a forward slew whose steps of 1/16 chip last beyond its next epoch.
+  task automatic fastest_with_slew(int unsigned channel);
+    longint limit;
+    if (model[channel].mode != RefTrack || model[channel].words.code_inc != FastestRate) begin
+      ref_code code = burst_code();
+      queue_start(channel, burst_words(1'b1), code, StartLead + $urandom % 20, 0, start_chip(code),
+                  $urandom, now_sample);
+      wait_running(channel, 1);
+    end
+    queue_slew(channel, longint'(model[channel].length() / 6 + 8) <<< 32, GenCurrent, now_sample);
+    limit = now_sample + 20_000;
+    while (model[channel].remainder <= 0 && now_sample < limit) drain(1);
+  endtask
+
+  // Four to six starts and arms on engine 0, each taken as soon as the command
+  // port of svr_code would take it after the one before. One channel gets two
+  // or three starts, and in a round with a tracking channel its arm is one of
+  // the commands.
+  task automatic burst_round(bit with_track);
+    int unsigned track = with_track ? $urandom % SlotsPerSample : SlotsPerSample;
+    int unsigned count = 4 + $urandom % 3;
+    int unsigned order[$];
+    int unsigned repeated;
+    longint at_clock;
+    int unsigned commits = 0;
+
+    if (with_track) begin
+      fastest_with_slew(track);
+      drain($urandom % 300);
+      commits = model[track].commits;
+    end
+
+    // starts of every other channel, then repeats, mostly of one channel
+    for (int unsigned channel = 0; channel < SlotsPerSample; channel++) begin
+      if (channel != track) order.push_back(channel);
+    end
+    repeated = order[$urandom%order.size()];
+    while (order.size() < count - with_track) begin
+      int unsigned starts = 0;
+      foreach (order[index]) if (order[index] == repeated) starts++;
+      order.push_back(starts < 3 ? repeated : order[$urandom%(SlotsPerSample-with_track)]);
+    end
+    order.shuffle();
+    if (with_track) order.insert($urandom % (order.size() + 1), track);
+
+    at_clock = SlotsPerSample * (now_sample + 2);
+    foreach (order[index]) begin
+      int unsigned channel = order[index];
+      ref_code code = burst_code();
+      longint at = slot_sample(channel, at_clock);
+      if (channel == track) begin
+        queue_arm(channel, burst_words(1'b1), code, at);
+        arms_made++;
+      end else begin
+        queue_start(channel, burst_words(1'b0), code, StartLead + $urandom % 24, 0, start_chip(code),
+                    $urandom, at);
+      end
+      at_clock = SlotsPerSample * at + channel % SlotsPerSample + command_clocks(code);
+    end
+
+    // every last start runs for a few code periods
+    wait_sample(at_clock / SlotsPerSample + 1);
+    wait_running(0, SlotsPerSample);
+    if (with_track) wait_commit(track, commits);
+    run_periods(3);
+  endtask
+
+  task automatic test_burst();
+    gold_mode = 1'b1;
+    gold_low = 16;
+    gold_high = 19;
+    notice_low = 1;
+    notice_high = 3;
+    start_other_engines();
+    for (int round = 0; round < 8; round++) burst_round(round % 2 == 1 || $urandom % 4 == 0);
+  endtask
+
+  // Forward slews that keep 1/16 chip a sample on top for most of the
+  // period, and now and then one back, each taken before an epoch.
+  task automatic flood_slews(int unsigned channel);
+    while (slewing) begin
+      longint epoch = next_epoch(channel);
+      longint amount = $urandom % 4 == 0 ? -(longint'($urandom % 8 + 1) <<< 32) :
+          longint'(model[channel].length() / 7 + 4) <<< 32;
+      queue_slew(channel, amount, GenCurrent, epoch - 1);
+      wait_sample(epoch + 1);
+    end
+  endtask
+
+  // One channel tracks the fastest code while the other two channels of
+  // engine 0 are started again every 20 to 40 clocks. Their start samples are
+  // far enough ahead that no start is reached until the flood ends.
+  task automatic test_flood();
+    int unsigned track = $urandom % SlotsPerSample;
+    int unsigned others[2];
+    int unsigned last = 2;
+    int unsigned runs = 0;
+    int unsigned commits;
+    bit armed = 1'b0;
+    longint begin_clock;
+    longint arm_clock;
+    longint at_clock;
+    ref_code code = flood_code();
+
+    gold_mode = 1'b1;
+    gold_low = 16;
+    gold_high = 19;
+    notice_low = 1;
+    notice_high = 3;
+    start_other_engines();
+    others[0] = track == 0 ? 1 : 0;
+    others[1] = track == 2 ? 1 : 2;
+    queue_start(track, burst_words(1'b1), code, StartLead + $urandom % 20, 0, start_chip(code),
+                $urandom, now_sample);
+    wait_running(track, 1);
+    slewing = 1'b1;
+    fork
+      flood_slews(track);
+    join_none
+    drain($urandom % 200);
+
+    commits = model[track].commits;
+    begin_clock = SlotsPerSample * (now_sample + 1);
+    arm_clock = begin_clock + 1500 + $urandom % 4000;
+    at_clock = begin_clock;
+    while (at_clock < begin_clock + 8400) begin
+      int unsigned pick = $urandom % 2;
+      int unsigned channel;
+      longint at;
+      if (last != 2 && runs >= 3) pick = 1 - last;
+      runs = pick == last ? runs + 1 : 1;
+      last = pick;
+      channel = others[pick];
+      code = burst_code();
+      at = slot_sample(channel, at_clock);
+      queue_start(channel, burst_words(1'b0), code, 150 + $urandom % 100, 0, start_chip(code),
+                  $urandom, at);
+      restarts++;
+      at_clock = SlotsPerSample * at + channel % SlotsPerSample + 20 + $urandom % 19;
+
+      // the one arm of the tracking channel takes a turn of the command port
+      if (!armed && at_clock >= arm_clock) begin
+        ref_code next = flood_code();
+        at = slot_sample(track, at_clock);
+        queue_arm(track, burst_words(1'b1), next, at);
+        arms_made++;
+        armed = 1'b1;
+        at_clock = SlotsPerSample * at + track % SlotsPerSample + 20 + $urandom % 19;
+      end
+
+      wait_sample(at + 1);
+      for (int index = 0; index < 2; index++) begin
+        if (model[others[index]].mode != RefWait && model[others[index]].mode != RefIdle) begin
+          fail($sformatf("channel %0d reached a start during the flood", others[index]));
+        end
+      end
+    end
+    flood_clocks = SlotsPerSample * now_sample - begin_clock;
+
+    // the last two starts run
+    wait_commit(track, commits);
+    wait_running(0, SlotsPerSample);
+    run_periods(3);
+    slewing = 1'b0;
+    wait fork;
+  endtask
+
   // No command of the channel waits in its queue or between the engine and the model.
   function automatic bit settled(int unsigned channel);
     if (cmd_queue[channel].size() > 0) return 1'b0;
@@ -1605,6 +1893,7 @@ module svr_corr_tb #(
       stepped[channel] = -1;
       withhold[channel] = 1'b0;
       issued_stamp[channel] = '0;
+      entry_stamp[channel] = '{'0, '0};
       lose_index[channel] = -1;
       timed_read[channel] = -1;
     end
@@ -1650,6 +1939,8 @@ module svr_corr_tb #(
       "late": test_late();
       "shortword": test_shortword();
       "goldwrap": test_goldwrap();
+      "burst": test_burst();
+      "flood": test_flood();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 
@@ -1683,12 +1974,16 @@ module svr_corr_tb #(
     end
     if (test_name != "miss" && misses_expected != 0) fail("a window miss outside the miss test");
     if (test_name == "rearm" && (stale_sent == 0 || commits_seen == 0)) fail("rearm: nothing stale or no commit");
+    if ((test_name == "burst" || test_name == "flood") && (arms_made == 0 || arms_committed != arms_made)) begin
+      fail($sformatf("%0d arms, %0d committed", arms_made, arms_committed));
+    end
+    if (test_name == "flood" && flood_clocks < 8000) fail($sformatf("flood of %0d clocks", flood_clocks));
 
     $display(
-        "SUMMARY test %s engines %0d seed %0d: %0d events, %0d dumps, %0d snapshots, %0d responses (%0d stale), %0d commits, %0d drops, %0d saturations, %0d misses, %0d words (%0d stale, %0d lost), %0d Gold misses",
+        "SUMMARY test %s engines %0d seed %0d: %0d events, %0d dumps, %0d snapshots, %0d responses (%0d stale), %0d commits, %0d drops, %0d saturations, %0d misses, %0d words (%0d stale, %0d lost), %0d requests dropped, %0d Gold misses, %0d restarts in %0d clocks",
         test_name, Engines, seed, events_checked, dumps_checked, snaps_checked, responses_checked,
         stale_updates, commits_seen, drops_expected, saturations_seen, misses_expected,
-        words_served, stale_sent, words_lost, gold_misses);
+        words_served, stale_sent, words_lost, requests_dropped, gold_misses, restarts, flood_clocks);
     $display("EXPECT a_no_overrun %0d", drops_expected);
     $display("EXPECT a_window_word_present %0d", misses_expected);
     if (errors == 0) $display("RESULT PASS");
