@@ -626,11 +626,17 @@ Verification
 reference model of one channel, written from the specification, runs beside
 every channel. A behavioral word server stands in for ``svr_code``. It
 keeps its own table of the codes of every start and arm by stamp, sends the
-armed notice after a random delay (in order per engine), takes requests
-with random readiness, and returns words within the engine's credits after
-a random latency and in random order. In gold mode it takes a request only
-when its generator is free and serves one word at a time at 17 clocks a
-word (16 to 19 in ``goldstart`` and ``goldwrap``, where a made word is
+armed notice after a random delay (in order per engine, and in a clock
+whose ``turn_slot`` names the channel), takes requests with random
+readiness, and returns words within the engine's credits after a random
+latency and in random order. Like ``svr_code`` it writes the stamp of a
+notice into the entry that ``turn_cur`` does not name, and a request whose
+stamp is in no entry that ``head_live`` shows live is taken and dropped
+without a credit or a word. The server reads the ``chan`` field after the
+inputs of the clock have settled, because it follows the slot counter. In
+gold mode it decides a request only when its generator is free and serves
+one word at a time at 17 clocks a word (16 to 19 in ``goldstart``,
+``goldwrap``, ``burst`` and ``flood``, and in ``goldwrap`` a made word is
 returned up to 10 clocks later), as a shared generator would. It can inject words
 under a stamp no channel holds and drop a chosen request, which the model
 then counts as a lost word. An assertion in the server (``a_tag_once``)
@@ -702,6 +708,24 @@ test           contents
                130-chip code at 0.3125 chip a sample with offsets up to a
                chip, whose next arm is taken as the earliest arm enters the
                last word with a slew raising the rate to 0.375
+``burst``      eight rounds of 4 to 6 start and arm notices to engine 0
+               within about 150 clocks, each command taken as soon as the
+               command port of ``svr_code`` allows (19 to 21 clocks after a
+               Gold code, 8 to 10 after a memory code) and its notice 1 to
+               5 clocks later, on Gold codes in one or both components and
+               memory codes of 128 to 1,100 or 1,023 chips under gold
+               service, with a second and third start of one channel
+               replacing the first, starts 64 to 87 samples ahead, some at
+               the last chips of the code, and in four or more rounds a
+               channel at 0x6000_0000 with a slew of 1/16 chip a sample
+               armed inside the burst, then three epochs of every channel
+``flood``      a start every 20 to 40 clocks on one of two channels of
+               engine 0 for over 8,000 clocks, 150 to 249 samples ahead so
+               that none is reached, while the third channel tracks
+               two-component Gold codes of 130 to 1,023 chips at
+               0x6000_0000 under gold service with slews forward and back
+               at its epochs and one arm, then the last two starts run for
+               three epochs
 =============  ==============================================================
 
 Every test runs with seeds 1, 2 and 3 on the 1-engine build (one band) and
@@ -718,8 +742,8 @@ as it stands:
 ==========  ====================================  =====  ====  ======
 build       tests                                 seeds  runs  passed
 ==========  ====================================  =====  ====  ======
-1 engine    all 19                                1-3    57    57
-2 engines   all 19                                1-3    57    57
+1 engine    all 21                                1-3    63    63
+2 engines   all 21                                1-3    63    63
 16 engines  ``bpsk tic overrun miss mixed``       1      5     5
 ==========  ====================================  =====  ====  ======
 
