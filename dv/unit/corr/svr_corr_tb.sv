@@ -117,6 +117,7 @@ module svr_corr_tb #(
   longint now_sample = 0;  // sample of the cycle being driven
   ref_channel model[Channels];
   longint stepped[Channels];
+  int unsigned epochs[Channels];  // epochs the model has stepped through
   ref_sample_t history[HistoryDepth][MaxBands];
   bit tic_samples[longint];
   tb_command cmd_queue[Channels][$];
@@ -545,6 +546,7 @@ module svr_corr_tb #(
 
       chan.step(sample, history[sample%HistoryDepth], expected);
       stepped[channel] = sample;
+      if (expected.epoch) epochs[channel]++;
       if (chan.drops != drops_before) any_drop = 1'b1;
       if (chan.saturations != saturations_before) any_saturation = 1'b1;
       if (chan.commits != commits_before) commits_seen++;
@@ -1658,13 +1660,11 @@ module svr_corr_tb #(
 
   // Every channel of engine 0 passes the given number of its epochs.
   task automatic run_periods(int periods);
-    for (int period = 0; period < periods; period++) begin
-      longint latest = now_sample;
-      for (int unsigned channel = 0; channel < SlotsPerSample; channel++) begin
-        longint epoch = next_epoch(channel);
-        if (epoch > latest) latest = epoch;
-      end
-      wait_sample(latest + 1);
+    for (int unsigned channel = 0; channel < SlotsPerSample; channel++) begin
+      int unsigned target = epochs[channel] + periods;
+      longint limit = now_sample + 20_000 * periods;
+      while (epochs[channel] < target && now_sample < limit) drain(1);
+      if (epochs[channel] < target) fail($sformatf("channel %0d passed no epoch", channel));
     end
   endtask
 
@@ -1754,14 +1754,16 @@ module svr_corr_tb #(
   endtask
 
   // Forward slews that keep 1/16 chip a sample on top for most of the
-  // period, and now and then one back, each taken before an epoch.
+  // period, and now and then one back, each taken before an epoch. The wait
+  // counts the model's epochs, because the model steps a sample behind the
+  // clock and an epoch sample can already be due when it is looked up.
   task automatic flood_slews(int unsigned channel);
     while (slewing) begin
-      longint epoch = next_epoch(channel);
+      int unsigned passed = epochs[channel];
       longint amount = $urandom % 4 == 0 ? -(longint'($urandom % 8 + 1) <<< 32) :
           longint'(model[channel].length() / 7 + 4) <<< 32;
-      queue_slew(channel, amount, GenCurrent, epoch - 1);
-      wait_sample(epoch + 1);
+      queue_slew(channel, amount, GenCurrent, next_epoch(channel) - 1);
+      while (slewing && epochs[channel] == passed) drain(1);
     end
   endtask
 
@@ -1891,6 +1893,7 @@ module svr_corr_tb #(
     for (int unsigned channel = 0; channel < Channels; channel++) begin
       model[channel] = new(channel);
       stepped[channel] = -1;
+      epochs[channel] = 0;
       withhold[channel] = 1'b0;
       issued_stamp[channel] = '0;
       entry_stamp[channel] = '{'0, '0};
