@@ -167,10 +167,10 @@ task automatic burst_settle(int epochs, string when, inout int dumps_wanted);
 endtask
 
 // START BURSTS
-// The reported case first: three Gold starts, a new START_SAMPLE_LO and a second start of
+// A fixed burst first: three Gold starts, a new START_SAMPLE_LO and a second start of
 // channel 1, queued back to back. Then random bursts of 4 to 6 start notices to the engine,
 // second and third starts included, on the codes of every slot.
-task automatic burst_reproduction(inout int dumps_wanted);
+task automatic burst_fixed(inout int dumps_wanted);
   int base = burst_base();
   longint n0, issued, sent_at;
   longint start[3];
@@ -192,10 +192,10 @@ task automatic burst_reproduction(inout int dumps_wanted);
   issued = longint'(clocks);
   sent_at = period_now();
   write_batch(writes, resps);
-  $display("reproduction: n0 %0d, starts at %0d, %0d and %0d, five queued writes from sample %0d answered in %0d clocks",
+  $display("fixed burst: n0 %0d, starts at %0d, %0d and %0d, five queued writes from sample %0d answered in %0d clocks",
            n0, start[0], start[1], start[2], sent_at, longint'(clocks) - issued);
   for (int c = 0; c < 3; c++) burst_note(c, start[c], BurstFirstSlot + c, Bpsk10Rate - 32'(c * 97));
-  burst_settle(5, "reproduction", dumps_wanted);
+  burst_settle(5, "fixed burst", dumps_wanted);
 endtask
 
 task automatic burst_round(int round, inout int dumps_wanted);
@@ -276,7 +276,7 @@ task automatic test_burst_starts();
   clock_limit = 64'(rounds) * 500_000 + 800_000;
   burst_setup("the start burst test", ready);
   if (!ready) return;
-  burst_reproduction(dumps_wanted);
+  burst_fixed(dumps_wanted);
   for (int round = 0; round < rounds; round++) burst_round(round, dumps_wanted);
   gold_wrap_verdict(dumps_wanted);
 endtask
