@@ -379,8 +379,8 @@ unit benches and the top-level test that covers it.
        from the current words misses at the epoch or loses requests.
      - high
      - The budget counts pending words. The worst arm (three Gold channels
-       of one engine) needs about 342 clocks against the 439 of the guard.
-       Pending words wait as wanted bits in the channel state and are
+       of one engine) needs about 572 clocks of generator time within the
+       658 clocks before its words 1 are read. Pending words wait as wanted bits in the channel state and are
        presented by due time beside a queue of 12 current ones. The guard
        stays at 64 chips and the start lead at 64 samples.
      - code unit cases ``e1_w3_gold_arm`` and ``e16_arm_all``, correlator

@@ -275,7 +275,7 @@ package svr_pkg;
   localparam int unsigned StampW = 8;
   localparam int unsigned LandingWords = 2;  // landing entries per engine
   localparam int unsigned WordQueueDepth = 24;  // per engine, 12 pending words and 12 queued current words
-  localparam int unsigned WordDueW = 10;  // clock count of the request due times
+  localparam int unsigned WordDueW = 11;  // clock count of the request due times
 
   typedef enum logic [0:0] {
     BankCurrent = 1'b0,
@@ -343,6 +343,7 @@ package svr_pkg;
     logic                               lead_valid;
     logic [CodeWordIdxW-1:0]            lead;        // word of the earliest arm
     logic [1:0][1:0]                    want_first;  // by component and word
+    logic                               start_wait;  // a far start holds the wanted words
     logic [WordDueW-1:0]                first_due;   // due time of the pending words 0
     logic [1:0]                         want_rest;   // current code's word 1, by component
     logic [WordDueW-1:0]                rest_due;

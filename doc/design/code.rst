@@ -231,8 +231,8 @@ an engine
 start or arm, memory, one engine   4 words through lookup and port     about 41
 start, three channels of one       12 words on one generator, word 0   230
 engine, Gold in both components    of every component first
-arm, three channels of one         12 pending and 6 current words on   342
-engine, Gold in both components    one generator
+arm, three channels of one         12 pending words by 658 clocks and  572 of 658
+engine, Gold in both components    6 current words every 219
 arms of all 48 channels, memory    192 pending words, one lookup per   about 291
                                    clock, plus the current words
 =================================  ==================================  ===========

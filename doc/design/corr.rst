@@ -159,6 +159,13 @@ queue is dropped as soon as its code is no longer current, with the stamp
 and live bits taken from the stage register that holds its channel, so the
 requests left by a commit or a stop take no decision slot.
 
+A start is held while its start sample is more than 64 samples ahead,
+because the host can replace it until then, and every word fetched for a
+replaced start is generator time lost to the other channels. The engine
+tells this from a flag that stage 1 works out from the channel's mode,
+its start sample and the sample, and stage 2 keeps in the window. A start
+at the least lead is released at once.
+
 The engine presents the request that is due first. A request is due at
 the latest clock at which it can still be decided in time at the fastest
 code (0.4375 chip a sample, a chip in 6.9 clocks and a word in 219):
@@ -166,10 +173,12 @@ code (0.4375 chip a sample, a chip in 6.9 clocks and a word in 219):
 ==============  =========  ===============================================
 request         due after  reason
 ==============  =========  ===============================================
-wanted word 0   140        a start at the least lead reaches its first
+start, word 0   140        a start at the least lead reaches its first
                            epoch 192 clocks after it is taken, and the
                            notice and one Gold word take about 50 of them
-wanted word 1   358        one word later
+arm, word 0     390        the commit guard of 64 chips lasts 439 clocks,
+                           less the notice and one Gold word
+word 1          +218       one word after the word 0 of its notice
 queued word     205        read 34 chips (233 clocks) after it is asked
                            for at the wrap of a code whose last word
                            holds 2 chips, less one Gold word
@@ -178,19 +187,20 @@ queued word     205        read 34 chips (233 clocks) after it is asked
 A strict order of words 0, words 1 and current words would let a host that
 restarts two channels of an engine again and again keep the Gold
 generator busy with words 0, so that the third channel never gets its
-current words. With due times a queued word is passed only by words 0 of
-notices taken up to 65 clocks after it was queued, by words 1 of notices
-taken at least 153 clocks before, and by queued words ahead of it. A
-restarted channel has at most two wanted words 0 at any time. Words 0 still
-leave ahead of words 1 of notices taken up to 218 clocks earlier, so three
-channels started together at the least lead get their six words 0 first.
-A word 1 still wanted at the commit or first epoch becomes a rest word of
-the current code with its due time, and the channel's queued words wait
-behind it, so word 2 never overtakes word 1 in a Gold stream.
+current words. With due times a queued word is passed only by the words
+0 of starts released up to 65 clocks after it was queued, by arms' words
+0 noticed at least 185 clocks before it, by words 1 due earlier and by the
+queued words ahead of it. Held starts cost nothing until they are
+released, and the host cannot replace a released start. Words 0 of starts
+leave ahead of words 1 of notices taken up to 218 clocks earlier, so
+three channels started together at the least lead get their six words 0
+first. A word 1 still wanted at the commit or first epoch becomes a rest
+word of the current code with its due time, and the channel's queued
+words wait behind it, so word 2 never overtakes word 1 in a Gold stream.
 
-Due times are counted on a 10-bit clock and compared modulo 1,024. Every
-due time lies at most 358 clocks ahead, so the order is exact until a
-request is overdue by more than 150 clocks, and beyond that only the order
+Due times are counted on an 11-bit clock and compared modulo 2,048. Every
+due time lies at most 608 clocks ahead, so the order is exact until a
+request is overdue by more than 400 clocks, and beyond that only the order
 suffers, never a request. The presented request is registered, so a
 request that came due never replaces one that waits for ready. Stale words
 keep their credit path, because the landing entry is freed whether the

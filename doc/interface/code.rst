@@ -235,10 +235,13 @@ first epoch 192 clocks after it is taken at the earliest, and the three
 channels of one engine started together on Gold codes in both components
 owe 12 words to one generator, about 230 clocks in all. An engine must
 therefore ask for word 0 of each component of a channel before its word 1. The commit
-guard ``CommitGuardChips`` = 64 gives an arm about 439 clocks at the
-fastest code that the correlator's code rate rule allows (0.375 chip a
-sample with a slew of 1/16 chip a sample on top), against about 340 clocks
-for the 12 pending and 6 current Gold words of an engine.
+guard ``CommitGuardChips`` = 64 gives an arm about 439 clocks before its
+words 0 are read, at the fastest code that the correlator's code rate rule
+allows (0.375 chip a sample with a slew of 1/16 chip a sample on top), and
+about 658 clocks before its words 1 are. The three channels of one engine
+armed together on Gold codes in both components owe 12 pending words, about
+230 clocks of one generator, beside their current words, which take about
+114 clocks of every 219.
 
 The replica stream for the search sends ``ceil(L / 32)`` beats of 32 chips
 from chip 0 of a slot and component, with the count of valid chips (32

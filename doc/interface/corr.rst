@@ -131,13 +131,21 @@ The rules the engine keeps are these.
   (half of ``WordQueueDepth`` = 24, which counts the 12 wanted words of the
   three channels as well). A request that finds the queue full waits in
   the window.
-* **Due times.** A wanted word 0 is due 140 clocks after its notice was
-  taken and a wanted word 1 358 clocks after it. A queued word is due 205
-  clocks after it was queued. The due times are counted modulo 1,024. The
-  engine presents the wanted or queued request that is due first, a wanted
-  word ahead of a queued one when both are due together, so the requests
-  of one engine need not leave in the order they were made. A channel's
-  words 0 always leave before its words 1.
+* **Held starts.** The wanted words of a start are held while its start
+  sample is more than ``StartLead`` (64) samples ahead, because until then
+  the host can replace the start. They are released in the sample that
+  brings the start sample within 64 samples, at once for a start at the
+  least lead.
+* **Due times.** A start's wanted word 0 is due 140 clocks after its notice
+  was taken or its words were released, whichever is later. An arm's word
+  0 is due 390 clocks after its notice was taken. A wanted word 1 is due
+  218 clocks after the word 0 of its notice. A queued word is due 205
+  clocks after it was queued. A notice is an arm's when the channel's
+  current code is live as it is taken. The due times are counted modulo
+  2,048. The engine presents the wanted or queued request that is due
+  first, a wanted word ahead of a queued one when both are due together,
+  so the requests of one engine need not leave in the order they were
+  made. A channel's words 0 always leave before its words 1.
 * **Commit.** At the commit epoch, or at the first epoch after a start, a
   word 1 that is still wanted stays wanted, with its due time, as a word
   of the now current code under the current bank. A later notice does not
@@ -150,8 +158,9 @@ The rules the engine keeps are these.
   when it reaches the head of the queue and is never presented.
 * **Landing.** A returned word waits in a landing entry (two per engine)
   until the channel's next stage-2 clock. It is written into the pending
-  words when its bank is pending, its stamp is the pending stamp and its
-  index is 0 or 1. Otherwise it is written into the current ring when its
+  words while a pending code is known (from its notice to its commit or
+  first epoch), when its bank is pending, its stamp is the pending stamp
+  and its index is 0 or 1. Otherwise it is written into the current ring when its
   stamp is the current stamp, into the entry that holds the same word or
   else into an entry that holds none of the kept words. The kept words run
   from the latest arm's word through two ahead of the earliest arm's word,

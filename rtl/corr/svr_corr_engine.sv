@@ -638,6 +638,29 @@ module svr_corr_engine
   assign upd_written_o = select_s2_q.upd;
 
   // CHIP WINDOW
+  // A start more than StartLead samples ahead can still be replaced by the
+  // host, so the window holds back the words of its code until then.
+  logic               start_far_s1;
+  logic               start_far_s2_q;
+  logic [SampleW-1:0] start_ahead_s1;
+
+  always_comb begin
+    if (cmd_valid_q && cmd_q.op == CmdStart) begin
+      start_ahead_s1 = cmd_q.start_sample - time_s1_q.sample;
+    end else begin
+      start_ahead_s1 = chan_s1_q.start_sample - time_s1_q.sample;
+    end
+    start_far_s1 = mode_s1 == ModeWait && start_ahead_s1 > SampleW'(StartLead);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_far_s2_q <= 1'b0;
+    end else begin
+      start_far_s2_q <= start_far_s1;
+    end
+  end
+
   svr_corr_window #(
       .window_t    (window_t),
       .word_tag_t  (word_tag_t),
@@ -658,6 +681,7 @@ module svr_corr_engine
       .window_s2_i     (chan_s2_q.window),
       .switch_s2_i     (dry_epoch_s2_q || commit_s2_q),
       .restart_s2_i    (clear_s2),
+      .start_far_s2_i  (start_far_s2_q),
       .window_o        (window_next),
       .word_req_valid_o(word_req_valid_o),
       .word_req_ready_i(word_req_ready_i),

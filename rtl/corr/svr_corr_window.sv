@@ -33,6 +33,7 @@ module svr_corr_window
     input  window_t             window_s2_i,
     input  logic                switch_s2_i,   // the pending code becomes current after this sample
     input  logic                restart_s2_i,  // a start or stop command is applied in this sample
+    input  logic                start_far_s2_i,  // a start waits more than StartLead samples ahead
     output window_t             window_o,
 
     // CODE WORDS
@@ -54,12 +55,14 @@ module svr_corr_window
   // old code's wrap are still queued when the new code's follow at a commit.
   localparam int unsigned QueueDepth = WordQueueDepth / 2;
 
-  // Due times in clocks at the fastest code (0.4375 chip a sample): a word 0
-  // by the first epoch of a start at the least lead, a word 1 one word later,
-  // and a current word within the 34 chips before an arm can read it, each
-  // less the service of a Gold word.
+  // Due times in clocks at the fastest code (0.4375 chip a sample), each less
+  // the service of a Gold word: a start's word 0 by its first epoch at the
+  // least lead, an arm's word 0 by the end of the commit guard, a word 1 one
+  // word after its word 0, and a current word within the 34 chips before an
+  // arm can read it.
   localparam logic [WordDueW-1:0] DueFirst = WordDueW'(140);
-  localparam logic [WordDueW-1:0] DueSecond = WordDueW'(358);
+  localparam logic [WordDueW-1:0] DueArmFirst = WordDueW'(390);
+  localparam logic [WordDueW-1:0] DueSecond = WordDueW'(218);  // after the word 0
   localparam logic [WordDueW-1:0] DueCurrent = WordDueW'(205);
 
   function automatic logic earlier(logic [WordDueW-1:0] due, logic [WordDueW-1:0] other);
@@ -374,7 +377,7 @@ module svr_corr_window
       // Words 0 of both components go first, then words 1
       first = stage_window[stage].want_first & ~taken_q[stage_slot[stage]];
       rest = stage_window[stage].want_rest & ~rest_taken_q[stage_slot[stage]];
-      if (notice_valid_q[stage_slot[stage]]) begin
+      if (notice_valid_q[stage_slot[stage]] || stage_window[stage].start_wait) begin
         first = '0;
       end
       stage_first[stage] = '0;
@@ -385,7 +388,7 @@ module svr_corr_window
       end
       first_due = stage_window[stage].first_due;
       if (stage_first[stage][CompPilot][1] || stage_first[stage][CompData][1]) begin
-        first_due = first_due + DueSecond - DueFirst;
+        first_due = first_due + DueSecond;
       end
       stage_rest[stage] = '0;
       for (int unsigned comp = 0; comp < Comps; comp++) begin
@@ -603,12 +606,18 @@ module svr_corr_window
       for (int unsigned comp = 0; comp < Comps; comp++) begin
         window_o.want_rest[comp] = window_o.want_first[comp][1] && !window_o.want_first[comp][0];
       end
-      window_o.rest_due = window_s2_i.first_due + DueSecond - DueFirst;
+      window_o.rest_due = window_s2_i.first_due + DueSecond;
       window_o.want_first = '0;
       window_o.want_ahead = '0;
     end else if (entering_s2_q && wanted_s2_q != '0) begin
       window_o.want_ahead = wanted_s2_q;
       window_o.ahead = ahead_s2_q;
+    end
+
+    // A held start's words are due from the sample that releases them
+    window_o.start_wait = start_far_s2_i;
+    if (window_s2_i.start_wait && !start_far_s2_i) begin
+      window_o.first_due = now_q + DueFirst;
     end
 
     // notice
@@ -628,7 +637,7 @@ module svr_corr_window
       window_o.next_single = notice.single;
       window_o.next_known = 1'b1;
       window_o.first = '0;
-      window_o.first_due = now_q + DueFirst;
+      window_o.first_due = now_q + (window_o.live[window_s2_i.cur] ? DueArmFirst : DueFirst);
       window_o.want_first[CompPilot] = 2'b11;
       window_o.want_first[CompData] = notice.single ? 2'b00 : 2'b11;
       // svr_code wrote the assignment that was not current in the channel's
