@@ -140,15 +140,19 @@ Word requests
 
 The pending words of a notice are not queued. They stay as wanted bits in
 the channel state, and every clock the engine looks at the wanted bits of
-the channels in its stage-0 and stage-1 registers, which hold the latest
-state of those channels. A newer notice, a start or a stop rewrites the
-bits, so the words of a replaced code that were not yet requested vanish
-and take neither queue room nor a decision of ``svr_code``. A presented
-word is kept in its slot's taken bits until the channel's next stage-2
-clock clears it in the state. The stage-2 channel is left out, because its
-state changes in that clock, so a word waits at most one clock for it. A
+the channels in its three stage registers, which hold the latest state of
+the three channels. A newer notice, a start or a stop rewrites the bits,
+so the words of a replaced code that were not yet requested vanish and
+take neither queue room nor a decision of ``svr_code``. A word presented
+from stage 0 or 1 is kept in its slot's taken bits until the channel's
+next stage-2 clock clears it in the state, and one presented from stage 2
+is cleared in that clock's write-back. The stage-2 channel offers no word
+in a clock whose notice, start, stop or switch rewrites its words. A
 channel whose newer notice still waits in the notice register presents no
-pending word, because ``svr_code`` has already rewritten the entry.
+pending word, because ``svr_code`` has already rewritten the entry. A
+choice limited to stages 0 and 1 would starve a channel whenever the head
+is always reloaded in its stage-2 clock, which the return of credits can
+lock in.
 
 Current words go into one queue of 12, two per channel and component,
 because at a commit the requests made at the old code's wrap are still
@@ -173,9 +177,11 @@ code (0.4375 chip a sample, a chip in 6.9 clocks and a word in 219):
 ==============  =========  ===============================================
 request         due after  reason
 ==============  =========  ===============================================
-start, word 0   140        a start at the least lead reaches its first
+start, word 0   120        a start at the least lead reaches its first
                            epoch 192 clocks after it is taken, and the
-                           notice and one Gold word take about 50 of them
+                           notice and one Gold word take about 50 of
+                           them, and 20 are left for a word decided
+                           just ahead of it
 arm, word 0     390        the commit guard of 64 chips lasts 439 clocks,
                            less the notice and one Gold word
 word 1          +218       one word after the word 0 of its notice
@@ -188,10 +194,11 @@ A strict order of words 0, words 1 and current words would let a host that
 restarts two channels of an engine again and again keep the Gold
 generator busy with words 0, so that the third channel never gets its
 current words. With due times a queued word is passed only by the words
-0 of starts released up to 65 clocks after it was queued, by arms' words
+0 of starts released up to 85 clocks after it was queued, by arms' words
 0 noticed at least 185 clocks before it, by words 1 due earlier and by the
 queued words ahead of it. Held starts cost nothing until they are
-released, and the host cannot replace a released start. Words 0 of starts
+released, and the host can replace a released start only in the sample
+of its release. Words 0 of starts
 leave ahead of words 1 of notices taken up to 218 clocks earlier, so
 three channels started together at the least lead get their six words 0
 first. A word 1 still wanted at the commit or first epoch becomes a rest

@@ -136,7 +136,7 @@ The rules the engine keeps are these.
   the host can replace the start. They are released in the sample that
   brings the start sample within 64 samples, at once for a start at the
   least lead.
-* **Due times.** A start's wanted word 0 is due 140 clocks after its notice
+* **Due times.** A start's wanted word 0 is due 120 clocks after its notice
   was taken or its words were released, whichever is later. An arm's word
   0 is due 390 clocks after its notice was taken. A wanted word 1 is due
   218 clocks after the word 0 of its notice. A queued word is due 205

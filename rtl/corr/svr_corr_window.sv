@@ -60,7 +60,7 @@ module svr_corr_window
   // least lead, an arm's word 0 by the end of the commit guard, a word 1 one
   // word after its word 0, and a current word within the 34 chips before an
   // arm can read it.
-  localparam logic [WordDueW-1:0] DueFirst = WordDueW'(140);
+  localparam logic [WordDueW-1:0] DueFirst = WordDueW'(120);
   localparam logic [WordDueW-1:0] DueArmFirst = WordDueW'(390);
   localparam logic [WordDueW-1:0] DueSecond = WordDueW'(218);  // after the word 0
   localparam logic [WordDueW-1:0] DueCurrent = WordDueW'(205);
@@ -341,20 +341,23 @@ module svr_corr_window
   );
 
   // REQUEST CANDIDATES
-  // The pending words of the channels at stages 0 and 1 are presented straight
-  // from their state, so a newer notice, start or stop withdraws the words not
-  // yet asked for. A word asked for stays in the slot's taken bits until the
-  // channel's stage-2 clock clears it in the state. The stage-2 channel waits
-  // a clock, because its state changes in this one.
-  localparam int unsigned Candidates = 3;  // stage 0, stage 1 and the queue head
-  localparam int unsigned FromQueue = 2;
+  // The pending and rest words of the three channels are presented straight
+  // from their state in the stage registers, so a newer notice, start or stop
+  // withdraws the words not yet asked for. A word asked for at stage 0 or 1
+  // stays in the slot's taken bits until the channel's stage-2 clock clears
+  // it in the state. The stage-2 channel offers none while this clock's
+  // notice, start, stop or switch rewrites its words.
+  localparam int unsigned Stages = 3;
+  localparam int unsigned Candidates = Stages + 1;  // the stages and the queue head
+  localparam int unsigned FromQueue = Stages;
 
-  logic      [       1:0][1:0] taken_q         [Slots];
-  logic      [       1:0]      rest_taken_q    [Slots];
-  logic      [ SlotW-1:0]      stage_slot      [    2];
-  window_t                     stage_window    [    2];
-  logic      [       1:0][1:0] stage_first     [    2];  // the word a stage candidate asks for
-  logic      [       1:0]      stage_rest      [    2];
+  logic      [       1:0][1:0] taken_q         [     Slots];
+  logic      [       1:0]      rest_taken_q    [     Slots];
+  logic      [ SlotW-1:0]      stage_slot      [    Stages];
+  window_t                     stage_window    [    Stages];
+  logic      [    Stages-1:0]  stage_hold;
+  logic      [       1:0][1:0] stage_first     [    Stages];  // the word a stage candidate asks for
+  logic      [       1:0]      stage_rest      [    Stages];
   logic      [Candidates-1:0]  candidate_valid;
   word_tag_t                   candidate_tag   [Candidates];
   logic      [  WordDueW-1:0]  candidate_due   [Candidates];
@@ -366,9 +369,10 @@ module svr_corr_window
   assign slot_after_s1 = slot_s1_i == SlotW'(Slots - 1) ? '0 : slot_s1_i + 1'b1;
 
   always_comb begin
-    stage_slot   = '{slot_after_s1, slot_s1_i};
-    stage_window = '{window_s0_i, window_s1_i};
-    for (int unsigned stage = 0; stage < 2; stage++) begin
+    stage_slot   = '{slot_after_s1, slot_s1_i, slot_s2_i};
+    stage_window = '{window_s0_i, window_s1_i, window_s2_i};
+    stage_hold   = {notice_take || restart_s2_i || switch_s2_i, 2'b00};
+    for (int unsigned stage = 0; stage < Stages; stage++) begin
       logic [1:0][1:0] first;
       logic [1:0] rest;
       logic [WordDueW-1:0] first_due;
@@ -379,6 +383,10 @@ module svr_corr_window
       rest = stage_window[stage].want_rest & ~rest_taken_q[stage_slot[stage]];
       if (notice_valid_q[stage_slot[stage]] || stage_window[stage].start_wait) begin
         first = '0;
+      end
+      if (stage_hold[stage]) begin
+        first = '0;
+        rest  = '0;
       end
       stage_first[stage] = '0;
       for (int unsigned word = 0; word < 2; word++) begin
@@ -449,29 +457,40 @@ module svr_corr_window
   end
 
   // REQUEST CHOICE
-  // The candidate due first is presented, stage 0 ahead of stage 1 ahead of
-  // the queue on a tie. The head is registered, so a request is never
-  // replaced while it waits for ready.
+  // The candidate due first is presented, a lower stage ahead of a higher one
+  // and any stage ahead of the queue on a tie. The head is registered, so a
+  // request is never replaced while it waits for ready.
   logic                  out_load;
-  logic                  stage_wins;
   logic [Candidates-1:0] chosen;
   word_tag_t             request_q;
 
   assign out_load = !word_req_valid_o || word_req_ready_i;
 
+  function automatic logic second_wins(logic first_valid, logic [WordDueW-1:0] first_due,
+                                       logic second_valid, logic [WordDueW-1:0] second_due);
+    return second_valid && (!first_valid || earlier(second_due, first_due));
+  endfunction
+
   always_comb begin
-    logic [WordDueW-1:0] stage_due;
-    stage_wins = candidate_valid[1] &&
-        (!candidate_valid[0] || earlier(candidate_due[1], candidate_due[0]));
-    stage_due = stage_wins ? candidate_due[1] : candidate_due[0];
+    logic                low_second;
+    logic                high_second;
+    logic                low_valid;
+    logic                high_valid;
+    logic [WordDueW-1:0] low_due;
+    logic [WordDueW-1:0] high_due;
+
+    low_second = second_wins(candidate_valid[0], candidate_due[0], candidate_valid[1], candidate_due[1]);
+    high_second = second_wins(candidate_valid[2], candidate_due[2], candidate_valid[3], candidate_due[3]);
+    low_valid = candidate_valid[0] || candidate_valid[1];
+    high_valid = candidate_valid[2] || candidate_valid[3];
+    low_due = low_second ? candidate_due[1] : candidate_due[0];
+    high_due = high_second ? candidate_due[3] : candidate_due[2];
+
     chosen = '0;
-    if (candidate_valid[FromQueue] && (candidate_valid[1:0] == '0 ||
-                                       earlier(candidate_due[FromQueue], stage_due))) begin
-      chosen[FromQueue] = 1'b1;
-    end else if (stage_wins) begin
-      chosen[1] = 1'b1;
-    end else if (candidate_valid[0]) begin
-      chosen[0] = 1'b1;
+    if (second_wins(low_valid, low_due, high_valid, high_due)) begin
+      chosen[high_second ? 3 : 2] = 1'b1;
+    end else if (low_valid) begin
+      chosen[low_second ? 1 : 0] = 1'b1;
     end
     if (!out_load) begin
       chosen = '0;
@@ -601,6 +620,10 @@ module svr_corr_window
     // is asked for by then (a_first_asked).
     window_o.want_first = window_s2_i.want_first & ~taken_q[slot_s2_i];
     window_o.want_rest = window_s2_i.want_rest & ~rest_taken_q[slot_s2_i];
+    if (chosen[2]) begin
+      window_o.want_first = window_o.want_first & ~stage_first[2];
+      window_o.want_rest = window_o.want_rest & ~stage_rest[2];
+    end
     window_o.want_ahead = window_s2_i.want_ahead & ~pushed;
     if (switch_s2_i) begin
       for (int unsigned comp = 0; comp < Comps; comp++) begin
