@@ -198,17 +198,39 @@ task automatic burst_fixed(inout int dumps_wanted);
   burst_settle(5, "fixed burst", dumps_wanted);
 endtask
 
+// Start samples of a round. Far starts wait 170 to 900 samples, so their words are held
+// for a while. Near starts lie a few samples past the least lead from the latest sample in
+// which their CONTROL write can be taken, so their words are released at once. Shared starts
+// put the last start of every channel on one sample, which releases all their words
+// together. A start that a later one replaces is always far, and at least 250 samples out,
+// so the replacing write finds it more than StartLead ahead.
+localparam int BurstFar = 0;
+localparam int BurstNear = 1;
+localparam int BurstShared = 2;
+localparam string BurstLeadText[3] = '{"far", "near", "shared"};
+
+// Latest sample of the response to write k of a batch begun in sample n, from the response
+// times seen: a Gold CONTROL write within 8 samples, any other write within 4
+function automatic longint burst_answer_bound(longint n, queued_write_t writes[$], int k);
+  longint bound = n + 8;
+  for (int j = 0; j <= k; j++) bound += writes[j].addr[7:0] == 8'h28 ? 8 : 4;
+  return bound;
+endfunction
+
 task automatic burst_round(int round, inout int dumps_wanted);
   int base = burst_base();
   int notices = int'($urandom_range(6, 4));
   int restarts = int'($urandom_range(notices - 2, notices > 4 ? notices - 3 : 1));
   int firsts = notices - restarts;
+  int lead = int'($urandom_range(BurstShared));
   int order[$] = '{0, 1, 2};
   int slot_of[3];
   bit tail[$];  // kinds in order, 1 for a first start
+  int who[$];   // channel of each start
+  int sample_at[$];  // index of each start's START_SAMPLE_LO write
   int started[$];
   int next_first = 0;
-  longint n, issued;
+  longint n, issued, shared;
   queued_write_t writes[$];
   logic [1:0] resps[$];
   string text;
@@ -229,14 +251,6 @@ task automatic burst_round(int round, inout int dumps_wanted);
   for (int k = 0; k < restarts; k++) tail.push_back(1'b0);
   tail.shuffle();
   tail.push_front(1'b1);
-
-  n = period_now();
-  for (int k = 0; k < firsts; k++) begin
-    int c = order[k];
-    burst_start_at[c] = n + longint'($urandom_range(900, 170));
-    wr(chan_reg(base + c, 'h18), burst_start_at[c][31:0]);
-  end
-  n = period_now();
   foreach (tail[k]) begin
     int c;
     if (tail[k]) begin
@@ -249,16 +263,33 @@ task automatic burst_round(int round, inout int dumps_wanted);
         slot_of[c] = BurstFirstSlot + int'($urandom_range(BurstSlots - 1));
         writes.push_back(queued(base + c, 'h00, 32'(slot_of[c]) | (32'($urandom_range(3)) << 8)));
       end
-      burst_start_at[c] = n + longint'($urandom_range(900, 170));
-      writes.push_back(queued(base + c, 'h18, burst_start_at[c][31:0]));
       text = {text, $sformatf(" %0d again", base + c)};
     end
+    who.push_back(c);
+    sample_at.push_back(writes.size());
+    writes.push_back(queued(base + c, 'h18, 0));
     writes.push_back(queued(base + c, 'h28, 1));
   end
+
+  // Start samples
+  n = period_now();
+  shared = burst_answer_bound(n, writes, writes.size() - 1) + StartLead + longint'($urandom_range(12));
+  foreach (who[k]) begin
+    int c = who[k];
+    bit replaced = 1'b0;
+    for (int j = k + 1; j < who.size(); j++) if (who[j] == c) replaced = 1'b1;
+    if (replaced) burst_start_at[c] = n + longint'($urandom_range(900, 250));
+    else if (lead == BurstNear)
+      burst_start_at[c] = burst_answer_bound(n, writes, sample_at[k] + 1) + StartLead + longint'($urandom_range(12));
+    else if (lead == BurstShared) burst_start_at[c] = shared;
+    else burst_start_at[c] = n + longint'($urandom_range(900, 170));
+    writes[sample_at[k]].data = burst_start_at[c][31:0];
+  end
+
   issued = longint'(clocks);
   write_batch(writes, resps);
-  $display("round %0d: %0d start notices in %0d queued writes answered in %0d clocks, channels%s", round, notices,
-           writes.size(), longint'(clocks) - issued, text);
+  $display("round %0d: %0d %s start notices in %0d queued writes from sample %0d answered in %0d clocks, channels%s",
+           round, notices, BurstLeadText[lead], writes.size(), n, longint'(clocks) - issued, text);
   foreach (started[k]) begin
     int c = started[k];
     burst_note(c, burst_start_at[c], slot_of[c], burst_rate[c]);
