@@ -344,7 +344,8 @@ package svr_pkg;
     logic [CodeWordIdxW-1:0]            lead;        // word of the earliest arm
     logic [1:0][1:0]                    want_first;  // by component and word
     logic                               start_wait;  // a far start holds the wanted words
-    logic [WordDueW-1:0]                first_due;   // due time of the pending words 0
+    logic [WordDueW-1:0]                first_due;   // due times of the pending words 0 and 1
+    logic [WordDueW-1:0]                second_due;
     logic [1:0]                         want_rest;   // current code's word 1, by component
     logic [WordDueW-1:0]                rest_due;
     logic [1:0]                         want_ahead;  // by component

@@ -55,7 +55,7 @@ earliest arm and the words still to be requested sit beside them.
   the latest arm is two words behind it.
 * Stage 2 writes the landed word, frees its entry, swaps the pending words
   into the ring at a commit or first epoch, takes the slot's armed notice
-  and pushes one request into the queue.
+  and pushes at most one current-word request into the queue.
 
 The refill check asks for word ``k + 2`` only when the earliest arm enters
 word ``k``. Its only record of a request is the request itself while it
@@ -119,9 +119,8 @@ when that arm enters word 2, 64 chips after it entered word 0, so the
 request has more than 62 chips.
 The tightest requests are those made on entering ``W - 2`` (word 0) and
 ``W - 1`` (word 1), because both words are first read 34 chips later when
-the last word holds 2 chips. The due time of a queued word is set for that lead. The word two
-ahead must not be
-kept during the deferral on a five-word code (130 or 131 chips). There
+the last word holds 2 chips. The due time of a queued word is set for
+that lead. The word two ahead must not be kept during the deferral on a five-word code (130 or 131 chips). There
 word 1 takes the entry of word 2 from the previous pass, and word 1 can
 land during the deferral. Keeping word 2 would leave it no entry. Word 2
 is asked for when the deferral ends. If word 1 lands only after that, it
@@ -144,15 +143,19 @@ the channels in its three stage registers, which hold the latest state of
 the three channels. A newer notice, a start or a stop rewrites the bits,
 so the words of a replaced code that were not yet requested vanish and
 take neither queue room nor a decision of ``svr_code``. A word presented
-from stage 0 or 1 is kept in its slot's taken bits until the channel's
-next stage-2 clock clears it in the state, and one presented from stage 2
-is cleared in that clock's write-back. The stage-2 channel offers no word
-in a clock whose notice, start, stop or switch rewrites its words. A
-channel whose newer notice still waits in the notice register presents no
-pending word, because ``svr_code`` has already rewritten the entry. A
-choice limited to stages 0 and 1 would starve a channel whenever the head
+from stage 0 or 1 rides along in taken bits beside the next stage
+registers until the channel's stage-2 write-back clears it in the state,
+and one presented from stage 2 is cleared in that write-back, so the
+stage-0 state never holds a word already asked for. A channel whose newer
+notice still waits in the notice register presents no pending word,
+because ``svr_code`` has already rewritten the entry. The stage-2 channel
+is offered even in a clock whose notice, start, stop or switch rewrites
+its words, because leaving it out would put those events on the path to
+the queue. A word offered in the clock of a notice, start or stop is stale
+and dropped by ``svr_code``, and one offered at a switch lands in the
+ring. A choice limited to stages 0 and 1 would starve a channel whenever the head
 is always reloaded in its stage-2 clock, which the return of credits can
-lock in.
+lock in. A rest word of a channel goes before its pending words.
 
 Current words go into one queue of 12, two per channel and component,
 because at a commit the requests made at the old code's wrap are still
@@ -619,7 +622,7 @@ port                     dir  meaning
 ``upd_*``                --   loop updates, taken only in the slot clock
 ``upd_rsp_*``            out  one response per taken update, no backpressure
 ``event_o[Engines]``     out  what the channel two slot clocks back did
-``word_req_*[Engines]``  --   word requests, head of each engine's queue
+``word_req_*[Engines]``  --   word requests, each engine's presented one
 ``word_*[Engines]``      in   returned words, one per clock, no ready
 ``word_credit_o``        out  one pulse per landing entry freed
 ``armed_*[Engines]``     in   armed notices of starts and arms

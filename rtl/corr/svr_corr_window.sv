@@ -293,6 +293,8 @@ module svr_corr_window
   logic [   Comps-1:0] push_select;
   logic [   Comps-1:0] pushed;
   logic                queue_ready;
+  logic                queue_room;
+  logic [$clog2(QueueDepth+1)-1:0] queue_level;
   logic                queue_valid;
   logic                queue_take;
   queued_t             queue_in;
@@ -306,12 +308,16 @@ module svr_corr_window
     end
   end
 
+  // Room is taken from the level alone, so the push does not wait on this
+  // clock's choice of request.
+  assign queue_room = queue_level != ($clog2(QueueDepth + 1))'(QueueDepth);
+
   always_comb begin
     push_select = '0;
     for (int unsigned comp = 0; comp < Comps; comp++) begin
       if (window_s2_i.want_ahead[comp] && push_select == '0) push_select[comp] = 1'b1;
     end
-    pushed = queue_ready ? push_select : '0;
+    pushed = queue_room ? push_select : '0;
 
     queue_in = '0;
     queue_in.tag.slot = slot_s2_i;
@@ -329,33 +335,31 @@ module svr_corr_window
   ) u_queue (
       .clk        (clk),
       .rst_n      (rst_n),
-      .in_valid_i (push_select != '0),
+      .in_valid_i (pushed != '0),
       .in_ready_o (queue_ready),
       .in_data_i  (queue_in),
       .out_valid_o(queue_valid),
       .out_ready_i(queue_take),
       .out_data_o (queue_head),
-      /* verilator lint_off PINCONNECTEMPTY */  // the level is not used
-      .level_o    ()
-      /* verilator lint_on PINCONNECTEMPTY */
+      .level_o    (queue_level)
   );
 
   // REQUEST CANDIDATES
   // The pending and rest words of the three channels are presented straight
   // from their state in the stage registers, so a newer notice, start or stop
   // withdraws the words not yet asked for. A word asked for at stage 0 or 1
-  // stays in the slot's taken bits until the channel's stage-2 clock clears
-  // it in the state. The stage-2 channel offers none while this clock's
-  // notice, start, stop or switch rewrites its words.
+  // travels in the taken bits of the next stage until the channel's stage-2
+  // write-back clears it in the state, so the stage-0 state never holds one.
   localparam int unsigned Stages = 3;
   localparam int unsigned Candidates = Stages + 1;  // the stages and the queue head
   localparam int unsigned FromQueue = Stages;
 
-  logic      [       1:0][1:0] taken_q         [     Slots];
-  logic      [       1:0]      rest_taken_q    [     Slots];
+  logic      [       1:0][1:0] taken_q         [1:Stages-1];  // by stage
+  logic      [       1:0]      rest_taken_q    [1:Stages-1];
   logic      [ SlotW-1:0]      stage_slot      [    Stages];
   window_t                     stage_window    [    Stages];
-  logic      [    Stages-1:0]  stage_hold;
+  logic      [       1:0][1:0] stage_taken     [    Stages];
+  logic      [       1:0]      stage_rest_taken[    Stages];
   logic      [       1:0][1:0] stage_first     [    Stages];  // the word a stage candidate asks for
   logic      [       1:0]      stage_rest      [    Stages];
   logic      [Candidates-1:0]  candidate_valid;
@@ -369,24 +373,20 @@ module svr_corr_window
   assign slot_after_s1 = slot_s1_i == SlotW'(Slots - 1) ? '0 : slot_s1_i + 1'b1;
 
   always_comb begin
-    stage_slot   = '{slot_after_s1, slot_s1_i, slot_s2_i};
-    stage_window = '{window_s0_i, window_s1_i, window_s2_i};
-    stage_hold   = {notice_take || restart_s2_i || switch_s2_i, 2'b00};
+    stage_slot       = '{slot_after_s1, slot_s1_i, slot_s2_i};
+    stage_window     = '{window_s0_i, window_s1_i, window_s2_i};
+    stage_taken      = '{'0, taken_q[1], taken_q[2]};
+    stage_rest_taken = '{'0, rest_taken_q[1], rest_taken_q[2]};
     for (int unsigned stage = 0; stage < Stages; stage++) begin
       logic [1:0][1:0] first;
       logic [1:0] rest;
-      logic [WordDueW-1:0] first_due;
-      logic use_rest;
+      logic second;
 
-      // Words 0 of both components go first, then words 1
-      first = stage_window[stage].want_first & ~taken_q[stage_slot[stage]];
-      rest = stage_window[stage].want_rest & ~rest_taken_q[stage_slot[stage]];
-      if (notice_valid_q[stage_slot[stage]] || stage_window[stage].start_wait) begin
+      // A rest word goes first, then words 0 of both components, then words 1
+      first = stage_window[stage].want_first & ~stage_taken[stage];
+      rest = stage_window[stage].want_rest & ~stage_rest_taken[stage];
+      if (notice_valid_q[stage_slot[stage]] || stage_window[stage].start_wait || rest != '0) begin
         first = '0;
-      end
-      if (stage_hold[stage]) begin
-        first = '0;
-        rest  = '0;
       end
       stage_first[stage] = '0;
       for (int unsigned word = 0; word < 2; word++) begin
@@ -394,26 +394,16 @@ module svr_corr_window
           if (first[comp][word] && stage_first[stage] == '0) stage_first[stage][comp][word] = 1'b1;
         end
       end
-      first_due = stage_window[stage].first_due;
-      if (stage_first[stage][CompPilot][1] || stage_first[stage][CompData][1]) begin
-        first_due = first_due + DueSecond;
-      end
+      second = stage_first[stage][CompPilot][1] || stage_first[stage][CompData][1];
       stage_rest[stage] = '0;
       for (int unsigned comp = 0; comp < Comps; comp++) begin
         if (rest[comp] && stage_rest[stage] == '0) stage_rest[stage][comp] = 1'b1;
       end
-      use_rest = stage_rest[stage] != '0 &&
-          (stage_first[stage] == '0 || !earlier(first_due, stage_window[stage].rest_due));
-      if (use_rest) begin
-        stage_first[stage] = '0;
-      end else begin
-        stage_rest[stage] = '0;
-      end
 
-      candidate_valid[stage] = stage_first[stage] != '0 || stage_rest[stage] != '0;
+      candidate_valid[stage] = first != '0 || rest != '0;
       candidate_tag[stage] = '0;
       candidate_tag[stage].slot = stage_slot[stage];
-      if (use_rest) begin
+      if (rest != '0) begin
         candidate_tag[stage].comp = stage_rest[stage][CompData] ? CompData : CompPilot;
         candidate_tag[stage].index = CodeWordIdxW'(1);
         candidate_tag[stage].bank = BankCurrent;
@@ -422,11 +412,10 @@ module svr_corr_window
       end else begin
         candidate_tag[stage].comp =
             stage_first[stage][CompData][0] || stage_first[stage][CompData][1] ? CompData : CompPilot;
-        candidate_tag[stage].index = CodeWordIdxW'(stage_first[stage][CompPilot][1] ||
-                                                   stage_first[stage][CompData][1]);
+        candidate_tag[stage].index = CodeWordIdxW'(second);
         candidate_tag[stage].bank = BankPending;
         candidate_tag[stage].stamp = stage_window[stage].next_stamp;
-        candidate_due[stage] = first_due;
+        candidate_due[stage] = second ? stage_window[stage].second_due : stage_window[stage].first_due;
       end
     end
   end
@@ -437,19 +426,23 @@ module svr_corr_window
   /* verilator lint_off UNUSEDSIGNAL */  // stamps, live bits and the rest of the head's channel
   window_t head_window;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic    head_stale;
-  logic    head_behind;
+  logic [1:0] head_rest_taken;
+  logic       head_stale;
+  logic       head_behind;
 
   always_comb begin
     if (queue_head.tag.slot == slot_s2_i) begin
       head_window = window_s2_i;
+      head_rest_taken = rest_taken_q[2];
     end else if (queue_head.tag.slot == slot_s1_i) begin
       head_window = window_s1_i;
+      head_rest_taken = rest_taken_q[1];
     end else begin
       head_window = window_s0_i;
+      head_rest_taken = '0;
     end
     head_stale = !head_window.live[head_window.cur] || head_window.stamp != queue_head.tag.stamp;
-    head_behind = (head_window.want_rest & ~rest_taken_q[queue_head.tag.slot]) != '0;
+    head_behind = (head_window.want_rest & ~head_rest_taken) != '0;
 
     candidate_valid[FromQueue] = queue_valid && !head_stale && !head_behind;
     candidate_tag[FromQueue] = queue_head.tag;
@@ -516,23 +509,15 @@ module svr_corr_window
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int unsigned slot = 0; slot < Slots; slot++) begin
-        taken_q[slot] <= '0;
-        rest_taken_q[slot] <= '0;
-      end
+      taken_q[1] <= '0;
+      taken_q[2] <= '0;
+      rest_taken_q[1] <= '0;
+      rest_taken_q[2] <= '0;
     end else begin
-      for (int unsigned slot = 0; slot < Slots; slot++) begin
-        if (slot_s2_i == SlotW'(slot)) begin
-          taken_q[slot] <= '0;
-          rest_taken_q[slot] <= '0;
-        end
-        for (int unsigned stage = 0; stage < 2; stage++) begin
-          if (chosen[stage] && stage_slot[stage] == SlotW'(slot)) begin
-            taken_q[slot] <= taken_q[slot] | stage_first[stage];
-            rest_taken_q[slot] <= rest_taken_q[slot] | stage_rest[stage];
-          end
-        end
-      end
+      taken_q[1] <= chosen[0] ? stage_first[0] : '0;
+      taken_q[2] <= taken_q[1] | (chosen[1] ? stage_first[1] : '0);
+      rest_taken_q[1] <= chosen[0] ? stage_rest[0] : '0;
+      rest_taken_q[2] <= rest_taken_q[1] | (chosen[1] ? stage_rest[1] : '0);
     end
   end
 
@@ -618,8 +603,8 @@ module svr_corr_window
     // A word 1 that the switching code has not asked for becomes a word of the
     // current code, so that a later notice does not withdraw it. Its word 0
     // is asked for by then (a_first_asked).
-    window_o.want_first = window_s2_i.want_first & ~taken_q[slot_s2_i];
-    window_o.want_rest = window_s2_i.want_rest & ~rest_taken_q[slot_s2_i];
+    window_o.want_first = window_s2_i.want_first & ~taken_q[2];
+    window_o.want_rest = window_s2_i.want_rest & ~rest_taken_q[2];
     if (chosen[2]) begin
       window_o.want_first = window_o.want_first & ~stage_first[2];
       window_o.want_rest = window_o.want_rest & ~stage_rest[2];
@@ -629,7 +614,7 @@ module svr_corr_window
       for (int unsigned comp = 0; comp < Comps; comp++) begin
         window_o.want_rest[comp] = window_o.want_first[comp][1] && !window_o.want_first[comp][0];
       end
-      window_o.rest_due = window_s2_i.first_due + DueSecond;
+      window_o.rest_due = window_s2_i.second_due;
       window_o.want_first = '0;
       window_o.want_ahead = '0;
     end else if (entering_s2_q && wanted_s2_q != '0) begin
@@ -641,6 +626,7 @@ module svr_corr_window
     window_o.start_wait = start_far_s2_i;
     if (window_s2_i.start_wait && !start_far_s2_i) begin
       window_o.first_due = now_q + DueFirst;
+      window_o.second_due = now_q + DueFirst + DueSecond;
     end
 
     // notice
@@ -660,7 +646,13 @@ module svr_corr_window
       window_o.next_single = notice.single;
       window_o.next_known = 1'b1;
       window_o.first = '0;
-      window_o.first_due = now_q + (window_o.live[window_s2_i.cur] ? DueArmFirst : DueFirst);
+      if (window_o.live[window_s2_i.cur]) begin
+        window_o.first_due = now_q + DueArmFirst;
+        window_o.second_due = now_q + DueArmFirst + DueSecond;
+      end else begin
+        window_o.first_due = now_q + DueFirst;
+        window_o.second_due = now_q + DueFirst + DueSecond;
+      end
       window_o.want_first[CompPilot] = 2'b11;
       window_o.want_first[CompData] = notice.single ? 2'b00 : 2'b11;
       // svr_code wrote the assignment that was not current in the channel's
@@ -720,12 +712,16 @@ module svr_corr_window
   // when the arms first read it.
   logic [1:0][1:0] first_left;
 
-  assign first_left = window_s2_i.want_first & ~taken_q[slot_s2_i];
+  assign first_left = window_s2_i.want_first & ~taken_q[2];
 
   a_first_asked :
   assert property (@(posedge clk) disable iff (!rst_n)
     switch_s2_i |-> !first_left[CompPilot][0] && !first_left[CompData][0])
   else $error("word 0 not asked for by the epoch that reads it");
+
+  a_push_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) pushed != '0 |-> queue_ready)
+  else $error("current-word request pushed into a full queue");
 
   a_ahead_pushed :
   assert property (@(posedge clk) disable iff (!rst_n)
