@@ -87,7 +87,7 @@ unit       before     before     after      after      cells      cells      gui
 ``fft``    -3.048     -1.622     +0.044     +0.117     251,673    250,925    200,000    yes
 ``lock``   -10.311    -7.777     -3.145     +0.007     154,543    160,847    100,000    repaired
 ``loop``   -20.860    -9.086     -8.603     -1.291     323,701    285,915    150,000    no
-``corr``   -859.656   -42.457    +2.240     -1.587     773,132    529,202    450,000    no
+``corr``   -859.656   -42.457    +1.971     -1.598     773,132    544,482    450,000    no
 ``code``   -6.689     -1.700     -0.700     +0.358     785,235    193,404    100,000    repaired
 =========  =========  =========  =========  =========  =========  =========  =========  =======
 
@@ -203,24 +203,25 @@ Correlator
 minute and after repair in 3 minutes. The engine's row is the engine on its
 own with the 3 ns budget on its ports.
 
-=============  ========  =========  ==========  =========  =========  =netlist        plain     reg2reg    repaired    failing    cells      flops
+=============  ========  =========  ==========  =========  =========  ========
+netlist        plain     reg2reg    repaired    failing    cells      flops
                                                 repaired
 =============  ========  =========  ==========  =========  =========  ========
-``svr_corr``   +2.240    +2.359     -1.587      384        529,202    145,596
-engine         +2.359    +2.359     -1.587      24         32,774     9,045
+``svr_corr``   +1.971    +1.971     -1.598      288        544,482    145,308
+engine         +1.971    +1.971     -1.598      18         33,728     9,027
 =============  ========  =========  ==========  =========  =========  ========
 
 No endpoint fails in the plain netlist. Its worst path runs in every
 engine from the NCO's slew clamp flag (``clamp_high_q``) into the
-write-back selects of stage 1. After repair the same path fails by 1.587
-ns, at 24 endpoints in each engine (the write-back selects, the generation
+write-back selects of stage 1. After repair the same path fails by 1.598
+ns, at 18 endpoints in each engine (the write-back selects, the generation
 and armed flags, the snapshot generation and the update flag). The event
 ports and the holding registers meet timing after repair, with the dump
 flag in a register of its own and each holding enable in two copies. The
 removal of
 the ABC buffers left the clamp flag with 141 loads and the chip carry of
 the NCO with 47, and ``repair_design`` did not buffer either, so these two
-nets take 2.6 ns of the path. Buffers are 2.0 % and inverters 4.0 % of the
+nets take 2.6 ns of the path. Buffers are 2.2 % and inverters 4.3 % of the
 repaired cells.
 
 A first run of this hierarchy decided the holding register in stage 2, so
@@ -238,18 +239,18 @@ the snapshot ring, and the repair buffers placed at the engine level.
 =========================================  ========  ========  =========
 part                                       cells     flops     area (um2)
 =========================================  ========  ========  =========
-NCO (``u_nco``)                            3,329     355       47,563
+NCO (``u_nco``)                            3,330     355       47,570
 wipe-off (``u_wipe``)                      495       15        5,558
-arms (``u_arms``)                          4,573     151       59,383
-window (``u_window``)                      5,100     826       89,047
+arms (``u_arms``)                          4,752     151       60,935
+window (``u_window``)                      5,084     699       86,169
 accumulators and holding (``u_accum``)     11,052    2,875     219,816
-state ring, write-back selects, snapshots  8,225     4,823     271,621
-whole engine                               32,774    9,045     692,988
+state ring, write-back selects, snapshots  9,015     4,932     283,676
+whole engine                               33,728    9,027     703,724
 =========================================  ========  ========  =========
 
-Sixteen engines come to 524,384 cells and the routing with its repair to
-4,818, so the unit is 79,202 cells over its guide of 450,000. Flops are
-more than a quarter of the cells and 64 % of the area. The largest
+Sixteen engines come to 539,648 cells and the routing with its repair to
+4,834, so the unit is 94,482 cells over its guide of 450,000. Flops are
+more than a quarter of the cells and 63 % of the area. The largest
 flop groups are the three stage registers of the channel state, the three
 holding registers and the integration ring. The holding registers stay
 flops, three per engine and selected by slot inside the engine, because
