@@ -423,3 +423,112 @@ unit benches and the top-level test that covers it.
        notices taken together goes first.
      - correlator unit test ``goldstart`` (three two-component channels of
        one engine started together at the minimum lead)
+
+Review of the request order
+---------------------------
+
+The change that keeps an engine's pending words in the channel state and
+presents every request by its due time was reviewed in three rounds. The
+reviewers worked cases through clock-level schedule models of one engine
+(a Gold word in 19 clocks back to back, two credits, one queued generator
+job, notices 19 to 23 clocks after their commands), which are not part of
+the repository and leave out the other engines' claims on the code unit's
+decisions. Each round's faults were fixed in the plan before the next.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Three starts and a second start of one channel reach one engine
+       within about 150 clocks. The replaced start's requests fill the
+       six-entry word-1 queue, and the channel's waiting word 1 holds back
+       its current requests.
+     - high
+     - Pending words are not queued. They stay as wanted bits in the
+       channel state, which a newer notice, start or stop rewrites.
+     - correlator unit tests ``start`` (seed 1) and ``burst``, top-level
+       ``burst_starts``
+   * - A host that restarts two channels of an engine without pause keeps
+       the Gold generator busy with words 0 under a strict order of words
+       0, words 1 and current words, so the third, tracking, channel never
+       gets its current words.
+     - high
+     - Every request is presented by its due time, so a current word is
+       passed only by words due before it.
+     - correlator unit test ``flood``, top-level ``restart_flood``
+   * - A word presented in the clock of a notice, or whose taken mark
+       outlives a notice, hides the new code's word 0. A word 1 presented
+       just before a commit is moved to the rest list and asked for twice.
+       Rest words had no taken mark.
+     - high
+     - A notice writes the wanted bits after the taken bits have cleared
+       the old ones, and the taken bits of pending and rest words ride
+       beside the stage registers until the stage-2 write-back. The rest
+       list takes only words 1 still wanted after that clear.
+     - ``a_stream_order`` in every correlator unit test, tests ``burst``
+       and ``rearm``
+   * - A start that the host replaces later has already used the
+       generator, so a least-lead start's word 0 data comes back 8 clocks
+       after its epoch, and a tracking channel's wrap word 14 to 16 clocks
+       late, behind an arm's words due as early as a start's.
+     - high
+     - A start's words are held while its start sample is more than 64
+       samples ahead. An arm's word 0 is due 390 clocks after its notice.
+     - correlator unit tests ``burst`` and ``flood``, top-level
+       ``burst_arm_track``
+   * - With candidates only at stages 0 and 1, the return of credits locks
+       the head's reload to one channel's stage-2 clock, and that channel's
+       word 0 comes back 18 clocks after its epoch.
+     - high
+     - The stage-2 channel is offered too.
+     - schedule model only
+   * - Current words and an arm's word 1 are decided ahead of a least-lead
+       start's word 0, which comes back 42 clocks late.
+     - high
+     - A start's word 0 is due 120 clocks after the later of its notice
+       and its release.
+     - schedule model only
+   * - The commit-guard budget counted 6 current words against 439
+       clocks, where each component enters 2 or 3 words in that time.
+     - low
+     - The budget counts the current words over the 658 clocks before an
+       arm's words 1 are read (about 572 clocks of generator time).
+     - code unit cases ``e1_w3_gold_arm`` and ``e16_arm_all``
+   * - ``a_first_asked`` checks that a word 0 was asked for by its epoch,
+       not that it landed.
+     - low
+     - None. ``a_window_word_present`` checks every word that an arm
+       reads, and ``a_first_asked`` gives the earlier message.
+     - every correlator unit and top-level test
+   * - A start that the host replaces in the sample of its release has
+       already had its two words 0 decided, which costs the other channels
+       about 39 clocks of the generator.
+     - low
+     - None. A start can be replaced only until its start sample is 64
+       samples ahead, so the loss is at most those two words. The worst
+       margin left in the model is 48 clocks for start-apply delays of 6
+       to 18 clocks.
+     - schedule model only
+   * - Under continuous restarts and an arm of the tracking channel, the
+       arm's words 1 are decided between the pilot and the data word of the
+       tracking channel's wrap, and the data word comes back 3.7 clocks
+       late, because it was dated from its own queueing a sample after the
+       pilot's.
+     - high
+     - Both components of a current word take the due time of the entry
+       that asks for them.
+     - schedule model only (the case passes with 35 clocks to spare)
+
+In the last round, with every fix above but the last in the models, the
+worst margins found were 35 clocks for bursts of 4 to 6 notices with an arm of the
+tracking channel (52,200 runs), 28 clocks for continuous restarts without
+an arm, 33 clocks for three least-lead starts right after tracking, 30
+clocks for three held starts released in the same sample and 108 clocks
+for arms of all three channels. Continuous restarts with an arm were
+searched again with the entry's due time for 240 s (16,177 runs), whose
+worst was 9 clocks. The models leave out stops, slews, memory and
+single-component codes and the other engines.

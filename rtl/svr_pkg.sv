@@ -349,6 +349,7 @@ package svr_pkg;
     logic [1:0]                         want_rest;   // current code's word 1, by component
     logic [WordDueW-1:0]                rest_due;
     logic [1:0]                         want_ahead;  // by component
+    logic [WordDueW-1:0]                ahead_due;
     logic [CodeWordIdxW-1:0]            ahead;
     logic                               cur;         // assignment of the current code
     logic [1:0]                         live;        // assignments in use

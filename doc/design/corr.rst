@@ -188,9 +188,10 @@ start, word 0   120        a start at the least lead reaches its first
 arm, word 0     390        the commit guard of 64 chips lasts 439 clocks,
                            less the notice and one Gold word
 word 1          +218       one word after the word 0 of its notice
-queued word     205        read 34 chips (233 clocks) after it is asked
-                           for at the wrap of a code whose last word
-                           holds 2 chips, less one Gold word
+current word    205        read 34 chips (233 clocks) after the entry
+                           that asks for it at the wrap of a code whose
+                           last word holds 2 chips, less one Gold word,
+                           and the same for both components
 ==============  =========  ===============================================
 
 A strict order of words 0, words 1 and current words would let a host that

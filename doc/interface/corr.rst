@@ -139,29 +139,33 @@ The rules the engine keeps are these.
 * **Due times.** A start's wanted word 0 is due 120 clocks after its notice
   was taken or its words were released, whichever is later. An arm's word
   0 is due 390 clocks after its notice was taken. A wanted word 1 is due
-  218 clocks after the word 0 of its notice. A queued word is due 205
-  clocks after it was queued. A notice is an arm's when the channel's
-  current code is live as it is taken. The due times are counted modulo
-  2,048. The engine presents the wanted or queued request that is due
-  first, a wanted word ahead of a queued one when both are due together,
-  so the requests of one engine need not leave in the order they were
-  made. A channel's words 0 always leave before its words 1.
+  218 clocks after the word 0 of its notice. A current word is due 205
+  clocks after the entry that asks for it, for both components. A notice
+  is an arm's when the channel's current code is live as it is taken. The
+  due times are counted modulo 2,048. The engine presents the wanted or
+  queued request that is due first, a wanted word ahead of a queued one
+  when both are due together, so the requests of one engine need not
+  leave in the order they were made. A channel's words 0 always leave
+  before its words 1, and a rest word (below) before both.
 * **Commit.** At the commit epoch, or at the first epoch after a start, a
-  word 1 that is still wanted stays wanted, with its due time, as a word
-  of the now current code under the current bank. A later notice does not
+  word 1 that is still wanted stays wanted, with its due time, as the
+  channel's rest word, a word of the now current code under the current
+  bank. A later notice does not
   withdraw it, and the channel's queued words are not presented until it
   has been requested. A word 0 that is still wanted at that epoch is late
   (``a_first_asked`` fires), and the component's words 0 and 1 are
   withdrawn.
 * **Stale requests.** A queued request whose stamp is not the current stamp
   of its channel, or whose channel has no live current code, is dropped
-  when it reaches the head of the queue and is never presented.
+  when it reaches the head of the queue and is never presented. A wanted
+  or rest word can be presented in the clock in which a notice, start or
+  stop of its channel is applied, and is then stale.
 * **Landing.** A returned word waits in a landing entry (two per engine)
   until the channel's next stage-2 clock. It is written into the pending
   words while a pending code is known (from its notice to its commit or
   first epoch), when its bank is pending, its stamp is the pending stamp
-  and its index is 0 or 1. Otherwise it is written into the current ring when its
-  stamp is the current stamp, into the entry that holds the same word or
+  and its index is 0 or 1. Otherwise it is written into the current ring
+  when its stamp is the current stamp, into the entry that holds the same word or
   else into an entry that holds none of the kept words. The kept words run
   from the latest arm's word through two ahead of the earliest arm's word,
   leaving out the word two ahead while the latest arm is two words behind.

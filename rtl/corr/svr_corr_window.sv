@@ -59,7 +59,8 @@ module svr_corr_window
   // the service of a Gold word: a start's word 0 by its first epoch at the
   // least lead, an arm's word 0 by the end of the commit guard, a word 1 one
   // word after its word 0, and a current word within the 34 chips before an
-  // arm can read it.
+  // arm can read it. Both components of a current word share the due time
+  // of the entry that asks for them.
   localparam logic [WordDueW-1:0] DueFirst = WordDueW'(120);
   localparam logic [WordDueW-1:0] DueArmFirst = WordDueW'(390);
   localparam logic [WordDueW-1:0] DueSecond = WordDueW'(218);  // after the word 0
@@ -325,7 +326,7 @@ module svr_corr_window
     queue_in.tag.index = window_s2_i.ahead;
     queue_in.tag.bank = BankCurrent;
     queue_in.tag.stamp = window_s2_i.stamp;
-    queue_in.due = now_q + DueCurrent;
+    queue_in.due = window_s2_i.ahead_due;
   end
 
   svr_fifo #(
@@ -620,6 +621,7 @@ module svr_corr_window
     end else if (entering_s2_q && wanted_s2_q != '0) begin
       window_o.want_ahead = wanted_s2_q;
       window_o.ahead = ahead_s2_q;
+      window_o.ahead_due = now_q + DueCurrent;
     end
 
     // A held start's words are due from the sample that releases them
