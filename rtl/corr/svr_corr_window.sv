@@ -14,7 +14,7 @@ module svr_corr_window
 
     // STAGE 0
     input logic    [       SlotW-1:0] slot_s0_i,
-    /* verilator lint_off UNUSEDSIGNAL */  // stage 0 reads the assignment state only
+    /* verilator lint_off UNUSEDSIGNAL */  // stage 0 reads the wanted words and the assignment state
     input window_t                    window_s0_i,
     /* verilator lint_on UNUSEDSIGNAL */
 
@@ -54,6 +54,7 @@ module svr_corr_window
   // Two queued requests per channel and component, because those made at the
   // old code's wrap are still queued when the new code's follow at a commit.
   localparam int unsigned QueueDepth = WordQueueDepth / 2;
+  localparam int unsigned LevelW = $clog2(QueueDepth + 1);
 
   // Due times in clocks at the fastest code (0.4375 chip a sample), each less
   // the service of a Gold word: a start's word 0 by its first epoch at the
@@ -295,7 +296,7 @@ module svr_corr_window
   logic [   Comps-1:0] pushed;
   logic                queue_ready;
   logic                queue_room;
-  logic [$clog2(QueueDepth+1)-1:0] queue_level;
+  logic [  LevelW-1:0] queue_level;
   logic                queue_valid;
   logic                queue_take;
   queued_t             queue_in;
@@ -311,7 +312,7 @@ module svr_corr_window
 
   // Room is taken from the level alone, so the push does not wait on this
   // clock's choice of request.
-  assign queue_room = queue_level != ($clog2(QueueDepth + 1))'(QueueDepth);
+  assign queue_room = queue_level != LevelW'(QueueDepth);
 
   always_comb begin
     push_select = '0;
