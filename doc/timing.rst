@@ -87,7 +87,7 @@ unit       before     before     after      after      cells      cells      gui
 ``fft``    -3.048     -1.622     +0.044     +0.117     251,673    250,925    200,000    yes
 ``lock``   -10.311    -7.777     -3.145     +0.007     154,543    160,847    100,000    repaired
 ``loop``   -20.860    -9.086     -8.603     -1.291     323,701    285,915    150,000    no
-``corr``   -859.656   -42.457    +1.971     -1.598     773,132    544,482    450,000    no
+``corr``   -859.656   -42.457    +1.971     -1.598     773,132    543,778    450,000    no
 ``code``   -6.689     -1.700     -0.700     +0.358     785,235    193,404    100,000    repaired
 =========  =========  =========  =========  =========  =========  =========  =========  =======
 
@@ -207,8 +207,8 @@ own with the 3 ns budget on its ports.
 netlist        plain     reg2reg    repaired    failing    cells      flops
                                                 repaired
 =============  ========  =========  ==========  =========  =========  ========
-``svr_corr``   +1.971    +1.971     -1.598      288        544,482    145,308
-engine         +1.971    +1.971     -1.598      18         33,728     9,027
+``svr_corr``   +1.971    +1.971     -1.598      288        543,778    145,836
+engine         +1.971    +1.971     -1.598      18         33,684     9,060
 =============  ========  =========  ==========  =========  =========  ========
 
 No endpoint fails in the plain netlist. Its worst path runs in every
@@ -221,7 +221,7 @@ flag in a register of its own and each holding enable in two copies. The
 removal of
 the ABC buffers left the clamp flag with 141 loads and the chip carry of
 the NCO with 47, and ``repair_design`` did not buffer either, so these two
-nets take 2.6 ns of the path. Buffers are 2.2 % and inverters 4.3 % of the
+nets take 2.6 ns of the path. Buffers are 2.3 % and inverters 4.3 % of the
 repaired cells.
 
 A first run of this hierarchy decided the holding register in stage 2, so
@@ -242,14 +242,14 @@ part                                       cells     flops     area (um2)
 NCO (``u_nco``)                            3,330     355       47,570
 wipe-off (``u_wipe``)                      495       15        5,558
 arms (``u_arms``)                          4,752     151       60,935
-window (``u_window``)                      5,084     699       86,169
+window (``u_window``)                      5,009     699       87,028
 accumulators and holding (``u_accum``)     11,052    2,875     219,816
-state ring, write-back selects, snapshots  9,015     4,932     283,676
-whole engine                               33,728    9,027     703,724
+state ring, write-back selects, snapshots  9,046     4,965     285,277
+whole engine                               33,684    9,060     706,184
 =========================================  ========  ========  =========
 
-Sixteen engines come to 539,648 cells and the routing with its repair to
-4,834, so the unit is 94,482 cells over its guide of 450,000. Flops are
+Sixteen engines come to 538,944 cells and the routing with its repair to
+4,834, so the unit is 93,778 cells over its guide of 450,000. Flops are
 more than a quarter of the cells and 63 % of the area. The largest
 flop groups are the three stage registers of the channel state, the three
 holding registers and the integration ring. The holding registers stay

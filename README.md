@@ -235,7 +235,7 @@ guides are the plan's, for a block budget of 1,300,000 cells.
 | svr_fft | +0.044 | +0.117 | 250,925 | 200,000 |
 | svr_lock | -3.145 | +0.007 | 160,847 | 100,000 |
 | svr_loop | -8.603 | -1.291 | 285,915 (mapped, before repair) | 150,000 |
-| svr_corr | +1.971 | -1.598 | 544,482 | 450,000 |
+| svr_corr | +1.971 | -1.598 | 543,778 | 450,000 |
 | svr_code | -0.700 | +0.358 | 193,404 | 100,000 |
 
 The block does not yet close timing at 98.208 MHz or fit its cell budget.
@@ -244,7 +244,7 @@ corr unit is synthesized as one engine and the routing around its sixteen
 instances, and meets the clock in its plain netlist. After the synthesis
 buffers are removed, `repair_design` leaves two nets of the engine's NCO
 (141 and 47 loads) unbuffered, which gives its -1.598 ns. The rows add up to
-1,742,050 cells without host, which mixes the two counts. `make synth FULL=1`
+1,741,346 cells without host, which mixes the two counts. `make synth FULL=1`
 has not been run on this tree. Its last run, before the word server, missed
 by 18.638 ns plain in 2,613,384 cells. `make pnr` lays out the layout build
 unit by unit, and no unit has been routed yet. The details are in
