@@ -193,7 +193,11 @@ test: clean-logs
 	@$(MAKE) --no-print-directory STAGGER=1 $(addprefix $(BUILD)/,$(addsuffix /svr_tb_top,$(BUILDS))) $(RUN_LOGS)
 	$(call report,$(RUNS),$(BUILD)/logs)
 
+# The checks of the target runs need NumPy and SciPy, so a run without them fails before
+# hours of simulation rather than after
 targets: clean-targets
+	@python3 -c 'import numpy, scipy' 2> /dev/null \
+	  || { echo "make targets: the target checks need numpy and scipy (python3 -m pip install numpy scipy)"; exit 1; }
 	@$(MAKE) --no-print-directory $(foreach r,$(TARGET_FULL),$(BUILD)/targets/$(call run_id,$(r)).log)
 	$(call report,$(TARGET_FULL),$(BUILD)/targets)
 
