@@ -657,7 +657,7 @@ without a credit or a word. The server reads the ``chan`` field after the
 inputs of the clock have settled, because it follows the slot counter. In
 gold mode it decides a request only when its generator is free and serves
 one word at a time at 17 clocks a word (16 to 19 in ``goldstart``,
-``goldwrap``, ``burst`` and ``flood``, and in ``goldwrap`` a made word is
+``goldwrap``, ``burst``, ``flood`` and ``floodnear``, and in ``goldwrap`` a made word is
 returned up to 10 clocks later), as a shared generator would. It can inject words
 under a stamp no channel holds and drop a chosen request, which the model
 then counts as a lost word. An assertion in the server (``a_tag_once``)
@@ -747,6 +747,15 @@ test           contents
                0x6000_0000 under gold service with slews forward and back
                at its epochs and one arm, then the last two starts run for
                three epochs
+``floodnear``  the two other channels of engine 0 restarted in turn at the least
+               lead for over 8,000 clocks, each as soon as its last start
+               has reached its first epoch (one start in eight tracks 150 to
+               199 samples first), with start chips in the last three chips
+               and commands as close as the command port allows, while the
+               third channel tracks two-component Gold codes of 130, 162 or
+               194 chips at 0x6000_0000 with slews and is armed at least
+               twice onto such codes or ones of 130 to 1,023 chips, then
+               three epochs of every channel
 =============  ==============================================================
 
 Every test runs with seeds 1, 2 and 3 on the 1-engine build (one band) and

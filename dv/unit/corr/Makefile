@@ -3,7 +3,7 @@ BUILD := $(ROOT)/build/corr
 THREADS ?= 1
 COVERAGE := --coverage-line --coverage-user
 JOBS ?= 2
-TESTS := bpsk start commit slew blank tic boc overrun limits miss mixed rearm landing gold goldstart backslew late shortword goldwrap burst flood
+TESTS := bpsk start commit slew blank tic boc overrun limits miss mixed rearm landing gold goldstart backslew late shortword goldwrap burst flood floodnear
 SEEDS := 1 2 3
 
 # KNOWN FAILURES

@@ -1845,6 +1845,119 @@ module svr_corr_tb #(
     wait fork;
   endtask
 
+  // Two-component Gold codes whose last word holds 2 chips, mostly of 130,
+  // 162 or 194 chips.
+  function automatic ref_code near_code();
+    int unsigned words = $urandom % 4 == 0 ? 4 + $urandom % 28 : 4 + $urandom % 3;
+    ref_code code = new(CodeWordW * words + 2, 1'b1);
+    code.gold = '{1, 1};
+    return code;
+  endfunction
+
+  // The restart of a flooded channel can be taken once its last start has
+  // reached its first epoch and has tracked for the samples asked.
+  function automatic bit restartable(int unsigned channel, longint start_at, longint hold);
+    if (start_at < 0) return 1'b1;
+    return model[channel].start_sample == start_at && model[channel].mode == RefTrack &&
+        stepped[channel] >= start_at + hold;
+  endfunction
+
+  // Two channels of engine 0 are started again at the least lead as soon as
+  // each last start has reached its first epoch, while the third tracks the
+  // fastest code and is armed now and then. The start chips lie in the last
+  // three chips, so the first epoch follows the start sample within a few
+  // samples. About one start in eight tracks into word 1 before its restart,
+  // so that the timing of word 1 is checked as well.
+  task automatic test_floodnear();
+    int unsigned track = $urandom % SlotsPerSample;
+    int unsigned others[2];
+    longint start_at[2] = '{-1, -1};
+    longint hold[2] = '{0, 0};
+    int unsigned last = 1;
+    int unsigned commits;
+    bit arm_open = 1'b0;
+    longint arm_sample;
+    longint begin_clock;
+    longint at_clock;
+    longint limit;
+    ref_code code = near_code();
+
+    gold_mode = 1'b1;
+    gold_low = 16;
+    gold_high = 19;
+    notice_low = 1;
+    notice_high = 3;
+    start_other_engines();
+    others[0] = track == 0 ? 1 : 0;
+    others[1] = track == 2 ? 1 : 2;
+    queue_start(track, burst_words(1'b1), code, StartLead + $urandom % 20, 0, start_chip(code),
+                $urandom, now_sample);
+    wait_running(track, 1);
+    slewing = 1'b1;
+    fork
+      flood_slews(track);
+    join_none
+    drain($urandom % 200);
+
+    begin_clock = SlotsPerSample * (now_sample + 1);
+    at_clock = begin_clock;
+    arm_sample = now_sample + 100 + $urandom % 400;
+    while (SlotsPerSample * now_sample < begin_clock + 8400 || arms_made < 2 || arm_open) begin
+      int unsigned pick;
+      int unsigned channel;
+      longint at;
+      svr_chan_words_t words;
+
+      // the other channel when both are ready
+      limit = now_sample + 20_000;
+      while (!restartable(others[0], start_at[0], hold[0]) &&
+             !restartable(others[1], start_at[1], hold[1]) && now_sample < limit) begin
+        @(negedge clk);
+      end
+      if (now_sample >= limit) begin
+        fail($sformatf("channels %0d and %0d did not reach their first epochs", others[0], others[1]));
+        break;
+      end
+      pick = restartable(others[1 - last], start_at[1 - last], hold[1 - last]) ? 1 - last : last;
+      last = pick;
+      channel = others[pick];
+      code = flood_code();
+      words = burst_words(1'($urandom));
+      at = slot_sample(channel, at_clock);
+      if (at <= now_sample) at = now_sample + 1;
+      queue_start(channel, words, code, StartLead, 0, code.length - 1 - $urandom % 3, $urandom, at);
+      start_at[pick] = at + StartLead;
+      hold[pick] = $urandom % 8 == 0 ? 150 + $urandom % 50 : 0;
+      restarts++;
+      at_clock = SlotsPerSample * at + channel % SlotsPerSample + command_clocks(code);
+
+      // an arm of the tracking channel takes the next turn of the command port
+      if (arm_open && model[track].commits != commits) begin
+        arm_open = 1'b0;
+        arms_committed++;
+        arm_sample = now_sample + $urandom % 400;
+      end
+      if (!arm_open && now_sample >= arm_sample) begin
+        ref_code next = $urandom % 2 == 0 ? near_code() : flood_code();
+        commits = model[track].commits;
+        at = slot_sample(track, at_clock);
+        queue_arm(track, burst_words(1'b1), next, at);
+        arms_made++;
+        arm_open = 1'b1;
+        at_clock = SlotsPerSample * at + track % SlotsPerSample + command_clocks(next);
+      end
+
+      wait_sample(at + 1);
+    end
+    flood_clocks = SlotsPerSample * now_sample - begin_clock;
+
+    // the last starts run
+    wait_running(0, SlotsPerSample);
+    run_periods(3);
+    slewing = 1'b0;
+    wait fork;
+  endtask
+
   // No command of the channel waits in its queue or between the engine and the model.
   function automatic bit settled(int unsigned channel);
     if (cmd_queue[channel].size() > 0) return 1'b0;
@@ -1944,6 +2057,7 @@ module svr_corr_tb #(
       "goldwrap": test_goldwrap();
       "burst": test_burst();
       "flood": test_flood();
+      "floodnear": test_floodnear();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 
@@ -1977,10 +2091,14 @@ module svr_corr_tb #(
     end
     if (test_name != "miss" && misses_expected != 0) fail("a window miss outside the miss test");
     if (test_name == "rearm" && (stale_sent == 0 || commits_seen == 0)) fail("rearm: nothing stale or no commit");
-    if ((test_name == "burst" || test_name == "flood") && (arms_made == 0 || arms_committed != arms_made)) begin
+    if ((test_name == "burst" || test_name == "flood" || test_name == "floodnear") &&
+        (arms_made == 0 || arms_committed != arms_made)) begin
       fail($sformatf("%0d arms, %0d committed", arms_made, arms_committed));
     end
-    if (test_name == "flood" && flood_clocks < 8000) fail($sformatf("flood of %0d clocks", flood_clocks));
+    if ((test_name == "flood" || test_name == "floodnear") && flood_clocks < 8000) begin
+      fail($sformatf("flood of %0d clocks", flood_clocks));
+    end
+    if (test_name == "floodnear" && arms_made < 2) fail($sformatf("%0d arms in the flood", arms_made));
 
     $display(
         "SUMMARY test %s engines %0d seed %0d: %0d events, %0d dumps, %0d snapshots, %0d responses (%0d stale), %0d commits, %0d drops, %0d saturations, %0d misses, %0d words (%0d stale, %0d lost), %0d requests dropped, %0d Gold misses, %0d restarts in %0d clocks",
