@@ -772,8 +772,8 @@ as it stands:
 ==========  ====================================  =====  ====  ======
 build       tests                                 seeds  runs  passed
 ==========  ====================================  =====  ====  ======
-1 engine    all 21                                1-3    63    63
-2 engines   all 21                                1-3    63    63
+1 engine    all 22                                1-3    66    66
+2 engines   all 22                                1-3    66    66
 16 engines  ``bpsk tic overrun miss mixed``       1      5     5
 ==========  ====================================  =====  ====  ======
 
