@@ -154,7 +154,7 @@ Verification
      - ``svr_code.words`` is a bounded check from reset (``abc bmc3``, depth 34) at one engine, with the loader, the register block and the code SRAM data cut and with stamps and word indices kept to four values. ``svr_code.reach`` first reaches a Gold word above index 0 at step 29. Depth 40 passed in 604 s on its own but ran past the 900 s time-out inside ``make formal``. The loader's rows and the word chips are outside the proof.
    * - The correlator's word requests meet their deadlines under bursts and continuous restarts by margins found in schedule models, not by a proof.
      - ``svr_corr``, ``svr_code``
-     - Clock-level Python models of one engine (not part of the repository) searched bursts of 4 to 6 notices with an arm of a tracking channel, continuous restarts of two channels while the third tracks at the fastest code on a code whose last word holds 2 chips, least-lead starts and arms of all three channels. The smallest margin found on the final due times was 9 clocks, under continuous restarts with an arm (16,177 runs in 240 s). The models leave out the other engines' claims on the code unit's decisions, stops, slews, memory and single-component codes, and a generator that legal restarts keep busy is still possible. The correlator unit tests ``burst`` and ``flood`` and the top-level tests ``burst_starts``, ``burst_arm_track`` and ``restart_flood`` pass with no window miss.
+     - Clock-level Python models of one engine (not part of the repository) searched bursts of 4 to 6 notices with an arm of a tracking channel, continuous restarts of two channels while the third tracks at the fastest code on a code whose last word holds 2 chips, least-lead starts and arms of all three channels. The smallest margin found on the final due times was 9 clocks, under continuous restarts with an arm (16,177 runs in 240 s). The models leave out the other engines' claims on the code unit's decisions, stops, slews, memory and single-component codes, and a generator that legal restarts keep busy is still possible. The correlator unit tests ``burst``, ``flood`` and ``floodnear`` (least-lead restarts beside a channel tracking at the fastest code on a code whose last word holds 2 chips, seeds 1 to 20) and the top-level tests ``burst_starts``, ``burst_arm_track`` and ``restart_flood`` pass with no window miss. The start samples of ``flood`` and ``restart_flood`` lie more than 64 samples ahead, so their starts' words are held and they do not load the word service. No run measured how busy the Gold generator was.
    * - A Gold start at the minimum lead on the three channels of one engine has about 16 clocks to spare.
      - ``svr_code``, ``svr_corr``
      - The margin was about 18 clocks before the lookup's job clock and the Gold start plan each added a clock to the first word of the burst. The 16 clocks are counted from the RTL and were not measured. The loader now waits up to two clocks for the channel's stage-0 clock before it writes each entry, which can take up to 6 more clocks from the last of the three starts, so the margin may be as low as about 10 clocks. It fits only because the engine asks for every pending word 0 before any word 1, which the due times of the engine's requests enforce for notices taken up to 218 clocks apart (correlator unit test ``goldstart``). A generator at four chips per clock would remove the rule.

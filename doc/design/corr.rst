@@ -588,8 +588,8 @@ a network with a few nets of very wide fanout, so we removed those nets:
   state, so their write is one select by the engine's own TIC flag instead
   of three enables behind a slot decode.
 
-``make -C dv/unit/corr test`` (107 runs) and the formal proof of
-``svr_corr`` pass on this RTL. Its run of ``make -C syn synth UNITS=corr`` gave -6.506 ns
+That flat unit passed ``make -C dv/unit/corr test`` (107 runs then) and
+the formal proof of ``svr_corr``. Its run of ``make -C syn synth UNITS=corr`` gave -6.506 ns
 plain (17,732 failing endpoints) in 976,114 cells and 143,804 flops, and its
 repaired run had not finished. ABC again reported incomplete buffering and
 left 508,189 buffers. The worst plain path runs from ``write_slot_q[0]`` of
