@@ -1767,21 +1767,9 @@ module svr_corr_tb #(
     end
   endtask
 
-  // One channel tracks the fastest code while the other two channels of
-  // engine 0 are started again every 20 to 40 clocks. Their start samples are
-  // far enough ahead that no start is reached until the flood ends.
-  task automatic test_flood();
-    int unsigned track = $urandom % SlotsPerSample;
-    int unsigned others[2];
-    int unsigned last = 2;
-    int unsigned runs = 0;
-    int unsigned commits;
-    bit armed = 1'b0;
-    longint begin_clock;
-    longint arm_clock;
-    longint at_clock;
-    ref_code code = flood_code();
-
+  // Gold service, the other engines on memory codes, and the tracking channel
+  // started with its slews running
+  task automatic flood_begin(int unsigned track, ref_code code, output int unsigned others[2]);
     gold_mode = 1'b1;
     gold_low = 16;
     gold_high = 19;
@@ -1798,6 +1786,24 @@ module svr_corr_tb #(
       flood_slews(track);
     join_none
     drain($urandom % 200);
+  endtask
+
+  // One channel tracks the fastest code while the other two channels of
+  // engine 0 are started again every 20 to 40 clocks. Their start samples are
+  // far enough ahead that no start is reached until the flood ends.
+  task automatic test_flood();
+    int unsigned track = $urandom % SlotsPerSample;
+    int unsigned others[2];
+    int unsigned last = 2;
+    int unsigned runs = 0;
+    int unsigned commits;
+    bit armed = 1'b0;
+    longint begin_clock;
+    longint arm_clock;
+    longint at_clock;
+    ref_code code = flood_code();
+
+    flood_begin(track, code, others);
 
     commits = model[track].commits;
     begin_clock = SlotsPerSample * (now_sample + 1);
@@ -1882,22 +1888,7 @@ module svr_corr_tb #(
     longint limit;
     ref_code code = near_code();
 
-    gold_mode = 1'b1;
-    gold_low = 16;
-    gold_high = 19;
-    notice_low = 1;
-    notice_high = 3;
-    start_other_engines();
-    others[0] = track == 0 ? 1 : 0;
-    others[1] = track == 2 ? 1 : 2;
-    queue_start(track, burst_words(1'b1), code, StartLead + $urandom % 20, 0, start_chip(code),
-                $urandom, now_sample);
-    wait_running(track, 1);
-    slewing = 1'b1;
-    fork
-      flood_slews(track);
-    join_none
-    drain($urandom % 200);
+    flood_begin(track, code, others);
 
     begin_clock = SlotsPerSample * (now_sample + 1);
     at_clock = begin_clock;
