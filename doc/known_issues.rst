@@ -143,9 +143,12 @@ Verification
    * - On pure noise at the reset lock settings, the lock testbench sees more code lock declarations than the specification's Monte Carlo figure.
      - ``svr_lock``, ``dv/unit/lock``
      - Runs of the noise case outside ``make``, without coverage: 0, 1 and 1 code lock declarations in 603 starts of 100 dumps on 3 engines (seeds 1 to 3), 0 in 624 on 16 engines (seed 2), and no phase lock. At the specified 2 x 10^-5 per start, two declarations in 2,433 starts has a probability below 10^-3. The one on seed 2 is channel 1 at its 37th dump with ``fp`` 23,246,612 and ``fn`` 7,698,468 (ratio 3.02), and the unit matches the reference model there. The testbench's Gaussian noise has not been compared with the Monte Carlo's, so we do not know which of the two is off. The case allows two declarations and passes. On the RTL with the state RAMs, ``make -C dv/unit/lock test`` saw no code lock and one phase lock declaration in 3,681 starts (seed 3 on 16 engines).
+   * - Five of the six full-length target runs were not made on this release's RTL.
+     - targets
+     - ``make targets`` on ``a745189`` passed its side-peak run (20 of 20 trials per side) and was stopped after 70 minutes, with the code-noise, C/N0 and main-peak runs unfinished, to leave the machine to the clean-clone CI run. Their figures in the README come from ``59dd736``, whose RTL differs in the correlator's word requests only. The short forms in ``make test`` gave the same figures on both trees.
    * - The design review's code-noise run at B_L = 2 Hz over 5 s is not made.
      - targets
-     - ``make targets`` runs the requirements' code-noise lengths at B_L = 20 Hz (2.05 s after settling), and on ``59dd736``, which holds this release's RTL, passed all six runs: code-noise ratios 1.12 to 1.14 to the formulas with every 95 % interval inside the 30 % tolerance, every C/N0 estimate 0.50 to 0.96 dB low over 2,000 dumps, 20 main-peak runs of 200 ms with no jump, and 20 of 20 side-peak trials per side on the main peak within 100 ms. Its 5 s of signal are about 2.4 times the length of these runs, and it is not in the list.
+     - ``make targets`` runs the requirements' code-noise lengths at B_L = 20 Hz (2.05 s after settling), and on ``59dd736``, which holds the previous release's RTL, passed all six runs: code-noise ratios 1.12 to 1.14 to the formulas with every 95 % interval inside the 30 % tolerance, every C/N0 estimate 0.50 to 0.96 dB low over 2,000 dumps, 20 main-peak runs of 200 ms with no jump, and 20 of 20 side-peak trials per side on the main peak within 100 ms. Its 5 s of signal are about 2.4 times the length of these runs, and it is not in the list.
    * - No test reads the ring threshold interrupt with a threshold of 0 after the host has already read the record that fired it.
      - ``svr_host``
      - Found by reading the RTL. The interrupt fired when a publish met an unread count of zero, which a host that writes ``RD_INDEX`` in the clock after the publish can make, although ``THRESHOLD`` 0 acts as 1. The fix (one ``threshold_met`` term for the interrupt and ``IRQ_RAW``) passes ``make -C dv/unit/host test``, which does not make that timing.

@@ -180,12 +180,17 @@ E-L spacings of 1 chip (BPSK(1)) and 1/4 chip (BOC(1,1)), and give the 95 %
 interval of the measured sigma. The `make test` figures below were
 measured over 120 ms after settling, in the clean-clone run of `.ci/run`
 described under the table.
-`make targets` ran on `59dd736`, which holds this release's RTL, and
-passed all six runs. Its code-noise runs measured 2.05 s after settling on
-three channels (6.15 channel-seconds each), its main-peak run made 20 runs
-of 200 ms and its side-peak run 20 trials per side. Its code-noise and C/N0
-figures are the same as those of the earlier runs on `b86886a` and
-`354253e`. The C/N0 bound is the specification's (1 dB).
+`make targets` ran on `59dd736`, which holds the previous release's RTL,
+and passed all six runs. Its code-noise runs measured 2.05 s after settling
+on three channels (6.15 channel-seconds each), its main-peak run made 20
+runs of 200 ms and its side-peak run 20 trials per side. Its code-noise and
+C/N0 figures are the same as those of the earlier runs on `b86886a` and
+`354253e`. On `a745189`, which holds this release's RTL (the correlator's
+word requests changed, not the arithmetic of the tracking path), the
+side-peak run passed again with 20 of 20 trials per side, and the other
+five runs were stopped after 70 minutes to leave the machine to CI, so the
+code-noise, C/N0 and main-peak figures of the table are not measured at
+full length on this RTL. The C/N0 bound is the specification's (1 dB).
 
 | what | target | measured | by |
 |---|---|---|---|
@@ -200,20 +205,21 @@ figures are the same as those of the earlier runs on `b86886a` and
 | code noise, BOC(1,1) at 45 dB-Hz | within 30 % of 0.00521 chip | 0.00597 chip (0.00562 to 0.00636), +14 %, over 2.05 s, 0.00567 chip (0.00451 to 0.00764), +9 %, over 120 ms in `make test` | `make targets`, `make test` (`small:noise_boc11_45`) |
 | C/N0 from the noise arm, BPSK(1) | within 1 dB | 0.53 to 0.85 dB low at 40 dB-Hz and 0.77 to 0.96 dB low at 45 over 2,000 dumps a channel (`make targets`); in the short runs 0.12 to 0.95 dB low at 35 dB-Hz (80 dumps), 0.22 to 0.99 dB low at 40, 0.64 to 1.31 dB low at 45 (70 dumps), missed at 45 dB-Hz and at the bound at 35 and 40 (C/N0 verdicts on the known list) | `make targets`, `make test` (`small:cn0_35`, `small:noise_bpsk1_40`, `small:noise_bpsk1_45`) |
 | C/N0 from the noise arm, SinBOC(1,1) | within 1 dB | 0.50 to 0.77 dB low at 40 dB-Hz and 0.64 to 0.77 dB low at 45 over 2,000 dumps a channel (`make targets`); in the short runs 0.13 to 0.41 dB low at 40 dB-Hz, 0.18 to 0.68 dB low at 45 | `make targets`, `make test` (`small:noise_boc11_40`, `small:noise_boc11_45`) |
-| top-level tests | | 122 runs: 120 passed, 2 known failures (the C/N0 verdict of noise_bpsk1_45, 1.31 dB low, and the time verdict of search_time_e1). noise_bpsk1_40 and cn0_35 read 0.99 and 0.95 dB low and stay on the C/N0 known list | `make test` (`dv/top`) |
+| top-level tests | | 128 runs: 126 passed, 2 known failures (the C/N0 verdict of noise_bpsk1_45, 1.31 dB low, and the time verdict of search_time_e1). noise_bpsk1_40 and cn0_35 read 0.99 and 0.95 dB low and stay on the C/N0 known list | `make test` (`dv/top`) |
 | coverage of `rtl/` | 90 % of lines and of branches, every cover point | 99.3 % of lines, 97.4 % of branches, 43 of 43 cover points | `make coverage` |
 | mutants | 30, at most 2 waived | 23 killed, 5 equivalent (rows 20 and 42 by a written argument), 2 waived | `make mutants` |
 | formal | | 7 of 7 passed in 5 min 15 s with `JOBS=2`: record path, correlator, loop queue and loop pipeline stage by stage proved by k-induction, code unit word service bounded to depth 34 (see `doc/formal.rst`) | `make formal` |
 | control outputs known after a reset from unknown state | every control output | small build: all 10 checked outputs known in 270 clocks after reset (`m_axi_wdata`, a payload, stays unknown), with the secondary-code RAM of the code unit read at a partly unknown address in every clock (listed). `svr_rsmp`: all 4 from the second clock of reset | `make gate`, `make -C dv/gate reset TOP=svr_rsmp` |
 | top-level test on the synthesized netlist | one test passes | not run: the small build's netlist (`make -C syn gate-netlist`, about 30 minutes) was made, and the Verilator build of the testbench around it had not finished after 40 minutes | `make gate` |
 
-The last clean-clone run of `.ci/run` (commit `cd04957`, with an empty
-HOME, on this machine with a `make targets` run beside it in a session
-whose share was lowered) passed in 3,322 s: lint 34 s and elaboration 22 s
-beside `make test` 2,581 s (11,808 run-seconds of top-level runs, every
-unit bench and both model self-tests passing, the corr bench with its one
-known run), coverage 5 s and mutants 732 s. The commits after it change
-documents only.
+The last clean-clone run of `.ci/run` (commit `b3840a9`, with an empty
+HOME, on this machine with a `make targets` run beside it for its first 45
+minutes) passed in 4,542 s: lint 46 s and elaboration 31 s beside `make
+test` 3,715 s (16,084 run-seconds of top-level runs, every unit bench and
+both model self-tests passing, the corr bench with no known run),
+coverage 7 s and mutants 814 s. The commits after it add the corr unit
+test `floodnear` and change documents; `make -C dv/unit/corr test` passed
+137 of 137 in a clean clone of them.
 
 Worst setup slack at the slow corner and cells, per unit of the default
 build, from `make synth` (`make -C syn synth UNITS=<unit>`; plain netlist,
