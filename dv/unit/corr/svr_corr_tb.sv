@@ -1575,13 +1575,19 @@ module svr_corr_tb #(
     for (int wrap = 0; wrap < 3; wrap++) wait_sample(next_epoch(channel) + 1);
   endtask
 
-  task automatic test_goldwrap();
+  // A shared generator at 16 to 19 clocks a word, with notices close behind
+  // their commands
+  task automatic shared_generator(int unsigned lag);
     gold_mode = 1'b1;
     gold_low = 16;
     gold_high = 19;
-    gold_lag = 10;
+    gold_lag = lag;
     notice_low = 1;
     notice_high = 3;
+  endtask
+
+  task automatic test_goldwrap();
+    shared_generator(10);
     wrap_rounds(1'b1, 6);
   endtask
 
@@ -1744,11 +1750,7 @@ module svr_corr_tb #(
   endtask
 
   task automatic test_burst();
-    gold_mode = 1'b1;
-    gold_low = 16;
-    gold_high = 19;
-    notice_low = 1;
-    notice_high = 3;
+    shared_generator(0);
     start_other_engines();
     for (int round = 0; round < 8; round++) burst_round(round % 2 == 1 || $urandom % 4 == 0);
   endtask
@@ -1770,11 +1772,7 @@ module svr_corr_tb #(
   // Gold service, the other engines on memory codes, and the tracking channel
   // started with its slews running
   task automatic flood_begin(int unsigned track, ref_code code, output int unsigned others[2]);
-    gold_mode = 1'b1;
-    gold_low = 16;
-    gold_high = 19;
-    notice_low = 1;
-    notice_high = 3;
+    shared_generator(0);
     start_other_engines();
     others[0] = track == 0 ? 1 : 0;
     others[1] = track == 2 ? 1 : 2;
