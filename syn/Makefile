@@ -25,7 +25,7 @@ TOP_NETLISTS := $(BUILD)/svr_top/glue.v $(foreach unit,$(UNITS),$(BUILD)/svr_$(u
 RTL := $(shell find $(ROOT)/rtl -name '*.sv' -o -name '*.f')
 SCRIPTS := synth.tcl synth_common.tcl
 
-.PHONY: synth gate-netlist pnr check-env
+.PHONY: synth gate-netlist pnr pnr-summary check-env
 .DELETE_ON_ERROR:
 .SECONDARY:
 
@@ -147,28 +147,28 @@ $(BUILD)/svr_top/repaired.tsv: $(TOP_NETLISTS) sta_top.tcl svr.sdc svr_top.sdc
 	@test -s $@ || { echo "openroad svr_top: no summary"; exit 1; }
 
 # LAYOUT
-# Each unit goes through the stock flow on its own at the layout build, one
-# unit at a time because every run takes NUM_CORES cores.
+# Each unit goes through the stock flow on its own at the layout build. Two
+# units run at once, each on PNR_CORES cores, and each run is given 5 hours.
 PNR := $(ROOT)/build/pnr
-PNR_CORES ?= 3
+PNR_CORES ?= 4
+PNR_LANES ?= 2
 PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(SYN)/pnr/config.mk \
   WORK_HOME=$(PNR) NUM_CORES=$(PNR_CORES)
 
 pnr: check-env
 	@mkdir -p $(PNR)
-	@for unit in $(UNITS); do \
-	  echo "pnr $$unit: flow started, log in $(PNR)/svr_$$unit.log"; \
-	  rm -f $(PNR)/svr_$$unit.failed; \
-	  UNIT=$$unit timeout 4h $(PNR_FLOW) finish > $(PNR)/svr_$$unit.log 2>&1 \
-	    || { echo "pnr $$unit: flow failed, see $(PNR)/svr_$$unit.log"; touch $(PNR)/svr_$$unit.failed; }; \
-	done
+	@$(MAKE) --no-print-directory -k -j$(PNR_LANES) $(foreach unit,$(UNITS),$(PNR)/svr_$(unit).flow) || true
+	@$(MAKE) --no-print-directory pnr-summary
+
+# The table of the units' last layouts, also on its own
+pnr-summary:
 	@printf '%-6s %8s %6s %10s %10s %10s %10s\n' unit unrouted drc "setup slow" "hold slow" "setup fast" \
 	  "hold fast" | tee $(PNR)/summary.txt
 	@for unit in $(UNITS); do \
 	  summary=$(PNR)/reports/ihp-sg13g2/svr_$$unit/base/summary.tsv; \
 	  routed=$(PNR)/results/ihp-sg13g2/svr_$$unit/base/5_route.odb; \
 	  metrics=$(PNR)/logs/ihp-sg13g2/svr_$$unit/base/5_2_route.json; \
-	  drc=$$(sed -nE 's/.*"detailedroute__route__drc_errors": *([0-9]+).*/\1/p' $$metrics 2> /dev/null || true); \
+	  drc=$$(sed -nE 's/.*"detailedroute__route__drc_errors": *([0-9]+).*/\1/p' $$metrics 2> /dev/null | tail -1 || true); \
 	  if [ -e $(PNR)/svr_$$unit.failed ] || [ ! $$summary -nt $$routed ] || [ -z "$$drc" ]; then printf '%-6s %8s\n' $$unit failed; continue; fi; \
 	  awk -F'\t' -v unit=$$unit -v drc=$$drc \
 	    '{printf "%-6s %8s %6s %10s %10s %10s %10s\n", unit, $$1, drc, $$2, $$3, $$4, $$5}' $$summary; \
@@ -176,3 +176,12 @@ pnr: check-env
 	@awk 'NR == 1 {next} NF != 7 || $$2 != 0 || $$3 != 0 {bad = 1} \
 	  {for (i = 4; i <= 7; i++) if ($$i !~ /^-?[0-9.]+$$/ || $$i + 0 < 0) bad = 1} END {exit bad}' $(PNR)/summary.txt \
 	  || { echo "pnr: a unit failed, left nets unrouted, has router DRC violations or negative slack"; exit 1; }
+
+$(PNR)/svr_%.flow: FORCE
+	@echo "pnr $*: flow started, log in $(PNR)/svr_$*.log"
+	@rm -f $(PNR)/svr_$*.failed
+	@UNIT=$* MAKEFLAGS= timeout 5h $(PNR_FLOW) finish > $(PNR)/svr_$*.log 2>&1 \
+	  || { echo "pnr $*: flow failed, see $(PNR)/svr_$*.log"; touch $(PNR)/svr_$*.failed; }
+	@echo "pnr $*: flow ended"
+
+FORCE:
