@@ -263,21 +263,53 @@ module svr_acq_regs
   end
 
   // QUEUE
-  svr_fifo #(
-      .data_t     (search_t),
-      .Depth      (SearchQueueDepth),
-      .FallThrough(1'b0)
-  ) u_queue (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .in_valid_i (push),
-      .in_ready_o (queue_ready),
-      .in_data_i  (staged),
-      .out_valid_o(search_valid_o),
-      .out_ready_i(search_ready_i),
-      .out_data_o (search_o),
-      .level_o    (queue_level)
-  );
+  // The queue is a row of narrow FIFOs over slices of the search, each with
+  // its own slots, so that no read slot drives more than one slice of the
+  // head select. They all see the same handshake and stay in step.
+  localparam int unsigned SearchW = $bits(search_t);
+  localparam int unsigned QueueParts = 8;
+  localparam int unsigned PartW = (SearchW + QueueParts - 1) / QueueParts;
+
+  logic [   SearchW-1:0] staged_bits;
+  logic [   SearchW-1:0] head_bits;
+  logic [QueueParts-1:0] part_ready;
+  logic [QueueParts-1:0] part_valid;
+  /* verilator lint_off UNUSEDSIGNAL */  // every part but the first has the same level
+  logic [    LevelW-1:0] part_level [QueueParts];
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign staged_bits = staged;
+
+  for (genvar part = 0; part < QueueParts; part++) begin : g_queue
+    localparam int unsigned Low = part * PartW;
+    localparam int unsigned Width = (part == QueueParts - 1) ? SearchW - Low : PartW;
+
+    svr_fifo #(
+        .data_t     (logic [Width-1:0]),
+        .Depth      (SearchQueueDepth),
+        .FallThrough(1'b0)
+    ) u_queue (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .in_valid_i (push),
+        .in_ready_o (part_ready[part]),
+        .in_data_i  (staged_bits[Low+:Width]),
+        .out_valid_o(part_valid[part]),
+        .out_ready_i(search_ready_i),
+        .out_data_o (head_bits[Low+:Width]),
+        .level_o    (part_level[part])
+    );
+  end
+
+  assign queue_ready    = part_ready[0];
+  assign search_valid_o = part_valid[0];
+  assign queue_level    = part_level[0];
+  assign search_o       = head_bits;
+
+  // PARAMETER CHECKS
+  if (SearchW <= (QueueParts - 1) * PartW) begin : g_bad_parts
+    $error("svr_acq_regs: the search is too narrow for its queue parts");
+  end
 
   // ACCESS
   always_ff @(posedge clk or negedge rst_n) begin
@@ -379,6 +411,9 @@ module svr_acq_regs
   else $error("register port ready during reset");
   assert property (@(posedge clk) disable iff (!rst_n) push |-> queue_ready)
   else $error("search pushed into a full queue");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (part_valid == '0 || part_valid == '1) && (part_ready == '0 || part_ready == '1))
+  else $error("search queue parts out of step");
   assert property (@(posedge clk) disable iff (!rst_n)
       search_valid_o && !search_ready_i |=> search_valid_o && $stable(
       search_o
