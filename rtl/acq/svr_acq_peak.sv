@@ -218,12 +218,11 @@ module svr_acq_peak
     end
   end
 
+  // The sets are not cleared for a new search, because a search writes
+  // every set it reads before the read, and an abandoned search records
+  // no statistics. A clear here put 1,100 loads on one net.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int set = 0; set <= FullStats; set++) begin
-        sets_q[set] <= '0;
-      end
-    end else if (clear_i) begin
       for (int set = 0; set <= FullStats; set++) begin
         sets_q[set] <= '0;
       end
@@ -321,12 +320,27 @@ module svr_acq_peak
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  logic [FullStats:0] written_q;  // sets stored since the search was set up
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      written_q <= '0;
+    end else if (clear_i) begin
+      written_q <= '0;
+    end else if (store_q) begin
+      written_q[store_set_q] <= 1'b1;
+    end
+  end
+
   /* verilator lint_off SYNCASYNCNET */  // checks sample rst_n only to disable themselves
   assert property (@(posedge clk) disable iff (!rst_n)
       stats_value && val_tag_i.kind == FrameFive |-> val_tag_i.five < 3'd5)
   else $error("aligned row index out of range");
   assert property (@(posedge clk) disable iff (!rst_n) verdict_start_i |-> verdict_row_i < 3'd5)
   else $error("verdict row out of range");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      verdict_start_i |-> &written_q[4:0] && (search_i.ncoh == NcohW'(1) || written_q[FullStats]))
+  else $error("verdict reads a statistics set that this search has not stored");
   /* verilator lint_on SYNCASYNCNET */
 `endif
 
