@@ -126,9 +126,13 @@ The changes that closed the unit:
 - The verdict products use two slices, and the frame guard drives a register
   in front of the transform port.
 
-The plain figure still misses by 5.6 ns on unbuffered fanout from the read
-pointer of the input FIFO (``svr_fifo``). The second change grew the unit
-from 84,977 to 87,824 cells.
+The second change grew the unit from 84,977 to 87,824 cells. The plain
+figure then still missed on unbuffered fanout from the binary read slots of
+two FIFOs, because ABC does not buffer a register output. The input FIFO now
+keeps its oldest sample in a head register with one-hot store slots, and the
+search queue is eight narrow FIFOs over slices of the search, each with its
+own slots. The statistics sets are no longer cleared at setup, since a
+search stores every set it reads before the read.
 
 Search time
 ~~~~~~~~~~~
