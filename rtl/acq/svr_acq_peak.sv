@@ -286,7 +286,6 @@ module svr_acq_peak
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pick_q         <= '0;
-      chosen_q       <= '0;
       verdict_step_q <= '0;
       verdict_done_o <= 1'b0;
       ratio_pass_o   <= 1'b0;
@@ -303,9 +302,6 @@ module svr_acq_peak
         verdict_step_q <= 3'd1;
       end else if (verdict_step_q != '0) begin
         verdict_step_q <= verdict_step_q + 1'b1;
-        if (verdict_step_q == 3'd1) begin
-          chosen_q <= picked;
-        end
         if (verdict_step_q == 3'd4) begin
           verdict_step_q <= '0;
           verdict_done_o <= 1'b1;
@@ -316,19 +312,37 @@ module svr_acq_peak
     end
   end
 
+  // The chosen set follows the pick in every clock, so its 183 bits need no
+  // load enable. The pick and the sets hold from the verdict to the record.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chosen_q <= '0;
+    end else begin
+      chosen_q <= picked;
+    end
+  end
+
   assign verdict_stats_o = chosen_q;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
   logic [FullStats:0] written_q;  // sets stored since the search was set up
+  logic               judged_q;  // the verdict of this search has started
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       written_q <= '0;
+      judged_q  <= 1'b0;
     end else if (clear_i) begin
       written_q <= '0;
-    end else if (store_q) begin
-      written_q[store_set_q] <= 1'b1;
+      judged_q  <= 1'b0;
+    end else begin
+      if (store_q) begin
+        written_q[store_set_q] <= 1'b1;
+      end
+      if (verdict_start_i) begin
+        judged_q <= 1'b1;
+      end
     end
   end
 
@@ -341,6 +355,8 @@ module svr_acq_peak
   assert property (@(posedge clk) disable iff (!rst_n)
       verdict_start_i |-> &written_q[4:0] && (search_i.ncoh == NcohW'(1) || written_q[FullStats]))
   else $error("verdict reads a statistics set that this search has not stored");
+  assert property (@(posedge clk) disable iff (!rst_n) judged_q |-> !store_q)
+  else $error("statistics set stored after the verdict");
   /* verilator lint_on SYNCASYNCNET */
 `endif
 
