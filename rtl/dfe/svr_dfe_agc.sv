@@ -29,6 +29,7 @@ module svr_dfe_agc
   logic [AgcCountW-1:0]           count_q;
   logic [AgcCountW-1:0]           samples_q;
   logic                           window_end_q;
+  logic                           wrap_q;  // the window ended in the clock before
   logic [     AgcW-1:0]           gain_q;
 
   // STATISTICS
@@ -51,21 +52,25 @@ module svr_dfe_agc
   assign samples_next = samples_q + 1'b1;
   assign window_end   = samples_next >= window_i;
 
+  // A window that ends is closed in slot 1, from the registered end, so the
+  // window compare drives two flops instead of the load of 72.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       count_q      <= '0;
       samples_q    <= '0;
       window_end_q <= 1'b0;
+      wrap_q       <= 1'b0;
       last_count_o <= '0;
-    end else if (slot_first_i && valid_i) begin
-      window_end_q <= window_end;
-      if (window_end) begin
+    end else begin
+      wrap_q <= slot_first_i && valid_i && window_end;
+      if (wrap_q) begin
         count_q      <= '0;
         samples_q    <= '0;
-        last_count_o <= count_next;
-      end else begin
-        count_q   <= count_next;
-        samples_q <= samples_next;
+        last_count_o <= count_q;
+      end else if (slot_first_i && valid_i) begin
+        window_end_q <= window_end;
+        count_q      <= count_next;
+        samples_q    <= samples_next;
       end
     end
   end

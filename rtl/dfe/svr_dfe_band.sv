@@ -133,7 +133,6 @@ module svr_dfe_band
   svr_dfe_front u_front (
       .clk           (clk),
       .rst_n         (rst_n),
-      .slot_first_i  (slot_first),
       .slot_mid_i    (slot_mid),
       .slot_last_i   (slot_last),
       .raw_i         (raw),

@@ -5,7 +5,6 @@ module svr_dfe_front
 (
     input logic clk,
     input logic rst_n,
-    input logic slot_first_i,
     input logic slot_mid_i,
     input logic slot_last_i,
 
@@ -48,12 +47,14 @@ module svr_dfe_front
     end
   end
 
+  // These are read only in slot 1, so they load in every clock. An enable
+  // would hang some eighty flops of each band on the slot 0 flop.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       diff_q   <= '{default: '0};
       step_q   <= '{default: '0};
       absent_q <= 1'b1;
-    end else if (slot_first_i) begin
+    end else begin
       diff_q   <= diff;
       step_q   <= step;
       absent_q <= absent_i;
