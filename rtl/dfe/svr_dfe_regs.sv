@@ -51,7 +51,6 @@ module svr_dfe_regs
 
   // READ AND DECODE
   logic known;
-  logic read_only;
 
   // The fraction bits below 2^-8 LSB are not read back
   /* verilator lint_off UNUSEDSIGNAL */
@@ -61,18 +60,14 @@ module svr_dfe_regs
   /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
-    current   = '0;
-    known     = 1'b1;
-    read_only = 1'b0;
+    current = '0;
+    known   = 1'b1;
     unique case (offset_i)
       RegDcCtrl: begin
         current[0]    = cfg_q.dc_enable;
         current[11:8] = cfg_q.dc_shift;
       end
-      RegDcEst: begin
-        current   = {dc_word(dc_i[1]), dc_word(dc_i[0])};
-        read_only = 1'b1;
-      end
+      RegDcEst:       current = {dc_word(dc_i[1]), dc_word(dc_i[0])};
       RegBlankCtrl: begin
         current[0]     = cfg_q.blank_enable;
         current[31:16] = cfg_q.blank_hold;
@@ -85,19 +80,13 @@ module svr_dfe_regs
         current[11:8]  = cfg_q.notch[0].step;
         current[18:16] = cfg_q.notch[0].pole;
       end
-      RegNotch0Zero: begin
-        current   = {zero_im_i[0], zero_re_i[0]};
-        read_only = 1'b1;
-      end
+      RegNotch0Zero:  current = {zero_im_i[0], zero_re_i[0]};
       RegNotch1Ctrl: begin
         current[0]     = cfg_q.notch[1].enable;
         current[11:8]  = cfg_q.notch[1].step;
         current[18:16] = cfg_q.notch[1].pole;
       end
-      RegNotch1Zero: begin
-        current   = {zero_im_i[1], zero_re_i[1]};
-        read_only = 1'b1;
-      end
+      RegNotch1Zero:  current = {zero_im_i[1], zero_re_i[1]};
       RegQuantScale:  current[ScaleW-1:0] = cfg_q.scale;
       RegAgcCtrl: begin
         current[0]     = cfg_q.agc_manual;
@@ -110,7 +99,6 @@ module svr_dfe_regs
       RegAgcStatus: begin
         current[AgcW-1:0] = gain_i;
         current[31:8]     = last_count_i;
-        read_only         = 1'b1;
       end
       default:        known = 1'b0;
     endcase
@@ -120,9 +108,11 @@ module svr_dfe_regs
   assign error_o = !known;
 
   // SETTINGS
+  // Every offset that a write decodes below is known and writable, so the
+  // write strobe leaves out the read decode and reaches the enables sooner.
   logic write;
 
-  assign write = access_i && write_i && known && !read_only;
+  assign write = access_i && write_i;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
