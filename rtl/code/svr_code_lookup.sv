@@ -77,7 +77,7 @@ module svr_code_lookup
 
   // CREDITS AND ENGINE STATE
   logic [    CreditW-1:0] avail_q                                               [Engines];
-  logic [    Engines-1:0] busy_q;  // a lookup of the engine's head is in flight
+  logic [    Engines-1:0] busy_q;  // a lookup of the engine's head or its job load is in flight
   logic [      ParkW-1:0] park_q                                                [Engines];
   logic [    Engines-1:0] taken;
   logic [    Engines-1:0] handed_back;
@@ -104,7 +104,7 @@ module svr_code_lookup
   always_comb begin
     for (int engine = 0; engine < Engines; engine++) begin
       eligible[engine] = req_valid_i[engine] && avail_q[engine] != '0 && !busy_q[engine]
-          && park_q[engine] == '0 && job_free_i[engine] && !job_load_o[engine] && queue_room
+          && park_q[engine] == '0 && job_free_i[engine] && queue_room
           && !loader_claim;
       pend_req[engine] = eligible[engine] && req_i[engine].bank == BankPending;
       other_req[engine] = eligible[engine] && req_i[engine].bank != BankPending;
@@ -472,9 +472,13 @@ module svr_code_lookup
         avail_q[engine] <= avail_q[engine] - CreditW'(taken[engine])
             + CreditW'(credit_i[engine]) + CreditW'(release_i[engine])
             + CreditW'(handed_back[engine]);
+        // A Gold job keeps its engine busy through the clock of its load,
+        // because the generator shows the job as taken only after it. The
+        // load register is not read here, as it drives the job register of
+        // its generator.
         if (taken[engine]) begin
           busy_q[engine] <= 1'b1;
-        end else if (d_hot_q[engine]) begin
+        end else if (d_hot_q[engine] && d_outcome_q != OutGold || e_load_q[engine]) begin
           busy_q[engine] <= 1'b0;
         end
         if (d_hot_q[engine] && d_outcome_q == OutWait) begin
@@ -512,7 +516,7 @@ module svr_code_lookup
 
     always_ff @(posedge clk) begin
       head_q    <= head;
-      holding_q <= rst_n && busy_q[engine] && !d_hot_q[engine];
+      holding_q <= rst_n && busy_q[engine] && !d_hot_q[engine] && !e_load_q[engine];
     end
 
     assert property (@(posedge clk) disable iff (!rst_n)
