@@ -145,6 +145,9 @@ module svr_ram_2p #(
     end
 
     // READ BYPASS
+    // The bypass word is taken only on a hit, so the read enable reaches the
+    // macros and the group flags and not every bit of the word. After a read
+    // that misses, the cleared flags hide the word.
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         bypass_groups_q <= '0;
@@ -154,7 +157,7 @@ module svr_ram_2p #(
     end
 
     always_ff @(posedge clk) begin
-      if (re_i) begin
+      if (read_hit) begin
         bypass_data_q <= buffer_data_q;
       end
     end
