@@ -142,12 +142,22 @@ module svr_loop_regs
     end
   end
 
-  // Control bits that do not exist read as zero
-  function automatic logic [RegDataW-1:0] coef_word(input logic [1:0] set, input logic [3:0] word);
-    if (word == '0) begin
-      return {26'd0, coef_q[set][0][5:4], 2'd0, coef_q[set][0][1:0]};
+  // The word of an access is picked by a one-hot register per word, so no
+  // address register drives the whole read mux. Control bits that do not
+  // exist read as zero.
+  logic [CoefSets-1:0][CoefWords-1:0] coef_pick_q;
+
+  function automatic logic [RegDataW-1:0] coef_word();
+    logic [RegDataW-1:0] word;
+    word = '0;
+    for (int unsigned set = 0; set < CoefSets; set++) begin
+      word = word | ({RegDataW{coef_pick_q[set][0]}} &
+                     {26'd0, coef_q[set][0][5:4], 2'd0, coef_q[set][0][1:0]});
+      for (int unsigned index = 1; index < CoefWords; index++) begin
+        word = word | ({RegDataW{coef_pick_q[set][index]}} & coef_q[set][index]);
+      end
     end
-    return coef_q[set][word];
+    return word;
   endfunction
 
   // VIEW RAM
@@ -216,8 +226,6 @@ module svr_loop_regs
 
   kind_e                        kind_q;
   logic                         write_q;
-  logic          [         1:0] set_q;
-  logic          [         3:0] word_q;
   logic          [Channels-1:0] select_q;  // the channel of the access, one-hot, for the seen flags
   logic          [         7:0] offset_q;
   logic                         stage_q;
@@ -240,8 +248,7 @@ module svr_loop_regs
       rsp_valid_q <= 1'b0;
       kind_q      <= KindNone;
       write_q     <= 1'b0;
-      set_q       <= '0;
-      word_q      <= '0;
+      coef_pick_q <= '0;
       select_q    <= '0;
       offset_q    <= '0;
       channel_q   <= '0;
@@ -253,8 +260,11 @@ module svr_loop_regs
         stage_q <= 1'b1;
         kind_q  <= kind;
         write_q <= reg_req_i.write;
-        set_q   <= set_index;
-        word_q  <= word_index;
+        for (int unsigned set = 0; set < CoefSets; set++) begin
+          for (int unsigned index = 0; index < CoefWords; index++) begin
+            coef_pick_q[set][index] <= set_index == 2'(set) && word_index == 4'(index);
+          end
+        end
         for (int unsigned index = 0; index < Channels; index++) begin
           select_q[index] <= 32'(channel) == index;
         end
@@ -287,7 +297,7 @@ module svr_loop_regs
       updated = |(update_seen_q & select_q);
       judged  = |(disc_seen_q & select_q);
       field_q     <= '0;
-      coef_word_q <= coef_word(set_q, word_q);
+      coef_word_q <= coef_word();
       ctl_q       <= ctl_i;
       gen_q       <= gen_i;
       if (!write_q) begin
