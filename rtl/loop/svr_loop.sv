@@ -245,13 +245,14 @@ module svr_loop
   end
 
   logic sum_extend_q;
+  logic sum_negate;
   logic sum_negate_q;
-  logic sum_open_q;
+
+  assign sum_negate = lock_extend && lock_now.sec_chip;
 
   always_ff @(posedge clk) begin
     sum_extend_q <= lock_extend;
-    sum_negate_q <= lock_extend && lock_now.sec_chip;
-    sum_open_q   <= e_ctl[t_lock].sum_open;
+    sum_negate_q <= sum_negate;
   end
 
   always_comb begin
@@ -272,34 +273,54 @@ module svr_loop
   endfunction
 
   // DISCRIMINATORS
-  // The six arms are read ahead of the sum, in two clocks to spread the
-  // load of the tag registers.
-  tag_t                     t_sum_read;
-  tag_t                     t_prev_read;
-  tag_t                     t_pll_in;
-  tag_t                     t_modes;
-  logic signed [  SumW-1:0] prompt_i;
-  logic signed [  SumW-1:0] prompt_q;
-  logic        [ShiftW-1:0] norm_shift;
-  logic signed [  ErrW-1:0] angle;
-  logic signed [  ErrW-1:0] dll_err;
-  loop_acc_t                lock_acc_q;
+  // The stored coherent sum is read only for a block in progress, with its
+  // enable and address registered a clock ahead of the read. In the clock
+  // after the read the stored sum is kept only if the lock result extends
+  // the block, and the six arms are one's complemented when the secondary
+  // chip is -1, so the sum clock holds a plain add with the negation as its
+  // carry. The arms are read in two clocks to spread the load of the tag
+  // registers.
+  localparam int unsigned EarlyVals = 4;
 
-  assign t_sum_read  = tag_at_q[StSumRead];
-  assign t_prev_read = tag_at_q[StPrevRead];
-  assign t_pll_in    = tag_at_q[StPllIn];
-  assign t_modes     = tag_at_q[StPrompt];
+  tag_t                                  t_early_read;
+  tag_t                                  t_prev_read;
+  tag_t                                  t_pll_in;
+  tag_t                                  t_modes;
+  logic                                  sum_read_q;
+  logic        [   BankW-1:0]            sum_read_addr_q;
+  logic                                  sum_stored_q;  // the stored sum was read for the entry
+  logic signed [    SumW-1:0]            prompt_i;
+  logic signed [    SumW-1:0]            prompt_q;
+  logic        [  ShiftW-1:0]            norm_shift;
+  logic signed [    ErrW-1:0]            angle;
+  logic signed [    ErrW-1:0]            dll_err;
+  logic        [EarlyVals-1:0][AccW-1:0] early_acc_q;
+  loop_acc_t                             epoch_q;
+
+  assign t_early_read = tag_at_q[StSumRead-1];
+  assign t_prev_read  = tag_at_q[StPrevRead];
+  assign t_pll_in     = tag_at_q[StPllIn];
+  assign t_modes      = tag_at_q[StPrompt];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sum_read_q   <= 1'b0;
+      sum_stored_q <= 1'b0;
+    end else begin
+      sum_read_q   <= dump_at_q[StSumRead-1] && e_ctl[t_early_read].sum_open;
+      sum_stored_q <= sum_read_q;
+    end
+  end
 
   always_ff @(posedge clk) begin
-    if (dump_at_q[StSum-2]) begin
-      for (int unsigned value = 0; value < 4; value++) begin
-        lock_acc_q[value] <= e_acc[tag_at_q[StSum-2]][2*ArmE+value];
-      end
+    sum_read_addr_q <= bank_addr(e_sum_bank[t_early_read], e_channel[t_early_read]);
+    for (int unsigned value = 0; value < EarlyVals; value++) begin
+      early_acc_q[value] <= e_acc[tag_at_q[StSum-2]][2*ArmE+value];
     end
-    if (dump_at_q[StSum-1]) begin
-      for (int unsigned value = 4; value < LoopVals; value++) begin
-        lock_acc_q[value] <= e_acc[tag_at_q[StSum-1]][2*ArmE+value];
-      end
+    for (int unsigned value = 0; value < LoopVals; value++) begin
+      logic [AccW-1:0] arm;
+      arm = (value < EarlyVals) ? early_acc_q[value] : e_acc[tag_at_q[StSum-1]][2*ArmE+value];
+      epoch_q[value] <= arm ^ {AccW{sum_negate}};
     end
   end
 
@@ -308,14 +329,14 @@ module svr_loop
   ) u_disc (
       .clk              (clk),
       .rst_n            (rst_n),
-      .sum_read_i       (dump_at_q[StSumRead]),
-      .sum_read_addr_i  (bank_addr(e_sum_bank[t_sum_read], e_channel[t_sum_read])),
+      .sum_read_i       (sum_read_q),
+      .sum_read_addr_i  (sum_read_addr_q),
+      .keep_i           (sum_stored_q && lock_extend),
       .sum_i            (dump_at_q[StSum]),
       .sum_write_addr_i (bank_addr(!e_sum_bank[tag_at_q[StSum]], e_channel[tag_at_q[StSum]])),
-      .acc_i            (lock_acc_q),
+      .acc_i            (epoch_q),
       .extend_i         (sum_extend_q),
       .negate_i         (sum_negate_q),
-      .open_i           (sum_open_q),
       .prev_read_i      (dump_at_q[StPrevRead]),
       .prev_read_addr_i (bank_addr(e_prev_bank[t_prev_read], e_channel[t_prev_read])),
       .prev_write_addr_i(bank_addr(!e_prev_bank[t_pll_in], e_channel[t_pll_in])),
@@ -329,8 +350,13 @@ module svr_loop
   );
 
   // FILTERS
-  // Every gain comes from the entry's copy of its set.
-  tag_t                         t_filter_read;
+  // Every gain comes from the entry's copy of its set. The state RAM takes
+  // its enable and address from registers loaded a clock ahead, and a channel
+  // whose filters were never seeded does not read it.
+  tag_t                         t_filter_early;
+  logic                         filter_read_q;
+  chan_t                        filter_read_addr_q;
+  logic                         filter_fresh_q;
   tag_t                         t_fresh;
   tag_t                         t_write;
   logic signed [     CoefW-1:0] pll_coef;
@@ -342,9 +368,22 @@ module svr_loop
   logic                         filter_run;
   logic                         send;
 
-  assign t_filter_read = tag_at_q[StFilterRead];
-  assign t_fresh       = tag_at_q[StFilterRead+1];
-  assign t_write       = tag_at_q[StWrite];
+  assign t_filter_early = tag_at_q[StFilterRead-1];
+  assign t_fresh        = tag_at_q[StFilterRead+1];
+  assign t_write        = tag_at_q[StWrite];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      filter_read_q <= 1'b0;
+    end else begin
+      filter_read_q <= dump_at_q[StFilterRead-1] && !e_ctl[t_filter_early].fresh;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    filter_read_addr_q <= e_channel[t_filter_early];
+    filter_fresh_q     <= e_ctl[t_filter_early].fresh;
+  end
 
   always_comb begin
     pll_coef = '0;
@@ -465,9 +504,9 @@ module svr_loop
       .dll_k1_i        (snap(tag_at_q[StDll][SnapW-1:0]).dll_k1),
       .dll_k2_i        (snap(tag_at_q[StDll][SnapW-1:0]).dll_k2),
       .aid_coef_i      (snap(tag_at_q[StAid][SnapW-1:0]).aid_k),
-      .read_i          (dump_at_q[StFilterRead]),
-      .read_addr_i     (e_channel[t_filter_read]),
-      .fresh_i         (e_ctl[t_filter_read].fresh),
+      .read_i          (filter_read_q),
+      .read_addr_i     (filter_read_addr_q),
+      .fresh_i         (filter_fresh_q),
       .carr_in_i       (e_carr_in[t_fresh]),
       .code_in_i       (e_code_in[t_fresh]),
       .write_i         (state_write && filter_run),

@@ -13,12 +13,12 @@ module svr_loop_disc
     // COHERENT SUM, RAM READ TWO CLOCKS AHEAD
     input logic                          sum_read_i,
     input logic [   BankW-1:0]           sum_read_addr_i,
+    input logic                          keep_i,            // clock after the read, the block goes on
     input logic                          sum_i,
     input logic [   BankW-1:0]           sum_write_addr_i,  // the spare copy of the channel
-    input logic [LoopVals-1:0][AccW-1:0] acc_i,
+    input logic [LoopVals-1:0][AccW-1:0] acc_i,             // one's complemented if negated
     input logic                          extend_i,
     input logic                          negate_i,          // secondary chip of the epoch is -1
-    input logic                          open_i,            // a block is in progress, if extended
 
     // PREVIOUS PROMPT
     input logic             prev_read_i,
@@ -96,7 +96,8 @@ module svr_loop_disc
 
   // SUM RAM
   // The read data are registered before the add, because the macros take
-  // more than half the clock from their clock to their output.
+  // more than half the clock from their clock to their output. A stored sum
+  // that the block does not keep is registered as zero.
   logic [SumWords-1:0] sum_old;
   logic [SumWords-1:0] sum_old_q;
   logic [SumWords-1:0] sum_new_bits;
@@ -120,13 +121,15 @@ module svr_loop_disc
   );
 
   always_ff @(posedge clk) begin
-    sum_old_q <= sum_old;
+    sum_old_q <= keep_i ? sum_old : '0;
   end
 
   // COHERENT SUM
   // Outside an extended block the loops see the epoch dump as it is. Inside
   // one the epoch is wiped by its secondary chip and added, and the sum is
-  // saturated a clock later.
+  // saturated a clock later. The stored sum is already zero unless the block
+  // goes on, and a negated epoch arrives one's complemented and takes the
+  // carry.
   logic signed [    SumW:0] total_q  [LoopVals];
   logic                     extend_q;
   sum_t                     sum_q    [LoopVals];
@@ -139,13 +142,9 @@ module svr_loop_disc
       for (int unsigned value = 0; value < LoopVals; value++) begin
         logic signed [SumW:0] epoch;
         logic signed [SumW:0] base;
-        logic signed [SumW:0] plus;
-        logic signed [SumW:0] minus;
         epoch = (SumW + 1)'($signed(acc_i[value]));
-        base  = open_i ? (SumW + 1)'($signed(sum_old_q[value*SumW+:SumW])) : '0;
-        plus  = base + epoch;
-        minus = base - epoch;
-        total_q[value] <= !extend_i ? epoch : negate_i ? minus : plus;
+        base  = (SumW + 1)'($signed(sum_old_q[value*SumW+:SumW]));
+        total_q[value] <= base + epoch + (SumW + 1)'(negate_i);
       end
     end
     if (step_q[1]) begin
