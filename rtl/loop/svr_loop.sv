@@ -278,10 +278,8 @@ module svr_loop
   // after the read the stored sum is kept only if the lock result extends
   // the block, and the six arms are one's complemented when the secondary
   // chip is -1, so the sum clock holds a plain add with the negation as its
-  // carry. The arms are read in two clocks to spread the load of the tag
-  // registers.
-  localparam int unsigned EarlyVals = 4;
-
+  // carry. The arms are read two clocks ahead of the sum through one register
+  // per tag, so no tag register drives the wide read.
   tag_t                                  t_early_read;
   tag_t                                  t_prev_read;
   tag_t                                  t_pll_in;
@@ -294,7 +292,8 @@ module svr_loop
   logic        [  ShiftW-1:0]            norm_shift;
   logic signed [    ErrW-1:0]            angle;
   logic signed [    ErrW-1:0]            dll_err;
-  logic        [EarlyVals-1:0][AccW-1:0] early_acc_q;
+  logic        [    Tags-1:0]            arm_pick_q;  // entry of the arms, one-hot
+  loop_acc_t                             arm_q;
   loop_acc_t                             epoch_q;
 
   assign t_early_read = tag_at_q[StSumRead-1];
@@ -314,13 +313,17 @@ module svr_loop
 
   always_ff @(posedge clk) begin
     sum_read_addr_q <= bank_addr(e_sum_bank[t_early_read], e_channel[t_early_read]);
-    for (int unsigned value = 0; value < EarlyVals; value++) begin
-      early_acc_q[value] <= e_acc[tag_at_q[StSum-2]][2*ArmE+value];
+    for (int unsigned tag = 0; tag < Tags; tag++) begin
+      arm_pick_q[tag] <= t_early_read == TagW'(tag);
     end
     for (int unsigned value = 0; value < LoopVals; value++) begin
       logic [AccW-1:0] arm;
-      arm = (value < EarlyVals) ? early_acc_q[value] : e_acc[tag_at_q[StSum-1]][2*ArmE+value];
-      epoch_q[value] <= arm ^ {AccW{sum_negate}};
+      arm = '0;
+      for (int unsigned tag = 0; tag < Tags; tag++) begin
+        arm = arm | ({AccW{arm_pick_q[tag]}} & e_acc[tag][2*ArmE+value]);
+      end
+      arm_q[value]   <= arm;
+      epoch_q[value] <= arm_q[value] ^ {AccW{sum_negate}};
     end
   end
 

@@ -128,8 +128,8 @@ module svr_loop_disc
   // Outside an extended block the loops see the epoch dump as it is. Inside
   // one the epoch is wiped by its secondary chip and added, and the sum is
   // saturated a clock later. The stored sum is already zero unless the block
-  // goes on, and a negated epoch arrives one's complemented and takes the
-  // carry.
+  // goes on, and a negated epoch arrives one's complemented. Its carry enters
+  // below both words, so the sum is a single add.
   logic signed [    SumW:0] total_q  [LoopVals];
   logic                     extend_q;
   sum_t                     sum_q    [LoopVals];
@@ -140,11 +140,11 @@ module svr_loop_disc
     if (sum_i) begin
       extend_q <= extend_i;
       for (int unsigned value = 0; value < LoopVals; value++) begin
-        logic signed [SumW:0] epoch;
-        logic signed [SumW:0] base;
-        epoch = (SumW + 1)'($signed(acc_i[value]));
-        base  = (SumW + 1)'($signed(sum_old_q[value*SumW+:SumW]));
-        total_q[value] <= base + epoch + (SumW + 1)'(negate_i);
+        logic [SumW+1:0] epoch;
+        logic [SumW+1:0] base;
+        epoch = {(SumW + 1)'($signed(acc_i[value])), negate_i};
+        base  = {(SumW + 1)'($signed(sum_old_q[value*SumW+:SumW])), negate_i};
+        total_q[value] <= (SumW + 1)'((base + epoch) >> 1);
       end
     end
     if (step_q[1]) begin

@@ -207,10 +207,11 @@ module svr_loop_recorder
     return words;
   endfunction
 
-  logic                rec_form;
-  logic [   BeatW-1:0] rec_form_beat;
-  logic [RecBeatW-1:0] rec_form_data;
-  logic                rec_write_q;
+  logic                               rec_form;
+  logic [       BeatW-1:0]            rec_form_beat;
+  logic [    RecBeatW-1:0]            rec_form_data;
+  logic [DumpRecBeats-1:0][Tags-1:0]  rec_pick_q;  // entry of each beat, one-hot
+  logic                               rec_write_q;
   logic [RecSlotW-1:0] rec_write_slot_q;
   logic [   BeatW-1:0] rec_write_beat_q;
   logic [RecBeatW-1:0] rec_write_data_q;
@@ -219,7 +220,21 @@ module svr_loop_recorder
   logic [   ChanW-1:0] rec_done_channel_q;
 
   // Entries are an interval apart, so one beat at most is formed per clock
-  // and the beats are merged by OR.
+  // and the beats are merged by OR. Each beat's entry is decoded a clock
+  // ahead into one register per tag, so a tag register drives no beat mux.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rec_pick_q <= '0;
+    end else begin
+      for (int unsigned beat = 0; beat < DumpRecBeats; beat++) begin
+        for (int unsigned tag = 0; tag < Tags; tag++) begin
+          rec_pick_q[beat][tag] <= dump_at_i[StRecord+beat-1] &&
+              tag_at_i[StRecord+beat-1] == TagW'(tag);
+        end
+      end
+    end
+  end
+
   always_comb begin
     rec_form      = 1'b0;
     rec_form_beat = '0;
@@ -228,7 +243,10 @@ module svr_loop_recorder
       if (dump_at_i[StRecord+beat]) begin
         rec_form      = 1'b1;
         rec_form_beat = rec_form_beat | BeatW'(beat);
-        rec_form_data = rec_form_data | record_beat(beat, tag_at_i[StRecord+beat]);
+      end
+      for (int unsigned tag = 0; tag < Tags; tag++) begin
+        rec_form_data = rec_form_data |
+            ({RecBeatW{rec_pick_q[beat][tag]}} & record_beat(beat, TagW'(tag)));
       end
     end
   end
