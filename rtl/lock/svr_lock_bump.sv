@@ -36,7 +36,7 @@ module svr_lock_bump
 
   svr_lock_product u_threshold (
       .clk      (clk),
-      .ratio_i  (ratio_q),
+      .ratio_i  ('{ratio_q, ratio_q}),
       .value_i  (pow_p_i),
       .product_o(threshold)
   );

@@ -253,8 +253,8 @@ module svr_lock_detect
   /* verilator lint_on UNUSEDSIGNAL */
   logic                         phase_was7;
   logic                         code_was7;
-  logic          [  RatioW-1:0] phase_threshold_q;
-  logic          [  RatioW-1:0] code_threshold_q;
+  logic          [  RatioW-1:0] phase_threshold_q                                 [2];
+  logic          [  RatioW-1:0] code_threshold_q                                  [2];
   logic          [ProductW-1:0] phase_product;
   logic          [ProductW-1:0] code_product;
   logic          [         4:0] phase_was_q;  // stages 8 to 11, then the decision
@@ -266,9 +266,16 @@ module svr_lock_detect
   assign phase_was7 = read_q.phase_lock;
   assign code_was7  = read_q.code_lock;
 
+  // Each half of a product has its own copy of the threshold, so a flop
+  // drives half of the multiplier inputs. The second copy loads only for a
+  // live dump, which keeps synthesis from merging the two.
   always_ff @(posedge clk) begin
-    phase_threshold_q <= phase_was7 ? set7.phase_off : set7.phase_on;
-    code_threshold_q  <= code_was7 ? set7.code_off : set7.code_on;
+    phase_threshold_q[0] <= phase_was7 ? set7.phase_off : set7.phase_on;
+    code_threshold_q[0]  <= code_was7 ? set7.code_off : set7.code_on;
+    if (stage_i[7].valid && stage_i[7].live) begin
+      phase_threshold_q[1] <= phase_was7 ? set7.phase_off : set7.phase_on;
+      code_threshold_q[1]  <= code_was7 ? set7.code_off : set7.code_on;
+    end
   end
 
   svr_lock_product u_phase_product (

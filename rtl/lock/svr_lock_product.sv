@@ -3,9 +3,9 @@ module svr_lock_product
   import svr_lock_pkg::*;
 (
     input  logic                clk,
-    input  logic [  RatioW-1:0] ratio_i,   // registered
-    input  logic [    PowW-1:0] value_i,   // registered
-    output logic [ProductW-1:0] product_o  // three clocks after the operands
+    input  logic [  RatioW-1:0] ratio_i  [2],  // registered, a copy for each half
+    input  logic [    PowW-1:0] value_i,       // registered
+    output logic [ProductW-1:0] product_o      // three clocks after the operands
 );
 
   localparam int unsigned HalfW = PowW / 2;
@@ -22,7 +22,7 @@ module svr_lock_product
       .Slices(2)
   ) u_low (
       .clk(clk),
-      .a_i(ratio_i),
+      .a_i(ratio_i[0]),
       .b_i(value_i[HalfW-1:0]),
       .p_o(low)
   );
@@ -34,7 +34,7 @@ module svr_lock_product
       .Slices(2)
   ) u_high (
       .clk(clk),
-      .a_i(ratio_i),
+      .a_i(ratio_i[1]),
       .b_i(value_i[PowW-1:HalfW]),
       .p_o(high)
   );

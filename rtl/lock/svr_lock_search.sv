@@ -134,6 +134,9 @@ module svr_lock_search
   logic          [    HistW-1:0] mask_q;
   logic          [    HistW-1:0] expect_q;
   logic          [  SecLenW-1:0] length_q;
+  logic          [   PhaseW-1:0] next_q;
+  logic          [ LockSetW-1:0] set_q;
+  logic                          fetched_q;  // the clock after the fetch
   logic          [   PhaseW-1:0] phase_q;  // phase of the newest sign
   logic          [CodeSlotW-1:0] slot_q;
   svr_comp_e                     comp_q;
@@ -141,16 +144,16 @@ module svr_lock_search
   logic          [   PhaseW-1:0] load_q;
   logic          [   PhaseW-1:0] rotation_q;
   logic          [          1:0] tag_valid_q;
-  logic          [   PhaseW-1:0] tag_pos_q                            [2];
+  logic          [   PhaseW-1:0] tag_pos_q                               [2];
   logic                          issue;
   logic          [    HistW-1:0] mask_new;
 
-  assign job_set = settings_i[state_i.set];
+  assign job_set = settings_i[set_q];
   assign issue   = state_q == SearchLoad && !stage_i[4].valid;
 
   always_comb begin
     for (int unsigned k = 0; k < HistW; k++) begin
-      mask_new[k] = k < 32'(state_i.sec_len);
+      mask_new[k] = k < 32'(length_q);
     end
   end
 
@@ -191,8 +194,10 @@ module svr_lock_search
       load_q      <= '0;
       rotation_q  <= '0;
       tag_valid_q <= '0;
+      fetched_q   <= 1'b0;
     end else begin
       tag_valid_q <= {tag_valid_q[0], issue};
+      fetched_q   <= state_q == SearchFetch;
       if (reseed0 && state_q != SearchIdle && reseed_index == job_q) begin
         void_q <= 1'b1;
       end
@@ -244,6 +249,9 @@ module svr_lock_search
   end
 
   // JOB DATA
+  // The sync word arrives straight from the macro, so it is only registered
+  // at the fetch. The mask, the phase and the threshold are derived from the
+  // registered fields a clock later, long before the scan needs them.
   // The code is loaded so that bit k of the expectation holds chip (-k) mod
   // L, which is rotation 0. Each scan clock then moves the expectation one
   // rotation on.
@@ -252,11 +260,15 @@ module svr_lock_search
     tag_pos_q[1] <= tag_pos_q[0];
     if (state_q == SearchFetch) begin
       history_q <= state_i.history;
-      mask_q    <= mask_new;
       length_q  <= state_i.sec_len;
-      phase_q   <= (state_i.next == '0) ? PhaseW'(state_i.sec_len - 1'b1) : state_i.next - 1'b1;
+      next_q    <= state_i.next;
+      set_q     <= state_i.set;
       slot_q    <= state_i.sec_slot;
       comp_q    <= state_i.sec_comp;
+    end
+    if (fetched_q) begin
+      mask_q    <= mask_new;
+      phase_q   <= (next_q == '0) ? PhaseW'(length_q - 1'b1) : next_q - 1'b1;
       minimum_q <= job_set.sec_min;
     end
     if (tag_valid_q[1]) begin
