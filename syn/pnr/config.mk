@@ -18,11 +18,15 @@ export SDC_FILE = $(PNR_DIR)svr.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 
-# The resampler's polyphase tap table is a constant case table that Yosys
-# infers as a 128 x 188 ROM. The flow's memory limit counts ROMs too, so for
-# that unit alone it is raised to the size of the table.
+# Constant case tables are inferred by Yosys as ROMs, and the flow's memory
+# limit counts ROMs too. For the two units that hold such a table it is raised
+# to the size of the table: the resampler's polyphase taps (128 x 188) and the
+# transform's coarse twiddles (128 x 33 after constant bits are dropped).
 ifeq ($(UNIT),rsmp)
 export SYNTH_MEMORY_MAX_BITS = 24064
+endif
+ifeq ($(UNIT),fft)
+export SYNTH_MEMORY_MAX_BITS = 4224
 endif
 
 # SRAM MACROS
@@ -36,7 +40,10 @@ export PDN_TCL = $(PNR_DIR)pdn.tcl
 
 # CORNERS
 export CORNERS = slow fast
-export HOLD_SLACK_MARGIN = 0.2
+# The repair aims past zero, because routed parasitics took up to 0.24 ns of
+# setup and of hold slack from the figures after global routing.
+export SETUP_SLACK_MARGIN = 0.3
+export HOLD_SLACK_MARGIN = 0.3
 
 # FLOORPLAN AND PLACEMENT
 export CORE_UTILIZATION ?= 40
@@ -46,4 +53,5 @@ export MACRO_PLACE_HALO = 20 20
 
 # HOOKS
 export PRE_CTS_TCL = $(PNR_DIR)cts.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(PNR_DIR)repair.tcl
 export POST_FINAL_REPORT_TCL = $(PNR_DIR)report.tcl

@@ -5,3 +5,5 @@
 # make every removal check short by the unit's whole clock insertion delay.
 unset_path_exceptions -from [get_ports rst_n]
 set_false_path -hold -from [get_ports rst_n]
+
+source [file join [file dirname [info script]] repair.tcl]
