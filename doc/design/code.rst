@@ -224,7 +224,8 @@ read at least 34 chips later (at the wrap of a code whose last word holds
 =================================  ==================================  ===========
 demand                             service                             clocks
 =================================  ==================================  ===========
-current words, 96 memory streams   0.375 word per clock on the SRAM    
+current words, 96 memory streams   96 words every 219 clocks, about    96 of 219
+                                   0.44 word per clock on the SRAM
                                    port of 1
 current words, 6 Gold streams of   6 x 19 clocks every 219 clocks      114 of 219
 an engine
@@ -239,21 +240,27 @@ arms of all 48 channels, memory    192 pending words, one lookup per   about 291
 
 The SRAM read register and step 6 of the lookup delay every memory word by
 two clocks, which the memory rows of the table do not yet include. The
-refill lead of 272 clocks is still met with most of it to spare.
+lead of 34 chips (about 233 clocks) is still met. With all 96 current words
+asked for at once, the last waits about 96 clocks for the port and is
+returned about 11 clocks after that, plus the two clocks above. That is
+about 109 clocks in all, so more than half of the lead is spare.
 
 The commit guard G is the time from arming to the earliest epoch that may
-commit. Its worst case is the three-channel Gold arm, 342 clocks or 43 chips
-at the fastest code. Gold words do not pass through the SRAM read register.
+commit. Its worst case is the three-channel Gold arm of the table, whose
+words 1 need 572 of the 658 clocks before they are read at the fastest
+code. Its words 0 need about 342 of the 439 clocks before they are read.
+Gold words do not pass through the SRAM read register.
 The job's own clock in step 6 and the start plan add at most two clocks to
-a Gold word that finds its generator idle, which the figure does not yet
+a Gold word that finds its generator idle, which the figures do not yet
 include.
-``CommitGuardChips`` = 64 (512 clocks) holds with a third to spare, and two
-chips per clock are enough. The start lead
+``CommitGuardChips`` = 64 (about 439 clocks) therefore holds with about 86
+clocks to spare before words 1 and about 97 before words 0, and two chips
+per clock are enough. The start lead
 ``StartLead`` = 64 samples gives the first epoch 192 clocks after the start
 is taken, and the three-channel Gold start fits only because the third
 command is taken 38 to 42 clocks after the first and an engine asks for
 word 0 of each component of a channel before its word 1. Word 1 is first read 31 chips
-after the first epoch, 248 clocks later.
+after the first epoch, about 213 clocks later.
 
 Secondary and replica ports
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
