@@ -52,6 +52,7 @@ export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = 20 20
 
 # HOOKS
+export PRE_IO_PLACEMENT_TCL = $(PNR_DIR)io.tcl
 export PRE_CTS_TCL = $(PNR_DIR)cts.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(PNR_DIR)repair.tcl
 export POST_FINAL_REPORT_TCL = $(PNR_DIR)report.tcl
