@@ -521,6 +521,20 @@ coverage, ``e16_s1``, ``e16_s2``, ``e2_s7``, ``e2_s8``, ``e1_s5`` and
 ``e1_s6``. The instrumented ``make -C dv/unit/ctx test`` was not run on
 that revision.
 
+With a stop leaving the start pending, the instrumented ``make -C
+dv/unit/ctx test`` passed its lint and all eight runs (18,560 to 18,568
+checks on 16 engines, 9,459 and 9,463 on 1, 10,510 and 10,511 on 2). On the
+top-level small build, ``stop_first_epoch`` fails against the RTL before
+the change, where the stops applied one to seven clocks before the first
+epoch's event leave ``EPOCH`` and the next record at primary count 1, and
+passes with it. ``ctx_registers``, ``ctx_tic_enable``, ``ctx_start_arm``,
+``start_waiting``, ``tic_start_split``, ``commit_reseed``,
+``ctx_reset_tic``, ``ctx_tic_traffic``, ``handoff_commit``, ``stop``,
+``dump_epoch_counts``, ``second_start``, ``slew_behind_stop``,
+``start_fence``, ``tic_epoch``, ``tic_period_change``, ``irq``,
+``latency_host_cmds``, ``meas_ring_full`` and ``ring_decerr`` passed on
+the same RTL, each with the seed of its entry in the run list.
+
 The testbench has no reference model: the expected values come from the
 stub's own reading of the specification. Its cases have not been checked
 against the top-level reference model.

@@ -69,6 +69,7 @@ RUNS += small:win_code_wrap:97
 RUNS += small:win_gold_wrap:98 small:win_gold_wrap_slew:99
 RUNS += small:burst_starts:100 small:burst_arm_track:101 small:restart_flood:102 full:burst_starts:103 \
   full:burst_arm_track:104 full:restart_flood:105
+RUNS += small:stop_first_epoch:106
 # Runs are added above this line, because the run rules below are made from the list as it stands there
 
 # Long runs of the small build, run on the plain build and so not counted in coverage

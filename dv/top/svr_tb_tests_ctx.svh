@@ -1117,3 +1117,140 @@ endtask
 `SVR_TEST(sample_hi_latch)
 `SVR_TEST(slew_behind_stop)
 `SVR_TEST(start_fence)
+
+// STOP AT THE FIRST EPOCH
+// A start is stopped so that svr_ctx applies the stop in one of the clocks from ten before
+// to one after the clock in which the engine event of the start's first (dry-run) epoch
+// reaches the channel's bank. The engine takes the stop on either side of that epoch, and
+// either way EPOCH and the next measurement record read both counts zero. The first trial
+// stops well after the epoch and gives the clock of its event against the epoch sample.
+localparam int FirstEpochChannel = 2;  // slot 2 of engine 0
+
+longint bank_stop_clock = -1;
+longint bank_first_clock = -1;
+
+always @(negedge clk)
+  if (rst_n === 1'b1 && origin >= 0) begin
+    if (u_dut.u_ctx.g_bank[0].u_bank.op_valid_i[FirstEpochChannel] &&
+        u_dut.u_ctx.g_bank[0].u_bank.op_i.op == svr_ctx_pkg::OpStop)
+      bank_stop_clock = cycle - origin;
+    if (u_dut.u_ctx.g_bank[0].u_bank.event_i.valid &&
+        int'(u_dut.u_ctx.g_bank[0].u_bank.event_i.slot) == FirstEpochChannel &&
+        u_dut.u_ctx.g_bank[0].u_bank.event_i.epoch && u_dut.u_ctx.g_bank[0].u_bank.event_i.committed)
+      bank_first_clock = cycle - origin;
+  end
+
+task automatic test_stop_first_epoch();
+  localparam int Period = 1024;
+  localparam int FirstOffset = -10;
+  localparam int Trials = 13;
+  localparam int StartChip = 20;  // 432 samples to the dry-run epoch at a quarter chip per sample
+  int c = FirstEpochChannel;
+  chan_cfg_t cfg;
+  logic [1:0] resp;
+  logic [31:0] data;
+  int words[32];
+  bit found;
+  longint tic, start, epoch, issued, latency, taken, wanted;
+  longint event_offset = -1;
+  longint stop_offset = -1;
+  int runs = 0;
+  bring_up();
+  u_host.order = 0;
+  ring_setup(0, 32'h1000_0000, 16);
+  ring_setup(1, 32'h2000_0000, 16);
+  load_random_code(63, 1000, 128);
+  release_input();
+  cfg = short_code_config(QuarterRate);
+  cfg.epoch_modulus = 'h0514;
+  stage_channel(c, cfg);
+
+  // Clocks from the issue of a CONTROL write to its take, with the port idle
+  @(negedge clk);
+  issued = cycle;
+  take_cycle[c] = -1;
+  wr(chan_reg(c, 'h28), 0);
+  latency = take_cycle[c] - issued;
+  if (take_cycle[c] < 0) begin
+    fail("the CONTROL write was not seen at svr_ctx");
+    return;
+  end
+
+  // First TIC from its record
+  wr(TicPeriod, Period);
+  wr(MeasEnLo, 32'(1) << c);
+  wr(TicCtrl, 1);
+  wait_clocks(3 * Period + 600);
+  check_ring(1);
+  if (ring_checked[1] == 0) begin
+    fail("no measurement record after the first TIC");
+    return;
+  end
+  read_record(1, ring_checked[1] - 1, words);
+  tic = longint'(words[2]) & 'hFFFF_FFFF;
+
+  for (int trial = 0; trial < Trials; trial++) begin
+    longint stop_at, record_tic;
+    string seen;
+
+    // Dry-run epoch halfway between two TICs
+    start = tic + Period / 2 - 432;
+    while (start < period_now() + 150) start += Period;
+    write_start_sample(c, start, StartChip);
+    wr(chan_reg(c, 'h28), 1);
+    wait_period(start + 1);
+    next_epoch(c, epoch, 20);
+    if (epoch != start + 432) fail($sformatf("trial %0d: dry-run epoch in sample %0d, start %0d", trial, epoch, start));
+    bank_first_clock = -1;
+    bank_stop_clock = -1;
+
+    if (trial == 0) begin
+      wait_period(epoch + 3);
+      event_offset = bank_first_clock - 3 * epoch;
+      stop_at = 3 * (epoch + 100);
+      control_at_clock(c, stop_at, 4, latency, resp, taken);
+      wait_clocks(20);
+      stop_offset = bank_stop_clock - taken;
+      $display("first epoch event at the bank %0d clocks from the epoch sample, stop applied %0d clocks after its take",
+               event_offset, stop_offset);
+      if (bank_first_clock < 0 || bank_stop_clock < 0) begin
+        fail("the first epoch's event or the stop was not seen at the bank");
+        return;
+      end
+    end else begin
+      wanted = FirstOffset + trial - 1;
+      stop_at = 3 * epoch + event_offset + wanted;
+      control_at_clock(c, stop_at - stop_offset, 4, latency, resp, taken);
+      wait_period(epoch + 4);
+      if (bank_stop_clock != stop_at)
+        fail($sformatf("trial %0d: stop applied in clock %0d, wanted %0d", trial, bank_stop_clock, stop_at));
+      if (bank_first_clock >= 0 && bank_first_clock != 3 * epoch + event_offset)
+        fail($sformatf("trial %0d: first epoch event in clock %0d, expected %0d", trial, bank_first_clock,
+                       3 * epoch + event_offset));
+      seen = bank_first_clock < 0 ? "not run" : "run";
+      if (bank_first_clock >= 0) runs++;
+      $display("trial %0d: stop applied %0d clocks from the first epoch's event, epoch %s", trial, wanted, seen);
+    end
+    if (resp != Okay) fail($sformatf("trial %0d: stop refused", trial));
+
+    // Counts in EPOCH and in the record of the next TIC
+    rd(chan_reg(c, 'h40), data);
+    if (data[15:0] != 0) fail($sformatf("trial %0d: EPOCH %04h after the stop", trial, data[15:0]));
+    record_tic = tic;
+    while (record_tic <= stop_at / 3) record_tic += Period;
+    wait_period(record_tic + 400);
+    check_ring(0);
+    check_ring(1);
+    find_record(1, c, record_tic, 2, words, found);
+    if (!found) fail($sformatf("trial %0d: no measurement record at TIC %0d", trial, record_tic));
+    else if (words[3][31:16] != 0)
+      fail($sformatf("trial %0d: record counts primary %0d, secondary %0d", trial, words[3][23:16], words[3][31:24]));
+    tic = record_tic;
+  end
+  $display("dry-run epoch run before the stop in %0d of %0d trials", runs, Trials - 1);
+  if (runs == 0 || runs == Trials - 1) fail("the stops did not cross the dry-run epoch");
+  final_ring(0);
+  final_ring(1);
+endtask
+
+`SVR_TEST(stop_first_epoch)

@@ -123,7 +123,9 @@ module svr_ctx_bank #(
   // inside the fence that follows a start belong to the channel's previous
   // use, which the engine ran until the start reached it, so they are
   // ignored. A committed event after the fence with the start pending is
-  // the start's first epoch.
+  // the start's first epoch. A stop leaves the start pending, because the
+  // engine may run the first epoch before it takes the stop and its event
+  // then arrives after the stop.
   always_comb begin
     lane = '0;
     for (int slot = 0; slot < Slots; slot++) begin
@@ -262,7 +264,6 @@ module svr_ctx_bank #(
       end
       if (stop_here) begin
         next.running       = 1'b0;
-        next.start_pending = 1'b0;
         next.commit_armed  = 1'b0;
         next.commit_wait   = 1'b0;
         next.reseed_req    = 1'b1;
@@ -324,7 +325,7 @@ module svr_ctx_bank #(
       state_o[slot] = '0;
       state_o[slot].running = entry_q[slot].running;
       state_o[slot].commit_pending = entry_q[slot].commit_armed || entry_q[slot].commit_wait;
-      state_o[slot].start_pending = entry_q[slot].start_pending;
+      state_o[slot].start_pending = entry_q[slot].start_pending && entry_q[slot].running;
       state_o[slot].gen = entry_q[slot].gen;
       state_o[slot].loops = entry_q[slot].loops;
       state_o[slot].lock = {
@@ -371,9 +372,12 @@ module svr_ctx_bank #(
         !entry_q[slot].commit_wait && !entry_q[slot].start_pending)
     else $error("arm applied to a channel that cannot take it");
 
+    // Until the engine takes a stop, a start past its fence can only reach
+    // its first epoch
     assert property (@(posedge clk) disable iff (!rst_n)
-        entry_q[slot].start_pending |-> entry_q[slot].running)
-    else $error("start pending on a stopped channel");
+        lane_select[slot] && !entry_q[slot].running && entry_q[slot].start_pending &&
+        entry_q[slot].fence == '0 |-> !event_i.dump && (!event_i.epoch || event_i.committed))
+    else $error("event other than the first epoch for a stopped channel with its start pending");
 
     // A host operation and an engine event of one channel in one clock
     // must both take effect, in the order the register map gives.

@@ -630,8 +630,12 @@ void Model::command_stop(Channel& channel, const PendingWrite& write) {
     fail(name + " answered SLVERR");
     return;
   }
-  if (write.exact ? fence_ambiguous(channel, write.hi + 1) : epoch_between(channel, write.lo - 1, write.hi, true))
-    fail(name + ": an epoch falls inside the write window (ambiguous test timing)");
+  // The dry-run epoch gives no dump and leaves the counts at zero, so a stop on either side of it
+  // has one outcome
+  bool ambiguous = write.exact && fence_ambiguous(channel, write.hi + 1);
+  for (const auto& [sample, commit] : channel.epochs)
+    if (!write.exact && sample >= write.lo && sample <= write.hi && sample != channel.dry_epoch) ambiguous = true;
+  if (ambiguous) fail(name + ": an epoch falls inside the write window (ambiguous test timing)");
   channel.mode = Mode::Idle;
   channel.start_waits_until = -1;
   set_gen(channel, channel.gen + 1, write.hi);
@@ -779,9 +783,9 @@ Snapshot Model::snapshot(const Channel& channel) const {
     snap.frac = channel.frac;
     snap.phase = channel.phase;
     snap.cycles = uint32_t(channel.cycles);
+    snap.carr_inc = channel.words.carr_inc;
+    snap.code_inc = channel.words.code_inc;
   }
-  snap.carr_inc = channel.words.carr_inc;
-  snap.code_inc = channel.words.code_inc;
   return snap;
 }
 
@@ -906,6 +910,7 @@ void Model::run_channel(Channel& channel, int64_t n, const BusSample& sample) {
   if (channel.mode == Mode::DryRun) {
     channel.mode = Mode::Tracking;
     channel.behind = true;
+    channel.dry_epoch = n;
     channel.primary = 0;
     channel.secondary = 0;
     channel.epochs.push_back({n, true});

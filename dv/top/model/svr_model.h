@@ -149,6 +149,7 @@ struct Channel {
   int64_t pending = 0;
   uint16_t noise = 1;
   bool behind = false;  // after a dry-run or commit epoch, until the next epoch
+  int64_t dry_epoch = -1;  // sample of the last dry-run epoch
   bool blank_at_dump = false;  // the sample that closed the last integration was blanked
   int modulus1 = 1, modulus2 = 1;
   int primary = 0, secondary = 0;
