@@ -329,10 +329,9 @@ while ``rst_n`` is low or in the first clock after it rises.
 Timing and area
 ~~~~~~~~~~~~~~~
 
-The word server meets the clock only after repair and does not meet the
-cell budget (the figures are in the timing notes). The code SRAM read
-data, the secondary length and the job broadcast are no longer on the worst
-paths. Nearly every
+The word server meets the clock in the plain netlist and fails it after
+repair, and it stays within its guide of 100,000 cells. The code SRAM read data, the secondary
+length and the job broadcast are no longer on the worst paths. Nearly every
 buffer that synthesis inserts sits on the output of one logic gate, so the
 cell count follows the amount of logic. A version that fed the chosen entry
 straight into the RAM bit mask failed by 2.257 ns at the bit-mask pins of
@@ -377,13 +376,26 @@ chain of two more registers and each copy serves a third of the slots. The
 same target then gave -0.700 ns plain (64 failing endpoints) and +0.358 ns
 after repair, with 193,404 cells and 19,076 flops. The worst plain path runs
 from a Gold generator's job load strobe into the lookup's credit count, and
-after repair from a code SRAM macro into the fetch read register. These
-steps are still open:
+after repair from a code SRAM macro into the fetch read register.
+
+An engine now stays busy through its Gold job load, so the load strobe no
+longer reaches the credit count, and the two-port RAM takes its bypass word
+only on a read hit, so the read enable of the stream contexts drives the
+macros and the group flags alone. On this RTL ``make -C syn synth
+UNITS=code`` gives +0.358 ns plain with no failing endpoint and -4.399 ns
+after repair (605 failing endpoints), with 89,334 cells after repair and
+19,076 flops. The worst plain path runs from a code SRAM macro into the
+fetch read register. After repair the worst paths run from the lookup's
+step-2 request, the context read address, through the wrapper's compare
+with its buffered write address into the bit mask of the context macros
+(146 endpoints). The read hit and the commit select each drive about 150
+loads there, and ``repair_design`` leaves them unbuffered. Next come the
+waiting-job registers of the Gold generators at -4.394 ns (54 endpoints).
+These steps are still open:
 
 * give the stream contexts a one-port RAM written only in clocks the lookup
   leaves free, or register the read address compare of the two-port
-  wrapper in front of the macros, which was the worst path of the first
-  run;
+  wrapper in front of the macros, which is the worst path after repair;
 * find which units of logic carry the cells, since the netlist is
   flattened and the count per module has not been taken.
 
