@@ -540,6 +540,7 @@ before the in-use check's word copies the top-level runs
 ``small:code_refusals:29`` passed, and so did the secondary-port runs
 ``small:sync_sec_e1:53``, ``small:sync_sec_l5:54`` and
 ``small:sec_held_write:65``, whose records the reference model checks
-bit for bit. The build of ``full:win_all_armed:82``
-was stopped by the machine running out of memory and has not been run
-again, and no formal proof of this unit exists.
+bit for bit. On the RTL of the current timing figures
+``full:win_all_armed:82``, ``two:track_all:23``, ``small:win_code_wrap:97``
+and ``small:win_gold_wrap:98`` passed beside those runs. No formal proof of
+this unit exists.
