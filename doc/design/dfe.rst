@@ -35,13 +35,14 @@ every stage.
 Multiplier
 ~~~~~~~~~~
 
-The complex multiplier is built from eight partial products (a 16-bit
-operand times the low 9 and the high 9 bits of an 18-bit operand). The
-partial products are registered, then joined and summed with their rounding
-constants in a second stage, so every multiply has two pipeline stages. The
-notch recurrence is the tightest loop: the multiplier's two stages and the
-output stage, which adds three words and saturates, fill the three clocks of
-the period.
+Each of the four real products of the complex multiplier is built in its
+first stage as nine radix-4 Booth rows of the 18-bit operand, reduced by
+carry-save adders to a sum word and a carry word, which are registered. The
+second stage adds the four pairs of words with the rounding constants and
+the bias, so every multiply has two pipeline stages and the operand
+registers drive only a short tree. The notch recurrence is the tightest
+loop: the multiplier's two stages and the output stage, which adds three
+words and saturates, fill the three clocks of the period.
 
 The requantizer's error is the low 13 bits of its sum with the top one
 inverted, so it needs no subtraction. It is registered with the code in
