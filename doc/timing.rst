@@ -261,9 +261,9 @@ with its per-channel values in RAM and a holder count per code slot (165
 failing endpoints plain, all into the search engine's copy of a sync word).
 The RTL before it gave -6.096 and +0.197 ns in 166,123 cells.
 
-Each unit's design note has a "Timing" section that names the worst paths
-before and after, the logic and fanout they cross, and what was changed.
-Three observations hold for every unit:
+Each unit's design note has a "Timing" section that gives the unit's
+current figures, its worst path, the structure behind it and what still
+misses. Three observations hold for every unit:
 
 * The SRAM macros take 5 to 9.4 ns from clock to output at the slow corner,
   so every macro read goes into a register before any logic, including the

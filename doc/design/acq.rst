@@ -80,59 +80,51 @@ A step takes 17 clocks and a handoff eight steps, plus the lag fraction
 Timing
 ~~~~~~
 
-We timed the unit with ``make -C syn synth UNITS=acq`` (slow corner,
-10.182 ns). The ``plain`` figure has no buffering, and ``repaired`` is the
-same netlist after ``repair_design``. The SRAM macros dominate the read
+We timed the unit at the slow corner (10.182 ns) with ``make -C syn synth
+UNITS="dfe corr rsmp fft acq host lock"`` on ``7cce723``, and its RTL has
+not changed since. ``plain`` is the mapped netlist, and ``repaired`` is the
+same netlist after ``remove_buffers`` and ``repair_design`` without
+placement. The cells are counted after the repair, without the SRAM macros.
+
+================  ==============================
+figure            value
+================  ==============================
+plain slack       +0.358 ns, no failing endpoint
+repaired slack    -1.308 ns
+cells             42,071 (guide 90,000)
+cell area         812,182 um2
+flops             8,994
+SRAM macros       28
+================  ==============================
+
+The unit is well within its guide, meets the clock in the plain netlist and
+misses it by 1.308 ns after repair. The repaired figure is only an estimate,
+because ``repair_design`` without placement leaves nets of 150 to 600 loads
+unbuffered. The repair of the layout flow after placement (``make pnr``)
+gives the real figure.
+
+The worst plain path runs from a macro of the noncoherent buffer straight
+into its bank register (``bank_rdata_q``). The SRAM macros set the read
 paths, because their clock-to-output at the slow corner is 8.9 ns (4,096 x
-16) and 9.4 ns (8,192 x 32), which leaves no room for a mux behind them. The
-mapped adders and multipliers are slow as well. A 48-bit add with a 16-bit
-operand took 10.5 ns, and a 26 x 10 product 11.5 ns.
+16) and 9.4 ns (8,192 x 32), which leaves no room for logic behind them.
+Every bank is therefore read into a register before the bank select. The
+mapped adders and multipliers are slow as well, and neither a 48-bit add
+with a 16-bit operand nor a 26 x 10 product fits in a clock, so the handoff
+works on 17 x 17 digits in ``svr_acq_mac``. The other long paths are cut in
+the RTL:
 
-==========================  ========  =========  ====================================================
-netlist                     plain     repaired   worst paths
-==========================  ========  =========  ====================================================
-before                      -6.747    -1.243     plain: the interpolator's row register (358 loads)
-                                                 into ``radicand_q``, ``freq`` and the verdict set.
-                                                 repaired: the signal RAM read through the wrapper's
-                                                 16-way row mux and the chip-bit select into
-                                                 ``u_feed.replica_q``, and the noncoherent read through
-                                                 its row mux into ``prior_q``, 29 endpoints
-first change                -6.977    -3.192     repaired: the 49 x 33 handoff product (50 x 12
-                                                 slices), the 26 x 10 verdict products, the row
-                                                 statistics, the FIFO read into ``fft_o`` and the
-                                                 48-bit start-sample add
-second change               -5.569    +0.222     plain and repaired: the input FIFO's read slot
-                                                 (210 loads) into the frame guard's ``fed_q``, then
-                                                 each noncoherent macro into its bank register (+0.358)
-half-bin five rows          -5.544    +0.208     plain and repaired: the input FIFO's read slot into
-                                                 its storage (87,664 cells)
-lag fraction                -5.782    +0.025     plain: the input FIFO's read slot into the frame
-                                                 guard's ``fed_q`` (94,426 cells)
-==========================  ========  =========  ====================================================
-
-The changes that closed the unit:
-
-- Every deep RAM is an ``svr_acq_ram`` of one-macro banks whose outputs are
-  registered before the bank select. This adds one clock to the feed and to
-  the noncoherent read.
-- The handoff's products and its 48-bit and 65-bit sums run in
-  ``svr_acq_mac`` on 17 x 17 digits with a 37-bit accumulator.
-- The interpolator copies the five rows and takes the best row and the
-  root operands in separate clocks. The verdict selects
-  its set through a one-hot register.
+- The interpolator copies the five rows and takes the best row and the root
+  operands in separate clocks. The verdict selects its set through a one-hot
+  register and takes its products in two slices.
 - The row statistics register the position flags a clock ahead of the sums,
   load the first value of a row instead of clearing in front of the adder,
-  and store the set a clock later.
-- The verdict products use two slices, and the frame guard drives a register
-  in front of the transform port.
-
-The second change grew the unit from 84,977 to 87,824 cells. The plain
-figure then still missed on unbuffered fanout from the binary read slots of
-two FIFOs, because ABC does not buffer a register output. The input FIFO now
-keeps its oldest sample in a head register with one-hot store slots, and the
-search queue is eight narrow FIFOs over slices of the search, each with its
-own slots. The statistics sets are no longer cleared at setup, since a
-search stores every set it reads before the read.
+  and store the set a clock later. The sets are not cleared at setup, since
+  a search stores every set it reads before the read.
+- The frame guard drives a register in front of the transform port.
+- ABC does not buffer a register output, so no binary read slot drives the
+  storage of a FIFO. The input FIFO keeps its oldest sample in a head
+  register with one-hot store slots, and the search queue is eight narrow
+  FIFOs over slices of the search, each with its own slots.
 
 Search time
 ~~~~~~~~~~~

@@ -336,75 +336,54 @@ while ``rst_n`` is low or in the first clock after it rises.
 Timing and area
 ~~~~~~~~~~~~~~~
 
-The word server meets the clock in the plain netlist and fails it after
-repair, and it stays within its guide of 100,000 cells. The code SRAM read data, the secondary
-length and the job broadcast are no longer on the worst paths. Nearly every
-buffer that synthesis inserts sits on the output of one logic gate, so the
-cell count follows the amount of logic. A version that fed the chosen entry
-straight into the RAM bit mask failed by 2.257 ns at the bit-mask pins of
-the row macros, so the mask is registered.
+We timed the unit at the slow corner (10.182 ns) with ``make -C syn synth
+UNITS=code`` on ``24f8395``, and its RTL has not changed since. ``plain`` is
+the mapped netlist, and ``repaired`` is the same netlist after
+``remove_buffers`` and ``repair_design`` without placement. The cells are
+counted after the repair, without the SRAM macros.
 
-``make -C syn synth UNITS=code`` on the RTL before the changes below gave
--7.525 ns plain (1,287 failing endpoints) and -0.583 ns after repair, with
-190,458 cells. Its worst plain path ran from the decision stage's request
-through the live-bit select and the stamp compare into the unbuffered entry
-select and the memory address. After repair the worst path ran from a Gold
-generator's waiting job through the start decision into the running word.
-We then made these changes:
+================  ================================
+figure            value
+================  ================================
+plain slack       +0.358 ns, no failing endpoint
+repaired slack    -4.399 ns, 605 failing endpoints
+cells             89,334 (guide 100,000)
+cell area         1,718,995 um2
+flops             19,076
+SRAM macros       18
+================  ================================
 
-* the live bits are selected in step 3 from per-engine vectors and
-  registered, the stamp match is registered, and the entry select of step
-  5 starts from two registers;
-* the generator plans its start a clock ahead into registers;
-* the loader's choice reads the current bit through the per-engine select,
-  and the write data no longer depend on the choice.
+The worst plain path runs from a code SRAM macro into the fetch read
+register (``u_fetch.read_q``), which has no logic in front of it. Three
+structures keep other paths short:
 
-The same target then gave -7.579 ns plain (374 failing endpoints, -4.143
-ns register to register) and -0.400 ns after repair, with 199,217 cells.
-The worst plain path now runs from the secondary request port into the
-chip RAM's address, the worst register path lies in the in-use guard's
-slot map, and after repair the worst path runs from the code SRAM macro
-into the fetch word register. The new registers cost about 1,100 flops and
-8,800 cells. For these two paths the code SRAM became two banks registered
-straight from the macros, and the length RAM is read behind a register.
-The same target then gave -6.205 ns plain (230 failing endpoints) and
-+0.358 ns after repair, with 197,133 cells. The worst plain path ran from
-the registered request through the length RAM's unbuffered read mux, and
-after repair from a macro into its bank register.
+* The in-use guard's word goes down a chain of two more registers, and each
+  copy serves a third of the slots, so no single register drives the compare
+  with the memory of all 128 components. The compare needs its result only
+  once the check has settled.
+* An engine stays busy through its Gold job load, so the load strobe does
+  not reach the lookup's credit count.
+* The two-port RAM takes its bypass word only on a read hit, so the read
+  enable of the stream contexts drives only the macros and the group flags.
 
-The lengths then became flops read through a decoded select, and the
-channels' entry state moved into the engines. The same target gave -5.410
-ns plain (222 failing endpoints) and -0.406 ns after repair, with 191,696
-cells and 19,048 flops. Both worst paths now run from the in-use guard's
-word register, whose bits drive 250 loads with no buffer even after repair,
-into the compare with the memory of all 128 components. The compare only
-needs its result once the check has settled, so the word now goes down a
-chain of two more registers and each copy serves a third of the slots. The
-same target then gave -0.700 ns plain (64 failing endpoints) and +0.358 ns
-after repair, with 193,404 cells and 19,076 flops. The worst plain path runs
-from a Gold generator's job load strobe into the lookup's credit count, and
-after repair from a code SRAM macro into the fetch read register.
+The unit is within its guide and misses the clock by 4.399 ns after repair.
+The worst repaired paths run from the lookup's step-2 request, the context
+read address, through the wrapper's compare with its buffered write address
+into the bit mask of the context macros (146 endpoints). The read hit and
+the commit select each drive about 150 loads there, and ``repair_design``
+leaves them unbuffered. Next come the waiting-job registers of the Gold
+generators at -4.394 ns (54 endpoints). The repaired figure is only an
+estimate, because ``repair_design`` without placement leaves nets of 150 to
+600 loads unbuffered. The repair of the layout flow after placement
+(``make pnr``) gives the real figure.
 
-An engine now stays busy through its Gold job load, so the load strobe no
-longer reaches the credit count, and the two-port RAM takes its bypass word
-only on a read hit, so the read enable of the stream contexts drives the
-macros and the group flags alone. On this RTL ``make -C syn synth
-UNITS=code`` gives +0.358 ns plain with no failing endpoint and -4.399 ns
-after repair (605 failing endpoints), with 89,334 cells after repair and
-19,076 flops. The worst plain path runs from a code SRAM macro into the
-fetch read register. After repair the worst paths run from the lookup's
-step-2 request, the context read address, through the wrapper's compare
-with its buffered write address into the bit mask of the context macros
-(146 endpoints). The read hit and the commit select each drive about 150
-loads there, and ``repair_design`` leaves them unbuffered. Next come the
-waiting-job registers of the Gold generators at -4.394 ns (54 endpoints).
 These steps are still open:
 
 * give the stream contexts a one-port RAM written only in clocks the lookup
-  leaves free, or register the read address compare of the two-port
-  wrapper in front of the macros, which is the worst path after repair;
-* find which units of logic carry the cells, since the netlist is
-  flattened and the count per module has not been taken.
+  leaves free, or register the read address compare of the two-port wrapper
+  in front of the macros, which is the worst path after repair;
+* find which units of logic carry the cells, since the netlist is flattened
+  and the count per module has not been taken.
 
 Verification
 ~~~~~~~~~~~~

@@ -318,298 +318,51 @@ a clock one clock after the pulse, so the sum over 16 engines and the
 Timing
 ~~~~~~
 
-All figures are setup slack in nanoseconds at the slow corner, plain and
-after ``repair_design`` (the ``repaired`` column of ``make synth``), as
-``doc/timing.rst`` describes. Paths were read from the netlist with
-OpenSTA: the start and end register, the cells on the path (buffers
-included) and the largest fanout along it.
+We timed the unit at the slow corner (10.182 ns) with ``make -C syn synth
+UNITS="dfe corr rsmp fft acq host lock"`` on ``7cce723``, and its RTL has
+not changed since. The same run times one engine on its own, with the 3 ns
+budget on its ports. ``plain`` is the mapped netlist, and ``repaired`` is
+the same netlist after ``remove_buffers`` and ``repair_design`` without
+placement. The cells are counted after the repair.
 
-Before the restructure the state of the three channels sat in per-slot
-arrays, read by three 3:1 selects of the 580-bit channel word (one per
-stage) and written through a slot decode. ``make -C syn synth UNITS=corr``
-gave these figures for the default build:
+==============  ========  ==========  =========  ========
+netlist         plain     repaired    cells      flops
+==============  ========  ==========  =========  ========
+``svr_corr``    +1.971    -1.598      543,778    145,836
+engine          +1.971    -1.598      33,684     9,060
+==============  ========  ==========  =========  ========
 
-=============================  =========  =========  =========
-build                          wns        repaired   failing
-=============================  =========  =========  =========
-16 engines, arrays             -859.656   -42.457    83,657
-=============================  =========  =========  =========
+The unit has no SRAM macro, and its cells take 11,384,946 um2. No endpoint
+fails in the plain netlist. The worst plain path runs in every engine from
+the NCO's registered slew clamp flag (``clamp_high_q``) through stage 1 into
+the write-back selects (``select_s2_q``). The engine alone gives the same
+slack, so the routing is not on the worst paths. ``doc/timing.rst`` gives
+the failing endpoints after repair and the engine's cells by part.
 
-Its worst plain path starts at an engine event flop and fans into the
-engines. We did not have the path reports of that run, and a new run of
-the unchanged 16-engine tree had not finished when this was written, so the
-reading below rests on a 1-engine netlist of the unchanged RTL (47,731
-cells) and on the 4-engine runs further down.
+Two figures miss. After repair the unit fails the clock by 1.598 ns. The
+repaired figure is only an estimate, because ``repair_design`` without
+placement leaves nets of 150 to 600 loads unbuffered. The repair of the
+layout flow after placement (``make pnr``) gives the real figure. The unit
+has 543,778 cells against its guide of 450,000. Sixteen engines make up
+538,944 of them, so the excess lies in the engine and not in the routing.
 
-The plain figure is set by one flop of the time pipeline. Yosys merges
-``time_s2_q`` with the identical ``event_q.slot`` and ``event_q.sample``
-flops of the engines (the 1-engine netlist shows the merged flop under the
-name ``event_o``), so one flop selects the state arrays, accumulators,
-holding registers and snapshots of all 16 engines, tens of thousands of
-pins without a buffer. ``repair_design`` without placement
-splits nets of a few hundred pins but leaves very wide flop-driven nets
-nearly as they are (a one-hot flop of 1,506 pins kept its fanout and took
-10.5 ns alone in the 4-engine run below), so the repaired figure is still
-several periods negative. Neither figure is a logic-depth problem. The
-engine logic itself had 2.6 ns of plain slack in the 1-engine netlist,
-with the stage 0 arm phases behind the slot select as its longest internal
-path (40 cells).
+The unit is synthesized as one engine module and the routing around its
+sixteen instances, and OpenSTA times the routing against the engine
+boundaries in the hierarchical netlist. Mapped flat, the sixteen engines
+reached ABC as one network with a few nets of very wide fanout, and ABC
+could not complete its buffering and left a buffer behind nearly every gate.
+Inside the engine these choices keep the arithmetic short:
 
-We therefore removed the wide selects and decodes rather than the depth:
-
-* The channel state rides a ring of three stage registers, so no stage
-  selects a channel and the write-back has no slot decode. The same holds
-  for the integrations in the accumulator.
-* Dump and snapshot reads select through one registered one-hot flag per
-  engine and slot. Each flag drives one holding register (502 bits)
-  instead of three in every engine.
-* The holding-register write enable is registered per slot, in two
-  copies apart from the dump flag of the event.
-* Commands, updates and reads are decoded into a one-hot engine vector by
-  compares, not by a multiply and a subtract.
-* The miss count adds in the clock after the pulse.
-
-The first restructure (state ring, one-hot read flags per engine, no
-write-back change) was timed on a 4-engine build (197,061 cells). The
-1- and 4-engine figures come from ``syn/synth.tcl`` and ``syn/sta.tcl``,
-the scripts behind ``make synth``, run by hand on a wrapper that sets
-``Engines``. No make target builds that wrapper, and it is not part of the
-repository.
-
-=============================  =========  =========  =========
-build                          wns        repaired   failing
-=============================  =========  =========  =========
-4 engines, first restructure   -16.109    -4.016     1,007
-=============================  =========  =========  =========
-
-=========  =====  =======  ====================================================
-repaired   cells  fanout   path
-=========  =====  =======  ====================================================
--4.016     9      1,506    dump read flag of one engine into the read data
-                           (``dump_rd_engine_q`` to ``dump_rd_data_o``)
--1.468     70     24       product sign, negate, 27-bit add, clip and OR into
-                           the event's ``saturated`` output
--1.285     62     227      stage 2 write-back: start flag, sample and commit
-                           select, the 45-bit slew sums, command and update
-                           into ``chan_s0_q``
--0.632     38     227      the same selects into the snapshot registers
--0.571     11     807      snapshot read slot into ``snap_rd_data_o``
-0.907      73     15       stage 0 arm phases, ``chan_s0_q`` to
-                           ``phase_chip_q``
-=========  =====  =======  ====================================================
-
-The second restructure moved work out of the clocks that were short:
-
-* The pending slew is added to the remainder in stage 0 and the step
-  subtracted in stage 1 with saturation, so the epoch only selects the
-  merged remainder. The pending slew plus a command's slew, and the
-  generation compares of commands and updates against both the current
-  and the committed generation, are formed in stage 1 from the command
-  and update, which now reach the engine one clock after they are taken.
-  Stage 2 selects among registered values: the sample's advance, epoch and
-  commit, then the command, then the update.
-* Products are registered with the replica sign applied and zero when the
-  sample adds nothing, so the accumulate is one add from one register.
+* Products are registered with the replica sign applied and are zero when
+  the sample adds nothing, so the accumulate is one add from one register.
 * A product is below 2^12 in magnitude, so an accumulator clips only when
-  its upper 14 bits sit at a rail, which is registered one stage early from
-  the integration ring, and its lower 12 bits carry or borrow. The clip
-  flags, and the event's ``saturated`` output with them, come from a 14-bit
-  add instead of the 26-bit carry chain.
+  its upper 14 bits sit at a rail. That test is registered one stage early
+  from the integration ring and the lower 12 bits carry or borrow, so the
+  clip flags come from a 14-bit add instead of the 26-bit carry chain.
 * The wrapped arm phases and chip candidates are summed beside the plain
   ones (phase plus offset minus the code length), and the sign of the
   wrapped sum selects, instead of a compare after the first sum and a
   subtract after the compare.
-
-The second restructure was timed on the same 4-engine wrapper twice. The
-first version wrote the sample's advance, epoch and commit back in stage 1
-behind the commit decision, did not zero idle products, took the clips
-from the 26-bit sums and wrapped the arm phases after a compare. The final
-version is as described above.
-
-=============================  =========  =========  =========  =========  =======
-build (4 engines)              wns        repaired   reg2reg    failing    cells
-=============================  =========  =========  =========  =========  =======
-write-back in stage 1          -8.161     -2.017     -1.018     264        199,266
-final                          -7.598     -0.507     0.354      3          196,398
-=============================  =========  =========  =========  =========  =======
-
-The ``reg2reg`` and ``failing`` columns are after the repair here.
-
-In the first version the worst paths were the event's ``saturated``
-output behind the zero gate of idle samples (fanout 245) and the 26-bit
-add (-2.017), and the stage 1 write-back from ``step_q`` through the code
-sum, the epoch and commit decision and the 500-bit sample select into the
-ring (-1.018, 71 cells).
-
-The worst paths of the final RTL on 4 engines:
-
-=========  =====  =======  ====================================================
-slack      cells  fanout   path
-=========  =====  =======  ====================================================
--0.507     52     4        repaired: low 12 accumulator bits and the product,
-                           the 14-bit carry, the rail AND, the OR of 14 clips
-                           and the write AND into the ``saturated`` bit of
-                           ``event_o``, against the 3 ns output budget
-0.354      48     17       repaired: the shared command register ``cmd_q``
-                           into the 45-bit saturating sum of the pending and
-                           the command's slew (``slewed_s2_q``)
-0.623      41     64       plain: stage 1 arms, ``phase_chip_q`` through the
-                           window word compare, chip select, replica and
-                           product select into ``product_q_q``
-1.470      52     12       plain: stage 0 slew clamp into ``step_q``
-1.777      52     14       plain: stage 0 arm phases into ``phase_chip_q``
-2.173      56     4        plain: stage 2 accumulate into ``integ_s0_q``
--7.598     7      831      plain only: holding-register write flag into the
-                           502 enables of its register, closed by the repair
-=========  =====  =======  ====================================================
-
-ABC maps against the clock period and does not see the 3 ns output budget,
-so it builds the carry of the ``saturated`` bit as a ripple with buffers
-after every cell. That bit is the one output not taken from a register.
-The fix we see is to form the arm phases of a sample in stage 2 of the
-sample before, from the state written back, look the chips up in stage 0
-from the port, and register the product a clock earlier, so the clip of
-the last sample is known in stage 1 and the whole event is registered.
-That is a third restructure and was not attempted.
-
-``make -C syn synth UNITS=corr`` ran on the first version of the second
-restructure only, because one 16-engine synthesis takes over an hour here:
-
-=============================  =========  =========  =========  =========  =======
-build (16 engines)             wns        reg2reg    repaired   reg2reg    cells
-                                                                repaired
-=============================  =========  =========  =========  =========  =======
-write-back in stage 1          -9.221     -7.765     -3.229     -1.773     784,466
-=============================  =========  =========  =========  =========  =======
-
-It has 33,097 failing endpoints plain and 3,539 after the repair. The worst
-repaired endpoints, by group:
-
-=========  ==========================================================
-repaired   endpoint and what the path crosses
-=========  ==========================================================
--3.229     ``saturated`` bit of ``event_o``, the zero gate of idle
-           samples (fanout 241), the 26-bit add and the clip OR
--1.773     ``saturation_o``, the same clips ORed over 16 engines
--1.742     ``step_q``, the stage 0 slew clamp (84 cells, fanout 13)
--1.607     ``slewed_s2_q``, ``cmd_q`` into 16 engines and the 45-bit
-           slew sum
--1.507     ``chan_s2_q``, the stage 1 write-back behind the commit
--1.341     ``phase_chip_q``, the stage 0 arm phases
-=========  ==========================================================
-
-The same engine paths are 0.5 to 3 ns worse in the 16-engine netlist
-than in the 4-engine one of the same RTL, with more cells on the same
-path (the slew clamp has 69 cells and 0.15 ns of plain slack at 4
-engines, and 84 cells and -1.74 ns after the repair at 16). The 4-engine
-figures of the final version above are therefore optimistic by up to that
-amount. The final version had no 16-engine run.
-
-With the chip windows in the engines, two runs of ``make -C syn synth
-UNITS=corr`` were stopped in technology mapping after more than an hour.
-We read the engine in Yosys by hand up to ``synth -noabc`` and ``stat``,
-without ABC, to see its size and shape per module:
-
-=====================  =============  ==========
-module                 generic cells  flop bits
-=====================  =============  ==========
-``svr_corr_accum``     9,660          2,872
-``svr_corr_arms``      6,089          153
-``svr_corr_window``    3,709          808
-``svr_corr_nco``       3,440          355
-``svr_corr_wipe``      626            17
-whole engine           31,673         8,553
-=====================  =============  ==========
-
-The windows ride the state ring as fields of the channel word (1,062 bits
-per stage register), so no memory of windows was inferred as flops and no
-select over the slots was built. The largest flop groups are the three
-ring registers, the holding registers (3 x 502 bits) and the integration
-ring (3 x 382 bits), and no module holds an unexpected adder tree or wide
-mux.
-
-The mapping time comes from what ABC is given. ``syn/synth.tcl`` flattens
-the unit, so each ABC call gets all 16 engines as one network. In a run of
-``make -C syn synth UNITS=corr`` on the window RTL, the ABC pass inside
-``synth`` read 497,322 gates (30,404 for one engine) and took 46 minutes
-on the shared machine. The mapping onto the cells with the speed script
-comes after it and is the heavier of the two. One engine through the same
-scripts spends 77 s of CPU time in its two ABC calls.
-
-One engine through ``syn/synth.tcl`` and ``syn/sta.tcl`` (the pattern rule
-of ``syn/Makefile``, with ``svr_corr_engine`` as the top) gives these
-figures. The ports of the engine have the 3 ns unit budget here, although
-in ``svr_corr`` they face registers.
-
-=============================  =========  =========  =========  =======  ======
-build                          wns        reg2reg    repaired   cells    flops
-=============================  =========  =========  =========  =======  ======
-1 engine, windows in engines   +1.707     +3.986     +1.707     41,246   8,545
-=============================  =========  =========  =========  =======  ======
-
-The worst path runs from the command port into the 45-bit slew sum of
-stage 1, and the worst internal path from the arm lead word into the
-landing entry choice of the window. Sixteen such engines come to about
-660,000 cells without the command and read routing of ``svr_corr``, which
-is above the unit guide of 450,000. This is an estimate from the
-1-engine count, not a measured figure.
-
-With the write-back selects in stage 1 as described under Pipeline, ``make
--C syn synth UNITS=corr`` gave -7.320 ns plain (37,787 failing endpoints)
-and -5.360 ns after repair in 988,673 cells and 133,012 flops. Its log and
-netlist show where the 330,000 cells beyond sixteen engines went:
-
-* The slang front end hands Yosys a flat unit, so ``SYNTH_HIER`` did not
-  keep the engines apart, and the final ABC call mapped all sixteen as one
-  network of 431,485 gates. ABC reported that buffering could not be
-  completed, estimated a delay of 145.9 ns and left a buffer behind nearly
-  every gate. 519,894 of the cells are buffers (268,909 ``buf_1``, 180,554
-  ``buf_2``, 41,748 ``buf_4``, 27,785 ``buf_8`` and 898 ``buf_16``).
-* The worst plain path starts at the flop named ``event_o[67]``, bit 0 of
-  an event's slot. ``opt_merge`` had merged it with ``time_s2_q`` and with
-  the same flop of every engine, so it drove 570 loads, the slot decode of
-  the snapshot enables of all sixteen engines among them. The path runs
-  through that decode and 29 buffers into ``snap_q[0]`` of engine 0.
-* The shared ``cmd_q`` and ``upd_q`` of the routing fed every engine, and
-  the per-engine ``cmd_s2_q`` and update registers behind them were merged
-  the same way.
-* After repair the worst paths lie inside an engine (``clamp_high_q`` of
-  the NCO into ``select_s2_q``, and ``cmd_q`` into the slew sum of stage 1)
-  with a ``buf_16`` after every gate, on logic that has 1.7 ns to spare in
-  the 1-engine run.
-
-No module outside the engines is large. The cells came from ABC failing on
-a network with a few nets of very wide fanout, so we removed those nets:
-
-* Every engine registers its own copy of the time, the command and the
-  update, marked ``keep`` so that ``opt_merge`` leaves the sixteen copies
-  apart. The decodes behind them stay in their engines as well.
-* The TIC snapshots ride a ring of three registers in step with the channel
-  state, so their write is one select by the engine's own TIC flag instead
-  of three enables behind a slot decode.
-
-That flat unit passed ``make -C dv/unit/corr test`` (107 runs then) and
-the formal proof of ``svr_corr``. Its run of ``make -C syn synth UNITS=corr`` gave -6.506 ns
-plain (17,732 failing endpoints) in 976,114 cells and 143,804 flops, and its
-repaired run had not finished. ABC again reported incomplete buffering and
-left 508,189 buffers. The worst plain path runs from ``write_slot_q[0]`` of
-the accumulator into the 669 enables of ``hold_q[0]``, the holding array
-that still sits behind a slot select.
-
-The unit is now synthesized as one engine module and the routing around its
-sixteen instances, and OpenSTA times the routing against the engine
-boundaries in the hierarchical netlist. No flop of the routing drives an
-engine. The accepts of commands and updates, the decoded dump and snapshot
-reads and the engine index enter the engine as ports, and the engine
-registers all but the index, which is tied. ``make -C syn synth
-UNITS=corr`` on that RTL gave +2.233 ns plain with no failing endpoint,
-and -1.806 ns after repair in 521,640 cells counted after
-``remove_buffers`` and ``repair_design`` (``doc/timing.rst`` gives the
-engine by part). The path that fails after repair runs from the NCO's
-slew clamp flag (141 loads once the ABC buffers are removed, left
-unbuffered by the repair) into the stage-1 write-back selects. A first
-version checked the holding register in stage 2, which made the write of
-a slot a gate with 326 loads, and gave -11.936 ns after repair.
 
 Ports
 ~~~~~

@@ -233,94 +233,45 @@ reseed arbiter picks a channel one clock before its state is read, the slew
 drop count runs a clock behind the drops, and the overruns of a clock are
 summed a clock before they are counted.
 
-High fanout was the problem, because the channel state is 48 times wide.
-Three changes remove it. Engine events are registered once per engine with
-their TIC compare, instead of every channel comparing its engine's 48-bit
-sample with the TIC sample. Channel state is selected by one-hot registers in
-the register block, the reseed arbiter, the collector and the dump
-information read, instead of a 48-way select driven by a channel number. The
-TIC copy and the fence count take their strobes from small shift registers,
-each strobe driving a quarter or a third of the channels. Synthesis merges
+High fanout is the hazard of this unit, because the channel state is 48
+times wide. Engine events are registered once per engine with their TIC
+compare, instead of every channel comparing its engine's 48-bit sample with
+the TIC sample. Channel state is selected by one-hot registers in the
+register block, the reseed arbiter, the collector and the dump information
+read, instead of a 48-way select driven by a channel number. The TIC copy
+and the fence count take their strobes from small shift registers, each
+strobe driving a quarter or a third of the channels. Synthesis merges
 identical flops, so plain copies of one strobe would not survive. The loop
-slew check moved to the queue head, out of the path from the slew port to
-the queue's write enable.
+slew check sits at the queue head, out of the path from the slew port to the
+queue's write enable.
 
-``make -C syn synth UNITS=ctx JOBS=1`` on the default build, slow corner,
-98.208 MHz with 3 ns of every cycle given to the neighbouring unit on each
-port:
+We timed the unit at the slow corner (10.182 ns) with ``make -C syn synth
+UNITS=ctx`` on ``28cbe1e``, and its RTL has not changed since. ``plain`` is
+the mapped netlist, and ``repaired`` is the same netlist after
+``remove_buffers`` and ``repair_design`` without placement. The cells are
+counted after the repair, without the SRAM macros.
 
-==============  ======  ==========  =============================================
-version         plain   repaired    worst path
-==============  ======  ==========  =============================================
-before          -15.52  -0.021      plain: register address flop of the register
-                                    block (fanout 567) into the response data,
-                                    through the 48-way channel state select.
-                                    Repaired: ``slew_i`` through the generation
-                                    select into the slew queue's write enable
-after           +1.249  +1.249      ``rec_ready_i`` through the collector's
-                                    completion into the dropped record count
-start window    +1.528  +1.528      collector's next channel select into
-                                    ``snap_rd_valid_o``
-TIC hold        +1.455  +1.455      ``rec_ready_i`` through the collector's
-                                    completion into the dropped record count
-slew hold       +1.044  +1.134      ``rec_ready_i`` through the collector's
-                                    completion into the dropped record count
-banks           +1.327  +1.378      ``beat_q`` of the collector into the dropped
-                                    record count
-staging RAM     +1.074  +1.161      ``rec_ready_i`` through the collector's
-                                    completion into the dropped record count
-state read      +1.783  +1.853      ``event_q`` of an engine through the event
-                                    lane into an entry of its bank
-==============  ======  ==========  =============================================
+================  ==============================
+figure            value
+================  ==============================
+plain slack       +1.544 ns, no failing endpoint
+repaired slack    -12.585 ns
+cells             51,559 (guide 70,000)
+cell area         850,672 um2
+flops             8,294
+SRAM macros       2
+================  ==============================
 
-Register to register, the worst path of the second version was the slew
-queue's read pointer into the engine command register, with 1.630 ns of
-plain slack and 1.986 ns after repair. That version had 115,119 cells.
+The worst plain path runs from a bit of the timebase's time register
+(``time_o``) into the TIC sequence count (``tic_seq``). The fetch of the
+last start sample drives the staging RAM's address from the register and
+handoff ports in the clock of the handshake. The macro's address pins have
+setup checks, so that path lies within the plain figure.
 
-The start window version adds the last start sample of every channel (48
-flops of 48 bits and a flag) and its one-hot select, and has 135,289 cells.
-Its worst register path is the staging RAM output into the loaded start
-sample words, with 2.099 ns. A first run with the channels' TIC copy in
-clocks ``X`` to ``X + 3`` failed with -0.837 ns, from the TIC start flop into
-``snap_rd_valid_o``. The copy strobe of clock ``X`` was merged with the TIC
-start pulse, which then drove 320 loads. The copies moved to ``X + 1`` to
-``X + 4``, off that flop.
-
-The TIC hold version holds starts and stops from ``X - 5`` and keeps loop
-slews out of the engine output while a host command is prepared. It has
-135,214 cells, and its worst register path is again the staging RAM output
-into the loaded start sample words, with 2.106 ns.
-
-The slew hold version keeps loop slews out only in the clocks before a start
-or stop issues. It has 134,638 cells, and its worst register path is the
-staging RAM output into the loaded words, with 2.130 ns after repair. The
-worst path and the cell count are those of the version before within the
-run-to-run spread of the tools, because the change adds a few gates to the
-slew load enable. The unit is still about twice the 70,000 cells planned for
-it. Of its cells, 73,587 are buffers and 10,628 are flops. We have not traced
-which nets the buffers drive, so the share of the per-channel state and its
-one-hot selects is not known.
-
-The banks version replaces the 48 channel blocks by 16 banks with one event
-lane each and keeps the last start sample in a 48-word flop RAM of the
-register block. It has 130,327 cells, 10,628 of them flops. The flop count
-is unchanged, because every bit of channel state is still a flop, and the
-cells fell by about 3 %. With the last start sample in the staging RAM
-the unit has 111,937 cells and 8,293 flops, because its 2,352 flops and
-their read select are gone. The fetch of the last start drives the RAM
-address from the register and handoff ports in the clock of the handshake.
-The macro's address pins have setup checks, so that path is inside the
-plain figure of +1.074 ns. The worst register path is the collector's
-``beat_q`` into the dropped record count with 1.199 ns plain, and after
-repair the RAM output into the register response with 2.027 ns.
-
-The state read version reads ``STATUS``, ``EPOCH`` and ``FLAGS`` through
-the select of the checks, which removes the register block's second
-48-way select. It has 111,034 cells and 8,294 flops. Its worst plain path
-is now an engine event into its bank, and the collector path of the
-version before, which did not change, has more than +1.783 ns in this run.
-After repair the worst register path is again the RAM output into the
-register response, with 2.050 ns.
+The unit is within its guide and misses the clock by 12.585 ns after repair.
+The repaired figure is only an estimate, because ``repair_design`` without
+placement leaves nets of 150 to 600 loads unbuffered. The repair of the
+layout flow after placement (``make pnr``) gives the real figure.
 
 Ports
 ~~~~~

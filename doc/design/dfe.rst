@@ -224,44 +224,31 @@ that the tones do not dominate, and none has been designed.
 Timing
 ~~~~~~
 
-Timing figures are the worst setup slack at the slow corner from ``make
-synth`` (``UNITS=dfe``), before and after ``repair_design``.
+We timed the unit at the slow corner (10.182 ns) with ``make -C syn synth
+UNITS="dfe corr rsmp fft acq host lock"`` on ``7cce723``, and its RTL has
+not changed since. ``plain`` is the mapped netlist, and ``repaired`` is the
+same netlist after ``remove_buffers`` and ``repair_design`` without
+placement. The cells are counted after the repair, without the SRAM macros.
 
-==================================  =========  ========  =========
-netlist                             plain      failing   repaired
-==================================  =========  ========  =========
-operands selected in front          -17.297    1,033     +0.472
-operands registered                 -0.928     57        +0.200
-sign-regressor notches              -1.069     32        +0.025
-carried requantization error        -1.475     25        +0.322
-reset pole of 7                     -0.958     39        +0.274
-==================================  =========  ========  =========
+================  ==============================
+figure            value
+================  ==============================
+plain slack       +1.264 ns, no failing endpoint
+repaired slack    +1.746 ns
+cells             36,669 (guide 80,000)
+cell area         468,023 um2
+flops             2,679
+SRAM macros       none
+================  ==============================
 
-With the operand select in front of the multiplier, the one-hot slot flop of
-band 0 drove 870 pins and set the plain figure. With the operands
-registered, the plain worst path runs from an operand register (164 loads)
-into the partial products, and the repaired worst path is the same path in
-band 1. The zero update of a notch was the repaired worst path of the first
-run with registered operands (-0.169 ns). Its saturation now tests the bits
-above the result instead of comparing, and it has +0.332 ns.
-
-The sign-regressor notches left the worst paths where they were. All 32
-failing endpoints of the plain netlist are partial products of the
-multiplier, fed by an operand register with 109 loads, and the repaired
-worst path is the same path in band 0. The wider zero accumulator and its
-gradient shift are not among the 200 worst endpoints of either netlist,
-which all have at least 1.1 ns of slack past the multiplier. The figures of
-this row and of the row before come from separate synthesis runs of
-different RTL, and the multiplier itself did not change between them.
-
-With the carried requantization error the plain worst path is still an
-operand register into the partial products (25 endpoints), and the unit has
-77,726 cells. The requantizer's bias now comes from a register instead of a
-compare of the notch output, which shortens the bias path.
-
-The reset pole of 7 changed only a reset constant. Its run has the same
-plain worst path, an operand register of band 0 into the partial products,
-and 77,138 cells.
+The unit meets the clock plain and after repair and is well within its
+guide. The worst plain path is the output stage of the notch recurrence,
+from the multiplier's registered pole term of the first notch of band 0
+(``pole_re``) through the three-word sum and the saturation into the operand
+register (``mul_b_re_q``). The operands are registered because, with a
+select in front of the multiplier, the one-hot slot flop of a band drove
+several hundred pins through it. The zero update of a notch saturates by
+testing the bits above its result instead of by a compare.
 
 Ports
 ~~~~~

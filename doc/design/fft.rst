@@ -55,65 +55,48 @@ dv/unit/fft twiddle`` checks that the committed module matches
 Timing
 ~~~~~~
 
-We timed the unit with ``make -C syn synth UNITS=fft`` (slow corner,
-10.182 ns). ``plain`` has no buffering, and ``repaired`` is the same
-netlist after ``repair_design``.
+We timed the unit at the slow corner (10.182 ns) with ``make -C syn synth
+UNITS="dfe corr rsmp fft acq host lock"`` on ``7cce723``, and its RTL has
+not changed since. ``plain`` is the mapped netlist, and ``repaired`` is the
+same netlist after ``remove_buffers`` and ``repair_design`` without
+placement. The cells are counted after the repair, without the SRAM macros.
 
-==============  ========  =========  =====================================================
-netlist         plain     repaired   worst paths
-==============  ========  =========  =====================================================
-before          -3.048    -1.622     plain: the fine twiddle product's 18 x 9 slices, the
-                                     delay-line read select into the butterfly, and
-                                     ``mode_q`` through the stage-entry select. repaired:
-                                     only the rotator products (16 x 9 and 18 x 9 slices),
-                                     136 endpoints
-first change    -4.361    -1.086     plain and repaired: the ``first`` flag of span 1
-                                     through the position and the -j select into that
-                                     butterfly's adders (-1.086), and the top 17 x 7
-                                     slice of the rotator product (-0.630), 28 endpoints
-second change   -2.277    -0.192     plain: the fine table register into the slices of the
-                                     twiddle product. repaired: a twiddle register (125
-                                     loads) into a 17 x 6 slice of the rotator product
-                                     behind span 2^8 (-0.192), and the registered entry
-                                     flag of span 2^12 through the input select into its
-                                     butterfly (-0.150), 4 endpoints
-third change    -0.365    -0.024     plain: the ``first`` flag into span 1 through the -j
-                                     and half selects into the butterfly adders (-0.365,
-                                     45 loads). plain and repaired: the sum stage of a
-                                     rotator product behind span 4 (-0.041 and -0.024)
-fourth change   +0.044    +0.117     plain and repaired: the sum stage of a rotator
-                                     product behind span 2^12, then the registered -j
-                                     flag of span 2^6 (91 loads) into its butterfly
-                                     (+0.184 plain), no failing endpoint
-==============  ========  =========  =====================================================
+================  ==============================
+figure            value
+================  ==============================
+plain slack       +0.044 ns, no failing endpoint
+repaired slack    +0.358 ns
+cells             127,468 (guide 200,000)
+cell area         1,985,416 um2
+flops             18,178
+SRAM macros       12
+================  ==============================
 
-The changes:
+The unit meets the clock plain and after repair and is within its guide, but
+only by 0.044 ns plain. The worst paths are the carry chains of the sum
+stage of ``svr_mul``, the worst one in the rotator of stage 12 from the
+registered slice products (``part_q``) into the product (``re_im``). ABC is
+given the full period as its delay target, without the clock uncertainty and
+the setup time, so it stretches such chains up to the clock and their slack
+comes out small either way.
+
+The other paths are kept short by this structure:
 
 - The complex multiplier takes its four products from ``svr_mul`` with four
   slices of the 18-bit operand, and adds the pair, the rounding constant and
   the clip in its third stage, so its latency stays at three clocks.
-- The RAM delay lines register the macro output on every clock.
 - The stage-entry and heading flags and the frame length are registered
   copies of the mode.
-- A stage registers its half and -j flags for the next position, and the
-  -j butterfly selects between two precomputed sums instead of negating in
+- A stage registers its half and -j flags for the next position, and the -j
+  butterfly selects between two precomputed sums instead of negating in
   front of the adders. Both flags are low outside a frame, and a frame only
-  starts then, so ``first_i`` does not gate them (fourth change).
-- ``in_ready_o`` comes from registers (the held mode change above).
-- Every twiddle register feeds one product, which halves the loads of the
-  rotator twiddles and of the fine table point (third change).
+  starts then, so ``first_i`` does not gate them.
 - The sample select of an entry stage has its own copy of the entry flag,
-  and the output select of a RAM delay line its own copy of the phase
-  (third change). Both copies are held inverted, because synthesis merges
-  registers that have the same input.
+  and the output select of a RAM delay line its own copy of the phase. Both
+  copies are held inverted, because synthesis merges registers that have the
+  same input.
 
-None of these changes the latency of a frame. The second change grew the
-unit from 234,243 to 251,673 cells, the third to 253,721, and the fourth
-left 250,925. The unit meets the clock plain and after repair, but only
-by 0.044 ns plain. The worst paths are the carry chains of the sum stage
-of ``svr_mul``. ABC is given the full period as its delay target, without
-the clock uncertainty and the setup time, so it stretches such chains up
-to the clock and their slack comes out small either way.
+None of these adds to the latency of a frame.
 
 Ports
 ~~~~~

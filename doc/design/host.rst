@@ -98,10 +98,34 @@ and clock on ``rec_drop_i``. The count is registered on entry and added to
 that clock, so ``LOST`` rises by up to 49 at once and raises the lost
 interrupt like any other loss.
 
-``make -C syn synth UNITS=host JOBS=1`` meets the clock on the unit, with
-1.350 ns of plain slack and 1.344 ns after fanout repair, both on the path
-from ``rec_valid_i`` into a ring queue's head. The worst register path is
-the record buffer read into the W data register, with 1.833 ns.
+Timing
+~~~~~~
+
+We timed the unit at the slow corner (10.182 ns) with ``make -C syn synth
+UNITS="dfe corr rsmp fft acq host lock"`` on ``7cce723``, and its RTL has
+not changed since. ``plain`` is the mapped netlist, and ``repaired`` is the
+same netlist after ``remove_buffers`` and ``repair_design`` without
+placement. The cells are counted after the repair, without the SRAM macros.
+
+================  ==============================
+figure            value
+================  ==============================
+plain slack       +1.297 ns, no failing endpoint
+repaired slack    -18.725 ns
+cells             18,523 (guide 25,000)
+cell area         326,851 um2
+flops             3,415
+SRAM macros       4
+================  ==============================
+
+The worst plain path starts or ends at a port of the unit. The worst
+register path, with +1.833 ns, runs from the read port of the record buffer
+macro into the W data queue (``word_data_q``).
+
+The unit is within its guide and misses the clock by 18.725 ns after repair.
+The repaired figure is only an estimate, because ``repair_design`` without
+placement leaves nets of 150 to 600 loads unbuffered. The repair of the
+layout flow after placement (``make pnr``) gives the real figure.
 
 Verification
 ~~~~~~~~~~~~

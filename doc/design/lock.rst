@@ -168,82 +168,42 @@ flops. The decode register adds one clock to every access. The four lock flags o
 Timing
 ~~~~~~
 
-Timing figures are the worst setup slack at the slow corner from ``make
-synth`` (``UNITS=lock``), before and after ``repair_design``.
+We timed the unit at the slow corner (10.182 ns) with ``make -C syn synth
+UNITS="dfe corr rsmp fft acq host lock"`` on ``7cce723``, and its RTL has
+not changed since. ``plain`` is the mapped netlist, and ``repaired`` is the
+same netlist after ``remove_buffers`` and ``repair_design`` without
+placement. The cells are counted after the repair, without the SRAM macros.
 
-======================  =========  ==========  =========  ==========
-netlist                 plain      failing     repaired   failing
-======================  =========  ==========  =========  ==========
-before                  -10.311    2,754       -7.777     1,970
-after                   -6.433     1,078       -1.891     25
-held slot mask          -6.394     1,036       0.143      0
-zero-start filters      -6.386     1,040       -0.580     2
-three-slice squares     -6.244     1,035       0.032      0
-state in RAM            -3.145     165         0.007      0
-======================  =========  ==========  =========  ==========
+================  ==============================
+figure            value
+================  ==============================
+plain slack       +0.200 ns, no failing endpoint
+repaired slack    -28.767 ns
+cells             77,718 (guide 100,000)
+cell area         1,309,674 um2
+flops             12,771
+SRAM macros       22
+================  ==============================
 
-The zero-start version changes only the filter step and the reset values of
-three settings words, yet after repair two first-stage partial products
-of a square (13 x 7 bits, from the magnitude register) failed by 0.580 ns,
-which we take for the run-to-run spread of the tools around paths that had
-little margin. Splitting each square product into three slices of 5 bits
-gives +0.032 ns after repair, with the worst path from the registered
-channel offset of the register block into the channel report RAM's write
-buffer. That netlist has 165,824 cells, of which 88,012 are buffers and
-12,671 flops, against the 100,000 planned for the unit and 154,543 in the
-held slot mask run. We have not traced which nets the buffers drive.
+The worst plain path runs from the bypass group flags of the sync RAM
+(``bypass_groups_q``) through the wrapper's read bypass select into the
+search engine's length register (``length_q``), which the engine loads from
+the RAM output without a register in front. Three structures keep the other
+paths short:
 
-The state in RAM row is the RTL that moved the lock set, the active flag,
-the lock flags and the search results of every channel into RAM, replaced
-the held-slot compare of every channel against every slot by the holder
-counts, and registered the register decode in front of the settings words
-and the report RAM. The path from the registered channel offset into the
-settings words is gone from the list. That netlist has 160,847 cells, of
-which 84,887 are buffers and 12,744 flops, against 165,824 in the row
-before. These are mapped cells, not the count after ``remove_buffers`` and
-``repair_design`` that the plan's guide of 100,000 refers to. The worst
-plain paths now run from the read bypass select of the sync RAM into the
-search engine's copy of the channel's phase and history mask, which it
-computes from the RAM output without a register in front. After repair the
-worst path is the first stage of the code threshold product (+0.007 ns).
+* The shift and the add of a filter step take one clock each, and the shift
+  amounts come from registers.
+* Each square takes its first-stage products from three slices of
+  ``svr_mul`` (13 x 5 bits each), because the 13 x 7 products of two slices
+  missed the clock after repair.
+* The bump counters sit in the detector word instead of a flop RAM, whose
+  channel address would drive every counter.
 
-The held slot mask row is the unit with the mask of held secondary slots added. Its
-worst plain path is the same register address into the settings words, and
-after repair no endpoint fails. The mask's flops and OR tree lie on none of
-the paths listed below, and we did not trace where the gain over the row
-before comes from.
-
-Before, the 20 worst repaired paths all ran from the lock set of stage 6
-through the select of the filter shift (118 loads), a 53-bit barrel shift and
-a 53-bit ripple add into the filter registers. Next came the noise filter,
-the filter difference taken straight from the macro output (-4.9 ns), the
-partial products of the 26-bit squares (-3.5 ns) and the settings words
-written from the register port (-2.8 ns). The 20 worst plain paths ran from
-one channel bit of stage 7, which addressed the bump counters' flop RAM
-(about 340 loads), into that RAM's read register and through the write
-buffer into the detector macro.
-
-We fixed these in the RTL:
-
-* the shift and the add of a filter step take one clock each, the shift
-  amounts come from registers, and the wide sums use carry select;
-* every macro output and the register request are registered before use;
-* the bump counters moved into the detector word, which removed the flop RAM
-  and its address fanout;
-* squares and threshold products are built from narrower ``svr_mul``
-  products, and C/N0 lost a stage by merging the leading-one search with the
-  mantissa and the table with the ratio.
-
-After, 25 endpoints fail after repair, all first stages of ``svr_mul``: the
-bump threshold product (-1.891 ns on its high half, -0.512 ns on its low
-half), where the registered ratio drives 111 loads and its inverse 38
-through the Booth recoding, the middle and low products of the squares
-(-1.495 ns and -0.354 ns) and the high half of the phase threshold product
-(-0.072 ns). The plain worst path starts at a bit of the registered request
-address, which selects and decodes the settings words with 263 loads
-(-6.433 ns), and repair buffers it. The remaining fix is a registered copy of
-each operand per product half, which was not run within the two synthesis
-attempts.
+The unit is within its guide and misses the clock by 28.767 ns after repair.
+The repaired figure is only an estimate, because ``repair_design`` without
+placement leaves nets of 150 to 600 loads unbuffered, among them the
+read-hit net of the ``svr_ram_2p`` wrapper (about 150 loads). The repair of
+the layout flow after placement (``make pnr``) gives the real figure.
 
 Verification
 ~~~~~~~~~~~~

@@ -30,10 +30,32 @@ sample issued into it, which needs six entries, so eight leave a margin.
 Timing
 ~~~~~~
 
-``make synth`` first found the playback read from the capture buffer macro
-through the row mux of the RAM wrapper, the hold mux, the lane select and an
-enable mux, 0.39 ns short. The capture word is now registered before the
-lane select, and the unit meets the clock with 0.216 ns of slack.
+We timed the unit at the slow corner (10.182 ns) with ``make -C syn synth
+UNITS="dfe corr rsmp fft acq host lock"`` on ``7cce723``, and its RTL has
+not changed since. ``plain`` is the mapped netlist, and ``repaired`` is the
+same netlist after ``remove_buffers`` and ``repair_design`` without
+placement. The cells are counted after the repair, without the SRAM macros.
+
+================  ==============================
+figure            value
+================  ==============================
+plain slack       +0.216 ns, no failing endpoint
+repaired slack    -0.631 ns
+cells             20,749 (guide 25,000)
+cell area         300,755 um2
+flops             2,385
+SRAM macros       2
+================  ==============================
+
+The worst plain path runs from a capture buffer macro into the playback's
+word register (``word_q2``). The word is registered before the lane select,
+because the read through the row mux of the RAM wrapper, the hold mux, the
+lane select and an enable mux did not fit in the clock.
+
+The unit is within its guide and misses the clock by 0.631 ns after repair.
+The repaired figure is only an estimate, because ``repair_design`` without
+placement leaves nets of 150 to 600 loads unbuffered. The repair of the
+layout flow after placement (``make pnr``) gives the real figure.
 
 Ports
 ~~~~~
